@@ -1,0 +1,662 @@
+Odemira-RC interface specification
+==================================
+
+Odemira-RC is the transaction layer of a PCIe root complex with ``NUM_PORTS``
+Gen5 x4 root ports. Each port has its own transmit and receive TLP streams,
+its own AXI4 master for inbound DMA and its own error containment. The host
+MMIO AXI4 slave, the APB register port, the interrupt-message output and the
+error interrupt are shared by all ports. This document describes what you see
+at the ports and registers, and it is the reference against which the block
+is verified.
+
+Builds and parameters
+---------------------
+
+Both builds come from one source and differ only in two top-level parameters.
+
+=================================  ===========  ===========
+Parameter                          Small build  Large build
+=================================  ===========  ===========
+``NUM_PORTS``                      2            8
+``WCB_LINES`` (64-byte lines)      8            32
+Non-posted tags per port           64           64
+Doorbells per port (``DB_MAX``)    64           64
+Inbound NP queue (``RX_NP_DEPTH``) 32           32
+=================================  ===========  ===========
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, with a target of 533 MHz, and one
+synchronous active-low reset, ``rst_n``. Every output is defined in the first
+cycle after ``rst_n`` is sampled low, and no input is sampled while ``rst_n``
+is low. Hold ``rst_n`` low for at least 4 cycles. All valid/ready handshakes
+follow the AXI rule: a transfer happens in a cycle in which both valid and
+ready are high, a source must not withdraw valid or change its payload until
+the transfer, and a source never waits for ready before asserting valid.
+
+Ports
+-----
+
+Per-port signals are packed arrays indexed by port number, so that
+``rx_data[p]`` is the 256-bit receive data of port ``p``. ``PORT_W`` is
+``$clog2(NUM_PORTS)``.
+
+Host MMIO slave
+~~~~~~~~~~~~~~~
+
+=====================  =====  =====  ===========================================
+Signal                 Dir    Width  Meaning
+=====================  =====  =====  ===========================================
+``s_axi_awid``         in     4      write ID
+``s_axi_awaddr``       in     64     write address
+``s_axi_awlen``        in     8      beats minus one
+``s_axi_awsize``       in     3      bytes per beat, log2, at most 5
+``s_axi_awburst``      in     2      only INCR is forwarded
+``s_axi_awcache``      in     4      bit 0 clear marks a barrier
+``s_axi_awvalid``      in     1
+``s_axi_awready``      out    1
+``s_axi_wdata``        in     256
+``s_axi_wstrb``        in     32
+``s_axi_wlast``        in     1
+``s_axi_wvalid``       in     1
+``s_axi_wready``       out    1
+``s_axi_bid``          out    4
+``s_axi_bresp``        out    2
+``s_axi_bvalid``       out    1
+``s_axi_bready``       in     1
+``s_axi_arid``         in     4      read ID
+``s_axi_araddr``       in     64
+``s_axi_arlen``        in     8
+``s_axi_arsize``       in     3
+``s_axi_arburst``      in     2
+``s_axi_arcache``      in     4      ignored
+``s_axi_arvalid``      in     1
+``s_axi_arready``      out    1
+``s_axi_rid``          out    4
+``s_axi_rdata``        out    256
+``s_axi_rresp``        out    2
+``s_axi_rlast``        out    1
+``s_axi_rvalid``       out    1
+``s_axi_rready``       in     1
+=====================  =====  =====  ===========================================
+
+Registers
+~~~~~~~~~
+
+The register port is an APB4 slave with no wait states.
+
+==================  =====  =====  ==========================================
+Signal              Dir    Width  Meaning
+==================  =====  =====  ==========================================
+``apb_paddr``       in     16     byte address, bits 1:0 ignored
+``apb_psel``        in     1
+``apb_penable``     in     1
+``apb_pwrite``      in     1
+``apb_pwdata``      in     32
+``apb_pstrb``       in     4      bytes written
+``apb_pprot``       in     3      ignored
+``apb_prdata``      out    32
+``apb_pready``      out    1      always high
+``apb_pslverr``     out    1      unmapped address
+==================  =====  =====  ==========================================
+
+Interrupts
+~~~~~~~~~~
+
+==================  =====  ===========  ======================================
+Signal              Dir    Width        Meaning
+==================  =====  ===========  ======================================
+``msi_valid``       out    1            an inbound MSI-X write is offered
+``msi_ready``       in     1
+``msi_port``        out    ``PORT_W``   port that received it
+``msi_addr``        out    64           its address
+``msi_data``        out    32           its data DW
+``err_irq``         out    1            level, any enabled error status set
+==================  =====  ===========  ======================================
+
+Per port
+~~~~~~~~
+
+====================  =====  =============  ====================================
+Signal                Dir    Width          Meaning
+====================  =====  =============  ====================================
+``rx_valid[p]``       in     1              receive beat valid
+``rx_ready[p]``       out    1
+``rx_data[p]``        in     256            DW ``k`` in bits ``32k+31:32k``
+``rx_sop[p]``         in     1              a TLP starts in this beat
+``rx_sop_pos[p]``     in     1              start at DW0 (0) or DW4 (1)
+``rx_eop[p]``         in     1              a TLP ends in this beat
+``rx_eop_dw[p]``      in     3              index of the last DW of that TLP
+``rx_np_release[p]``  out    1              pulse per NP request leaving the
+                                            receive queue
+``tx_valid[p]``       out    1              transmit beat valid
+``tx_ready[p]``       in     1
+``tx_data[p]``        out    256
+``tx_sop[p]``         out    1              a TLP starts at DW0
+``tx_eop[p]``         out    1              the TLP ends in this beat
+``tx_eop_dw[p]``      out    3              index of its last DW
+``tx_nullify[p]``     out    1              with ``tx_eop``, discard this TLP
+``fc_p_valid[p]``     in     1              posted credit limit update
+``fc_p_hdr[p]``       in     8              header credit limit
+``fc_p_data[p]``      in     12             data credit limit
+``fc_np_valid[p]``    in     1              non-posted, same layout
+``fc_np_hdr[p]``      in     8
+``fc_np_data[p]``     in     12
+``fc_cpl_valid[p]``   in     1              completion, same layout
+``fc_cpl_hdr[p]``     in     8
+``fc_cpl_data[p]``    in     12
+``link_up[p]``        in     1              data link layer is up
+``m_axi_*[p]``        out    see below      DMA master
+====================  =====  =============  ====================================
+
+The DMA master of port ``p`` carries the five AXI4 channels with these
+signals: ``m_axi_awid`` (4), ``m_axi_awaddr`` (64), ``m_axi_awlen`` (8),
+``m_axi_awsize`` (3), ``m_axi_awburst`` (2), ``m_axi_awvalid``,
+``m_axi_awready``, ``m_axi_wdata`` (256), ``m_axi_wstrb`` (32),
+``m_axi_wlast``, ``m_axi_wvalid``, ``m_axi_wready``, ``m_axi_bid`` (4),
+``m_axi_bresp`` (2), ``m_axi_bvalid``, ``m_axi_bready``, ``m_axi_arid`` (4),
+``m_axi_araddr`` (64), ``m_axi_arlen`` (8), ``m_axi_arsize`` (3),
+``m_axi_arburst`` (2), ``m_axi_arvalid``, ``m_axi_arready``, ``m_axi_rid``
+(4), ``m_axi_rdata`` (256), ``m_axi_rresp`` (2), ``m_axi_rlast``,
+``m_axi_rvalid`` and ``m_axi_rready``.
+
+TLP streams
+-----------
+
+Both streams carry TLPs in the PCIe base layout. A TLP's first header DW is
+in bits 31:0 of its first beat (or bits 159:128 when it starts at DW4), and
+the DWs that follow fill the next higher DW positions and then the next beat,
+with the payload following the header without a gap. Header DWs are written
+as in the PCIe figures, with header byte ``4n`` in bits 31:24 of DW ``n``, so
+that the format and type are in bits 31:24 of DW0. Payload bytes are in
+address order, with payload byte ``4n + i`` in bits ``8i+7:8i`` of payload
+DW ``n``. Payload byte 0 is the byte at the DW-aligned address of the
+request, whether or not it is enabled.
+
+On receive a TLP starts at DW0 or DW4, as ``rx_sop_pos`` says. At most one
+TLP starts and one TLP ends in a beat, so a beat can carry the end of one TLP
+in DW0 to DW3 and the start of the next at DW4. When ``rx_sop``,
+``rx_sop_pos`` and ``rx_eop`` are all set, ``rx_eop_dw`` below 4 ends the
+previous TLP and ``rx_eop_dw`` of 4 or more ends the TLP that starts in this
+beat. DWs of a beat outside any TLP are ignored. A TLP with TD set carries a
+digest as its last DW, which is accepted and discarded. ``rx_ready`` falls
+only while the unit that takes the current beat cannot take it.
+
+On transmit every TLP starts at DW0 of a beat, and no beat carries more than
+one TLP. ``tx_eop_dw`` gives the last DW of the TLP, and DWs above it are
+zero. No digest is generated. A TLP whose last beat has ``tx_nullify`` set
+must be discarded by the data link layer, and its credits are returned to
+the block's own counters (see containment).
+
+Transmitted requests carry traffic class 0, attributes 0, no TLP hints and
+address type 0. Memory requests use a 3-DW header when address bits 63:32 are
+zero and a 4-DW header otherwise.
+
+Flow control
+------------
+
+Each port keeps a credit counter for posted, non-posted and completion TLPs,
+each with a header and a data field. A data credit is 16 bytes, so a TLP with
+``n`` payload DWs takes ``ceil(n / 4)`` data credits and one header credit.
+
+An update (``fc_*_valid``) gives the link partner's credit limit for that
+type, modulo 2^8 for headers and 2^12 for data. The first update of a type
+after ``link_up`` rises initializes that type, and a zero field in that first
+update means infinite credits for that field until ``link_up`` falls. Later
+updates replace the limit, and their value is ignored in a field that is
+infinite. A type that has had no update since ``link_up`` rose has no
+credits. A TLP of a type is sent only if, for each field, the limit minus the
+consumed count plus the TLP's need, taken modulo the field's range, is at
+most half that range (the PCIe test). Consumed counts are cleared when
+``link_up`` falls, and never by containment or its release, because the link
+partner keeps its counters while the link stays up. A TLP that is sent with
+``tx_nullify`` has its credits subtracted from the consumed count again.
+
+The credits that the block advertises as a receiver are outside this block.
+As conditions of use, the data link layer must advertise ``RX_NP_DEPTH``
+non-posted header credits and return one each time ``rx_np_release`` pulses,
+and must advertise infinite completion credits. Posted receive flow control
+is by ``rx_ready``.
+
+Host MMIO slave
+---------------
+
+Windows and decode
+~~~~~~~~~~~~~~~~~~
+
+Each port has three windows, set by its registers and disabled at reset.
+
+===============  ==============================================================
+Window           Rule
+===============  ==============================================================
+memory           ``2^MEM_CTRL.SIZE_LOG2`` bytes at ``MEM_AXI_BASE``, with
+                 ``SIZE_LOG2`` from 12 to 47. An address in it maps to
+                 ``MEM_PCIE_BASE`` plus its offset in the window. Both bases
+                 must be aligned to the size, and their low bits are ignored.
+configuration    1 MB at ``CFG_AXI_BASE`` in ECAM layout for the port's
+                 secondary bus: offset bits 19:15 are the device, 14:12 the
+                 function and 11:2 the register.
+doorbell         ``DB_CTRL.COUNT`` doorbells, doorbell ``i`` being the 4 bytes
+                 at ``DB_BASE + i * 2^DB_CTRL.STRIDE_LOG2``. ``DB_BASE`` is
+                 4 KB aligned and must lie in the memory window of the same
+                 port. ``STRIDE_LOG2`` runs from 2 to 12 and ``COUNT`` from 0
+                 to 64.
+===============  ==============================================================
+
+A request decodes once, by its first address, against every enabled memory
+and configuration window of every port. Windows must not overlap. If they do,
+the lowest-numbered port wins, and a memory window wins over a configuration
+window. A request that hits no window gets DECERR. A request whose burst type
+is FIXED or WRAP, or whose size is larger than 32 bytes, gets the error
+response (below) and is not forwarded. A burst that leaves its window past
+the first address is not checked again, so software must not issue one
+(AXI bursts never cross 4 KB, and windows are 4 KB aligned).
+
+The error response depends on ``ODR_CTRL.ERR_ALL_ONES``. When it is clear, a
+failed read returns SLVERR on every beat and a failed write returns SLVERR.
+When it is set, a failed read returns all-ones data with OKAY on every beat
+and a failed write returns OKAY and is discarded. DECERR for a decode miss
+does not depend on the mode.
+
+Writes
+~~~~~~
+
+The slave accepts one W beat per cycle. W beats belong to AW transfers in
+order, as AXI4 requires, and the slave may accept a write's beats only after
+its AW. Every write beat of a memory window enters the target port's
+write-combining buffer with its byte strobes limited to the lanes that the
+beat's address and size allow. A write with ``AWCACHE[0]`` clear is a
+barrier.
+
+========================  =====================================================
+Write                     B response
+========================  =====================================================
+memory window, bufferable OKAY, once its last beat is in the buffer
+memory window, barrier    OKAY, once the barrier and every older write of its
+                          port have been taken for transmission
+configuration window      after the CfgWr0 completion returns (below)
+decode miss               DECERR after the last beat
+FIXED, WRAP or oversize   error response after the last beat
+========================  =====================================================
+
+B responses keep AXI order per ID across every port. A response for one ID
+can pass a response for another ID. Up to 4 writes of one ID can wait for
+their B, and a further AW of that ID waits.
+
+Reads and configuration accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read of a memory window is split into segments that never cross a 256-byte
+boundary. Each segment becomes one MRd with one tag. A configuration access
+must be one beat whose strobes (for a write) or address and size (for a read)
+lie within one DW. It becomes CfgRd0 or CfgWr0 with the secondary bus number,
+the device and function of the ECAM offset and the register of bits 11:2,
+and byte enables from the strobes or from the address and size. An access to
+a device number other than 0 is not forwarded and gets the error response,
+as for a UR completion. Any other shape of configuration access gets the
+error response.
+
+Every read and configuration access first commits every line of the port's
+buffer, and it is sent only after every line older than that point has been
+sent. R data of one read is returned in address order. Reads of different
+IDs can interleave at segment boundaries, and reads of one ID return in AR
+order across all ports. A port that has all 64 tags in use holds further
+requests in a short queue, and while that queue is full AR is not accepted
+for any port.
+
+The ordering guarantee to software is stated at the AXI handshakes. A read or
+configuration access observes every write to its port whose B was issued
+before the read's AR handshake. For a write whose B had not been issued at
+that point, the order between the two is free. Reads and writes of the same
+ID are not ordered against each other beyond this rule.
+
+Write combining and the posted stream
+-------------------------------------
+
+Each port's buffer is a ring of ``WCB_LINES`` lines of 64 bytes, kept in the
+order in which they were opened. Each line has its 64-byte PCIe address, a
+byte-enable bit per byte, and data. Only the youngest line is open.
+
+Merge and open
+~~~~~~~~~~~~~~
+
+A write beat merges into the open line when the beat's 64-byte line is the
+open line's and either the beat is a later beat of the same write or the
+write is combinable. Merged bytes replace older bytes of the line. Any other
+beat opens a new line at the tail, which closes the previous open line. A
+write is combinable when its memory window has ``MEM_CTRL.COMBINE`` set, it
+is not a barrier, and the port's hold limit is not zero.
+
+Commit
+~~~~~~
+
+Commit moves a fence through the ring. Committed lines are closed, can no
+longer merge or be superseded, and are sent in ring order. The following
+commit lines.
+
+======================================  =========================================
+Event                                   Lines committed
+======================================  =========================================
+last beat of a non-combinable write     every line, including the write's own
+read or configuration access            every line
+a write beat that finds the ring full   the oldest line, and the beat waits
+an uncommitted line reaches its         that line and every older line
+deadline
+======================================  =========================================
+
+A line's deadline is ``WCB_HOLD`` cycles after the W handshake of the oldest
+write in it. A line reaches its deadline no later than ``WCB_HOLD + 8``
+cycles after that handshake, which bounds how long a write is held. A
+superseding write passes the cancelled line's deadline on to its own line, so
+a doorbell that is rung continuously is still sent within the hold limit of
+its first pending value.
+
+Doorbell supersede
+~~~~~~~~~~~~~~~~~~
+
+A full-cover doorbell write is a single-beat write whose strobes cover
+exactly the four bytes of one doorbell and no other byte. When it arrives and
+the line that holds that doorbell's latest full-cover write is still
+uncommitted and not below the supersede floor, the four byte enables of the
+doorbell are cleared in that line, and the new write is then placed as any
+other write (merged into the open line or opening a new one). Any other write
+that touches a doorbell byte (a partial write, a write of several doorbells
+or a multi-beat write) raises the supersede floor to the tail, so no older
+write can be cancelled afterwards. A partial doorbell write therefore never
+supersedes and is never superseded past. A line whose byte enables are all
+clear is dead, is never sent and is freed when it reaches the head of the
+ring.
+
+Outcome at the device
+~~~~~~~~~~~~~~~~~~~~~
+
+The device receives the port's writes in host write order, less the bytes
+that were merged over or superseded. Stated exactly:
+
+- every byte that is enabled in a line when the line is committed is sent
+  once, with the line's data;
+- lines are sent in ring order, and the bytes of one line in address order;
+- a byte is overwritten in a line only by a later write to the same byte;
+- no write is reordered past another except that a full-cover doorbell write
+  removes an older full-cover write of the same doorbell.
+
+Each line is sent as one or more MWr TLPs, and consecutive lines whose
+addresses follow one another can share a TLP. TLP boundaries are chosen by
+the block within these rules:
+
+- the payload is at most the port's Max Payload Size and never crosses a
+  4 KB boundary of the PCIe address;
+- every DW between the first and the last is fully enabled;
+- a TLP longer than one DW has a first DW whose enables are 1111, 1110,
+  1100 or 1000 (bit ``i`` for byte ``i``) and a last DW whose enables are
+  1111, 0111, 0011 or 0001;
+- any other partly enabled DW is sent as its own 1-DW MWr;
+- a 1-DW MWr has Last BE 0000.
+
+MWr TLPs carry the port's requester ID and tag 0.
+
+Inbound path
+------------
+
+The receive parser takes one beat per cycle and routes each TLP by its type.
+
+=========================================  ======================================
+Received TLP                               Outcome
+=========================================  ======================================
+MWr, 1 DW, address in the MSI window       MSI-X write on the interrupt output
+MWr, other                                 DMA write on the port's AXI master
+MRd                                        DMA read, answered with CplD
+Cpl, CplD                                  completion of a host read
+ERR_COR, ERR_NONFATAL, ERR_FATAL message   error of the named class
+other message                              dropped and counted
+other non-posted request                   UR completion
+malformed TLP                              dropped, error raised
+=========================================  ======================================
+
+A TLP is malformed when its DW count differs from its header, length and
+digest, when a data TLP's payload exceeds the port's Max Payload Size, when a
+memory request crosses a 4 KB boundary, when a request of length 1 DW has a
+non-zero Last BE or a longer request has a zero First or Last BE, or when
+its format and type are not a TLP of the table above.
+
+DMA writes
+~~~~~~~~~~
+
+Each MWr becomes one AXI write on the port's master with ``AWID`` 0,
+``AWSIZE`` 5 (32 bytes), ``AWBURST`` INCR and ``AWADDR`` the MWr's DW
+address. ``AWLEN`` counts the 32-byte beats that the payload spans, and the
+payload is placed on its address lanes with ``WSTRB`` set for exactly the
+enabled bytes, First BE applying to the first DW and Last BE to the last. An
+MWr with First BE 0000 and length 1 (a zero-length write) issues no AXI
+write. A poisoned MWr (EP set) is dropped and never written. At least 16
+writes can be outstanding, and BRESPs return in order because the ID is
+constant.
+
+The count of returned BRESPs is the upstream fence. A DMA read, an MMIO read
+completion and an MSI-X write received after a DMA write leave only after
+that write's BRESP. Writes that issue no AXI write (MSI-X, zero-length,
+poisoned, malformed or dropped in containment) never wait for a BRESP and
+never delay later traffic.
+
+DMA reads and completions
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each MRd waits in a receive queue of ``RX_NP_DEPTH`` entries. When it leaves
+the queue ``rx_np_release`` pulses once. It is split into AXI reads of at most
+256 bytes that never cross a 256-byte boundary (``ARID`` 0, ``ARSIZE`` 5,
+INCR), each issued after every earlier inbound posted write has its BRESP, with
+up to 64 reads outstanding. The data is returned in CplD TLPs with the port's
+requester ID as completer ID, split at every multiple of the completion
+boundary (``PORT_LINK.CPL_BOUNDARY``, a power of two from the RCB up to the
+Max Payload Size) and at the request end. Each CplD carries the byte count
+still to be returned and the lower 7 bits of the address of its first byte.
+An RRESP error turns the rest of the request into one CA completion. A
+zero-length read is answered with one DW of undefined data, after the fence.
+An unsupported non-posted request gets a UR completion.
+
+Completions are sent only after every line of the port's buffer that was
+committed when the completion reached the head of its queue has been sent.
+They can pass writes that are still held for combining. If software needs a
+held write to reach the device before a later DMA read completion, it issues
+a barrier write first.
+
+MSI-X
+~~~~~
+
+A 1-DW MWr whose address hits the MSI window (``ODR_CTRL.MSI_EN`` set and
+``(address ^ MSI_BASE) & MSI_MASK`` zero) is offered on the interrupt-message
+output once every earlier inbound posted write of its port has its BRESP.
+Ports are served round robin.
+
+Errors and containment
+----------------------
+
+Errors
+~~~~~~
+
+Each port records errors in ``ERR_STATUS`` by type. ``ERR_CLASS`` marks a
+type fatal (1) or non-fatal (0), and ``ERR_TRIGGER`` selects the types that
+contain the port. Software trigger and link down always contain.
+
+====  ========================  =========  ========
+Code  Error                     Class      Contains
+====  ========================  =========  ========
+0     malformed TLP             fatal      yes
+1     ERR_FATAL message         fatal      yes
+2     ERR_NONFATAL message      non-fatal  no
+3     ERR_COR message           non-fatal  no
+4     inbound AXI error         fatal      yes
+5     transmit stall            fatal      yes
+6     completion timeout        non-fatal  no
+7     unexpected completion     non-fatal  no
+8     poisoned TLP received     non-fatal  no
+9     UR completion received    non-fatal  no
+10    CA completion received    non-fatal  no
+11    CRS completion received   non-fatal  no
+12    unsupported request       non-fatal  no
+13    software trigger          fatal      always
+14    link down                 fatal      always
+15    other message dropped     non-fatal  no
+====  ========================  =========  ========
+
+A transmit stall is work waiting on the port with no TLP granted for
+``STALL_TIMEOUT`` microseconds. The first error logged after the log is
+cleared captures its type and, where a TLP caused it, the TLP's four header
+DWs. The log holds until software clears it. ``err_irq`` is high while any
+port has a status bit set whose ``ERR_IRQ_EN`` bit is set.
+
+Containment
+~~~~~~~~~~~
+
+On a trigger the port enters containment. From the fourth cycle after the
+trigger no TLP starts on the port's transmit stream, and a TLP in progress is
+ended by its next beat, which carries ``tx_eop`` and ``tx_nullify``. The
+port's buffered writes, its NP queue and its completion buffer are
+discarded. Every outstanding tag fails at once and every AXI transaction of
+the port is answered exactly once with the error response. New AXI requests
+to the port get the error response without being forwarded. Inbound TLPs are
+accepted and dropped. DMA writes already issued are finished with zero
+strobes, and read data already requested is taken and discarded. With 16
+single-beat reads outstanding on the port, one per ID, with ``RREADY`` high
+and no read of another port ahead of them on the same ID, every one is
+answered within 64 cycles of the trigger. Because the R channel carries one
+beat per cycle, a larger number of owed beats takes correspondingly longer.
+
+When nothing of the port is outstanding on either AXI interface, the port
+reports drained. Release needs the link up, the port drained, and two
+register writes in order: ``CONTAIN_CTRL.ARM``, then
+``CONTAIN_CTRL.RELEASE``. It returns the port's queues, buffers and tags to
+their reset state and keeps logs, configuration, credit state and tag
+generations.
+
+Register map
+------------
+
+Registers are 32 bits wide. The global block is at offset 0x0000 and port
+``p`` has its block at ``0x1000 + 0x200 * p``. An access to an offset not
+listed, or to the block of a port that the build does not have, gets
+PSLVERR, and a read of it returns zero. Writes to read-only fields are
+ignored. Fields marked W1C are cleared by writing 1, and counters are
+cleared by any write. The software header ``sw/odr_regs.h`` gives the same
+layout as C definitions.
+
+Global block
+~~~~~~~~~~~~
+
+======  ================  ====  ========  ======================================
+Offset  Name              Type  Reset     Fields
+======  ================  ====  ========  ======================================
+0x000   ODR_ID            RO    4F445243  block identifier
+0x004   ODR_BUILD         RO    build     7:0 NUM_PORTS, 15:8 WCB_LINES,
+                                          23:16 tags per port, 31:24 DB_MAX
+0x008   ODR_CTRL          RW    0         0 ERR_ALL_ONES, 1 MSI_EN
+0x00C   ODR_IRQ_STATUS    RO    0         bit ``p``: port ``p`` raises err_irq
+0x010   MSI_BASE_LO       RW    0         31:2 address bits 31:2
+0x014   MSI_BASE_HI       RW    0         31:0 address bits 63:32
+0x018   MSI_MASK_LO       RW    0         31:2 mask bits 31:2
+0x01C   MSI_MASK_HI       RW    0         31:0 mask bits 63:32
+0x020   TICK_PRESCALE     RW    533       15:0 cycles per microsecond
+0x024   CPL_TIMEOUT       RW    50000     19:0 completion timeout, µs
+0x028   STALL_TIMEOUT     RW    1000      19:0 transmit stall limit, µs
+======  ================  ====  ========  ======================================
+
+Port block
+~~~~~~~~~~
+
+======  ================  ====  ========  ======================================
+Offset  Name              Type  Reset     Fields
+======  ================  ====  ========  ======================================
+0x000   PORT_CFG          RW    0         15:0 REQUESTER_ID, 23:16 SEC_BUS
+0x004   PORT_LINK         RW    0         2:0 MPS, 4 RCB128, 10:8 CPL_BOUNDARY
+0x010   MEM_AXI_LO        RW    0         31:12 AXI base bits 31:12
+0x014   MEM_AXI_HI        RW    0         31:0 AXI base bits 63:32
+0x018   MEM_PCIE_LO       RW    0         31:12 PCIe base bits 31:12
+0x01C   MEM_PCIE_HI       RW    0         31:0 PCIe base bits 63:32
+0x020   MEM_CTRL          RW    0         0 EN, 1 COMBINE, 13:8 SIZE_LOG2
+0x030   CFG_AXI_LO        RW    0         31:20 AXI base bits 31:20
+0x034   CFG_AXI_HI        RW    0         31:0 AXI base bits 63:32
+0x038   CFG_CTRL          RW    0         0 EN
+0x040   DB_BASE_LO        RW    0         31:12 AXI address bits 31:12
+0x044   DB_BASE_HI        RW    0         31:0 AXI address bits 63:32
+0x048   DB_CTRL           RW    0         0 EN, 11:8 STRIDE_LOG2, 22:16 COUNT
+0x050   WCB_HOLD          RW    256       15:0 hold limit in cycles, 0 turns
+                                          combining off
+0x060   CONTAIN_CTRL      WO    0         0 TRIGGER, 1 ARM, 2 RELEASE
+0x064   CONTAIN_STATUS    RO    0         0 CONTAINED, 1 DRAINED, 2 ARMED,
+                                          3 LINK_UP
+0x070   ERR_STATUS        W1C   0         bit per error code
+0x074   ERR_CLASS         RW    6033      bit per error code, 1 fatal
+0x078   ERR_TRIGGER       RW    6033      bit per error code, 1 contains;
+                                          bits 13 and 14 read as 1
+0x07C   ERR_IRQ_EN        RW    0         bit per error code
+0x080   ERR_LOG           RW    0         3:0 code, 8 HAS_HEADER, 31 VALID
+                                          (W1C clears the log)
+0x084   ERR_LOG_HDR0      RO    0         header DW0 of the logged TLP
+0x088   ERR_LOG_HDR1      RO    0         header DW1
+0x08C   ERR_LOG_HDR2      RO    0         header DW2
+0x090   ERR_LOG_HDR3      RO    0         header DW3
+0x0A0   CREDIT_P_LIMIT    RO    0         7:0 header, 19:8 data, 29 HDR_INF,
+                                          30 DATA_INF, 31 INIT
+0x0A4   CREDIT_P_USED     RO    0         7:0 header, 19:8 data consumed
+0x0A8   CREDIT_NP_LIMIT   RO    0         as CREDIT_P_LIMIT
+0x0AC   CREDIT_NP_USED    RO    0         as CREDIT_P_USED
+0x0B0   CREDIT_CPL_LIMIT  RO    0         as CREDIT_P_LIMIT
+0x0B4   CREDIT_CPL_USED   RO    0         as CREDIT_P_USED
+0x0B8   TAG_STATUS        RO    0         6:0 tags in use
+0x100   ERR_COUNT0..15    RC    0         one 32-bit counter per error code,
+                                          at 0x100 + 4 * code
+0x140   CNT_DB_WRITE      RC    0         write beats that touch a doorbell
+0x144   CNT_SUPERSEDE     RC    0         doorbell supersedes
+0x148   CNT_DB_TLP        RC    0         MWr TLPs with bytes of a doorbell line
+0x14C   CNT_MWR_TLP       RC    0         MWr TLPs sent
+0x150   CNT_MERGE         RC    0         write beats merged into an open line
+0x154   CNT_NP_REQ        RC    0         NP requests sent
+======  ================  ====  ========  ======================================
+
+MPS is coded as ``128 << code`` bytes, from 0 (128) to 5 (4096), and
+CPL_BOUNDARY as ``64 << code`` bytes, from 0 (64) to 6 (4096). A completion
+boundary below the RCB (64 bytes, or 128 with RCB128 set) acts as the RCB, and
+one above the Max Payload Size acts as the Max Payload Size. A line is a doorbell line when a write beat that touches a
+doorbell byte has been placed in it. Counters wrap at 2^32.
+
+Where requests meet
+-------------------
+
+This table gives the outcome wherever two requests can meet on one address
+or resource. Where it says the order is free, either outcome is correct.
+
+==============================================  ================================
+Case                                            Outcome
+==============================================  ================================
+read AR after a write's B, same port            the read observes the write
+read AR before a write's B, same port           order free
+writes of any IDs to one port                   device sees AXI W order
+two full-cover writes to one doorbell           the later value is sent, the
+                                                earlier may be cancelled
+partial write to a doorbell between two         neither full-cover write is
+full-cover writes                               cancelled
+write beat to the open line while its deadline  order free between merge and
+expires in the same cycle                       commit; the byte is sent once,
+                                                either in that line or in a new
+                                                one
+B of two ports for one ID                       AW order
+DMA completion against a write held for         completion may pass; a barrier
+combining                                       before the device's read orders
+                                                the write first
+completion and its timeout in the same cycle    the completion is applied first
+inbound posted write and a later MSI-X or       the MSI-X or read data waits for
+MMIO read completion                            the write's BRESP
+containment trigger during a TLP                the TLP ends with tx_nullify by
+                                                the fourth cycle
+==============================================  ================================
+
+Conditions of use
+-----------------
+
+- The data link layer returns non-posted receive credits only on
+  ``rx_np_release`` and advertises infinite completion credits.
+- Windows of all ports do not overlap, and every base is aligned as stated.
+- Registers of a window are changed only while no request to that window is
+  in flight.
+- ``s_axi_awsize`` and ``s_axi_arsize`` are at most 5.

@@ -1,0 +1,62 @@
+// Single-port RAM wrapper
+
+module odr_spram #(
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 512,
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              clk,
+    input  logic              ce,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [WIDTH-1:0]  wdata,
+    output logic [WIDTH-1:0]  rdata
+);
+
+  localparam int MACRO_W = 256;
+  localparam int COLUMNS = WIDTH / MACRO_W;
+  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096) && (WIDTH % MACRO_W == 0) &&
+      ((DEPTH == 64) || (DEPTH == 256));
+
+`ifdef ODR_ASAP7
+  if (USE_MACRO) begin : g_macro
+    // Columns of ASAP7 fakeram, one 256-bit slice each
+    for (genvar c = 0; c < COLUMNS; c++) begin : g_col
+      if (DEPTH == 64) begin : g_d64
+        fakeram7_64x256 u_ram (
+            .clk    (clk),
+            .ce_in  (ce),
+            .we_in  (we),
+            .addr_in(addr),
+            .wd_in  (wdata[c*MACRO_W+:MACRO_W]),
+            .rd_out (rdata[c*MACRO_W+:MACRO_W])
+        );
+      end else begin : g_d256
+        fakeram7_256x256 u_ram (
+            .clk    (clk),
+            .ce_in  (ce),
+            .we_in  (we),
+            .addr_in(addr),
+            .wd_in  (wdata[c*MACRO_W+:MACRO_W]),
+            .rd_out (rdata[c*MACRO_W+:MACRO_W])
+        );
+      end
+    end
+  end else begin : g_flops
+`else
+  begin : g_flops
+`endif
+    // Behavioural array, read data registered
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (ce && we) begin
+        mem[addr] <= wdata;
+      end
+      if (ce && !we) begin
+        rdata <= mem[addr];
+      end
+    end
+  end
+
+endmodule
