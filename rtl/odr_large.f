@@ -1,0 +1,3 @@
+-F odr.f
+-GNUM_PORTS=8
+-GWCB_LINES=32

@@ -1,0 +1,3 @@
+-F odr.f
+-GNUM_PORTS=2
+-GWCB_LINES=8

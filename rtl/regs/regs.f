@@ -1,0 +1,1 @@
+odr_regs.sv
