@@ -13,12 +13,12 @@ module odr_spram #(
     output logic [WIDTH-1:0]  rdata
 );
 
+`ifdef ODR_ASAP7
   localparam int MACRO_W = 256;
   localparam int COLUMNS = WIDTH / MACRO_W;
   localparam bit USE_MACRO = (DEPTH * WIDTH > 4096) && (WIDTH % MACRO_W == 0) &&
       ((DEPTH == 64) || (DEPTH == 256));
 
-`ifdef ODR_ASAP7
   if (USE_MACRO) begin : g_macro
     // Columns of ASAP7 fakeram, one 256-bit slice each
     for (genvar c = 0; c < COLUMNS; c++) begin : g_col

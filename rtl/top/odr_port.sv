@@ -3,7 +3,6 @@
 module odr_port
   import odr_pkg::*;
 #(
-    parameter int PORT = 0,
     parameter int WCB_LINES = 8,
     parameter int SEQ_W = 5
 ) (

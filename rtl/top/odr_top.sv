@@ -50,14 +50,20 @@ module odr_top
     input  logic                  apb_pwrite,
     input  logic [APB_DATA_W-1:0] apb_pwdata,
     input  logic [3:0]            apb_pstrb,
+    // verilator lint_off UNUSEDSIGNAL
+    // Protection attributes are accepted for APB4 compatibility and not checked
     input  logic [2:0]            apb_pprot,
+    // verilator lint_on UNUSEDSIGNAL
     output logic [APB_DATA_W-1:0] apb_prdata,
     output logic                  apb_pready,
     output logic                  apb_pslverr,
 
     // Interrupts
     output logic              msi_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The interrupt-message arbiter that takes this is not built yet
     input  logic              msi_ready,
+    // verilator lint_on UNUSEDSIGNAL
     output logic [PORT_W-1:0] msi_port,
     output logic [ADDR_W-1:0] msi_addr,
     output logic [31:0]       msi_data,
@@ -287,7 +293,6 @@ module odr_top
     assign m_axi_rready[p]  = dma_if.rready;
 
     odr_port #(
-        .PORT     (p),
         .WCB_LINES(WCB_LINES),
         .SEQ_W    (SEQ_W)
     ) u_port (

@@ -1,0 +1,8 @@
+# Structural checks after elaboration
+hierarchy -check -top odr_top
+proc
+flatten
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+tee -o /dev/stdout stat -top odr_top
