@@ -1,1 +1,2 @@
+odr_regs_port.sv
 odr_regs.sv

@@ -1,0 +1,383 @@
+// Port register block
+
+module odr_regs_port
+  import odr_pkg::*;
+#(
+    localparam int OFS_W  = 9,
+    localparam int WORD_W = OFS_W - 2
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic       [WORD_W-1:0] rd_word,
+    input  logic                    rd_en,
+    output logic                    rd_hit,
+    output logic       [      31:0] rd_data,
+    input  logic                    wr_en,
+    input  logic       [WORD_W-1:0] wr_word,
+    input  logic       [      31:0] wr_data,
+    input  logic       [       3:0] wr_strb,
+    input  port_stat_t              stat,
+    output port_cfg_t               cfg,
+    output logic                    irq_pending
+);
+
+  // Byte offsets in the port block
+  localparam logic [OFS_W-1:0] REG_PORT_CFG = 9'h000;
+  localparam logic [OFS_W-1:0] REG_PORT_LINK = 9'h004;
+  localparam logic [OFS_W-1:0] REG_MEM_AXI_LO = 9'h010;
+  localparam logic [OFS_W-1:0] REG_MEM_AXI_HI = 9'h014;
+  localparam logic [OFS_W-1:0] REG_MEM_PCIE_LO = 9'h018;
+  localparam logic [OFS_W-1:0] REG_MEM_PCIE_HI = 9'h01C;
+  localparam logic [OFS_W-1:0] REG_MEM_CTRL = 9'h020;
+  localparam logic [OFS_W-1:0] REG_CFG_AXI_LO = 9'h030;
+  localparam logic [OFS_W-1:0] REG_CFG_AXI_HI = 9'h034;
+  localparam logic [OFS_W-1:0] REG_CFG_CTRL = 9'h038;
+  localparam logic [OFS_W-1:0] REG_DB_BASE_LO = 9'h040;
+  localparam logic [OFS_W-1:0] REG_DB_BASE_HI = 9'h044;
+  localparam logic [OFS_W-1:0] REG_DB_CTRL = 9'h048;
+  localparam logic [OFS_W-1:0] REG_WCB_HOLD = 9'h050;
+  localparam logic [OFS_W-1:0] REG_CONTAIN_CTRL = 9'h060;
+  localparam logic [OFS_W-1:0] REG_CONTAIN_STATUS = 9'h064;
+  localparam logic [OFS_W-1:0] REG_ERR_STATUS = 9'h070;
+  localparam logic [OFS_W-1:0] REG_ERR_CLASS = 9'h074;
+  localparam logic [OFS_W-1:0] REG_ERR_TRIGGER = 9'h078;
+  localparam logic [OFS_W-1:0] REG_ERR_IRQ_EN = 9'h07C;
+  localparam logic [OFS_W-1:0] REG_ERR_LOG = 9'h080;
+  localparam logic [OFS_W-1:0] REG_ERR_LOG_HDR0 = 9'h084;
+  localparam logic [OFS_W-1:0] REG_ERR_LOG_HDR1 = 9'h088;
+  localparam logic [OFS_W-1:0] REG_ERR_LOG_HDR2 = 9'h08C;
+  localparam logic [OFS_W-1:0] REG_ERR_LOG_HDR3 = 9'h090;
+  localparam logic [OFS_W-1:0] REG_CREDIT_P_LIMIT = 9'h0A0;
+  localparam logic [OFS_W-1:0] REG_CREDIT_P_USED = 9'h0A4;
+  localparam logic [OFS_W-1:0] REG_CREDIT_NP_LIMIT = 9'h0A8;
+  localparam logic [OFS_W-1:0] REG_CREDIT_NP_USED = 9'h0AC;
+  localparam logic [OFS_W-1:0] REG_CREDIT_CPL_LIMIT = 9'h0B0;
+  localparam logic [OFS_W-1:0] REG_CREDIT_CPL_USED = 9'h0B4;
+  localparam logic [OFS_W-1:0] REG_TAG_STATUS = 9'h0B8;
+  localparam logic [OFS_W-1:0] REG_ERR_COUNT = 9'h100;
+  localparam logic [OFS_W-1:0] REG_EVENT_COUNT = 9'h140;
+
+  // Read-write registers
+  localparam int RW_PORT_CFG = 0;
+  localparam int RW_PORT_LINK = 1;
+  localparam int RW_MEM_AXI_LO = 2;
+  localparam int RW_MEM_AXI_HI = 3;
+  localparam int RW_MEM_PCIE_LO = 4;
+  localparam int RW_MEM_PCIE_HI = 5;
+  localparam int RW_MEM_CTRL = 6;
+  localparam int RW_CFG_AXI_LO = 7;
+  localparam int RW_CFG_AXI_HI = 8;
+  localparam int RW_CFG_CTRL = 9;
+  localparam int RW_DB_BASE_LO = 10;
+  localparam int RW_DB_BASE_HI = 11;
+  localparam int RW_DB_CTRL = 12;
+  localparam int RW_WCB_HOLD = 13;
+  localparam int RW_ERR_CLASS = 14;
+  localparam int RW_ERR_TRIGGER = 15;
+  localparam int RW_ERR_IRQ_EN = 16;
+  localparam int RW_REGS = 17;
+
+  typedef struct packed {
+    logic [OFS_W-1:0] offset;
+    logic [31:0]      writable;
+    logic [31:0]      reset_value;
+  } rw_reg_t;
+
+  // Software trigger and link down always contain, so their trigger bits are not stored
+  localparam logic [31:0] TRIGGER_ALWAYS = 32'h0000_6000;
+
+  localparam rw_reg_t RW_MAP[RW_REGS] = '{
+      '{offset: REG_PORT_CFG, writable: 32'h00FF_FFFF, reset_value: 32'd0},
+      '{offset: REG_PORT_LINK, writable: 32'h0000_0717, reset_value: 32'd0},
+      '{offset: REG_MEM_AXI_LO, writable: 32'hFFFF_F000, reset_value: 32'd0},
+      '{offset: REG_MEM_AXI_HI, writable: 32'hFFFF_FFFF, reset_value: 32'd0},
+      '{offset: REG_MEM_PCIE_LO, writable: 32'hFFFF_F000, reset_value: 32'd0},
+      '{offset: REG_MEM_PCIE_HI, writable: 32'hFFFF_FFFF, reset_value: 32'd0},
+      '{offset: REG_MEM_CTRL, writable: 32'h0000_3F03, reset_value: 32'd0},
+      '{offset: REG_CFG_AXI_LO, writable: 32'hFFF0_0000, reset_value: 32'd0},
+      '{offset: REG_CFG_AXI_HI, writable: 32'hFFFF_FFFF, reset_value: 32'd0},
+      '{offset: REG_CFG_CTRL, writable: 32'h0000_0001, reset_value: 32'd0},
+      '{offset: REG_DB_BASE_LO, writable: 32'hFFFF_F000, reset_value: 32'd0},
+      '{offset: REG_DB_BASE_HI, writable: 32'hFFFF_FFFF, reset_value: 32'd0},
+      '{offset: REG_DB_CTRL, writable: 32'h007F_0F01, reset_value: 32'd0},
+      '{offset: REG_WCB_HOLD, writable: 32'h0000_FFFF, reset_value: 32'd256},
+      '{offset: REG_ERR_CLASS, writable: 32'h0000_FFFF, reset_value: 32'(ERR_CLASS_RESET)},
+      '{
+          offset: REG_ERR_TRIGGER,
+          writable: 32'h0000_FFFF & ~TRIGGER_ALWAYS,
+          reset_value: 32'(ERR_TRIGGER_RESET) & ~TRIGGER_ALWAYS
+      },
+      '{offset: REG_ERR_IRQ_EN, writable: 32'h0000_FFFF, reset_value: 32'd0}
+  };
+
+  // Counter layout
+  localparam int EVENT_COUNTERS = 6;
+  localparam int COUNT_W = 32;
+  localparam int ERR_CODE_W = $clog2(ERR_TYPES);
+  localparam int ERR_COUNT_WORD = int'(REG_ERR_COUNT[OFS_W-1:2]);
+  localparam int EVENT_COUNT_WORD = int'(REG_EVENT_COUNT[OFS_W-1:2]);
+  localparam int CREDIT_TYPES = 3;
+
+  logic         [         OFS_W-1:0]              rd_offset;
+  logic         [              31:0]              rd_value;
+  logic         [ (1 << WORD_W)-1:0]              wr_select;
+  logic         [              31:0]              byte_mask;
+  logic         [       RW_REGS-1:0][       31:0] rw_q;
+  port_stat_t                                     stat_q;
+  logic                                           link_up_q;
+  logic                                           sw_trigger;
+
+  logic         [     ERR_TYPES-1:0]              err_event;
+  logic         [               3:0][       31:0] err_event_header;
+  logic                                           err_event_has_header;
+  logic         [     ERR_TYPES-1:0]              err_status;
+  logic         [     ERR_TYPES-1:0]              err_status_clear;
+  logic         [    ERR_CODE_W-1:0]              err_first_code;
+
+  logic                                           log_valid;
+  logic         [    ERR_CODE_W-1:0]              log_code;
+  logic                                           log_has_header;
+  logic         [               3:0][       31:0] log_header;
+  logic                                           log_clear;
+  logic                                           log_capture;
+
+  logic         [     ERR_TYPES-1:0][COUNT_W-1:0] err_count;
+  logic         [EVENT_COUNTERS-1:0]              event_pulse;
+  logic         [EVENT_COUNTERS-1:0][COUNT_W-1:0] event_count;
+
+  credit_stat_t [  CREDIT_TYPES-1:0]              credit;
+  logic         [  CREDIT_TYPES-1:0][       31:0] credit_limit;
+  logic         [  CREDIT_TYPES-1:0][       31:0] credit_used;
+
+  // Decode the write
+  always_comb begin
+    wr_select = '0;
+    wr_select[wr_word] = wr_en;
+    for (int i = 0; i < 4; i++) begin
+      byte_mask[8*i+:8] = {8{wr_strb[i]}};
+    end
+  end
+
+  // Store the read-write registers
+  for (genvar r = 0; r < RW_REGS; r++) begin : g_rw
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rw_q[r] <= RW_MAP[r].reset_value;
+      end else if (wr_select[RW_MAP[r].offset[OFS_W-1:2]]) begin
+        rw_q[r] <= (rw_q[r] & ~(byte_mask & RW_MAP[r].writable))
+            | (wr_data & byte_mask & RW_MAP[r].writable);
+      end
+    end
+  end
+
+  // Map the registers onto the port settings
+  assign cfg = '{
+          mem_en: rw_q[RW_MEM_CTRL][0],
+          mem_combine: rw_q[RW_MEM_CTRL][1],
+          mem_size_log2: rw_q[RW_MEM_CTRL][13:8],
+          mem_axi_base: {rw_q[RW_MEM_AXI_HI], rw_q[RW_MEM_AXI_LO][31:12]},
+          mem_pcie_base: {rw_q[RW_MEM_PCIE_HI], rw_q[RW_MEM_PCIE_LO][31:12]},
+          cfg_en: rw_q[RW_CFG_CTRL][0],
+          cfg_axi_base: {rw_q[RW_CFG_AXI_HI], rw_q[RW_CFG_AXI_LO][31:20]},
+          db_en: rw_q[RW_DB_CTRL][0],
+          db_base: {rw_q[RW_DB_BASE_HI], rw_q[RW_DB_BASE_LO][31:12]},
+          db_stride_log2: rw_q[RW_DB_CTRL][11:8],
+          db_count: rw_q[RW_DB_CTRL][16+:DB_CNT_W],
+          hold_limit: rw_q[RW_WCB_HOLD][15:0],
+          requester_id: rw_q[RW_PORT_CFG][15:0],
+          sec_bus: rw_q[RW_PORT_CFG][23:16],
+          mps: rw_q[RW_PORT_LINK][2:0],
+          rcb128: rw_q[RW_PORT_LINK][4],
+          cpl_boundary: rw_q[RW_PORT_LINK][10:8]
+      };
+
+  // Register the port status
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat_q    <= '0;
+      link_up_q <= 1'b0;
+    end else begin
+      stat_q    <= stat;
+      link_up_q <= stat_q.link_up;
+    end
+  end
+
+  // Raise local errors
+  assign sw_trigger = wr_select[REG_CONTAIN_CTRL[OFS_W-1:2]] && wr_strb[0] && wr_data[0];
+
+  always_comb begin
+    err_event                 = '0;
+    err_event[ERR_SW_TRIGGER] = sw_trigger;
+    err_event[ERR_LINK_DOWN]  = link_up_q && !stat_q.link_up;
+  end
+
+  // Only the software trigger and link down are raised here, and neither carries a TLP header
+  assign err_event_header     = '0;
+  assign err_event_has_header = 1'b0;
+
+  // Pick the lowest error code for the log
+  always_comb begin
+    err_first_code = '0;
+    for (int i = ERR_TYPES - 1; i >= 0; i--) begin
+      if (err_event[i]) begin
+        err_first_code = ERR_CODE_W'(i);
+      end
+    end
+  end
+
+  // Update the error status, a new error wins over the clear
+  assign err_status_clear = wr_select[REG_ERR_STATUS[OFS_W-1:2]]
+      ? (wr_data[ERR_TYPES-1:0] & byte_mask[ERR_TYPES-1:0]) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_status <= '0;
+    end else begin
+      err_status <= (err_status & ~err_status_clear) | err_event;
+    end
+  end
+
+  assign irq_pending = |(err_status & rw_q[RW_ERR_IRQ_EN][ERR_TYPES-1:0]);
+
+  // Capture the first error until software clears the log
+  assign log_clear   = wr_select[REG_ERR_LOG[OFS_W-1:2]] && wr_strb[3] && wr_data[31];
+  assign log_capture = (|err_event) && (!log_valid || log_clear);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_valid      <= 1'b0;
+      log_code       <= '0;
+      log_has_header <= 1'b0;
+      log_header     <= '0;
+    end else if (log_capture) begin
+      log_valid      <= 1'b1;
+      log_code       <= err_first_code;
+      log_has_header <= err_event_has_header;
+      log_header     <= err_event_header;
+    end else if (log_clear) begin
+      log_valid      <= 1'b0;
+      log_code       <= '0;
+      log_has_header <= 1'b0;
+      log_header     <= '0;
+    end
+  end
+
+  // Count errors
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_count <= '0;
+    end else begin
+      for (int i = 0; i < ERR_TYPES; i++) begin
+        if (wr_select[ERR_COUNT_WORD+i]) begin
+          err_count[i] <= COUNT_W'(err_event[i]);
+        end else begin
+          err_count[i] <= err_count[i] + COUNT_W'(err_event[i]);
+        end
+      end
+    end
+  end
+
+  // Gather traffic events in register order
+  assign event_pulse = {
+    stat_q.tx_evt.np_req,
+    stat_q.wcb_evt.merge,
+    stat_q.tx_evt.mwr_tlp,
+    stat_q.tx_evt.db_tlp,
+    stat_q.wcb_evt.supersede,
+    stat_q.wcb_evt.db_write
+  };
+
+  // Count an event that arrives with the clearing write, so that none is lost
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_count <= '0;
+    end else begin
+      for (int i = 0; i < EVENT_COUNTERS; i++) begin
+        if (wr_select[EVENT_COUNT_WORD+i]) begin
+          event_count[i] <= COUNT_W'(event_pulse[i]);
+        end else begin
+          event_count[i] <= event_count[i] + COUNT_W'(event_pulse[i]);
+        end
+      end
+    end
+  end
+
+  // Format the credit registers
+  assign credit = {stat_q.credit_cpl, stat_q.credit_np, stat_q.credit_p};
+
+  always_comb begin
+    for (int t = 0; t < CREDIT_TYPES; t++) begin
+      credit_limit[t] = {
+        credit[t].init,
+        credit[t].data_inf,
+        credit[t].hdr_inf,
+        9'd0,
+        credit[t].data_limit,
+        credit[t].hdr_limit
+      };
+      credit_used[t] = {12'd0, credit[t].data_used, credit[t].hdr_used};
+    end
+  end
+
+  // Select the read data
+  assign rd_offset = {rd_word, 2'b00};
+
+  always_comb begin
+    rd_value = '0;
+    rd_hit   = 1'b1;
+    if (rd_offset[OFS_W-1:6] == REG_ERR_COUNT[OFS_W-1:6]) begin
+      rd_value = err_count[rd_offset[5:2]];
+    end else if (rd_offset[OFS_W-1:5] == REG_EVENT_COUNT[OFS_W-1:5]) begin
+      rd_hit   = (rd_offset[4:2] < 3'(EVENT_COUNTERS));
+      rd_value = rd_hit ? event_count[rd_offset[4:2]] : '0;
+    end else begin
+      case (rd_offset)
+        REG_PORT_CFG:         rd_value = rw_q[RW_PORT_CFG];
+        REG_PORT_LINK:        rd_value = rw_q[RW_PORT_LINK];
+        REG_MEM_AXI_LO:       rd_value = rw_q[RW_MEM_AXI_LO];
+        REG_MEM_AXI_HI:       rd_value = rw_q[RW_MEM_AXI_HI];
+        REG_MEM_PCIE_LO:      rd_value = rw_q[RW_MEM_PCIE_LO];
+        REG_MEM_PCIE_HI:      rd_value = rw_q[RW_MEM_PCIE_HI];
+        REG_MEM_CTRL:         rd_value = rw_q[RW_MEM_CTRL];
+        REG_CFG_AXI_LO:       rd_value = rw_q[RW_CFG_AXI_LO];
+        REG_CFG_AXI_HI:       rd_value = rw_q[RW_CFG_AXI_HI];
+        REG_CFG_CTRL:         rd_value = rw_q[RW_CFG_CTRL];
+        REG_DB_BASE_LO:       rd_value = rw_q[RW_DB_BASE_LO];
+        REG_DB_BASE_HI:       rd_value = rw_q[RW_DB_BASE_HI];
+        REG_DB_CTRL:          rd_value = rw_q[RW_DB_CTRL];
+        REG_WCB_HOLD:         rd_value = rw_q[RW_WCB_HOLD];
+        REG_CONTAIN_CTRL:     rd_value = '0;
+        // No containment source is connected, so CONTAINED, DRAINED and ARMED read zero
+        REG_CONTAIN_STATUS:   rd_value = {28'd0, stat_q.link_up, 3'b000};
+        REG_ERR_STATUS:       rd_value = 32'(err_status);
+        REG_ERR_CLASS:        rd_value = rw_q[RW_ERR_CLASS];
+        REG_ERR_TRIGGER:      rd_value = rw_q[RW_ERR_TRIGGER] | TRIGGER_ALWAYS;
+        REG_ERR_IRQ_EN:       rd_value = rw_q[RW_ERR_IRQ_EN];
+        REG_ERR_LOG:          rd_value = {log_valid, 22'd0, log_has_header, 4'd0, log_code};
+        REG_ERR_LOG_HDR0:     rd_value = log_header[0];
+        REG_ERR_LOG_HDR1:     rd_value = log_header[1];
+        REG_ERR_LOG_HDR2:     rd_value = log_header[2];
+        REG_ERR_LOG_HDR3:     rd_value = log_header[3];
+        REG_CREDIT_P_LIMIT:   rd_value = credit_limit[0];
+        REG_CREDIT_P_USED:    rd_value = credit_used[0];
+        REG_CREDIT_NP_LIMIT:  rd_value = credit_limit[1];
+        REG_CREDIT_NP_USED:   rd_value = credit_used[1];
+        REG_CREDIT_CPL_LIMIT: rd_value = credit_limit[2];
+        REG_CREDIT_CPL_USED:  rd_value = credit_used[2];
+        // Tag tracking does not report its occupancy yet
+        REG_TAG_STATUS:       rd_value = '0;
+        default:              rd_hit = 1'b0;
+      endcase
+    end
+  end
+
+  // Register the read data, zero when not selected
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_data <= '0;
+    end else begin
+      rd_data <= rd_en ? rd_value : '0;
+    end
+  end
+
+endmodule
