@@ -33,7 +33,7 @@ elab:
 	done
 
 test:
-	ODR_BUILD_DIR=$(abspath $(BUILD))/sim $(PYTHON) -m pytest -v -rxXs dv/tests
+	ODR_BUILD_DIR=$(abspath $(BUILD))/sim $(PYTHON) -m pytest -v -rxXs
 
 model:
 	bash model/run_models.sh $(abspath $(BUILD))/model

@@ -418,7 +418,19 @@ A TLP is malformed when its DW count differs from its header, length and
 digest, when a data TLP's payload exceeds the port's Max Payload Size, when a
 memory request crosses a 4 KB boundary, when a request of length 1 DW has a
 non-zero Last BE or a longer request has a zero First or Last BE, or when
-its format and type are not a TLP of the table above.
+its format and type are not a TLP of the table above. Every check but the
+first is made on the header, so such a TLP is dropped before anything is
+forwarded. The DW count is known only at the TLP's end, because the receive
+path forwards a write without waiting for its last beat. An MWr that ends
+early therefore finishes its AXI write with zero strobes in the beats that
+were not received, and DWs past the header's length are discarded. The TLP is
+reported as malformed, which contains the port by default, and the bytes that
+were received in range stay written.
+
+Byte enables of a received MWr are applied as they are, including
+non-contiguous First and Last BE on requests longer than 2 DW. A memory
+request with a 4-DW header and an address below 4 GB is accepted and treated
+as if it had a 3-DW header.
 
 DMA writes
 ~~~~~~~~~~

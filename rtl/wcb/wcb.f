@@ -1,1 +1,3 @@
+odr_wcb_store.sv
+odr_wcb_deadline.sv
 odr_wcb.sv

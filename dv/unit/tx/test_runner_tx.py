@@ -8,8 +8,8 @@ import pytest
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
-REPO = Path(__file__).resolve().parents[2]
-UNIT = REPO / "dv" / "unit" / "tx"
+REPO = Path(__file__).resolve().parents[3]
+UNIT = Path(__file__).resolve().parent
 BUILD_DIR = Path(os.environ.get("ODR_BUILD_DIR", REPO / "build" / "sim")).resolve() / "unit_tx"
 SEED = int(os.environ.get("ODR_SEED", "1"))
 

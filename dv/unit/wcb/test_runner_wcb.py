@@ -1,0 +1,90 @@
+# Write-combining buffer test runner
+
+import os
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.check_results import get_results
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+BUILD_ROOT = Path(os.environ.get("ODR_BUILD_DIR", ROOT / "build")) / "wcb_unit"
+SEED = 1
+BUILDS = {"small": 8, "large": 32}
+TESTS = [
+    "test_merge_directed",
+    "test_noncombinable_split",
+    "test_hold_bound",
+    "test_random_traffic",
+    "test_desc_ahead",
+    "test_ring_full",
+    "test_barrier_order",
+    "test_dead_lines",
+    "test_bypass_throughput",
+]
+
+SOURCES = [
+    "rtl/pkg/odr_pkg.sv",
+    "rtl/if/odr_wr_if.sv",
+    "rtl/if/odr_line_if.sv",
+    "rtl/if/odr_seq_if.sv",
+    "rtl/lib/odr_fifo.sv",
+    "rtl/lib/odr_skid.sv",
+    "rtl/lib/odr_spram.sv",
+    "rtl/lib/odr_credit.sv",
+    "rtl/wcb/odr_wcb_store.sv",
+    "rtl/wcb/odr_wcb_deadline.sv",
+    "rtl/wcb/odr_wcb.sv",
+    "dv/checkers/odr_lib_checkers.sv",
+    "dv/checkers/odr_wcb_checker.sv",
+    "dv/unit/wcb/tb_wcb.sv",
+]
+
+_runners = {}
+
+
+def build(config):
+    """Build one configuration once per session."""
+    directory = BUILD_ROOT / config
+    if config not in _runners:
+        print(f"wcb: building the {config} configuration in {directory}", flush=True)
+        runner = get_runner("verilator")
+        runner.build(
+            sources=[ROOT / source for source in SOURCES],
+            hdl_toplevel="tb_wcb",
+            parameters={"WCB_LINES": BUILDS[config]},
+            build_args=["--assert", "-Wno-fatal", "-CFLAGS", "-O2"],
+            build_dir=directory,
+        )
+        _runners[config] = runner
+    return directory, _runners[config]
+
+
+def run(config, testcase):
+    directory, runner = build(config)
+    print(f"wcb: running {testcase} on the {config} configuration", flush=True)
+    results = runner.test(
+        test_module="test_wcb",
+        testcase=testcase,
+        hdl_toplevel="tb_wcb",
+        build_dir=directory,
+        test_dir=directory / testcase,
+        test_args=[],
+        seed=SEED,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED + 1}"],
+        extra_env={"PYTHONPATH": str(HERE)},
+    )
+    total, failed = get_results(results)
+    assert total == 1 and failed == 0, f"{testcase} failed on the {config} configuration"
+
+
+@pytest.mark.parametrize("config", list(BUILDS))
+@pytest.mark.parametrize("testcase", TESTS)
+def test_wcb(config, testcase):
+    run(config, testcase)
+
+
+if __name__ == "__main__":
+    sys.exit(pytest.main([__file__, "-v", *sys.argv[1:]]))

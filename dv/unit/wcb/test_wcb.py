@@ -1,0 +1,397 @@
+# Write-combining buffer unit tests
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+from wcb_model import Beat, Line, barrier_deadlines, match_lines
+
+CLOCK_PS = 1876
+HOLD_SLACK = 8
+FULL_STRB = (1 << 32) - 1
+
+
+class WcbBench:
+    """Drives write beats, takes lines and records every handshake, one cycle at a time."""
+
+    def __init__(self, dut, seed=1, hold=256, gap=0.0, desc_pause=0.0, data_pause=0.0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.hold = hold
+        self.gap = gap
+        self.desc_pause = desc_pause
+        self.data_pause = data_pause
+        self.lines_total = int(dut.WCB_LINES.value)
+        self.seq_mod = 1 << (self.lines_total.bit_length() + 1)
+        self.pending = deque()
+        self.current = None
+        self.accepted = []
+        self.descs = []
+        self.datas = []
+        self.barrier_cycles = []
+        self.commit_cycles = []
+        self.db_events = 0
+        self.merge_events = 0
+        self.opened = 0
+        self.cycle = 0
+        self.ready_low = 0
+        self.hold_desc = False
+        self.hold_data = False
+        self.last_tail = 0
+        self.last_commit = 0
+        self.trace = False
+        self.wr_fire = False
+        self.desc_ready = False
+        self.data_ready = False
+
+    async def start(self, clock=True):
+        dut = self.dut
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        dut.rst_n.value = 0
+        dut.hold_limit.value = self.hold
+        self.idle_write()
+        dut.desc_ready.value = 0
+        dut.data_ready.value = 0
+        await ClockCycles(dut.clk, 5)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.task = cocotb.start_soon(self.run())
+
+    def stop(self):
+        self.task.cancel()
+
+    def idle_write(self):
+        dut = self.dut
+        dut.wr_valid.value = 0
+        dut.wr_addr.value = 0
+        dut.wr_data.value = 0
+        dut.wr_strb.value = 0
+        dut.wr_first.value = 0
+        dut.wr_last.value = 0
+        dut.wr_combine.value = 0
+        dut.wr_barrier.value = 0
+        dut.wr_db_touch.value = 0
+
+    def present(self, beat):
+        dut = self.dut
+        dut.wr_valid.value = 1
+        dut.wr_addr.value = beat.addr
+        dut.wr_data.value = beat.data
+        dut.wr_strb.value = beat.strb
+        dut.wr_first.value = int(beat.first)
+        dut.wr_last.value = int(beat.last)
+        dut.wr_combine.value = int(beat.combine)
+        dut.wr_barrier.value = int(beat.barrier)
+        dut.wr_db_touch.value = int(beat.db_touch)
+
+    def write(self, beats):
+        self.pending.extend(beats)
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self.sample_outputs()
+            self.drive()
+            await ReadOnly()
+            self.predict_handshakes()
+
+    def sample_outputs(self):
+        """Record registered outputs, which were updated by the last rising edge."""
+        dut = self.dut
+        if self.trace:
+            dut._log.info("cycle %d: wr %d/%d tail %d commit %d sent %d desc %d data %d",
+                          self.cycle, int(dut.wr_valid.value), int(dut.wr_ready.value),
+                          int(dut.seq_tail.value), int(dut.seq_commit.value),
+                          int(dut.seq_sent.value), int(dut.desc_valid.value),
+                          int(dut.data_valid.value))
+        if int(dut.wr_barrier_done.value):
+            self.barrier_cycles.append(self.cycle)
+        self.db_events += int(dut.evt_db_write.value)
+        self.merge_events += int(dut.evt_merge.value)
+        assert not int(dut.evt_supersede.value), "supersede pulsed in a build without it"
+        tail = int(dut.seq_tail.value)
+        commit = int(dut.seq_commit.value)
+        self.opened += (tail - self.last_tail) % self.seq_mod
+        if commit != self.last_commit:
+            self.commit_cycles.append(self.cycle)
+        self.last_tail = tail
+        self.last_commit = commit
+
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+
+        # Retire the beat taken at the last rising edge
+        if self.wr_fire:
+            self.accepted.append(self.current)
+            self.current = None
+
+        # Present the next write beat
+        if self.current is None:
+            if self.pending and rng.random() >= self.gap:
+                self.current = self.pending.popleft()
+                self.present(self.current)
+            else:
+                self.idle_write()
+
+        # Pause the transmit side at random
+        self.desc_ready = not (self.hold_desc or rng.random() < self.desc_pause)
+        self.data_ready = not (self.hold_data or rng.random() < self.data_pause)
+        dut.desc_ready.value = int(self.desc_ready)
+        dut.data_ready.value = int(self.data_ready)
+
+    def predict_handshakes(self):
+        """Work out the transfers of the coming rising edge from the settled inputs."""
+        dut = self.dut
+        self.wr_fire = False
+        if self.current is not None:
+            if int(dut.wr_ready.value):
+                self.wr_fire = True
+                self.current.cycle = self.cycle
+            else:
+                self.ready_low += 1
+        if self.desc_ready and int(dut.desc_valid.value):
+            self.descs.append(Line(addr=int(dut.desc_addr.value), be=int(dut.desc_be.value),
+                                   db=bool(int(dut.desc_db.value)), desc_cycle=self.cycle))
+        if self.data_ready and int(dut.data_valid.value):
+            self.datas.append((int(dut.data.value), self.cycle))
+
+    async def drain(self, limit=None):
+        """Wait until every beat is in and every line has left."""
+        dut = self.dut
+        limit = limit or (self.hold + 2000 + 40 * len(self.pending))
+        for _ in range(limit):
+            await FallingEdge(dut.clk)
+            if self.pending or self.current is not None or self.wr_fire:
+                continue
+            tail = int(dut.seq_tail.value)
+            if tail == int(dut.seq_sent.value) and tail == int(dut.seq_commit.value):
+                await ClockCycles(dut.clk, 4)
+                return
+        raise AssertionError(f"buffer did not drain in {limit} cycles: tail {int(dut.seq_tail.value)}"
+                             f", commit {int(dut.seq_commit.value)}, sent {int(dut.seq_sent.value)}")
+
+    def lines(self):
+        assert len(self.descs) == len(self.datas), (
+            f"{len(self.descs)} descriptors but {len(self.datas)} data lines")
+        out = []
+        for desc, (data, cycle) in zip(self.descs, self.datas):
+            desc.data = data
+            desc.data_cycle = cycle
+            out.append(desc)
+        return out
+
+    def check(self):
+        log = self.dut._log
+        lines = self.lines()
+        log.info("Checking %d beats against %d lines", len(self.accepted), len(lines))
+        line_of_beat = match_lines(self.accepted, lines, self.hold)
+
+        # Check counter events
+        db_beats = sum(1 for beat in self.accepted if beat.db_touch)
+        assert self.db_events == db_beats, f"{self.db_events} db_write pulses for {db_beats} beats"
+        merges = len(self.accepted) - self.opened
+        assert self.merge_events == merges, (
+            f"{self.merge_events} merge pulses, {len(self.accepted)} beats in {self.opened} lines")
+
+        # Check barrier completions
+        targets = barrier_deadlines(self.accepted, line_of_beat)
+        assert len(self.barrier_cycles) == len(targets), (
+            f"{len(self.barrier_cycles)} barrier_done pulses for {len(targets)} barriers")
+        for number, (target, cycle) in enumerate(zip(targets, self.barrier_cycles)):
+            if target >= 0:
+                taken = lines[target].data_cycle
+                assert cycle > taken, (
+                    f"barrier {number} done at cycle {cycle}, its line {target} taken at {taken}")
+        log.info("Matched %d lines, %d merges, %d barriers", len(lines), merges, len(targets))
+        return lines
+
+
+def beat_data(rng):
+    return rng.getrandbits(256)
+
+
+def random_strb(rng):
+    choice = rng.random()
+    if choice < 0.4:
+        return FULL_STRB
+    if choice < 0.7:
+        return 0xF << (4 * rng.randrange(8))
+    if choice < 0.97:
+        return rng.getrandbits(32)
+    return 0
+
+
+def make_write(rng, addr, count, combine=True, barrier=False, db_touch=False, strb=None):
+    beats = []
+    for index in range(count):
+        beats.append(Beat(addr=addr + index, data=beat_data(rng),
+                          strb=random_strb(rng) if strb is None else strb,
+                          first=index == 0, last=index == count - 1, combine=combine,
+                          barrier=barrier, db_touch=db_touch))
+    return beats
+
+
+def random_writes(rng, count, base=0x4000_0000, lines=6, barrier_rate=0.04):
+    writes = []
+    for _ in range(count):
+        addr = (base + rng.randrange(2 * lines)) & ((1 << 59) - 1)
+        beats = rng.choice((1, 1, 1, 2, 2, 3, 4))
+        barrier = rng.random() < barrier_rate
+        writes.append(make_write(rng, addr, beats, combine=rng.random() < 0.6, barrier=barrier,
+                                 db_touch=rng.random() < 0.1))
+    return writes
+
+
+@cocotb.test()
+async def test_merge_directed(dut):
+    """Combinable beats to one line merge, and a barrier closes and sends them."""
+    bench = WcbBench(dut, seed=2, hold=2000)
+    await bench.start()
+    rng = bench.rng
+    base = 0x1234_5670
+    for dw in range(8):
+        bench.write(make_write(rng, base, 1, strb=0xF << (4 * dw)))
+    bench.write(make_write(rng, base + 1, 1, strb=FULL_STRB))
+    bench.write(make_write(rng, base + 8, 1, combine=False, barrier=True, strb=FULL_STRB))
+    dut._log.info("Sent nine combinable beats and one barrier")
+    await bench.drain()
+    lines = bench.check()
+    assert len(lines) == 2, f"expected 2 lines, got {len(lines)}"
+    assert lines[0].be == (1 << 64) - 1, f"first line enables {lines[0].be:#x}"
+    assert bench.merge_events == 8
+
+
+@cocotb.test()
+async def test_noncombinable_split(dut):
+    """Non-combinable writes to one line each take their own line."""
+    bench = WcbBench(dut, seed=3, hold=2000)
+    await bench.start()
+    rng = bench.rng
+    for _ in range(12):
+        bench.write(make_write(rng, 0x800, 1, combine=False))
+    bench.write(make_write(rng, 0x802, 2, combine=False, strb=FULL_STRB))
+    await bench.drain()
+    lines = bench.check()
+    live = sum(1 for beat in bench.accepted[:12] if beat.strb)
+    assert len(lines) == live + 1, f"expected {live + 1} lines, got {len(lines)}"
+
+
+@cocotb.test()
+async def test_hold_bound(dut):
+    """A held line is committed between its hold limit and eight cycles after it."""
+    for number, hold in enumerate((1, 2, 5, 17, 300)):
+        bench = WcbBench(dut, seed=4, hold=hold)
+        await bench.start(clock=number == 0)
+        bench.write(make_write(bench.rng, 0x40, 1, strb=FULL_STRB))
+        await bench.drain()
+        bench.check()
+        accepted = bench.accepted[0].cycle
+        committed = bench.commit_cycles[0]
+        delay = committed - accepted
+        dut._log.info("Hold %d: committed %d cycles after the handshake", hold, delay)
+        assert hold <= delay <= hold + HOLD_SLACK, f"hold {hold} committed after {delay} cycles"
+        bench.stop()
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random writes with random gaps and transmit pauses, across hold limits."""
+    for number, (seed, hold) in enumerate(((10, 256), (11, 0), (12, 3), (13, 40))):
+        bench = WcbBench(dut, seed=seed, hold=hold, gap=0.3, desc_pause=0.3, data_pause=0.3)
+        await bench.start(clock=number == 0)
+        for write in random_writes(bench.rng, 600):
+            bench.write(write)
+        dut._log.info("Seed %d, hold %d: queued %d beats", seed, hold, len(bench.pending))
+        await bench.drain()
+        bench.check()
+        bench.stop()
+
+
+@cocotb.test()
+async def test_desc_ahead(dut):
+    """Descriptors run several lines ahead of data."""
+    bench = WcbBench(dut, seed=20, hold=0)
+    await bench.start()
+    bench.hold_data = True
+    for index in range(6):
+        bench.write(make_write(bench.rng, 0x100 + 2 * index, 1, combine=False, strb=FULL_STRB))
+    await ClockCycles(dut.clk, 40)
+    ahead = len(bench.descs) - len(bench.datas)
+    dut._log.info("Descriptors taken with data held: %d", ahead)
+    assert ahead >= 4, f"only {ahead} descriptors ahead of data"
+    bench.hold_data = False
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
+async def test_ring_full(dut):
+    """A full ring stalls new lines, commits the oldest and resumes when a slot frees."""
+    bench = WcbBench(dut, seed=30, hold=5000)
+    await bench.start()
+    bench.hold_desc = True
+    bench.hold_data = True
+    total = bench.lines_total + 6
+    for index in range(total):
+        bench.write(make_write(bench.rng, 0x9000 + 2 * index, 1, strb=FULL_STRB))
+    await ClockCycles(dut.clk, 60)
+    dut._log.info("Accepted %d of %d beats with the transmit side held", len(bench.accepted),
+                  total)
+    assert len(bench.accepted) == bench.lines_total, "ring did not stop at its size"
+    assert int(dut.seq_commit.value) != int(dut.seq_sent.value), "oldest line not committed"
+    bench.hold_desc = False
+    bench.hold_data = False
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
+async def test_barrier_order(dut):
+    """Barrier completions follow the transmission of their lines, in order."""
+    bench = WcbBench(dut, seed=40, hold=64, gap=0.2, desc_pause=0.5, data_pause=0.5)
+    await bench.start()
+    for write in random_writes(bench.rng, 300, barrier_rate=0.3):
+        bench.write(write)
+    await bench.drain()
+    bench.check()
+    assert len(bench.barrier_cycles) > 50
+
+
+@cocotb.test()
+async def test_dead_lines(dut):
+    """Lines without enabled bytes are freed without reaching the transmit side."""
+    bench = WcbBench(dut, seed=50, hold=8, desc_pause=0.2, data_pause=0.2)
+    await bench.start()
+    for index in range(40):
+        strb = 0 if index % 3 else FULL_STRB
+        bench.write(make_write(bench.rng, 0x200 + 2 * index, 1, combine=False, strb=strb))
+    await bench.drain()
+    lines = bench.check()
+    assert len(lines) == 14, f"expected 14 live lines, got {len(lines)}"
+
+
+@cocotb.test()
+async def test_bypass_throughput(dut):
+    """One-DW non-combinable writes at one per cycle leave at one line per cycle."""
+    bench = WcbBench(dut, seed=60, hold=256)
+    await bench.start()
+    count = 400
+    for index in range(count):
+        bench.write(make_write(bench.rng, 0x10_0000 + 2 * index, 1, combine=False,
+                               strb=0xF << (4 * (index % 8))))
+    await bench.drain()
+    bench.check()
+    cycles = [cycle for _, cycle in bench.datas]
+    span = cycles[-1] - cycles[0] + 1
+    rate = count / span
+    dut._log.info("%d lines in %d cycles (%.3f per cycle), write ready low %d cycles", count,
+                  span, rate, bench.ready_low)
+    assert rate >= 0.99, f"line rate {rate:.3f} per cycle"
+    assert bench.ready_low == 0, f"write ready low for {bench.ready_low} cycles"

@@ -1,0 +1,93 @@
+// Write-combining deadline scan
+
+module odr_wcb_deadline #(
+    parameter  int LINES  = 8,
+    parameter  int SEQ_W  = 5,
+    parameter  int TIME_W = 17,
+    localparam int IDX_W  = $clog2(LINES)
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic [TIME_W-1:0] now,
+    input  logic [TIME_W-1:0] deadline    [LINES],
+    input  logic [ SEQ_W-1:0] commit,
+    input  logic [ SEQ_W-1:0] tail,
+    output logic              expire_valid,
+    output logic [ SEQ_W-1:0] expire_seq
+);
+
+  logic [LINES-1:0] uncommitted;
+  logic [LINES-1:0] reached;
+  logic [LINES-1:0] expired_q;
+  logic [LINES-1:0] pending;
+  logic [LINES-1:0] ordered;
+  logic [SEQ_W-1:0] uncommitted_count;
+  logic [IDX_W-1:0] commit_slot;
+  logic [IDX_W-1:0] youngest;
+  logic             found;
+
+  assign uncommitted_count = tail - commit;
+  assign commit_slot = commit[IDX_W-1:0];
+
+  // Mark slots holding uncommitted lines
+  always_comb begin
+    for (int slot = 0; slot < LINES; slot++) begin
+      logic [IDX_W-1:0] offset;
+      offset = IDX_W'(slot) - commit_slot;
+      uncommitted[slot] = SEQ_W'(offset) < uncommitted_count;
+    end
+  end
+
+  // Compare every deadline with the cycle count
+  // A deadline is at most 2^16 - 1 cycles ahead, so the sign of the 17-bit difference tells
+  // whether it has been reached.
+  always_comb begin
+    for (int slot = 0; slot < LINES; slot++) begin
+      logic [TIME_W-1:0] elapsed;
+      elapsed = now - deadline[slot];
+      reached[slot] = !elapsed[TIME_W-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expired_q <= '0;
+    end else begin
+      expired_q <= uncommitted & reached;
+    end
+  end
+
+  // Drop flags of lines committed since the compare
+  assign pending = expired_q & uncommitted;
+
+  // Rotate so that bit 0 is the oldest uncommitted line
+  always_comb begin
+    for (int offset = 0; offset < LINES; offset++) begin
+      ordered[offset] = pending[IDX_W'(offset)+commit_slot];
+    end
+  end
+
+  // Find the youngest expired line
+  always_comb begin
+    found = 1'b0;
+    youngest = '0;
+    for (int offset = 0; offset < LINES; offset++) begin
+      if (ordered[offset]) begin
+        found = 1'b1;
+        youngest = IDX_W'(offset);
+      end
+    end
+  end
+
+  // Register the commit target
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expire_valid <= 1'b0;
+      expire_seq   <= '0;
+    end else begin
+      expire_valid <= found;
+      expire_seq   <= commit + SEQ_W'(youngest) + 1'b1;
+    end
+  end
+
+endmodule
