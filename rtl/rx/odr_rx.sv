@@ -1,0 +1,88 @@
+// Inbound path
+
+module odr_rx
+  import odr_pkg::*;
+  import odr_rx_pkg::*;
+(
+    input  logic             clk,
+    input  logic             rst_n,
+    // Only the Max Payload Size is read until completions and MSI-X are built.
+    // verilator lint_off UNUSEDSIGNAL
+    input  port_cfg_t        cfg,
+    input  glb_cfg_t         glb_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+           odr_tlp_if.snk    rx,
+           odr_axi_if.master dma,
+    output logic             rx_np_release
+);
+
+  localparam int IN_W = DATA_W + 3 + DW_IDX_W;
+
+  logic                    in_valid;
+  logic                    in_ready;
+  logic     [    IN_W-1:0] in_data;
+  logic     [  DATA_W-1:0] beat_data;
+  logic                    beat_sop;
+  logic                    beat_sop_pos;
+  logic                    beat_eop;
+  logic     [DW_IDX_W-1:0] beat_eop_dw;
+  logic                    parsed_valid;
+  logic                    parsed_ready;
+  rx_beat_t                parsed_beat;
+
+  // Error events have no consumer until the error unit is connected.
+  // verilator lint_off UNUSEDSIGNAL
+  rx_err_t                 err;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Receive register
+  odr_skid #(
+      .WIDTH(IN_W)
+  ) u_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rx.valid),
+      .in_ready (rx.ready),
+      .in_data  ({rx.data, rx.sop, rx.sop_pos, rx.eop, rx.eop_dw}),
+      .out_valid(in_valid),
+      .out_ready(in_ready),
+      .out_data (in_data)
+  );
+
+  assign {beat_data, beat_sop, beat_sop_pos, beat_eop, beat_eop_dw} = in_data;
+
+  // Parser
+  odr_rx_parse u_parse (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mps          (cfg.mps),
+      .msi_en       (glb_cfg.msi_en),
+      .msi_base     (glb_cfg.msi_base),
+      .msi_mask     (glb_cfg.msi_mask),
+      .in_valid     (in_valid),
+      .in_ready     (in_ready),
+      .in_data      (beat_data),
+      .in_sop       (beat_sop),
+      .in_sop_pos   (beat_sop_pos),
+      .in_eop       (beat_eop),
+      .in_eop_dw    (beat_eop_dw),
+      .out_valid    (parsed_valid),
+      .out_ready    (parsed_ready),
+      .out_beat     (parsed_beat),
+      .np_release   (rx_np_release),
+      .err_malformed(err.malformed),
+      .err_poisoned (err.poisoned)
+  );
+
+  // DMA write engine
+  odr_rx_dma u_dma (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (parsed_valid),
+      .in_ready    (parsed_ready),
+      .in_beat     (parsed_beat),
+      .dma         (dma),
+      .err_axi_resp(err.axi_resp)
+  );
+
+endmodule

@@ -1,0 +1,296 @@
+// DMA write engine
+
+module odr_rx_dma
+  import odr_pkg::*;
+  import odr_rx_pkg::*;
+(
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  rx_beat_t         in_beat,
+           odr_axi_if.master dma,
+    output logic             err_axi_resp
+);
+
+  localparam int W_ENTRY_W = 1 + STRB_W + DATA_W;
+  localparam int AW_ENTRY_W = (ADDR_W - 2) + AXI_LEN_W;
+  localparam logic [BEAT_DW_W-1:0] BEAT_DWS = BEAT_DW_W'(DW_PER_BEAT);
+
+  // Write in progress
+  logic [     DW_IDX_W-1:0] write_shift;
+  logic [     DW_IDX_W-1:0] write_first_lane;
+  logic [     DW_IDX_W-1:0] write_last_lane;
+  logic [              3:0] write_first_be;
+  logic [              3:0] write_last_be;
+  logic                     write_first;
+  logic                     write_open;
+  logic [    AXI_LEN_W-1:0] write_beats;
+  logic [    BEAT_DW_W-1:0] write_filled;
+  logic                     old_done;
+
+  // Step selection
+  logic                     tail;
+  logic                     old_go;
+  logic                     new_go;
+  logic                     old_emit;
+  logic                     old_tail;
+  logic                     new_emit;
+  logic                     split;
+  logic                     emit;
+  logic                     from_new;
+  logic                     advance;
+  logic                     take;
+  logic                     tail_take_ok;
+  logic                     carry_step;
+  logic [    BEAT_DW_W-1:0] old_filled;
+  logic [    BEAT_DW_W-1:0] new_filled;
+
+  // Emitted beat
+  logic [     DW_IDX_W-1:0] beat_shift;
+  logic [    BEAT_DW_W-1:0] beat_filled;
+  logic                     beat_first;
+  logic                     beat_final;
+  logic [     DW_IDX_W-1:0] beat_first_lane;
+  logic [     DW_IDX_W-1:0] beat_last_lane;
+  logic [              3:0] beat_first_be;
+  logic [              3:0] beat_last_be;
+  logic [       DATA_W-1:0] beat_data;
+  logic [       STRB_W-1:0] beat_strb;
+
+  // Queues and counters
+  logic                     w_push;
+  logic                     w_in_ready;
+  logic                     w_out_valid;
+  logic [    W_ENTRY_W-1:0] w_out_data;
+  logic                     aw_push;
+  logic                     aw_in_ready;
+  logic                     aw_out_valid;
+  logic [   AW_ENTRY_W-1:0] aw_out_data;
+  logic                     aw_room;
+  logic                     aw_fire;
+  logic                     b_fire;
+  logic [OUTSTANDING_W-1:0] outstanding;
+  logic [      FENCE_W-1:0] b_count;
+
+  function automatic logic [BEAT_DW_W-1:0] less_beat(input logic [BEAT_DW_W-1:0] filled);
+    return (filled > BEAT_DWS) ? filled - BEAT_DWS : '0;
+  endfunction
+
+  // Choose the step for this cycle
+  assign tail = (write_beats != '0) && !write_open;
+  assign old_go = in_valid && in_beat.old_wr && !old_done;
+  assign new_go = in_valid && in_beat.new_wr;
+  assign old_emit = old_go && (write_beats != '0);
+  assign old_tail = old_go && in_beat.old_end && ((write_beats - AXI_LEN_W'(old_emit)) != '0);
+  assign new_emit = new_go && !in_beat.wr.late_start;
+
+  // Two W beats from one receive beat, or a tail that still needs the old write, take the
+  // old part in a cycle of its own while the new part waits.
+  assign split = !tail && old_go && new_go && ((old_emit && new_emit) || old_tail);
+
+  assign emit = tail || old_emit || (new_emit && !split);
+  assign from_new = !tail && !split && new_emit;
+  assign tail_take_ok = !new_go || ((write_beats == AXI_LEN_W'(1)) && !new_emit);
+
+  always_comb begin
+    if (tail || split) begin
+      advance = w_in_ready;
+      take = tail && in_valid && w_in_ready && tail_take_ok && (!new_go || aw_in_ready);
+    end else begin
+      advance = in_valid && (!emit || w_in_ready) && (!new_go || aw_in_ready);
+      take = advance;
+    end
+  end
+
+  assign in_ready = take;
+  assign w_push = emit && advance;
+  assign aw_push = new_go && take;
+  assign carry_step = take || (split && advance);
+
+  // Lanes filled so far in the beat being built
+  assign old_filled = write_filled + in_beat.old_count;
+  assign new_filled = BEAT_DW_W'(in_beat.wr.first_lane) + in_beat.new_count;
+
+  always_comb begin
+    if (from_new) begin
+      beat_shift      = in_beat.wr.shift;
+      beat_filled     = new_filled;
+      beat_first      = 1'b1;
+      beat_final      = (in_beat.wr.awlen == '0);
+      beat_first_lane = in_beat.wr.first_lane;
+      beat_last_lane  = in_beat.wr.last_lane;
+      beat_first_be   = in_beat.wr.first_be;
+      beat_last_be    = in_beat.wr.last_be;
+    end else begin
+      beat_shift      = write_shift;
+      beat_filled     = tail ? write_filled : old_filled;
+      beat_first      = write_first;
+      beat_final      = (write_beats == AXI_LEN_W'(1));
+      beat_first_lane = write_first_lane;
+      beat_last_lane  = write_last_lane;
+      beat_first_be   = write_first_be;
+      beat_last_be    = write_last_be;
+    end
+  end
+
+  // Realign the payload onto its address lanes
+  odr_dw_rotate u_rotate (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .shift       (beat_shift),
+      .cur         (in_beat.data),
+      .step        (carry_step),
+      .preload     (1'b0),
+      .preload_data('0),
+      .out         (beat_data)
+  );
+
+  // Strobe the received lanes of the write
+  always_comb begin
+    for (int lane = 0; lane < DW_PER_BEAT; lane++) begin
+      logic [3:0] lane_be;
+      lane_be = 4'hF;
+      if (beat_first && (DW_IDX_W'(lane) == beat_first_lane)) begin
+        lane_be = lane_be & beat_first_be;
+      end
+      if (beat_final && (DW_IDX_W'(lane) == beat_last_lane)) begin
+        lane_be = lane_be & beat_last_be;
+      end
+      if ((BEAT_DW_W'(lane) >= beat_filled) ||
+          (beat_first && (DW_IDX_W'(lane) < beat_first_lane))) begin
+        lane_be = 4'h0;
+      end
+      beat_strb[4*lane+:4] = lane_be;
+    end
+  end
+
+  // Update the write in progress
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_shift      <= '0;
+      write_first_lane <= '0;
+      write_last_lane  <= '0;
+      write_first_be   <= '0;
+      write_last_be    <= '0;
+      write_first      <= 1'b0;
+      write_open       <= 1'b0;
+      write_beats      <= '0;
+      write_filled     <= '0;
+      old_done         <= 1'b0;
+    end else begin
+      if (tail && advance) begin
+        write_beats  <= write_beats - 1'b1;
+        write_filled <= '0;
+        write_first  <= 1'b0;
+      end
+
+      if (old_go && !tail && advance) begin
+        write_beats  <= write_beats - AXI_LEN_W'(old_emit);
+        write_filled <= old_emit ? less_beat(old_filled) : old_filled;
+        write_first  <= write_first && !old_emit;
+        write_open   <= !in_beat.old_end;
+      end
+
+      if (aw_push) begin
+        write_shift      <= in_beat.wr.shift;
+        write_first_lane <= in_beat.wr.first_lane;
+        write_last_lane  <= in_beat.wr.last_lane;
+        write_first_be   <= in_beat.wr.first_be;
+        write_last_be    <= in_beat.wr.last_be;
+        write_first      <= !new_emit;
+        write_open       <= !in_beat.new_end;
+        write_beats      <= in_beat.wr.awlen + AXI_LEN_W'(!new_emit);
+        write_filled     <= new_emit ? less_beat(new_filled) : new_filled;
+      end
+
+      if (take) begin
+        old_done <= 1'b0;
+      end else if (split && advance) begin
+        old_done <= 1'b1;
+      end
+    end
+  end
+
+  // W buffer
+  odr_fifo #(
+      .WIDTH(W_ENTRY_W),
+      .DEPTH(W_DEPTH)
+  ) u_w_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (w_push),
+      .in_ready (w_in_ready),
+      .in_data  ({beat_final, beat_strb, beat_data}),
+      .out_valid(w_out_valid),
+      .out_ready(dma.wready),
+      .out_data (w_out_data),
+      // The occupancy is not needed because in_ready gives the room.
+      // verilator lint_off PINCONNECTEMPTY
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // W is not held back for its AW. A slave may wait for WVALID before it raises AWREADY.
+  assign dma.wvalid = w_out_valid;
+  assign {dma.wlast, dma.wstrb, dma.wdata} = w_out_data;
+
+  // AW queue, issued up to the outstanding limit
+  odr_fifo #(
+      .WIDTH(AW_ENTRY_W),
+      .DEPTH(AW_DEPTH)
+  ) u_aw_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (aw_push),
+      .in_ready (aw_in_ready),
+      .in_data  ({in_beat.wr.addr, in_beat.wr.awlen}),
+      .out_valid(aw_out_valid),
+      .out_ready(dma.awready && aw_room),
+      .out_data (aw_out_data),
+      // The occupancy is not needed because in_ready gives the room.
+      // verilator lint_off PINCONNECTEMPTY
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign aw_room = (outstanding < OUTSTANDING_W'(DMA_WR_OUTSTANDING));
+  assign dma.awvalid = aw_out_valid && aw_room;
+  assign dma.awaddr = {aw_out_data[AW_ENTRY_W-1:AXI_LEN_W], 2'b00};
+  assign dma.awlen = aw_out_data[AXI_LEN_W-1:0];
+  assign dma.awid = '0;
+  assign dma.awsize = DMA_SIZE;
+  assign dma.awburst = AXI_BURST_INCR;
+  assign dma.awcache = DMA_CACHE;
+
+  // Outstanding writes and the BRESP fence
+  assign aw_fire = dma.awvalid && dma.awready;
+  assign b_fire = dma.bvalid && dma.bready;
+  // Take a BRESP only while a write is outstanding, to keep the fence count behind the AWs.
+  assign dma.bready = (outstanding != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding  <= '0;
+      b_count      <= '0;
+      err_axi_resp <= 1'b0;
+    end else begin
+      outstanding  <= outstanding + OUTSTANDING_W'(aw_fire) - OUTSTANDING_W'(b_fire);
+      b_count      <= b_count + FENCE_W'(b_fire);
+      err_axi_resp <= b_fire && (dma.bresp != AXI_OKAY);
+    end
+  end
+
+  // Read channels stay idle
+  assign dma.arvalid = 1'b0;
+  assign dma.arid = '0;
+  assign dma.araddr = '0;
+  assign dma.arlen = '0;
+  assign dma.arsize = DMA_SIZE;
+  assign dma.arburst = AXI_BURST_INCR;
+  assign dma.arcache = DMA_CACHE;
+  assign dma.rready = 1'b1;
+
+endmodule
