@@ -1,0 +1,476 @@
+# Odemira-RC downstream reference model
+
+import logging
+from dataclasses import dataclass, field
+
+OKAY = 0
+EXOKAY = 1
+SLVERR = 2
+DECERR = 3
+RESPONSE_NAMES = {OKAY: "OKAY", EXOKAY: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
+
+BURST_FIXED = 0
+BURST_INCR = 1
+BURST_WRAP = 2
+
+LINE_BYTES = 64
+BEAT_BYTES = 32
+CONFIG_WINDOW_BYTES = 1 << 20
+HOLD_MARGIN = 8
+
+# Cycles from the W handshake to the transmit stream beyond the hold limit, and from a barrier's B to
+# the device, allowed for the pipeline. They are testbench assumptions, not specified latencies.
+PIPELINE_SLACK = 48
+BARRIER_SLACK = 48
+
+
+@dataclass
+class MemoryWindow:
+    enabled: bool = False
+    combine: bool = False
+    size_log2: int = 12
+    axi_base: int = 0
+    pcie_base: int = 0
+
+    def hit(self, address):
+        mask = (1 << self.size_log2) - 1
+        return self.enabled and (address & ~mask) == (self.axi_base & ~mask)
+
+    def translate(self, address):
+        mask = (1 << self.size_log2) - 1
+        return (self.pcie_base & ~mask) | (address & mask)
+
+
+@dataclass
+class ConfigWindow:
+    enabled: bool = False
+    axi_base: int = 0
+
+    def hit(self, address):
+        mask = CONFIG_WINDOW_BYTES - 1
+        return self.enabled and (address & ~mask) == (self.axi_base & ~mask)
+
+
+@dataclass
+class Doorbells:
+    enabled: bool = False
+    base: int = 0
+    stride_log2: int = 2
+    count: int = 0
+
+    def index(self, address):
+        if not self.enabled or address < self.base:
+            return None
+        offset = address - self.base
+        number = offset >> self.stride_log2
+        if number >= self.count or offset & ((1 << self.stride_log2) - 1) >= 4:
+            return None
+        return number
+
+
+@dataclass
+class PortSettings:
+    memory: MemoryWindow = field(default_factory=MemoryWindow)
+    config: ConfigWindow = field(default_factory=ConfigWindow)
+    doorbells: Doorbells = field(default_factory=Doorbells)
+    hold: int = 256
+    requester_id: int = 0
+    sec_bus: int = 0
+    mps: int = 0
+    contained: bool = False
+
+
+@dataclass
+class HostWrite:
+    serial: int
+    awid: int
+    address: int
+    beats: int
+    size: int
+    burst: int
+    cache: int
+    cycle: int
+    port: int = None
+    kind: str = None
+    combinable: bool = False
+    barrier: bool = False
+    expected: object = None
+    received_beats: int = 0
+    last_w_cycle: int = 0
+    strobes: list = field(default_factory=list)
+    entries: list = field(default_factory=list)
+    doorbell_bytes: int = 0
+    doorbells_touched: set = field(default_factory=set)
+    last_chain: int = 0
+
+
+@dataclass
+class ByteWrite:
+    port: int
+    address: int
+    value: int
+    index: int
+    chain: int
+    cycle: int
+    busy: int
+    hold: int
+    serial: int
+    required: bool = True
+    received: bool = False
+    skipped: bool = False
+
+
+@dataclass
+class BarrierCheck:
+    port: int
+    chain: int
+    serial: int
+    cycle: int
+    busy: int
+
+
+class PortState:
+    def __init__(self):
+        self.beat_index = 0
+        self.chain = 0
+        self.open_line = None
+        self.commit_pending = True
+        self.history = {}
+        self.pointer = {}
+        self.last_in_chain = {}
+        self.outstanding = {}
+        self.max_chain_received = -1
+        self.doorbell_latest = {}
+
+
+class OdrModel:
+    def __init__(self, num_ports, log=None, busy=None):
+        self.num_ports = num_ports
+        self.log = log or logging.getLogger("cocotb.odr.model")
+        self.busy = busy or (lambda port: 0)
+        self.settings = [PortSettings() for _ in range(num_ports)]
+        self.err_all_ones = False
+        self.check_id_limit = False
+        self.errors = []
+        self.write_listeners = []
+        self.stats = {"writes": 0, "beats": 0, "bytes": 0, "received": 0, "barriers": 0, "barrier_early": 0}
+        self.reset()
+
+    def reset(self):
+        self.serial = 0
+        self.writes_waiting_w = []
+        self.pending_w = []
+        self.outstanding_b = {}
+        self.barrier_checks = []
+        self.ports = [PortState() for _ in range(self.num_ports)]
+
+    def error(self, message):
+        self.errors.append(message)
+        self.log.error(message)
+
+    # Decode
+    def decode(self, address):
+        for port, settings in enumerate(self.settings):
+            if settings.memory.hit(address):
+                return port, "memory"
+            if settings.config.hit(address):
+                return port, "config"
+        return None, None
+
+    def error_response(self):
+        return OKAY if self.err_all_ones else SLVERR
+
+    def expected_response(self, write):
+        if write.port is None:
+            return {DECERR, self.error_response()} if write.burst != BURST_INCR else {DECERR}
+        if write.burst != BURST_INCR or write.size > 5:
+            return {self.error_response()}
+        if self.settings[write.port].contained:
+            return None
+        if write.kind == "memory":
+            return {OKAY}
+        return None
+
+    # Host channel events
+    def aw(self, cycle, awid, address, length, size, burst, cache):
+        write = HostWrite(self.serial, awid, address, length + 1, size, burst, cache, cycle)
+        self.serial += 1
+        write.port, write.kind = self.decode(address)
+        write.barrier = not cache & 1
+        if write.port is not None:
+            settings = self.settings[write.port]
+            write.combinable = settings.memory.combine and not write.barrier and settings.hold != 0
+        write.expected = self.expected_response(write)
+
+        waiting = self.outstanding_b.setdefault(awid, [])
+        if self.check_id_limit and len(waiting) >= 4:
+            self.error(f"cycle {cycle}: AW of ID {awid} accepted with {len(waiting)} writes of that ID waiting for B")
+        waiting.append(write)
+        self.writes_waiting_w.append(write)
+        self.stats["writes"] += 1
+
+        pending, self.pending_w = self.pending_w, []
+        for beat in pending:
+            self.w(*beat)
+
+    def w(self, cycle, data, strobe, last):
+        if not self.writes_waiting_w:
+            self.pending_w.append((cycle, data, strobe, last))
+            return
+        write = self.writes_waiting_w[0]
+        beat = write.received_beats
+        write.received_beats += 1
+        write.last_w_cycle = cycle
+        write.strobes.append(strobe)
+        self.stats["beats"] += 1
+
+        expected_last = write.received_beats == write.beats
+        if bool(last) != expected_last:
+            self.error(f"cycle {cycle}: WLAST {int(last)} on beat {beat} of a {write.beats}-beat write")
+        if expected_last:
+            self.writes_waiting_w.pop(0)
+
+        if write.port is not None and write.kind == "memory" and write.burst == BURST_INCR:
+            self._memory_beat(write, beat, cycle, data, strobe)
+        if expected_last:
+            for listener in self.write_listeners:
+                listener(write)
+
+    def b(self, cycle, bid, bresp):
+        waiting = self.outstanding_b.get(bid)
+        if not waiting:
+            self.error(f"cycle {cycle}: B with ID {bid} and no write of that ID waiting")
+            return
+        write = waiting.pop(0)
+        where = f"cycle {cycle}: B of write {write.serial} (ID {bid} addr {write.address:#x})"
+        if write.received_beats < write.beats:
+            self.error(f"{where} before its last W beat")
+        elif cycle <= write.last_w_cycle:
+            self.error(f"{where} in the cycle of its last W beat")
+        if write.expected is not None and bresp not in write.expected:
+            names = "/".join(RESPONSE_NAMES[code] for code in sorted(write.expected))
+            self.error(f"{where}: BRESP {RESPONSE_NAMES[bresp]}, expected {names}")
+        if write.barrier and write.kind == "memory" and write.burst == BURST_INCR and write.port is not None:
+            self.stats["barriers"] += 1
+            check = BarrierCheck(write.port, write.last_chain, write.serial, cycle, self.busy(write.port))
+            if not self._barrier_done(check):
+                self.stats["barrier_early"] += 1
+                self.barrier_checks.append(check)
+
+    # Memory write beat into byte writes
+    def _memory_beat(self, write, beat, cycle, data, strobe):
+        port = write.port
+        settings = self.settings[port]
+        state = self.ports[port]
+        size_bytes = 1 << write.size
+        aligned = write.address & ~(size_bytes - 1)
+        beat_address = write.address if beat == 0 else aligned + beat * size_bytes
+        low = beat_address % BEAT_BYTES
+        high = (beat_address & ~(size_bytes - 1)) % BEAT_BYTES + size_bytes - 1
+        lanes = [lane for lane in range(low, high + 1) if strobe >> lane & 1]
+        beat_base = beat_address & ~(BEAT_BYTES - 1)
+        pcie_line = settings.memory.translate(beat_base) // LINE_BYTES
+
+        # Open a new line unless the beat can merge into the open one
+        merges = (
+            not state.commit_pending
+            and state.open_line == pcie_line
+            and (beat > 0 or write.combinable)
+        )
+        if not merges:
+            state.chain += 1
+            state.open_line = pcie_line
+        state.commit_pending = False
+
+        # Doorbell supersede and floor
+        doorbell_lanes = {}
+        for lane in lanes:
+            number = settings.doorbells.index(beat_base + lane)
+            if number is not None:
+                doorbell_lanes.setdefault(number, []).append(lane)
+        full_cover = (
+            write.beats == 1
+            and len(doorbell_lanes) == 1
+            and len(lanes) == 4
+            and len(next(iter(doorbell_lanes.values()))) == 4
+        )
+        if doorbell_lanes and not full_cover:
+            for latest in state.doorbell_latest.values():
+                latest[1] = False
+        superseded = None
+        if full_cover:
+            number = next(iter(doorbell_lanes))
+            latest = state.doorbell_latest.get(number)
+            if latest and latest[1]:
+                superseded = latest[0]
+
+        # Record the bytes
+        entries = []
+        for lane in lanes:
+            axi_address = beat_base + lane
+            pcie_address = settings.memory.translate(axi_address)
+            entry = ByteWrite(
+                port,
+                pcie_address,
+                (data >> (8 * lane)) & 0xFF,
+                state.beat_index,
+                state.chain,
+                cycle,
+                self.busy(port),
+                settings.hold,
+                write.serial,
+            )
+            previous = state.last_in_chain.get((state.chain, pcie_address))
+            if previous is not None:
+                self._release(state, previous)
+            state.last_in_chain[(state.chain, pcie_address)] = entry
+            state.history.setdefault(pcie_address, []).append(entry)
+            state.outstanding.setdefault(state.chain, {})[id(entry)] = entry
+            entries.append(entry)
+        write.entries.extend(entries)
+        write.last_chain = state.chain
+        state.beat_index += 1
+        self.stats["bytes"] += len(entries)
+
+        if superseded:
+            for entry in superseded:
+                self._release(state, entry)
+        if full_cover:
+            state.doorbell_latest[next(iter(doorbell_lanes))] = [entries, True]
+
+        # Commit every line after the last beat of a non-combinable write
+        if beat == write.beats - 1 and not write.combinable:
+            state.commit_pending = True
+            for latest in state.doorbell_latest.values():
+                latest[1] = False
+
+    def _release(self, state, entry):
+        if not entry.required:
+            return
+        entry.required = False
+        state.outstanding.get(entry.chain, {}).pop(id(entry), None)
+
+    # Device arrivals
+    def device_write(self, port, record, cycle=None):
+        state = self.ports[port]
+        arrival = record.cycle if cycle is None else cycle
+        busy_now = self.busy(port)
+        late = []
+        for address, value in record.bytes_written:
+            self.stats["received"] += 1
+            entry = self._match(state, port, address, value, arrival)
+            if entry is None:
+                continue
+            allowed = entry.hold + HOLD_MARGIN + PIPELINE_SLACK + (busy_now - entry.busy)
+            if arrival - entry.cycle > allowed:
+                late.append((entry, arrival - entry.cycle, allowed))
+        if late:
+            entry, delay, allowed = late[0]
+            self.error(
+                f"port {port} cycle {arrival}: byte {entry.address:#x} written at cycle {entry.cycle} "
+                f"reached the device after {delay} cycles, bound {allowed} (hold {entry.hold}), "
+                f"{len(late)} late bytes in this TLP"
+            )
+        self._check_barriers(arrival)
+
+    def _match(self, state, port, address, value, cycle):
+        history = state.history.get(address)
+        where = f"port {port} cycle {cycle}: byte {address:#x} = {value:#04x}"
+        if not history:
+            self.error(f"{where} was never written by the host")
+            return None
+        start = state.pointer.get(address, 0)
+        candidates = [index for index in range(start, len(history)) if history[index].value == value]
+        if not candidates:
+            values = [f"{entry.value:#04x}" for entry in history[start:]]
+            self.error(f"{where} does not match the host writes still pending there {values}")
+            return None
+        ordered = [index for index in candidates if history[index].chain >= state.max_chain_received]
+        chosen = ordered[0] if ordered else candidates[0]
+        entry = history[chosen]
+
+        # Bytes passed over must have been merged over or superseded
+        for skipped in history[start:chosen]:
+            skipped.skipped = True
+            if skipped.required:
+                self.error(
+                    f"{where} arrived but the committed value {skipped.value:#04x} written at cycle "
+                    f"{skipped.cycle} was never sent"
+                )
+                self._release(state, skipped)
+        state.pointer[address] = chosen + 1
+        entry.received = True
+        self._release(state, entry)
+
+        # Lines are sent in ring order
+        if entry.chain < state.max_chain_received:
+            self.error(
+                f"{where} (written at cycle {entry.cycle}) arrived after a byte of a younger line"
+            )
+            return entry
+        for chain in sorted(key for key in state.outstanding if key < entry.chain):
+            missing = list(state.outstanding[chain].values())
+            if missing:
+                first = min(missing, key=lambda item: item.index)
+                self.error(
+                    f"{where} (written at cycle {entry.cycle}) arrived before the older byte "
+                    f"{first.address:#x} = {first.value:#04x} written at cycle {first.cycle}, "
+                    f"{len(missing)} older bytes outstanding"
+                )
+                for item in missing:
+                    self._release(state, item)
+            del state.outstanding[chain]
+        state.max_chain_received = entry.chain
+        return entry
+
+    # Barrier B against device arrivals
+    def _barrier_done(self, check):
+        state = self.ports[check.port]
+        return not any(state.outstanding[chain] for chain in state.outstanding if chain <= check.chain)
+
+    def _check_barriers(self, cycle):
+        remaining = []
+        for check in self.barrier_checks:
+            if self._barrier_done(check):
+                continue
+            allowed = BARRIER_SLACK + (self.busy(check.port) - check.busy)
+            if cycle - check.cycle > allowed:
+                self.error(
+                    f"port {check.port} cycle {cycle}: barrier write {check.serial} got B at cycle "
+                    f"{check.cycle} but older bytes have not reached the device after {cycle - check.cycle} cycles"
+                )
+                continue
+            remaining.append(check)
+        self.barrier_checks = remaining
+
+    def tick(self, cycle):
+        if self.barrier_checks:
+            self._check_barriers(cycle)
+
+    # End of test
+    def pending(self):
+        return sum(len(table) for state in self.ports for table in state.outstanding.values())
+
+    def final_check(self, devices=None):
+        for awid, waiting in self.outstanding_b.items():
+            for write in waiting:
+                self.error(f"write {write.serial} (ID {awid} addr {write.address:#x}) never got a B")
+        for port, state in enumerate(self.ports):
+            for chain in sorted(state.outstanding):
+                for entry in sorted(state.outstanding[chain].values(), key=lambda item: item.index)[:8]:
+                    self.error(
+                        f"port {port}: byte {entry.address:#x} = {entry.value:#04x} written at cycle "
+                        f"{entry.cycle} never reached the device"
+                    )
+            if devices is None:
+                continue
+            memory = devices[port].memory
+            for address, history in state.history.items():
+                last = history[-1]
+                if memory.get(address) != last.value:
+                    seen = memory.get(address)
+                    self.error(
+                        f"port {port}: device byte {address:#x} is "
+                        f"{'unwritten' if seen is None else hex(seen)}, host last wrote {last.value:#04x}"
+                    )
+        return self.errors

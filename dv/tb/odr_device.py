@@ -1,0 +1,411 @@
+# Downstream link partner of one port
+
+import logging
+import struct
+from dataclasses import dataclass, field
+
+from cocotbext.pcie.core.tlp import Tlp, TlpType
+
+DW_PER_BEAT = 8
+HDR_RANGE = 1 << 8
+DATA_RANGE = 1 << 12
+
+FIRST_BE_LEGAL = {0xF, 0xE, 0xC, 0x8}
+LAST_BE_LEGAL = {0xF, 0x7, 0x3, 0x1}
+
+POSTED = "p"
+NON_POSTED = "np"
+COMPLETION = "cpl"
+CREDIT_TYPES = (POSTED, NON_POSTED, COMPLETION)
+
+MEMORY_WRITES = {TlpType.MEM_WRITE, TlpType.MEM_WRITE_64}
+MEMORY_READS = {TlpType.MEM_READ, TlpType.MEM_READ_64}
+COMPLETIONS = {TlpType.CPL, TlpType.CPL_DATA, TlpType.CPL_LOCKED, TlpType.CPL_LOCKED_DATA}
+
+
+def credit_type(tlp):
+    if tlp.fmt_type in MEMORY_WRITES or tlp.type & 0x18 == 0x10:
+        return POSTED
+    if tlp.fmt_type in COMPLETIONS:
+        return COMPLETION
+    return NON_POSTED
+
+
+def credit_need(tlp):
+    data = (tlp.length + 3) // 4 if tlp.has_data() else 0
+    return 1, data
+
+
+def fits(limit, consumed, need, size):
+    return (limit - (consumed + need)) % size <= size // 2
+
+
+def byte_enables(tlp):
+    enables = []
+    for index in range(tlp.length):
+        if index == 0:
+            enables.append(tlp.first_be)
+        elif index == tlp.length - 1:
+            enables.append(tlp.last_be)
+        else:
+            enables.append(0xF)
+    return enables
+
+
+def wire_to_bytes(dws):
+    header_dws = 4 if (dws[0] >> 29) & 1 else 3
+    header = b"".join(struct.pack(">I", dw) for dw in dws[:header_dws])
+    payload = b"".join(struct.pack("<I", dw) for dw in dws[header_dws:])
+    return header + payload, header_dws
+
+
+def tlp_to_wire(tlp):
+    raw = bytes(tlp.pack())
+    header_dws = tlp.get_header_size_dw()
+    dws = [struct.unpack(">I", raw[4 * index : 4 * index + 4])[0] for index in range(header_dws)]
+    dws += [struct.unpack("<I", raw[4 * index : 4 * index + 4])[0] for index in range(header_dws, len(raw) // 4)]
+    return dws
+
+
+@dataclass
+class CreditState:
+    hdr_limit: int = 0
+    data_limit: int = 0
+    hdr_infinite: bool = True
+    data_infinite: bool = True
+    hdr_consumed: int = 0
+    data_consumed: int = 0
+    hdr_withheld: int = 0
+    data_withheld: int = 0
+    initialized: bool = False
+
+
+@dataclass
+class ReceivedTlp:
+    tlp: Tlp
+    cycle: int
+    end_cycle: int
+    dws: list
+    nullified: bool = False
+    bytes_written: list = field(default_factory=list)
+
+
+class OdrDevice:
+    def __init__(self, dut, port, rng, log=None):
+        self.port = port
+        self.rng = rng
+        self.log = log or logging.getLogger(f"cocotb.odr.device{port}")
+        prefix = f"p{port}_"
+        self.tx_valid = getattr(dut, prefix + "tx_valid")
+        self.tx_ready = getattr(dut, prefix + "tx_ready")
+        self.tx_data = getattr(dut, prefix + "tx_data")
+        self.tx_sop = getattr(dut, prefix + "tx_sop")
+        self.tx_eop = getattr(dut, prefix + "tx_eop")
+        self.tx_eop_dw = getattr(dut, prefix + "tx_eop_dw")
+        self.tx_nullify = getattr(dut, prefix + "tx_nullify")
+        self.link_up = getattr(dut, prefix + "link_up")
+        self.fc = {
+            kind: (
+                getattr(dut, f"{prefix}fc_{kind}_valid"),
+                getattr(dut, f"{prefix}fc_{kind}_hdr"),
+                getattr(dut, f"{prefix}fc_{kind}_data"),
+            )
+            for kind in CREDIT_TYPES
+        }
+
+        self.requester_id = 0
+        self.mps_bytes = 128
+        self.ready_probability = 1.0
+        self.stall_length = 1
+        self.stall_left = 0
+        self.return_delay = 0
+        self.auto_return = True
+        self.withhold = False
+
+        self.memory = {}
+        self.received = []
+        self.errors = []
+        self.listeners = []
+        self.np_listeners = []
+        self.credit = {kind: CreditState() for kind in CREDIT_TYPES}
+        self.initial = {kind: (0, 0) for kind in CREDIT_TYPES}
+        self.pending_updates = {kind: [] for kind in CREDIT_TYPES}
+        self.pending_returns = []
+        self.busy_cycles = 0
+        self.beats = 0
+        self.tlps = 0
+        self.nullified = 0
+        self.link = False
+        self.reset_stream()
+
+    # Stream state
+    def reset_stream(self):
+        self.current = None
+        self.current_cycle = 0
+
+    def drive_idle(self):
+        self.tx_ready.value = 0
+        self.link_up.value = 0
+        for valid, hdr, data in self.fc.values():
+            valid.value = 0
+            hdr.value = 0
+            data.value = 0
+
+    def error(self, message):
+        text = f"port {self.port}: {message}"
+        self.errors.append(text)
+        self.log.error(text)
+
+    # Credit setup and control
+    def set_credits(self, kind, hdr, data):
+        self.initial[kind] = (hdr, data)
+
+    def bring_link_up(self):
+        self.link_up.value = 1
+        self.link = True
+        for kind in CREDIT_TYPES:
+            hdr, data = self.initial[kind]
+            state = CreditState(hdr_limit=hdr, data_limit=data, hdr_infinite=hdr == 0, data_infinite=data == 0)
+            state.initialized = True
+            self.credit[kind] = state
+            self.pending_updates[kind].append((hdr, data))
+        self.pending_returns.clear()
+
+    def take_link_down(self):
+        self.link_up.value = 0
+        self.link = False
+        for kind in CREDIT_TYPES:
+            self.credit[kind] = CreditState(hdr_infinite=False, data_infinite=False)
+            self.pending_updates[kind].clear()
+        self.pending_returns.clear()
+
+    def release_credits(self):
+        self.withhold = False
+        for kind, state in self.credit.items():
+            if state.hdr_withheld or state.data_withheld:
+                self._grant(kind, state.hdr_withheld, state.data_withheld)
+                state.hdr_withheld = 0
+                state.data_withheld = 0
+
+    def _grant(self, kind, hdr, data):
+        state = self.credit[kind]
+        if state.hdr_infinite and state.data_infinite:
+            return
+
+        # Keep an infinite field at zero so that a merged first update still reads as infinite
+        if not state.hdr_infinite:
+            state.hdr_limit = (state.hdr_limit + hdr) % HDR_RANGE
+        if not state.data_infinite:
+            state.data_limit = (state.data_limit + data) % DATA_RANGE
+        self.pending_updates[kind].append((state.hdr_limit, state.data_limit))
+
+    def available(self, kind):
+        state = self.credit[kind]
+        hdr = HDR_RANGE if state.hdr_infinite else (state.hdr_limit - state.hdr_consumed) % HDR_RANGE
+        data = DATA_RANGE if state.data_infinite else (state.data_limit - state.data_consumed) % DATA_RANGE
+        return hdr, data
+
+    # Per-cycle sample and drive, called right after the clock edge
+    def sample(self, cycle, in_reset):
+        if in_reset:
+            self.reset_stream()
+            return
+
+        valid = bool(self.tx_valid.value)
+        ready = bool(self.tx_ready.value)
+        if valid:
+            self.busy_cycles += 1
+        else:
+            hdr, data = self.available(POSTED)
+            if self.link and (hdr < 1 or data < self.mps_bytes // 16):
+                self.busy_cycles += 1
+        if valid and ready:
+            self._beat(cycle)
+
+    def drive(self, cycle):
+        # Return credits whose delay has run out
+        while self.pending_returns and self.pending_returns[0][0] <= cycle:
+            _, kind, hdr, data = self.pending_returns.pop(0)
+            if self.withhold:
+                self.credit[kind].hdr_withheld += hdr
+                self.credit[kind].data_withheld += data
+            else:
+                self._grant(kind, hdr, data)
+
+        # Offer one update per type and cycle
+        for kind, (valid, hdr_signal, data_signal) in self.fc.items():
+            queue = self.pending_updates[kind]
+            if queue and self.link:
+                hdr, data = queue.pop(0)
+                while queue:
+                    hdr, data = queue.pop(0)
+                valid.value = 1
+                hdr_signal.value = hdr
+                data_signal.value = data
+            else:
+                valid.value = 0
+
+        # Randomize tx_ready in stall bursts
+        if self.stall_left > 0:
+            self.stall_left -= 1
+            self.tx_ready.value = 0
+        elif self.ready_probability < 1.0 and self.rng.random() > self.ready_probability:
+            self.stall_left = self.rng.randint(0, self.stall_length - 1) if self.stall_length > 1 else 0
+            self.tx_ready.value = 0
+        else:
+            self.tx_ready.value = 1
+
+    # Beat reassembly and stream format
+    def _beat(self, cycle):
+        self.beats += 1
+        data = int(self.tx_data.value)
+        sop = bool(self.tx_sop.value)
+        eop = bool(self.tx_eop.value)
+        eop_dw = int(self.tx_eop_dw.value)
+        nullify = bool(self.tx_nullify.value)
+        dws = [(data >> (32 * index)) & 0xFFFFFFFF for index in range(DW_PER_BEAT)]
+
+        if sop and self.current is not None:
+            self.error(f"cycle {cycle}: sop inside a TLP that started at cycle {self.current_cycle}")
+            self.reset_stream()
+        if not sop and self.current is None:
+            self.error(f"cycle {cycle}: beat without sop outside a TLP")
+            return
+        if sop:
+            self.current = []
+            self.current_cycle = cycle
+            self._credit_check(dws)
+
+        if eop:
+            if any(dws[eop_dw + 1 :]):
+                self.error(f"cycle {cycle}: non-zero DWs above eop_dw {eop_dw}: {[hex(dw) for dw in dws]}")
+            self.current.extend(dws[: eop_dw + 1])
+            self._tlp_done(self.current, self.current_cycle, cycle, nullify)
+            self.reset_stream()
+        else:
+            self.current.extend(dws)
+
+    def _header_dws(self, dw0):
+        return 4 if (dw0 >> 29) & 1 else 3
+
+    def _credit_check(self, dws):
+        try:
+            raw, _ = wire_to_bytes(dws[: self._header_dws(dws[0])])
+            tlp = Tlp.unpack_header(raw)
+        except Exception:
+            return
+        kind = credit_type(tlp)
+        hdr, data = credit_need(tlp)
+        state = self.credit[kind]
+        if not state.initialized:
+            self.error(f"{kind} TLP sent before any credit update: {tlp!r}")
+        if not state.hdr_infinite and not fits(state.hdr_limit, state.hdr_consumed, hdr, HDR_RANGE):
+            self.error(f"{kind} header credits exceeded: limit {state.hdr_limit} consumed {state.hdr_consumed}")
+        if not state.data_infinite and not fits(state.data_limit, state.data_consumed, data, DATA_RANGE):
+            self.error(
+                f"{kind} data credits exceeded: limit {state.data_limit} consumed {state.data_consumed} need {data}"
+            )
+        state.hdr_consumed = (state.hdr_consumed + hdr) % HDR_RANGE
+        state.data_consumed = (state.data_consumed + data) % DATA_RANGE
+
+    def _refund(self, tlp):
+        kind = credit_type(tlp)
+        hdr, data = credit_need(tlp)
+        state = self.credit[kind]
+        state.hdr_consumed = (state.hdr_consumed - hdr) % HDR_RANGE
+        state.data_consumed = (state.data_consumed - data) % DATA_RANGE
+
+    # TLP decode and checks
+    def _tlp_done(self, dws, start, end, nullified):
+        if len(dws) < 3:
+            self.error(f"cycle {end}: TLP of {len(dws)} DWs")
+            return
+        header_dws = self._header_dws(dws[0])
+        try:
+            raw, _ = wire_to_bytes(dws)
+            tlp = Tlp.unpack(raw)
+        except Exception as exc:
+            self.error(f"cycle {end}: undecodable TLP {[hex(dw) for dw in dws]}: {exc}")
+            return
+
+        expected = header_dws + (tlp.length if tlp.has_data() else 0)
+        if len(dws) != expected:
+            self.error(f"cycle {end}: TLP has {len(dws)} DWs, header says {expected}: {tlp!r}")
+
+        record = ReceivedTlp(tlp, start, end, list(dws), nullified)
+        if nullified:
+            self.nullified += 1
+            self._refund(tlp)
+            self.log.info("port %d: nullified TLP %s dropped", self.port, tlp.fmt_type.name)
+            return
+
+        self.tlps += 1
+        self._check_request(tlp, header_dws, end)
+        kind = credit_type(tlp)
+        hdr, data = credit_need(tlp)
+        if self.auto_return:
+            self.pending_returns.append((end + self.return_delay, kind, hdr, data))
+
+        if tlp.fmt_type in MEMORY_WRITES:
+            self._apply_write(tlp, record, end)
+        else:
+            for listener in self.np_listeners:
+                listener(self.port, record)
+        self.received.append(record)
+        for listener in self.listeners:
+            listener(self.port, record)
+
+    def _check_request(self, tlp, header_dws, cycle):
+        where = f"cycle {cycle} {tlp.fmt_type.name} addr {tlp.address:#x}"
+        if int(tlp.tc) or int(tlp.attr) or tlp.th or tlp.td or int(tlp.at) or tlp.ln:
+            self.error(f"{where}: TC {int(tlp.tc)} attr {int(tlp.attr)} TH {tlp.th} TD {tlp.td} AT {int(tlp.at)}")
+        if tlp.fmt_type in COMPLETIONS:
+            return
+        if int(tlp.requester_id) != self.requester_id:
+            self.error(f"{where}: requester ID {int(tlp.requester_id):#06x}, expected {self.requester_id:#06x}")
+        if tlp.fmt_type not in MEMORY_WRITES | MEMORY_READS:
+            return
+
+        if tlp.address >> 32 and header_dws != 4:
+            self.error(f"{where}: 3-DW header for an address above 4 GB")
+        if not tlp.address >> 32 and header_dws != 3:
+            self.error(f"{where}: 4-DW header for an address below 4 GB")
+        if (tlp.address & 0xFFF) + 4 * tlp.length > 0x1000:
+            self.error(f"{where}: {tlp.length} DWs cross a 4 KB boundary")
+
+        if tlp.fmt_type not in MEMORY_WRITES:
+            return
+        if tlp.ep:
+            self.error(f"{where}: poisoned MWr")
+        if tlp.tag:
+            self.error(f"{where}: MWr tag {tlp.tag}, expected 0")
+        if 4 * tlp.length > self.mps_bytes:
+            self.error(f"{where}: payload of {4 * tlp.length} bytes exceeds MPS {self.mps_bytes}")
+        if tlp.length == 1:
+            if tlp.last_be:
+                self.error(f"{where}: 1-DW MWr with Last BE {tlp.last_be:04b}")
+            if not tlp.first_be:
+                self.log.warning("port %d: %s: 1-DW MWr with no byte enabled", self.port, where)
+        else:
+            if tlp.first_be not in FIRST_BE_LEGAL:
+                self.error(f"{where}: {tlp.length}-DW MWr with First BE {tlp.first_be:04b}")
+            if tlp.last_be not in LAST_BE_LEGAL:
+                self.error(f"{where}: {tlp.length}-DW MWr with Last BE {tlp.last_be:04b}")
+
+    def _apply_write(self, tlp, record, cycle):
+        written = []
+        for index, enables in enumerate(byte_enables(tlp)):
+            for lane in range(4):
+                if enables >> lane & 1:
+                    address = tlp.address + 4 * index + lane
+                    value = tlp.data[4 * index + lane]
+                    self.memory[address] = value
+                    written.append((address, value))
+        record.bytes_written = written
+
+    # Host-side helpers
+    def read_memory(self, address, length):
+        return bytes(self.memory.get(address + offset, 0) for offset in range(length))
+
+    def idle(self):
+        return self.current is None

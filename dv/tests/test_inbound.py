@@ -1,0 +1,1070 @@
+# Inbound DMA write tests
+
+import logging
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb_coverage.coverage import CoverPoint, coverage_db, coverage_section
+from cocotbext.apb import Apb4Bus, ApbMaster
+from cocotbext.axi import AxiBus, AxiRam
+from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
+from cocotbext.pcie.core.utils import PcieId
+
+ROOT = Path(__file__).resolve().parents[2]
+for folder in ("dv/tb", "dv/model"):
+    if str(ROOT / folder) not in sys.path:
+        sys.path.insert(0, str(ROOT / folder))
+
+from odr_inbound_model import (  # noqa: E402
+    AXI_BURST_INCR,
+    AXI_READ_SEGMENT,
+    AXI_SIZE_32B,
+    DMA_ARID,
+    ERR_CPL_UNEXP,
+    ERR_MALFORMED,
+    ERR_POISONED,
+    ERR_UNSUP_REQ,
+    InboundModel,
+    byte_enables,
+)
+from odr_regmap import RegMap  # noqa: E402
+from odr_rx_driver import RxDriver, dws_to_tlp, tlp_to_dws  # noqa: E402
+
+CLOCK_PS = 1876
+MODELLED_ERRORS = (ERR_MALFORMED, ERR_CPL_UNEXP, ERR_POISONED, ERR_UNSUP_REQ)
+MAX_LOGGED_ERRORS = 40
+
+# Keep the sparse host memory below 2^63 bytes because AxiRam takes its len()
+HOST_MEMORY_BYTES = 1 << 48
+
+
+REGS = RegMap()
+
+
+def port_reg(port, name):
+    return REGS.address(name, port)
+
+
+# Coverage
+
+def length_bin(length):
+    for low, high in ((1, 1), (2, 7), (8, 8), (9, 63), (64, 64), (65, 127), (128, 128)):
+        if low <= length <= high:
+            return (low, high)
+    return (129, 1024)
+
+
+def be_class(tlp):
+    if tlp.length == 1:
+        if tlp.first_be == 0:
+            return "zero"
+        if tlp.first_be == 0xF:
+            return "full"
+        return "contiguous" if tlp.first_be in (0x1, 0x2, 0x4, 0x8, 0x3, 0x6, 0xC, 0x7, 0xE) \
+            else "sparse"
+    if tlp.first_be == 0xF and tlp.last_be == 0xF:
+        return "full"
+    if tlp.first_be in (0xF, 0xE, 0xC, 0x8) and tlp.last_be in (0xF, 0x7, 0x3, 0x1):
+        return "contiguous"
+    return "sparse"
+
+
+LENGTH_BINS = [(1, 1), (2, 7), (8, 8), (9, 63), (64, 64), (65, 127), (128, 128)]
+
+inbound_cover = coverage_section(
+    CoverPoint("inbound.header_dws", xf=lambda info: info["header"], bins=[3, 4]),
+    CoverPoint("inbound.start_dw", xf=lambda info: info["start"], bins=[0, 4]),
+    CoverPoint("inbound.alignment", xf=lambda info: info["align"], bins=list(range(8))),
+    CoverPoint("inbound.length", xf=lambda info: info["length"], bins=LENGTH_BINS,
+               rel=lambda value, span: span[0] <= value <= span[1]),
+    CoverPoint("inbound.be_class", xf=lambda info: info["be"],
+               bins=["zero", "full", "contiguous", "sparse"]),
+    CoverPoint("inbound.digest", xf=lambda info: info["digest"], bins=[False, True]),
+    CoverPoint("inbound.poisoned", xf=lambda info: info["poisoned"], bins=[False, True]),
+    CoverPoint("inbound.outcome", xf=lambda info: info["outcome"],
+               bins=["write", "zero_length", "poisoned", "malformed", "read", "unsupported",
+                     "completion"]),
+)
+
+
+@inbound_cover
+def sample_cover(info):
+    pass
+
+
+def report_coverage(log):
+    log.info("Coverage summary")
+    for name in sorted(coverage_db):
+        if not name.startswith("inbound."):
+            continue
+        point = coverage_db[name]
+        missed = [str(key) for key, hits in point.detailed_coverage.items() if hits == 0]
+        log.info("  %-22s %5.1f %%  %s", name, point.cover_percentage,
+                 "missing " + ", ".join(missed) if missed else "")
+
+
+# TLP builders
+
+def make_mwr(rng, address, length, first_be=0xF, last_be=0xF, td=False, ep=False,
+             requester_id=0x0100):
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.MEM_WRITE_64 if address >> 32 else TlpType.MEM_WRITE
+    tlp.requester_id = PcieId.from_int(requester_id)
+    tlp.address = address & ~0x3
+    tlp.length = length
+    tlp.first_be = first_be
+    tlp.last_be = 0 if length == 1 else last_be
+    tlp.td = td
+    tlp.ep = ep
+    tlp.data = bytearray(rng.randbytes(4 * length))
+    return tlp
+
+
+def make_mrd(address, length, tag, first_be=0xF, last_be=0xF, requester_id=0x0100):
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
+    tlp.requester_id = PcieId.from_int(requester_id)
+    tlp.address = address & ~0x3
+    tlp.length = length
+    tlp.tag = tag
+    tlp.first_be = first_be
+    tlp.last_be = 0 if length == 1 else last_be
+    return tlp
+
+
+def make_np_other(kind, tag, requester_id=0x0100):
+    tlp = Tlp()
+    tlp.fmt_type = kind
+    tlp.requester_id = PcieId.from_int(requester_id)
+    tlp.tag = tag
+    tlp.length = 1
+    tlp.first_be = 0xF
+    tlp.address = 0x10
+    if kind in (TlpType.IO_WRITE, TlpType.CFG_WRITE_0):
+        tlp.data = bytearray(4)
+    return tlp
+
+
+def make_cpl(rng, tag, with_data):
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.CPL_DATA if with_data else TlpType.CPL
+    tlp.completer_id = PcieId.from_int(0x0200)
+    tlp.requester_id = PcieId.from_int(0x0000)
+    tlp.tag = tag
+    tlp.status = CplStatus.SC
+    if with_data:
+        tlp.length = 1
+        tlp.byte_count = 4
+        tlp.data = bytearray(rng.randbytes(4))
+    else:
+        tlp.byte_count = 4
+    return tlp
+
+
+def write_base(port, header):
+    if header == 4:
+        return 0x0000_0040_0000_0000 + (port << 32)
+    return 0x1000_0000 + (port << 24)
+
+
+def read_base(port):
+    return 0x2000_0000 + (port << 24)
+
+
+def random_address(rng, port, header, length, align=None, pages=64):
+    page = write_base(port, header) + rng.randrange(pages) * 0x1000
+    offset = rng.randrange(0, 0x1000 - 4 * length + 1) & ~0x3
+    if align is not None:
+        offset = (offset & ~0x1F) | (align << 2)
+        while offset + 4 * length > 0x1000:
+            offset -= 0x20
+    return page + offset
+
+
+def random_be(rng, length):
+    if length == 1:
+        return rng.randrange(1, 16), 0
+    return rng.randrange(1, 16), rng.randrange(1, 16)
+
+
+# DMA master checker
+
+class DmaChecker:
+    """Compare every AW, W and AR handshake of one DMA master with the model."""
+
+    def __init__(self, bench, port):
+        self.bench = bench
+        self.port = port
+        self.log = bench.log
+        signal = bench.signal(port)
+        self.names = ("awvalid", "awready", "awaddr", "awlen", "awsize", "awburst", "awid",
+                      "wvalid", "wready", "wdata", "wstrb", "wlast", "bvalid", "bready",
+                      "arvalid", "arready", "araddr", "arlen", "arsize", "arburst", "arid")
+        self.sig = {name: signal(f"m_axi_{name}") for name in self.names}
+        self.errors = []
+        self.clear()
+        cocotb.start_soon(self._run())
+
+    def clear(self):
+        self.expected = deque()
+        self.active = deque()
+        self.early = deque()
+        self.aw_count = 0
+        self.b_count = 0
+        self.w_cycles = []
+        self.w_stalls = []
+        self.ar_count = 0
+        self.max_outstanding = 0
+
+    def error(self, text):
+        if len(self.errors) < MAX_LOGGED_ERRORS:
+            self.log.error("port %d: %s", self.port, text)
+        self.errors.append(text)
+
+    def expect(self, write):
+        self.expected.append(write)
+
+    @property
+    def idle(self):
+        return not self.expected and not self.active and self.b_count == self.aw_count
+
+    def _value(self, name):
+        return int(self.sig[name].value)
+
+    def _aw(self):
+        addr = self._value("awaddr")
+        awlen = self._value("awlen")
+        self.aw_count += 1
+
+        # Resynchronise on the address so one stray write does not fail every later one
+        match = next((index for index, write in enumerate(list(self.expected)[:16])
+                      if write.addr == addr), None)
+        if match is None:
+            self.error(f"unexpected AW addr {addr:#x} len {awlen}")
+            self.active.append([None, 0, awlen])
+        else:
+            for _ in range(match):
+                self.error(f"{self.expected.popleft().label}: no AXI write before the next one")
+            write = self.expected.popleft()
+            seen = (addr, awlen, self._value("awsize"), self._value("awburst"),
+                    self._value("awid"))
+            want = (write.addr, write.awlen, write.awsize, write.awburst, write.awid)
+            if seen != want:
+                self.error(f"{write.label}: AW (addr, len, size, burst, id) expected "
+                           f"({want[0]:#x}, {want[1]}, {want[2]}, {want[3]}, {want[4]}), seen "
+                           f"({seen[0]:#x}, {seen[1]}, {seen[2]}, {seen[3]}, {seen[4]})")
+            self.active.append([write, 0, awlen])
+
+        while self.early and self.active:
+            self._check_beat(*self.early.popleft())
+
+    def _check_beat(self, data, strobe, last):
+        write, beat, awlen = self.active[0]
+        self.active[0][1] += 1
+        if write is None:
+            if last or beat >= awlen:
+                self.active.popleft()
+            return
+
+        if beat >= len(write.strobes):
+            self.error(f"{write.label}: beat {beat} past the end of the write")
+        else:
+            if strobe != write.strobes[beat]:
+                self.error(f"{write.label}: beat {beat} WSTRB expected "
+                           f"{write.strobes[beat]:#010x}, seen {strobe:#010x}")
+            lanes = data.to_bytes(32, "little")
+            expected = write.data[beat]
+            wrong = [lane for lane in range(32)
+                     if (write.strobes[beat] >> lane & 1) and lanes[lane] != expected[lane]]
+            if wrong:
+                self.error(f"{write.label}: beat {beat} data wrong on lanes {wrong[:8]}")
+        final = beat == awlen
+        if bool(last) != final:
+            self.error(f"{write.label}: beat {beat} WLAST {last} with AWLEN {awlen}")
+        if final or last:
+            self.active.popleft()
+
+    def _ar(self):
+        addr = self._value("araddr")
+        arlen = self._value("arlen")
+        self.ar_count += 1
+        first = addr & ~0x1F
+        end = first + 32 * (arlen + 1) - 1
+        if (self._value("arid"), self._value("arsize"), self._value("arburst")) != \
+                (DMA_ARID, AXI_SIZE_32B, AXI_BURST_INCR):
+            self.error(f"AR addr {addr:#x} has id/size/burst {self._value('arid')}/"
+                       f"{self._value('arsize')}/{self._value('arburst')}")
+        if first // AXI_READ_SEGMENT != end // AXI_READ_SEGMENT:
+            self.error(f"AR addr {addr:#x} len {arlen} crosses a 256-byte boundary")
+
+    async def _run(self):
+        clock = self.bench.clock
+        reset_n = self.bench.reset_n
+        while True:
+            await RisingEdge(clock)
+            if not reset_n.value:
+                self.clear()
+                continue
+
+            if self._value("awvalid") and self._value("awready"):
+                self._aw()
+
+            if self._value("wvalid") and not self._value("wready"):
+                self.w_stalls.append(self.bench.cycle)
+            elif self._value("wvalid"):
+                self.w_cycles.append(self.bench.cycle)
+                beat = (self._value("wdata"), self._value("wstrb"), self._value("wlast"))
+                if self.active:
+                    self._check_beat(*beat)
+                else:
+                    self.early.append(beat)
+                    if len(self.early) > 256:
+                        self.error("W beats without an AW")
+                        self.early.clear()
+
+            if self._value("bvalid") and self._value("bready"):
+                self.b_count += 1
+
+            if self._value("arvalid") and self._value("arready"):
+                self._ar()
+
+            self.max_outstanding = max(self.max_outstanding, self.aw_count - self.b_count)
+
+
+# Transmit stream sink and completion checker
+
+class CompletionChecker:
+    """Collect the transmit stream of one port and match completions to NP requests."""
+
+    def __init__(self, bench, port):
+        self.bench = bench
+        self.port = port
+        self.log = bench.log
+        signal = bench.signal(port)
+        self.tx_valid = signal("tx_valid")
+        self.tx_ready = signal("tx_ready")
+        self.tx_data = signal("tx_data")
+        self.tx_sop = signal("tx_sop")
+        self.tx_eop = signal("tx_eop")
+        self.tx_eop_dw = signal("tx_eop_dw")
+        self.tx_nullify = signal("tx_nullify")
+        self.tx_ready.value = 1
+        self.completer_id = 0
+        self.errors = []
+        self.clear()
+        cocotb.start_soon(self._run())
+
+    def clear(self):
+        self.pending = {}
+        self.words = None
+        self.received = 0
+
+    def error(self, text):
+        if len(self.errors) < MAX_LOGGED_ERRORS:
+            self.log.error("port %d: %s", self.port, text)
+        self.errors.append(text)
+
+    def expect_read(self, tlp, data, label):
+        offset = tlp.get_first_be_offset()
+        count = tlp.get_be_byte_count()
+        enables = byte_enables(tlp)[offset:offset + count]
+        self.pending[tlp.tag] = dict(kind="read", tlp=tlp, label=label, next=tlp.address + offset,
+                                     remaining=count, data=data, enables=enables,
+                                     collected=bytearray())
+
+    def expect_ur(self, tlp, label):
+        self.pending[tlp.tag] = dict(kind="ur", tlp=tlp, label=label)
+
+    @property
+    def idle(self):
+        return not self.pending
+
+    def _completion(self, cpl):
+        if cpl.fmt_type not in (TlpType.CPL, TlpType.CPL_DATA):
+            self.error(f"unexpected transmit TLP {cpl.fmt_type.name}")
+            return
+        state = self.pending.get(cpl.tag)
+        if state is None:
+            self.error(f"completion with tag {cpl.tag} matches no request")
+            return
+        request = state["tlp"]
+        label = state["label"]
+        if int(cpl.requester_id) != int(request.requester_id):
+            self.error(f"{label}: completion requester ID {int(cpl.requester_id):#06x}")
+        if int(cpl.completer_id) != self.completer_id:
+            self.error(f"{label}: completer ID expected {self.completer_id:#06x}, "
+                       f"seen {int(cpl.completer_id):#06x}")
+
+        if state["kind"] == "ur":
+            if cpl.fmt_type != TlpType.CPL or cpl.status != CplStatus.UR:
+                self.error(f"{label}: expected a UR completion, seen {cpl.fmt_type.name} "
+                           f"status {cpl.status.name}")
+            del self.pending[cpl.tag]
+            return
+
+        if cpl.fmt_type != TlpType.CPL_DATA or cpl.status != CplStatus.SC:
+            self.error(f"{label}: expected CplD SC, seen {cpl.fmt_type.name} {cpl.status.name}")
+            del self.pending[cpl.tag]
+            return
+        remaining = state["remaining"]
+        if cpl.byte_count != remaining:
+            self.error(f"{label}: byte count expected {remaining}, seen {cpl.byte_count}")
+        if cpl.lower_address != state["next"] & 0x7F:
+            self.error(f"{label}: lower address expected {state['next'] & 0x7F:#x}, "
+                       f"seen {cpl.lower_address:#x}")
+        skip = cpl.lower_address & 0x3
+        take = min(cpl.length * 4 - skip, remaining)
+        if (skip + take + 3) // 4 != cpl.length:
+            self.error(f"{label}: CplD length {cpl.length} DW for {take} bytes")
+        state["collected"] += bytes(cpl.data[skip:skip + take])
+        state["remaining"] -= take
+        state["next"] += take
+        if state["remaining"] <= 0:
+            # Compare only enabled bytes, because a completer need not return the others
+            wrong = [index for index, enabled in enumerate(state["enables"])
+                     if enabled and state["collected"][index] != state["data"][index]]
+            if wrong:
+                self.error(f"{label}: read data differs from memory at byte {wrong[0]}")
+            del self.pending[cpl.tag]
+
+    async def _run(self):
+        clock = self.bench.clock
+        reset_n = self.bench.reset_n
+        while True:
+            await RisingEdge(clock)
+            if not reset_n.value:
+                self.words = None
+                continue
+            if not (self.tx_valid.value and self.tx_ready.value):
+                continue
+
+            data = int(self.tx_data.value)
+            dws = [(data >> (32 * index)) & 0xFFFFFFFF for index in range(8)]
+            if self.tx_sop.value:
+                if self.words is not None:
+                    self.error("transmit TLP started before the previous ended")
+                self.words = []
+            if self.words is None:
+                self.error("transmit beat outside a TLP")
+                continue
+            if self.tx_eop.value:
+                self.words += dws[:int(self.tx_eop_dw.value) + 1]
+                words = self.words
+                self.words = None
+                if self.tx_nullify.value:
+                    continue
+                self.received += 1
+                try:
+                    self._completion(dws_to_tlp(words))
+                except Exception as failure:  # noqa: BLE001
+                    self.error(f"transmit TLP does not parse: {failure}")
+            else:
+                self.words += dws
+
+
+# Testbench
+
+class InboundBench:
+    def __init__(self, dut, seed, gap=0.0, start="random", pause=0.0):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = random.Random(seed)
+        self.seed = seed
+        self.clock = dut.clk
+        self.reset_n = dut.rst_n
+        self.num_ports = int(dut.tb_num_ports.value)
+        self.ports = list(range(self.num_ports))
+        self.cycle = 0
+        self.mps_code = 5
+        self.labels = 0
+
+        Clock(dut.clk, CLOCK_PS, unit="ps").start()
+        cocotb.start_soon(self._count())
+        self._tie_off()
+
+        self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "apb"), dut.clk)
+        self.apb.log.setLevel(logging.WARNING)
+        self.rams = []
+        self.drivers = []
+        self.dma = []
+        self.cpl = []
+        self.models = []
+        for port in self.ports:
+            ram = AxiRam(AxiBus.from_prefix(dut, f"p{port}_m_axi"), dut.clk, dut.rst_n,
+                         reset_active_level=False, size=HOST_MEMORY_BYTES)
+            ram.write_if.log.setLevel(logging.WARNING)
+            ram.read_if.log.setLevel(logging.WARNING)
+            self.rams.append(ram)
+            self.drivers.append(RxDriver(dut, port, dut.clk, dut.rst_n, seed=seed * 16 + port,
+                                         gap=gap, start=start, signal=self.signal(port),
+                                         log=self.log))
+            self.dma.append(DmaChecker(self, port))
+            self.cpl.append(CompletionChecker(self, port))
+            self.models.append(InboundModel(port, self.mps_code))
+        if pause:
+            self.set_pause(pause)
+
+    def signal(self, port):
+        return lambda name: getattr(self.dut, f"p{port}_{name}")
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.clock)
+            self.cycle += 1
+
+    def _tie_off(self):
+        dut = self.dut
+        for name in ("s_axi_awvalid", "s_axi_wvalid", "s_axi_arvalid", "s_axi_awid",
+                     "s_axi_awaddr", "s_axi_awlen", "s_axi_awsize", "s_axi_awburst",
+                     "s_axi_awcache", "s_axi_wdata", "s_axi_wstrb", "s_axi_wlast", "s_axi_arid",
+                     "s_axi_araddr", "s_axi_arlen", "s_axi_arsize", "s_axi_arburst",
+                     "s_axi_arcache"):
+            getattr(dut, name).value = 0
+        dut.s_axi_bready.value = 1
+        dut.s_axi_rready.value = 1
+        dut.msi_ready.value = 1
+        for port in self.ports:
+            signal = self.signal(port)
+            signal("link_up").value = 0
+            for kind in ("p", "np", "cpl"):
+                signal(f"fc_{kind}_valid").value = 0
+                signal(f"fc_{kind}_hdr").value = 0
+                signal(f"fc_{kind}_data").value = 0
+
+    def set_pause(self, probability):
+        def pattern(seed):
+            rng = random.Random(seed)
+            while True:
+                yield rng.random() < probability
+
+        for port, ram in enumerate(self.rams):
+            base = self.seed * 64 + port * 8
+            ram.write_if.aw_channel.set_pause_generator(pattern(base + 1))
+            ram.write_if.w_channel.set_pause_generator(pattern(base + 2))
+            ram.write_if.b_channel.set_pause_generator(pattern(base + 3))
+            ram.read_if.ar_channel.set_pause_generator(pattern(base + 4))
+            ram.read_if.r_channel.set_pause_generator(pattern(base + 5))
+        cocotb.start_soon(self._tx_backpressure(probability))
+
+    async def _tx_backpressure(self, probability):
+        rng = random.Random(self.seed * 64 + 7)
+        while True:
+            await RisingEdge(self.clock)
+            for port in self.ports:
+                self.cpl[port].tx_ready.value = int(rng.random() >= probability)
+
+    async def start(self, mps_code=5, reset_cycles=8):
+        """Reset the block, bring every link up and program the ports."""
+        self.mps_code = mps_code
+        self.log.info("Reset for %d cycles", reset_cycles)
+        self.reset_n.value = 0
+        for port in self.ports:
+            self.signal(port)("link_up").value = 0
+        await ClockCycles(self.clock, reset_cycles)
+        self.reset_n.value = 1
+        await ClockCycles(self.clock, 4)
+
+        # Bring links up with infinite credits
+        for port in self.ports:
+            self.signal(port)("link_up").value = 1
+        await RisingEdge(self.clock)
+        for port in self.ports:
+            for kind in ("p", "np", "cpl"):
+                self.signal(port)(f"fc_{kind}_valid").value = 1
+        await RisingEdge(self.clock)
+        for port in self.ports:
+            for kind in ("p", "np", "cpl"):
+                self.signal(port)(f"fc_{kind}_valid").value = 0
+
+        # Program MPS and requester ID, keep malformed TLPs from containing the port
+        for port in self.ports:
+            requester = 0x0008 + (port << 8)
+            await self.apb.write(port_reg(port, "CFG"), requester)
+            await self.apb.write(port_reg(port, "LINK"), mps_code)
+            trigger = REGS.reset("ERR_TRIGGER", port) & ~(1 << ERR_MALFORMED)
+            await self.apb.write(port_reg(port, "ERR_TRIGGER"), trigger)
+            await self.apb.write(port_reg(port, "ERR_STATUS"), 0xFFFF)
+            self.cpl[port].completer_id = requester
+            self.models[port] = InboundModel(port, mps_code)
+        self.log.info("Links up, MPS %d bytes", 128 << mps_code)
+
+    def preload(self, port, address, length):
+        data = self.rng.randbytes(length)
+        self.rams[port].write(address, data)
+        for index, value in enumerate(data):
+            self.models[port].memory[address + index] = value
+
+    def send(self, port, tlp, start=None, dws=None, label=None):
+        """Queue one TLP on a port and record what the model expects of it."""
+        self.labels += 1
+        kind = tlp.fmt_type.name
+        label = label or f"#{self.labels} {kind} addr {tlp.address:#x} len {tlp.length} " \
+                         f"be {tlp.first_be:x}/{tlp.last_be:x}"
+        words = dws if dws is not None else tlp_to_dws(tlp)
+        model = self.models[port]
+        outcome = model.expect(tlp, dw_count=len(words), label=label)
+
+        if outcome.kind == "write":
+            self.dma[port].expect(outcome.write)
+        elif outcome.kind == "read":
+            size = tlp.get_be_byte_count()
+            first = tlp.address + tlp.get_first_be_offset()
+            self.cpl[port].expect_read(tlp, model.read_bytes(first, size), label)
+        elif outcome.kind == "unsupported":
+            self.cpl[port].expect_ur(tlp, label)
+
+        position = self.drivers[port].send(tlp, start=start, dws=words)
+        if tlp.fmt_type in (TlpType.MEM_WRITE, TlpType.MEM_WRITE_64, TlpType.MEM_READ,
+                            TlpType.MEM_READ_64):
+            sample_cover(dict(header=tlp.get_header_size_dw(), start=position,
+                              align=(tlp.address >> 2) & 0x7, length=tlp.length,
+                              be=be_class(tlp), digest=tlp.td, poisoned=tlp.ep,
+                              outcome=outcome.kind))
+        return outcome
+
+    def busy(self):
+        for port in self.ports:
+            if self.drivers[port].busy or not self.dma[port].idle or not self.cpl[port].idle:
+                return True
+        return False
+
+    def progress(self):
+        return sum(self.drivers[port].beats_sent + len(self.dma[port].w_cycles)
+                   + self.dma[port].b_count + self.cpl[port].received for port in self.ports)
+
+    async def drain(self, stall=4000, quiet=64):
+        """Wait until every port is idle, then a few more cycles for stray traffic."""
+        start = self.cycle
+        last = (self.progress(), self.cycle)
+        while self.busy():
+            await ClockCycles(self.clock, 16)
+            if self.progress() != last[0]:
+                last = (self.progress(), self.cycle)
+            elif self.cycle - last[1] > stall:
+                self.log.error("No progress for %d cycles", stall)
+                break
+        await ClockCycles(self.clock, quiet)
+        for port in self.ports:
+            driver, dma, cpl = self.drivers[port], self.dma[port], self.cpl[port]
+            if driver.busy:
+                dma.error(f"receive stream still busy with rx_ready {int(driver.rx_ready.value)} "
+                          f"and {driver.np_credits} NP credits")
+            if dma.expected:
+                dma.error(f"{len(dma.expected)} AXI writes missing, first "
+                          f"{dma.expected[0].label}")
+            if dma.active:
+                dma.error(f"{len(dma.active)} AXI writes without all their W beats")
+            if dma.aw_count != dma.b_count:
+                dma.error(f"{dma.aw_count - dma.b_count} writes without BRESP")
+            for state in cpl.pending.values():
+                cpl.error(f"{state['label']}: completion missing")
+        self.log.info("Drained after %d cycles", self.cycle - start)
+
+    async def check(self, check_errors=True):
+        """Finish the test with every port checked against its model."""
+        await self.drain()
+        failures = []
+        for port in self.ports:
+            model = self.models[port]
+            driver = self.drivers[port]
+            failures += [f"port {port}: {text}" for text in self.dma[port].errors]
+            failures += [f"port {port}: {text}" for text in self.cpl[port].errors]
+            failures += driver.errors
+
+            # Count NP releases
+            if driver.np_released != driver.np_sent:
+                failures.append(f"port {port}: {driver.np_sent} NP requests sent, "
+                                f"{driver.np_released} rx_np_release pulses")
+
+            # Compare host memory with the image
+            wrong = self.compare_memory(port)
+            if wrong:
+                failures.append(f"port {port}: {len(wrong)} memory bytes differ, first at "
+                                f"{wrong[0]:#x}")
+
+            # Read back the error status
+            if check_errors:
+                status = await self.apb.read(port_reg(port, "ERR_STATUS"))
+                status = int.from_bytes(status, "little") if isinstance(status, bytes) \
+                    else int(status)
+                for code in MODELLED_ERRORS:
+                    want = code in model.errors
+                    if bool(status >> code & 1) != want:
+                        failures.append(f"port {port}: ERR_STATUS bit {code} expected "
+                                        f"{int(want)}, seen {status >> code & 1}")
+            self.log.info("Port %d: %d writes, %d AW, %d B, %d AR, %d NP requests, %d "
+                          "completions, %d receive beats, %d shared beats, peak %d writes "
+                          "outstanding", port, len(model.writes), self.dma[port].aw_count,
+                          self.dma[port].b_count, self.dma[port].ar_count, driver.np_sent,
+                          self.cpl[port].received, driver.beats_sent, driver.packer.shared,
+                          self.dma[port].max_outstanding)
+        report_coverage(self.log)
+        for text in failures[:MAX_LOGGED_ERRORS]:
+            self.log.error(text)
+        assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+
+    def compare_memory(self, port):
+        memory = self.models[port].memory
+        ram = self.rams[port]
+        wrong = []
+        addresses = sorted(memory)
+        index = 0
+        while index < len(addresses):
+            end = index
+            while end + 1 < len(addresses) and addresses[end + 1] == addresses[end] + 1:
+                end += 1
+            base = addresses[index]
+            seen = ram.read(base, end - index + 1)
+            for offset, value in enumerate(seen):
+                if value != memory[base + offset]:
+                    wrong.append(base + offset)
+            index = end + 1
+        return wrong
+
+
+# Tests
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_alignment_and_byte_enables(dut):
+    """Every addr[4:2], every legal First and Last BE, both header sizes."""
+    bench = InboundBench(dut, seed=11, gap=0.2)
+    await bench.start()
+    rng = bench.rng
+
+    for port in bench.ports:
+        for header in (3, 4):
+            for align in range(8):
+                dut._log.info("Port %d, %d-DW header, addr[4:2] %d", port, header, align)
+
+                # Send 1-DW writes with every First BE
+                for first_be in range(16):
+                    address = random_address(rng, port, header, 1, align)
+                    bench.send(port, make_mwr(rng, address, 1, first_be, 0))
+
+                # Send longer writes with every First BE and every Last BE
+                for be in range(1, 16):
+                    length = rng.randrange(2, 20)
+                    address = random_address(rng, port, header, length, align)
+                    bench.send(port, make_mwr(rng, address, length, be, rng.randrange(1, 16)))
+                    length = rng.randrange(2, 20)
+                    address = random_address(rng, port, header, length, align)
+                    bench.send(port, make_mwr(rng, address, length, rng.randrange(1, 16), be))
+                await bench.drivers[port].wait_idle()
+    await bench.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_lengths(dut):
+    """Lengths 1 to 128 DW and 256-byte writes at every alignment."""
+    bench = InboundBench(dut, seed=12, gap=0.1)
+    await bench.start(mps_code=2)
+    rng = bench.rng
+
+    for port in bench.ports:
+        dut._log.info("Port %d: lengths 1 to 128 DW", port)
+        for length in range(1, 129):
+            header = rng.choice((3, 4))
+            address = random_address(rng, port, header, length, rng.randrange(8))
+            first_be, last_be = random_be(rng, length)
+            bench.send(port, make_mwr(rng, address, length, first_be, last_be))
+
+        dut._log.info("Port %d: 256-byte writes", port)
+        for align in range(8):
+            for header in (3, 4):
+                address = random_address(rng, port, header, 64, align)
+                bench.send(port, make_mwr(rng, address, 64))
+    await bench.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_start_positions(dut):
+    """DW0 and DW4 starts, with TLPs ending in DW0..3 followed by a DW4 start."""
+    bench = InboundBench(dut, seed=13)
+    await bench.start()
+    rng = bench.rng
+
+    for port in bench.ports:
+        for pattern in ("dw0", "dw4", "alternate", "shared"):
+            dut._log.info("Port %d: start pattern %s", port, pattern)
+            for index in range(48):
+                header = (3, 4)[index % 2]
+                td = index % 3 == 0
+                if pattern == "shared":
+                    # Size the TLP to end in DW0..3 of a beat that starts at DW0
+                    end_dw = (index // 2) % 4
+                    total = 8 * rng.randrange(1, 5) + end_dw + 1
+                    length = total - header - int(td)
+                    start = 0 if index % 2 == 0 else 4
+                else:
+                    length = rng.randrange(1, 40)
+                    start = {"dw0": 0, "dw4": 4}.get(pattern, 4 * (index % 2))
+                address = random_address(rng, port, header, length)
+                tlp = make_mwr(rng, address, length, *random_be(rng, length), td=td)
+                bench.send(port, tlp, start=start)
+            await bench.drivers[port].wait_idle()
+
+        shared = bench.drivers[port].packer.shared
+        dut._log.info("Port %d: %d beats carried the end of one TLP and the start of the next",
+                      port, shared)
+        assert shared > 0, "no shared beats were generated"
+    await bench.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_digest_poisoned_zero_length(dut):
+    """Digests are stripped, poisoned and zero-length writes issue no AXI write."""
+    bench = InboundBench(dut, seed=14, gap=0.2)
+    await bench.start()
+    rng = bench.rng
+
+    for port in bench.ports:
+        dut._log.info("Port %d: digest, poisoned and zero-length writes", port)
+        for index in range(120):
+            header = rng.choice((3, 4))
+            length = rng.randrange(1, 33)
+            address = random_address(rng, port, header, length)
+            choice = index % 4
+            if choice == 0:
+                tlp = make_mwr(rng, address, length, *random_be(rng, length), td=True)
+            elif choice == 1:
+                tlp = make_mwr(rng, address, length, *random_be(rng, length),
+                               td=rng.random() < 0.5, ep=True)
+            elif choice == 2:
+                tlp = make_mwr(rng, address, 1, 0, 0, td=rng.random() < 0.5)
+            else:
+                tlp = make_mwr(rng, address, length, *random_be(rng, length))
+            bench.send(port, tlp)
+    await bench.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_malformed(dut):
+    """Malformed writes are dropped without any AXI write and raise the error."""
+    bench = InboundBench(dut, seed=15, gap=0.1)
+    await bench.start(mps_code=0)
+    rng = bench.rng
+
+    for port in bench.ports:
+        def good():
+            length = rng.randrange(1, 33)
+            header = rng.choice((3, 4))
+            address = random_address(rng, port, header, length)
+            bench.send(port, make_mwr(rng, address, length, *random_be(rng, length)))
+
+        for header in (3, 4):
+            base = write_base(port, header) + 0x80000
+            cases = []
+
+            # Build payloads above MPS
+            cases.append(("above MPS", make_mwr(rng, base, 33), None))
+            cases.append(("above MPS", make_mwr(rng, base + 0x1000, 64), None))
+
+            # Build 4 KB crossings
+            cases.append(("4 KB crossing", make_mwr(rng, base + 0x2FFC, 2), None))
+            cases.append(("4 KB crossing", make_mwr(rng, base + 0x3FC4, 16), None))
+
+            # Build bad byte enables
+            tlp = make_mwr(rng, base + 0x4000, 1, 0xF)
+            tlp.last_be = 0x3
+            cases.append(("1 DW with Last BE", tlp, None))
+            cases.append(("zero First BE", make_mwr(rng, base + 0x5000, 4, 0x0, 0xF), None))
+            cases.append(("zero Last BE", make_mwr(rng, base + 0x6000, 4, 0xF, 0x0), None))
+            cases.append(("zero First and Last BE", make_mwr(rng, base + 0x6100, 2, 0, 0), None))
+
+            # Build DW counts that disagree with the length
+            tlp = make_mwr(rng, base + 0x7000, 8)
+            cases.append(("extra DW", tlp, tlp_to_dws(tlp) + [0x12345678]))
+            tlp = make_mwr(rng, base + 0x8000, 8)
+            cases.append(("missing DW", tlp, tlp_to_dws(tlp)[:-1]))
+            tlp = make_mwr(rng, base + 0x9000, 8, td=True)
+            cases.append(("missing digest", tlp, tlp_to_dws(tlp)[:-1]))
+
+            for name, tlp, words in cases:
+                dut._log.info("Port %d: malformed, %s, %d-DW header", port, name, header)
+                good()
+                outcome = bench.send(port, tlp, dws=words, label=f"malformed {name}")
+                assert outcome.kind == "malformed", f"model did not flag {name}"
+                good()
+    await bench.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_nonposted_and_completions(dut):
+    """NP requests and completions are consumed, with one release per NP request."""
+    bench = InboundBench(dut, seed=16, gap=0.1)
+    await bench.start()
+    rng = bench.rng
+    tag = 0
+
+    for port in bench.ports:
+        bench.preload(port, read_base(port), 0x4000)
+
+    for port in bench.ports:
+        dut._log.info("Port %d: reads after writes", port)
+        for index in range(8):
+            length = rng.randrange(1, 40)
+            address = random_address(rng, port, 3, length)
+            bench.send(port, make_mwr(rng, address, length))
+            bench.send(port, make_mrd(address, length, tag))
+            tag = (tag + 1) % 256
+
+        dut._log.info("Port %d: %d mixed NP requests and completions", port, 100)
+        for index in range(100):
+            choice = rng.randrange(6)
+            if choice < 3:
+                length = rng.randrange(1, 65)
+                address = read_base(port) + (rng.randrange(0, 0x4000 - 4 * length) & ~0x3)
+                while (address & 0xFFF) + 4 * length > 0x1000:
+                    address -= 0x40
+                first_be, last_be = random_be(rng, length)
+                bench.send(port, make_mrd(address, length, tag, first_be, last_be))
+            elif choice == 3:
+                kind = rng.choice((TlpType.CFG_READ_0, TlpType.CFG_WRITE_0, TlpType.IO_READ,
+                                   TlpType.IO_WRITE))
+                bench.send(port, make_np_other(kind, tag))
+            elif choice == 4:
+                bench.send(port, make_cpl(rng, tag, rng.random() < 0.5))
+            else:
+                length = rng.randrange(1, 33)
+                address = random_address(rng, port, 4, length)
+                bench.send(port, make_mwr(rng, address, length, *random_be(rng, length)))
+            tag = (tag + 1) % 256
+    await bench.check()
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_both_ports_backpressure(dut):
+    """Random traffic on every port at once with backpressure on every AXI channel."""
+    bench = InboundBench(dut, seed=17, gap=0.3, pause=0.4)
+    await bench.start(mps_code=2)
+    rng = bench.rng
+
+    for port in bench.ports:
+        bench.preload(port, read_base(port), 0x2000)
+
+    tag = 0
+    for index in range(300):
+        for port in bench.ports:
+            choice = rng.random()
+            if choice < 0.8:
+                header = rng.choice((3, 4))
+                length = rng.choice((1, 2, rng.randrange(1, 129), 64))
+                address = random_address(rng, port, header, length)
+                tlp = make_mwr(rng, address, length, *random_be(rng, length),
+                               td=rng.random() < 0.2, ep=rng.random() < 0.05)
+                if rng.random() < 0.05:
+                    tlp = make_mwr(rng, address, 1, 0, 0)
+            else:
+                length = rng.randrange(1, 65)
+                address = read_base(port) + (rng.randrange(0, 0x2000 - 4 * length) & ~0x3)
+                while (address & 0xFFF) + 4 * length > 0x1000:
+                    address -= 0x40
+                tlp = make_mrd(address, length, tag)
+                tag = (tag + 1) % 256
+            bench.send(port, tlp)
+        if index % 100 == 99:
+            dut._log.info("Queued %d TLPs per port", index + 1)
+    await bench.check()
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_reset_under_traffic(dut):
+    """Reset in the middle of traffic, then run clean traffic and check it exactly."""
+    bench = InboundBench(dut, seed=18, gap=0.1, pause=0.2)
+    await bench.start()
+    rng = bench.rng
+
+    for port in bench.ports:
+        for index in range(200):
+            length = rng.randrange(1, 65)
+            address = random_address(rng, port, 4, length)
+            bench.send(port, make_mwr(rng, address, length))
+    await ClockCycles(dut.clk, 300 + rng.randrange(200))
+
+    dut._log.info("Reset under traffic at cycle %d", bench.cycle)
+    for port in bench.ports:
+        bench.drivers[port].clear()
+        bench.cpl[port].clear()
+    await bench.start(reset_cycles=6)
+
+    dut._log.info("Clean traffic after reset")
+    for port in bench.ports:
+        for index in range(150):
+            length = rng.randrange(1, 65)
+            address = random_address(rng, port, 3, length)
+            bench.send(port, make_mwr(rng, address, length, *random_be(rng, length),
+                                      td=rng.random() < 0.3))
+    await bench.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_random_mix(dut):
+    """Random writes, reads and completions, random start positions and gaps."""
+    bench = InboundBench(dut, seed=19, gap=0.15, pause=0.15)
+    await bench.start(mps_code=1)
+    rng = bench.rng
+    tag = 0
+
+    for port in bench.ports:
+        bench.preload(port, read_base(port), 0x1000)
+
+    for index in range(400):
+        port = rng.choice(bench.ports)
+        choice = rng.random()
+        if choice < 0.85:
+            header = rng.choice((3, 4))
+            length = rng.randrange(1, 65)
+            address = random_address(rng, port, header, length)
+            bench.send(port, make_mwr(rng, address, length, *random_be(rng, length),
+                                      td=rng.random() < 0.25, ep=rng.random() < 0.03))
+        elif choice < 0.95:
+            length = rng.randrange(1, 33)
+            address = read_base(port) + (rng.randrange(0, 0x1000 - 4 * length) & ~0x3)
+            bench.send(port, make_mrd(address, length, tag))
+            tag = (tag + 1) % 256
+        else:
+            bench.send(port, make_cpl(rng, tag, True))
+            tag = (tag + 1) % 256
+    await bench.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_inbound_throughput(dut):
+    """256-byte posted writes at one receive beat per cycle on every port."""
+    bench = InboundBench(dut, seed=20, gap=0.0, start="dense")
+    await bench.start(mps_code=1)
+    rng = bench.rng
+    count = 400
+    warmup = 400
+    window = 2000
+
+    for port in bench.ports:
+        for index in range(count):
+            address = write_base(port, 3) + index * 0x100
+            bench.send(port, make_mwr(rng, address, 64))
+
+    await ClockCycles(dut.clk, warmup + window + 50)
+    figures = []
+    for port in bench.ports:
+        cycles = bench.dma[port].w_cycles
+        if not cycles:
+            figures.append((port, 0.0))
+            continue
+        first = cycles[0] + warmup
+        beats = sum(1 for cycle in cycles if first <= cycle < first + window)
+        stalls = sum(1 for cycle in bench.dma[port].w_stalls if first <= cycle < first + window)
+        dut._log.info("Port %d: %d W beats and %d cycles with WREADY low in the window",
+                      port, beats, stalls)
+        figures.append((port, beats / window))
+
+    await bench.check()
+    for port, figure in figures:
+        dut._log.info("Port %d: %.3f W beats per cycle over %d cycles after %d warm-up cycles",
+                      port, figure, window, warmup)
+    slow = [port for port, figure in figures if figure < 0.90]
+    assert not slow, f"ports {slow} below 0.90 W beats per cycle"

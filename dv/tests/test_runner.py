@@ -1,0 +1,181 @@
+# Odemira-RC simulation runner
+
+import functools
+import json
+import os
+import sys
+import time
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_runner
+
+REPO = Path(__file__).resolve().parents[2]
+TESTS = Path(__file__).resolve().parent
+BUILD_ROOT = Path(os.environ.get("ODR_BUILD_DIR", REPO / "build" / "sim")).resolve()
+FILELIST = Path(os.environ.get("ODR_FILELIST", REPO / "rtl" / "odr.f")).resolve()
+HARNESS = REPO / "dv" / "tb" / "odr_tb.sv"
+CHECKERS = sorted((REPO / "dv" / "checkers").glob("*.sv"))
+SEED = int(os.environ.get("ODR_SEED", "20240607"))
+
+CONFIGS = {
+    "small": {"NUM_PORTS": 2, "WCB_LINES": 8},
+    "large": {"NUM_PORTS": 8, "WCB_LINES": 32},
+}
+
+BUILD_ARGS = [
+    "-F",
+    str(FILELIST),
+    "--assert",
+    "--timing",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-CFLAGS",
+    "-O2",
+]
+
+for folder in (TESTS, REPO / "dv" / "tb", REPO / "dv" / "model"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+
+def design_files(filelist):
+    files = [filelist]
+    tokens = filelist.read_text().split()
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        if token in ("-F", "-f"):
+            files += design_files((filelist.parent / tokens[index + 1]).resolve())
+            index += 2
+            continue
+        if not token.startswith(("-", "+")):
+            files.append((filelist.parent / token).resolve())
+        index += 1
+    return files
+
+
+def up_to_date(config):
+    binary = BUILD_ROOT / config / "odr_tb"
+    if not binary.exists():
+        return False
+    sources = [*design_files(FILELIST), HARNESS, *CHECKERS, Path(__file__)]
+    return all(source.stat().st_mtime < binary.stat().st_mtime for source in sources if source.exists())
+
+
+@functools.cache
+def build(config):
+    runner = get_runner("verilator")
+    if up_to_date(config):
+        print(f"reusing the {config} build in {BUILD_ROOT / config}", flush=True)
+        return runner
+    print(f"building {config} configuration in {BUILD_ROOT / config}", flush=True)
+    runner.build(
+        sources=[HARNESS, *CHECKERS],
+        build_args=BUILD_ARGS,
+        parameters=CONFIGS[config],
+        hdl_toplevel="odr_tb",
+        build_dir=BUILD_ROOT / config,
+        timescale=("1ns", "1ps"),
+    )
+    return runner
+
+
+def run(config, module, testcase, seed=SEED):
+    runner = build(config)
+    print(f"running {module}.{testcase} on the {config} build, seed {seed}", flush=True)
+    runner.test(
+        hdl_toplevel_lang="verilog",
+        test_module=module,
+        testcase=testcase,
+        hdl_toplevel="odr_tb",
+        build_dir=BUILD_ROOT / config,
+        test_dir=BUILD_ROOT / config / "runs" / f"{module}.{testcase}",
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env={"ODR_SEED": str(seed)},
+    )
+
+
+@pytest.fixture(scope="session", autouse=True)
+def coverage_summary(request):
+    started = time.time()
+    yield
+    merged = {}
+    for path in sorted(BUILD_ROOT.glob("*/runs/*/coverage.json")):
+        if path.stat().st_mtime < started:
+            continue
+        for name, bins in json.loads(path.read_text()).items():
+            total = merged.setdefault(name, {})
+            for key, hits in bins.items():
+                total[key] = total.get(key, 0) + hits
+    if not merged:
+        return
+
+    # Print past the output capture so that the summary shows in a plain run
+    capture = request.config.pluginmanager.getplugin("capturemanager")
+    with capture.global_and_fixture_disabled():
+        print("\ncoverage of this session:")
+        for name, bins in sorted(merged.items()):
+            missed = [key for key, hits in bins.items() if not hits]
+            covered = len(bins) - len(missed)
+            print(f"  {name:24} {covered:3} of {len(bins):3} bins" + (f", missing {', '.join(missed)}" if missed else ""))
+
+
+def known_issue(reason):
+    return pytest.mark.xfail(strict=False, reason=reason)
+
+
+# Downstream MMIO write tests on the small build
+MMIO_WRITE_TESTS = [
+    "test_single_writes",
+    "test_narrow_sizes",
+    "test_unaligned_bursts",
+    "test_sparse_strobes",
+    "test_zero_strobes",
+    "test_combinable_merge",
+    "test_non_combinable",
+    "test_barrier",
+    "test_hold_limits",
+    "test_byte_enable_review",
+    "test_random_sparse_combining",
+    "test_two_ports",
+    "test_decode_miss",
+    "test_fixed_wrap_bursts",
+    "test_address_width",
+    "test_every_mps",
+    "test_credit_starvation",
+    "test_reset_under_traffic",
+    "test_random_traffic",
+    "test_b_per_id_limit",
+]
+
+MMIO_WRITE_LARGE_TESTS = [
+    "test_one_dw_throughput",
+    "test_eight_ports",
+]
+
+MMIO_WRITE_ISSUES = {
+    "test_random_traffic": "doorbell write W at cycle 662 held 104 cycles with WCB_HOLD 24 and the transmit stream idle",
+    "test_b_per_id_limit": "7 AWs of ID 3 are accepted while 4 writes of that ID wait for their B",
+    "test_one_dw_throughput": "host slave alternates AWREADY and WREADY, 0.5 single-beat writes and MWr per cycle",
+}
+
+
+def with_issues(names, issues):
+    return [pytest.param(name, marks=known_issue(issues[name])) if name in issues else name for name in names]
+
+
+@pytest.mark.parametrize("testcase", with_issues(MMIO_WRITE_TESTS, MMIO_WRITE_ISSUES))
+def test_mmio_write(testcase):
+    run("small", "test_mmio_write", testcase)
+
+
+@pytest.mark.parametrize("testcase", with_issues(MMIO_WRITE_LARGE_TESTS, MMIO_WRITE_ISSUES))
+def test_mmio_write_large(testcase):
+    run("large", "test_mmio_write", testcase)
