@@ -202,7 +202,7 @@ each with a header and a data field. A data credit is 16 bytes, so a TLP with
 
 An update (``fc_*_valid``) gives the link partner's credit limit for that
 type, modulo 2^8 for headers and 2^12 for data. The first update of a type
-after ``link_up`` rises initializes that type, and a zero field in that first
+after reset or after ``link_up`` rises initializes that type, and a zero field in that first
 update means infinite credits for that field until ``link_up`` falls. Later
 updates replace the limit, and their value is ignored in a field that is
 infinite. A type that has had no update since ``link_up`` rose has no
@@ -247,7 +247,8 @@ doorbell         ``DB_CTRL.COUNT`` doorbells, doorbell ``i`` being the 4 bytes
 A request decodes once, by its first address, against every enabled memory
 and configuration window of every port. Windows must not overlap. If they do,
 the lowest-numbered port wins, and a memory window wins over a configuration
-window. A request that hits no window gets DECERR. A request whose burst type
+window. A request that hits no window gets DECERR, whatever its burst type
+and size. A request that hits a window and whose burst type
 is FIXED or WRAP, or whose size is larger than 32 bytes, gets the error
 response (below) and is not forwarded. A burst that leaves its window past
 the first address is not checked again, so software must not issue one
@@ -274,15 +275,16 @@ Write                     B response
 ========================  =====================================================
 memory window, bufferable OKAY, once its last beat is in the buffer
 memory window, barrier    OKAY, once the barrier and every older write of its
-                          port have been taken for transmission
+                          port have left on the transmit stream
 configuration window      after the CfgWr0 completion returns (below)
 decode miss               DECERR after the last beat
 FIXED, WRAP or oversize   error response after the last beat
 ========================  =====================================================
 
 B responses keep AXI order per ID across every port. A response for one ID
-can pass a response for another ID. Up to 4 writes of one ID can wait for
-their B, and a further AW of that ID waits.
+can pass a response for another ID. At most 4 writes of one ID are accepted
+(AW handshake) and not yet answered (B handshake) at any time, and a further
+AW of that ID waits.
 
 Reads and configuration accesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -392,7 +394,7 @@ the block within these rules:
   1100 or 1000 (bit ``i`` for byte ``i``) and a last DW whose enables are
   1111, 0111, 0011 or 0001;
 - any other partly enabled DW is sent as its own 1-DW MWr;
-- a 1-DW MWr has Last BE 0000.
+- a 1-DW MWr has Last BE 0000 and a First BE that is not 0000.
 
 MWr TLPs carry the port's requester ID and tag 0.
 
@@ -423,9 +425,10 @@ first is made on the header, so such a TLP is dropped before anything is
 forwarded. The DW count is known only at the TLP's end, because the receive
 path forwards a write without waiting for its last beat. An MWr that ends
 early therefore finishes its AXI write with zero strobes in the beats that
-were not received, and DWs past the header's length are discarded. The TLP is
+were not received, and DWs past the header's length are discarded. With TD set, the last DW received is taken as the digest. The TLP is
 reported as malformed, which contains the port by default, and the bytes that
-were received in range stay written.
+were received in range stay written. A malformed TLP of a non-posted type
+still pulses ``rx_np_release``, so the link partner's credit is not lost.
 
 Byte enables of a received MWr are applied as they are, including
 non-contiguous First and Last BE on requests longer than 2 DW. A memory
@@ -439,7 +442,8 @@ Each MWr becomes one AXI write on the port's master with ``AWID`` 0,
 ``AWSIZE`` 5 (32 bytes), ``AWBURST`` INCR and ``AWADDR`` the MWr's DW
 address. ``AWLEN`` counts the 32-byte beats that the payload spans, and the
 payload is placed on its address lanes with ``WSTRB`` set for exactly the
-enabled bytes, First BE applying to the first DW and Last BE to the last. An
+enabled bytes, First BE applying to the first DW and Last BE to the last.
+``WVALID`` may be asserted before the write's ``AWVALID``, as AXI allows. An
 MWr with First BE 0000 and length 1 (a zero-length write) issues no AXI
 write. A poisoned MWr (EP set) is dropped and never written. At least 16
 writes can be outstanding, and BRESPs return in order because the ID is

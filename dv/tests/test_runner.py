@@ -8,6 +8,7 @@ import time
 from pathlib import Path
 
 import pytest
+from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[2]
@@ -89,7 +90,7 @@ def build(config):
 def run(config, module, testcase, seed=SEED):
     runner = build(config)
     print(f"running {module}.{testcase} on the {config} build, seed {seed}", flush=True)
-    runner.test(
+    results = runner.test(
         hdl_toplevel_lang="verilog",
         test_module=module,
         testcase=testcase,
@@ -100,6 +101,10 @@ def run(config, module, testcase, seed=SEED):
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env={"ODR_SEED": str(seed)},
     )
+
+    # Fail a run that executed no test, e.g. after a renamed testcase
+    total, failed = get_results(results)
+    assert total == 1 and failed == 0, f"{module}.{testcase}: {total} run, {failed} failed"
 
 
 @pytest.fixture(scope="session", autouse=True)
