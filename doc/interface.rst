@@ -370,6 +370,20 @@ supersedes and is never superseded past. A line whose byte enables are all
 clear is dead, is never sent and is freed when it reaches the head of the
 ring.
 
+The following rules hold however closely the writes follow each other,
+including writes on consecutive cycles:
+
+- a full-cover write supersedes the previous full-cover write of the same
+  doorbell even when it arrives in the cycle after it;
+- a write that raises the floor raises it to the next line to be opened, so
+  a full-cover write placed in the same line as that write, or in any older
+  line, is never superseded;
+- a write that follows a non-combinable write or a barrier never merges into,
+  or supersedes in, a line that the earlier write committed;
+- a supersede that clears doorbell bytes in the line that another write is
+  merging into in the same cycle takes effect after the merge, so the bytes
+  of the cancelled write never survive.
+
 Outcome at the device
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -422,10 +436,12 @@ memory request crosses a 4 KB boundary, when a request of length 1 DW has a
 non-zero Last BE or a longer request has a zero First or Last BE, or when
 its format and type are not a TLP of the table above. Every check but the
 first is made on the header, so such a TLP is dropped before anything is
-forwarded. The DW count is known only at the TLP's end, because the receive
-path forwards a write without waiting for its last beat. An MWr that ends
-early therefore finishes its AXI write with zero strobes in the beats that
-were not received, and DWs past the header's length are discarded. With TD set, the last DW received is taken as the digest. The TLP is
+forwarded. A TLP that ends in the beat in which it starts has its DW count
+checked there too and is dropped the same way. A longer TLP's DW count is
+known only at its end, because the receive path forwards a write without
+waiting for its last beat. Such an MWr that ends early finishes its AXI
+write with zero strobes in every lane that was not received, and DWs past
+the header's length are discarded. With TD set, the last DW received is taken as the digest. The TLP is
 reported as malformed, which contains the port by default, and the bytes that
 were received in range stay written. A malformed TLP of a non-posted type
 still pulses ``rx_np_release``, so the link partner's credit is not lost.
