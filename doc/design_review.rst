@@ -34,7 +34,10 @@ or run that covers it. A row whose test has not been written yet says so.
        supersede floor and holds the doorbell's 64-byte address. Entries of
        committed lines are invalidated before the sequence can wrap onto
        them.
-     - Not yet covered. Doorbell supersede is not built yet.
+     - ``make model``: the pipeline model checks that a supersede never
+       clears a byte it may not cancel, and its finding "Stale entry on
+       another address" reproduces this case on a variant. The RTL test is
+       not written yet because doorbell supersede is not built.
    * - 3
      - CfgRd0 at ECAM offset 0x10 returns a legal CplD with Lower Address 0
        and Byte Count 4. The tracker expects address 0x10 and drops it as
@@ -135,4 +138,6 @@ or run that covers it. A row whose test has not been written yet says so.
      - No change. An early B promises order only to later accesses through
        the slave, the required flush triggers do not include completions, and
        a barrier gives the stronger order. The specification states the rule.
-     - Not yet covered. The DMA read engine is not built yet.
+     - ``make model``: the message model checks that a completion follows
+       every committed write. The RTL test is not written yet because the DMA
+       read engine is not built.
