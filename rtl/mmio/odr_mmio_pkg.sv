@@ -1,0 +1,30 @@
+// MMIO target constants
+
+package odr_mmio_pkg;
+
+  import odr_pkg::*;
+
+  // Address pages of 4 KB
+  localparam int PAGE_OFF_W = 12;
+  localparam int PAGE_W = ADDR_W - PAGE_OFF_W;
+
+  // Response queues
+  localparam int B_DEPTH = 4;
+  localparam int B_SLOT_W = $clog2(B_DEPTH);
+  localparam int B_COUNT_W = $clog2(B_DEPTH + 1);
+  localparam int FENCE_SEQ_W = $clog2(AXI_IDS * B_DEPTH);
+
+  // Decoded commands and output beats in flight
+  localparam int CMD_DEPTH = 4;
+  localparam int OUT_DEPTH = 4;
+
+  // Doorbell region, counted in DWs from DB_BASE
+  localparam int DB_STRIDE_MIN = 2;
+  localparam int DB_STRIDE_MAX = 12;
+  localparam int DB_SHIFT_MAX = DB_STRIDE_MAX - DB_STRIDE_MIN;
+  localparam int DB_SHIFT_W = $clog2(DB_SHIFT_MAX + 1);
+  localparam int DB_OFFSET_W = DB_IDX_W + DB_SHIFT_MAX;
+  localparam int DB_PAGE_W = DB_OFFSET_W - (PAGE_OFF_W - 2);
+  localparam int DB_LIMIT_W = DB_CNT_W + DB_SHIFT_MAX;
+
+endpackage

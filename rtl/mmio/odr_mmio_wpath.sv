@@ -1,0 +1,338 @@
+// MMIO write data path
+
+module odr_mmio_wpath
+  import odr_pkg::*;
+  import odr_mmio_pkg::*;
+#(
+    parameter int NUM_PORTS = 2,
+    localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Decoded command
+    input  logic                    cmd_valid,
+    output logic                    cmd_ready,
+    input  logic                    cmd_forward,
+    input  logic [      PORT_W-1:0] cmd_port,
+    input  logic [      PAGE_W-1:0] cmd_page,
+    input  logic [  PAGE_OFF_W-1:0] cmd_offset,
+    input  logic [             2:0] cmd_size,
+    input  logic [   AXI_LEN_W-1:0] cmd_len,
+    input  logic                    cmd_combine,
+    input  logic                    cmd_barrier,
+    input  logic [    AXI_ID_W-1:0] cmd_id,
+    input  logic [    B_SLOT_W-1:0] cmd_slot,
+    input  logic                    cmd_db_hit,
+    input  logic [   DB_PAGE_W-1:0] cmd_db_page,
+    input  logic [  DB_LIMIT_W-1:0] cmd_db_limit,
+    input  logic [DB_SHIFT_MAX-1:0] cmd_db_align,
+    input  logic [  DB_SHIFT_W-1:0] cmd_db_shift,
+
+    // Host write data
+    input  logic [DATA_W-1:0] w_data,
+    input  logic [STRB_W-1:0] w_strb,
+    input  logic              w_valid,
+    output logic              w_ready,
+
+    // Beats to the port buffers
+    output logic [  NUM_PORTS-1:0] out_valid,
+    input  logic [  NUM_PORTS-1:0] out_ready,
+    output logic [BEAT_ADDR_W-1:0] out_addr,
+    output logic [     DATA_W-1:0] out_data,
+    output logic [     STRB_W-1:0] out_strb,
+    output logic                   out_first,
+    output logic                   out_last,
+    output logic                   out_combine,
+    output logic                   out_barrier,
+    output logic                   out_db_touch,
+    output logic                   out_db_full,
+    output logic [   DB_IDX_W-1:0] out_db_index,
+
+    // Last beat in a port buffer, or consumed for a dropped write
+    output logic                fwd_done_valid,
+    output logic [AXI_ID_W-1:0] fwd_done_id,
+    output logic [B_SLOT_W-1:0] fwd_done_slot,
+    output logic                drop_done_valid,
+    output logic [AXI_ID_W-1:0] drop_done_id,
+    output logic [B_SLOT_W-1:0] drop_done_slot
+);
+
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int LANE_W = BEAT_OFF_W;
+
+  typedef struct packed {
+    logic [PORT_W-1:0]      port;
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [DATA_W-1:0]      data;
+    logic [STRB_W-1:0]      strb;
+    logic                   first;
+    logic                   last;
+    logic                   combine;
+    logic                   barrier;
+    logic                   db_touch;
+    logic                   db_full;
+    logic [DB_IDX_W-1:0]    db_index;
+    logic [AXI_ID_W-1:0]    id;
+    logic [B_SLOT_W-1:0]    slot;
+  } beat_t;
+
+  // Burst position
+  logic                                   w_fire;
+  logic                                   w_forward;
+  logic                                   beat_first;
+  logic                                   beat_last;
+  logic  [   AXI_LEN_W-1:0]               beat_count;
+  logic  [  PAGE_OFF_W-1:0]               beat_offset;
+  logic  [  PAGE_OFF_W-1:0]               next_offset;
+  logic  [  PAGE_OFF_W-1:0]               size_mask;
+  logic  [ OUT_COUNT_W-1:0]               out_count;
+  logic  [ OUT_COUNT_W-1:0]               out_pending;
+
+  // Stage 1, lanes and doorbell compares
+  logic                                   s1_valid;
+  logic  [      PORT_W-1:0]               s1_port;
+  logic  [      PAGE_W-1:0]               s1_page;
+  logic  [  PAGE_OFF_W-1:0]               s1_offset;
+  logic  [      LANE_W-1:0]               s1_size_mask;
+  logic  [      DATA_W-1:0]               s1_data;
+  logic  [      STRB_W-1:0]               s1_strb;
+  logic                                   s1_first;
+  logic                                   s1_last;
+  logic                                   s1_single;
+  logic                                   s1_combine;
+  logic                                   s1_barrier;
+  logic  [    AXI_ID_W-1:0]               s1_id;
+  logic  [    B_SLOT_W-1:0]               s1_slot;
+  logic                                   s1_db_hit;
+  logic  [   DB_PAGE_W-1:0]               s1_db_page;
+  logic  [  DB_LIMIT_W-1:0]               s1_db_limit;
+  logic  [DB_SHIFT_MAX-1:0]               s1_db_align;
+  logic  [  DB_SHIFT_W-1:0]               s1_db_shift;
+  logic  [      STRB_W-1:0]               lane_ok;
+  logic  [ DW_PER_BEAT-1:0]               dw_hit;
+  logic  [ DW_PER_BEAT-1:0][DB_IDX_W-1:0] dw_index;
+
+  // Stage 2, doorbell classification
+  logic                                   s2_valid;
+  logic  [      PORT_W-1:0]               s2_port;
+  logic  [ BEAT_ADDR_W-1:0]               s2_addr;
+  logic  [      DATA_W-1:0]               s2_data;
+  logic  [      STRB_W-1:0]               s2_strb;
+  logic                                   s2_first;
+  logic                                   s2_last;
+  logic                                   s2_single;
+  logic                                   s2_combine;
+  logic                                   s2_barrier;
+  logic  [    AXI_ID_W-1:0]               s2_id;
+  logic  [    B_SLOT_W-1:0]               s2_slot;
+  logic  [ DW_PER_BEAT-1:0]               s2_dw_hit;
+  logic  [ DW_PER_BEAT-1:0][DB_IDX_W-1:0] s2_dw_index;
+  logic  [ DW_PER_BEAT-1:0]               dw_any;
+  logic  [ DW_PER_BEAT-1:0]               dw_full;
+  beat_t                                  beat_in;
+  beat_t                                  beat_out;
+  logic                                   out_any;
+  logic                                   out_pop;
+
+  // Accept W only with room for every beat already in the pipe
+  assign out_pending = out_count + OUT_COUNT_W'(s1_valid) + OUT_COUNT_W'(s2_valid);
+  assign w_ready = cmd_valid && (!cmd_forward || (out_pending < OUT_COUNT_W'(OUT_DEPTH)));
+  assign w_fire = w_valid && w_ready;
+  assign w_forward = w_fire && cmd_forward;
+  assign beat_last = (beat_count == cmd_len);
+  assign cmd_ready = w_fire && beat_last;
+
+  // Advance the beat address, aligned to the size after the first beat
+  assign size_mask = (PAGE_OFF_W'(1) << cmd_size) - 1'b1;
+  assign beat_offset = beat_first ? cmd_offset : next_offset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_first  <= 1'b1;
+      beat_count  <= '0;
+      next_offset <= '0;
+    end else if (w_fire) begin
+      beat_first  <= beat_last;
+      beat_count  <= beat_last ? '0 : beat_count + 1'b1;
+      next_offset <= (beat_offset & ~size_mask) + size_mask + 1'b1;
+    end
+  end
+
+  // Report the last beat of a dropped write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_done_valid <= 1'b0;
+    end else begin
+      drop_done_valid <= w_fire && !cmd_forward && beat_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_fire) begin
+      drop_done_id   <= cmd_id;
+      drop_done_slot <= cmd_slot;
+    end
+  end
+
+  // Load stage 1
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= w_forward;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_forward) begin
+      s1_port      <= cmd_port;
+      s1_page      <= cmd_page;
+      s1_offset    <= beat_offset;
+      s1_size_mask <= size_mask[LANE_W-1:0];
+      s1_data      <= w_data;
+      s1_strb      <= w_strb;
+      s1_first     <= beat_first;
+      s1_last      <= beat_last;
+      s1_single    <= (cmd_len == '0);
+      s1_combine   <= cmd_combine;
+      s1_barrier   <= cmd_barrier;
+      s1_id        <= cmd_id;
+      s1_slot      <= cmd_slot;
+      s1_db_hit    <= cmd_db_hit;
+      s1_db_page   <= cmd_db_page;
+      s1_db_limit  <= cmd_db_limit;
+      s1_db_align  <= cmd_db_align;
+      s1_db_shift  <= cmd_db_shift;
+    end
+  end
+
+  // Limit strobes to the lanes of the beat address and size
+  always_comb begin
+    for (int l = 0; l < STRB_W; l++) begin
+      lane_ok[l] = (LANE_W'(l) >= s1_offset[LANE_W-1:0]) &&
+          (LANE_W'(l) <= (s1_offset[LANE_W-1:0] | s1_size_mask));
+    end
+  end
+
+  // Compare each DW against the doorbell grid
+  always_comb begin
+    for (int k = 0; k < DW_PER_BEAT; k++) begin
+      logic [DB_OFFSET_W-1:0] dw_offset;
+
+      dw_offset = {s1_db_page, s1_offset[PAGE_OFF_W-1:LANE_W], DW_IDX_W'(k)};
+      dw_hit[k] = s1_db_hit && ((dw_offset[DB_SHIFT_MAX-1:0] & s1_db_align) == '0) &&
+          (DB_LIMIT_W'(dw_offset) < s1_db_limit);
+      dw_index[k] = DB_IDX_W'(dw_offset >> s1_db_shift);
+    end
+  end
+
+  // Load stage 2
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_port     <= s1_port;
+      s2_addr     <= {s1_page, s1_offset[PAGE_OFF_W-1:LANE_W]};
+      s2_data     <= s1_data;
+      s2_strb     <= s1_strb & lane_ok;
+      s2_first    <= s1_first;
+      s2_last     <= s1_last;
+      s2_single   <= s1_single;
+      s2_combine  <= s1_combine;
+      s2_barrier  <= s1_barrier;
+      s2_id       <= s1_id;
+      s2_slot     <= s1_slot;
+      s2_dw_hit   <= dw_hit;
+      s2_dw_index <= dw_index;
+    end
+  end
+
+  // Classify the beat against the doorbells it touches
+  always_comb begin
+    for (int k = 0; k < DW_PER_BEAT; k++) begin
+      dw_any[k]  = |s2_strb[4*k+:4];
+      dw_full[k] = (s2_strb == (STRB_W'(4'hf) << (4 * k)));
+    end
+  end
+
+  always_comb begin
+    beat_in          = '0;
+    beat_in.port     = s2_port;
+    beat_in.addr     = s2_addr;
+    beat_in.data     = s2_data;
+    beat_in.strb     = s2_strb;
+    beat_in.first    = s2_first;
+    beat_in.last     = s2_last;
+    beat_in.combine  = s2_combine;
+    beat_in.barrier  = s2_barrier;
+    beat_in.db_touch = |(dw_any & s2_dw_hit);
+    beat_in.db_full  = s2_single && |(dw_full & s2_dw_hit);
+    beat_in.id       = s2_id;
+    beat_in.slot     = s2_slot;
+    for (int k = 0; k < DW_PER_BEAT; k++) begin
+      beat_in.db_index |= (dw_full[k] && s2_dw_hit[k]) ? s2_dw_index[k] : '0;
+    end
+  end
+
+  // Output queue, never full because W waits on out_pending
+  odr_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (s2_valid),
+      // Space is reserved before the push, so in_ready is never low here.
+      // verilator lint_off PINCONNECTEMPTY
+      .in_ready (),
+      // verilator lint_on PINCONNECTEMPTY
+      .in_data  (beat_in),
+      .out_valid(out_any),
+      .out_ready(out_pop),
+      .out_data (beat_out),
+      .count    (out_count)
+  );
+
+  // Steer the head beat to its port
+  always_comb begin
+    out_valid = '0;
+    out_valid[beat_out.port] = out_any;
+  end
+
+  assign out_pop      = out_any && out_ready[beat_out.port];
+  assign out_addr     = beat_out.addr;
+  assign out_data     = beat_out.data;
+  assign out_strb     = beat_out.strb;
+  assign out_first    = beat_out.first;
+  assign out_last     = beat_out.last;
+  assign out_combine  = beat_out.combine;
+  assign out_barrier  = beat_out.barrier;
+  assign out_db_touch = beat_out.db_touch;
+  assign out_db_full  = beat_out.db_full;
+  assign out_db_index = beat_out.db_index;
+
+  // Report the last beat taken by a port buffer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_done_valid <= 1'b0;
+    end else begin
+      fwd_done_valid <= out_pop && beat_out.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_pop) begin
+      fwd_done_id   <= beat_out.id;
+      fwd_done_slot <= beat_out.slot;
+    end
+  end
+
+endmodule
