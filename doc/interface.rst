@@ -347,9 +347,13 @@ an uncommitted line reaches its         that line and every older line
 deadline
 ======================================  =========================================
 
-A line's deadline is ``WCB_HOLD`` cycles after the W handshake of the oldest
-write in it. A line reaches its deadline no later than ``WCB_HOLD + 8``
-cycles after that handshake, which bounds how long a write is held. A
+A line's deadline is ``WCB_HOLD`` cycles after the oldest write in it entered
+the buffer, and the line is committed no later than ``WCB_HOLD + 8`` cycles
+after that, which bounds how long a write is held. A write enters its port's
+buffer within 8 cycles of its W handshake unless it waits for a free line.
+It waits while its port's ring is full, and because the W channel keeps AXI
+order, a write to another port can wait behind it once that port's input
+queue in the slave is full. A
 superseding write passes the cancelled line's deadline on to its own line, so
 a doorbell that is rung continuously is still sent within the hold limit of
 its first pending value.
