@@ -12,13 +12,30 @@ DMA_ARID = 0
 AXI_READ_SEGMENT = 256
 
 ERR_MALFORMED = 0
+ERR_FATAL_MSG = 1
+ERR_NONFATAL_MSG = 2
+ERR_COR_MSG = 3
 ERR_CPL_UNEXP = 7
 ERR_POISONED = 8
 ERR_UNSUP_REQ = 12
+ERR_MSG_DROPPED = 15
+
+MSG_ERR_COR = 0x30
+MSG_ERR_NONFATAL = 0x31
+MSG_ERR_FATAL = 0x33
+MESSAGE_ERRORS = {MSG_ERR_COR: ERR_COR_MSG, MSG_ERR_NONFATAL: ERR_NONFATAL_MSG,
+                  MSG_ERR_FATAL: ERR_FATAL_MSG}
 
 MWR_TYPES = (TlpType.MEM_WRITE, TlpType.MEM_WRITE_64)
 MRD_TYPES = (TlpType.MEM_READ, TlpType.MEM_READ_64)
 CPL_TYPES = (TlpType.CPL, TlpType.CPL_DATA)
+REQUEST_TYPES = MWR_TYPES + MRD_TYPES + (TlpType.IO_READ, TlpType.IO_WRITE, TlpType.CFG_READ_0,
+                                         TlpType.CFG_WRITE_0, TlpType.CFG_READ_1,
+                                         TlpType.CFG_WRITE_1)
+MSG_TYPES = (TlpType.MSG_TO_RC, TlpType.MSG_ADDR, TlpType.MSG_ID, TlpType.MSG_BCAST,
+             TlpType.MSG_LOCAL, TlpType.MSG_GATHER, TlpType.MSG_DATA_TO_RC,
+             TlpType.MSG_DATA_ADDR, TlpType.MSG_DATA_ID, TlpType.MSG_DATA_BCAST,
+             TlpType.MSG_DATA_LOCAL, TlpType.MSG_DATA_GATHER)
 
 
 @dataclass
@@ -31,6 +48,7 @@ class AxiWrite:
     awsize: int = AXI_SIZE_32B
     awburst: int = AXI_BURST_INCR
     label: str = ""
+    optional: bool = False
 
 
 @dataclass
@@ -78,18 +96,13 @@ class InboundModel:
         self.np_requests = 0
         self.errors = set()
 
-    def malformed(self, tlp, dw_count=None):
-        kind = fmt_type(tlp)
-        if kind is None:
-            return True
+    def expected_dws(self, tlp):
+        return tlp.get_header_size_dw() + (tlp.length if tlp.has_data() else 0) + int(tlp.td)
 
-        # Check the DW count against length and digest
-        if dw_count is not None:
-            expected = tlp.get_header_size_dw() + (tlp.length if tlp.has_data() else 0)
-            if tlp.td:
-                expected += 1
-            if dw_count != expected:
-                return True
+    def header_malformed(self, tlp):
+        kind = fmt_type(tlp)
+        if kind is None or kind.name.startswith("PREFIX"):
+            return True
 
         if tlp.has_data() and tlp.length * 4 > mps_bytes(self.mps_code):
             return True
@@ -98,12 +111,18 @@ class InboundModel:
             if (tlp.address & 0xFFF) + tlp.length * 4 > 0x1000:
                 return True
 
-        if kind not in CPL_TYPES:
+        # Message codes sit where a request has its byte enables
+        if kind in REQUEST_TYPES:
             if tlp.length == 1 and tlp.last_be != 0:
                 return True
             if tlp.length > 1 and (tlp.first_be == 0 or tlp.last_be == 0):
                 return True
         return False
+
+    def malformed(self, tlp, dw_count=None):
+        if self.header_malformed(tlp):
+            return True
+        return dw_count is not None and dw_count != self.expected_dws(tlp)
 
     def in_msi_window(self, tlp):
         if self.msi_base is None or tlp.length != 1:
@@ -113,17 +132,31 @@ class InboundModel:
     def expect(self, tlp, dw_count=None, label=""):
         """Classify a TLP and return its Outcome, updating the memory image."""
         kind = fmt_type(tlp)
+        nonposted = kind is not None and not kind.name.startswith("PREFIX") and tlp.is_nonposted()
+        if nonposted:
+            self.np_requests += 1
 
-        if self.malformed(tlp, dw_count):
+        if self.header_malformed(tlp):
             self.errors.add(ERR_MALFORMED)
             return Outcome("malformed", errors={ERR_MALFORMED})
+
+        # A cut-through MWr of the wrong size is written as far as it was received
+        short = dw_count is not None and dw_count != self.expected_dws(tlp)
+        if short and (kind not in MWR_TYPES or tlp.ep or self.in_msi_window(tlp)
+                      or (tlp.length == 1 and tlp.first_be == 0)):
+            self.errors.add(ERR_MALFORMED)
+            return Outcome("malformed", errors={ERR_MALFORMED})
+
+        if kind in MSG_TYPES:
+            code = MESSAGE_ERRORS.get(tlp.code, ERR_MSG_DROPPED)
+            self.errors.add(code)
+            return Outcome("message", errors={code})
 
         if kind in CPL_TYPES:
             self.errors.add(ERR_CPL_UNEXP)
             return Outcome("completion", errors={ERR_CPL_UNEXP})
 
-        if kind not in MWR_TYPES:
-            self.np_requests += 1
+        if nonposted:
             if kind in MRD_TYPES:
                 return Outcome("read")
             self.errors.add(ERR_UNSUP_REQ)
@@ -139,20 +172,30 @@ class InboundModel:
         if self.in_msi_window(tlp):
             return Outcome("msi")
 
-        write = self.axi_write(tlp, label)
+        received = tlp.length
+        if short:
+            received = max(0, min(tlp.length, dw_count - tlp.get_header_size_dw() - int(tlp.td)))
+            self.errors.add(ERR_MALFORMED)
+        write = self.axi_write(tlp, label, received)
+
+        # With no payload DW received the write carries no strobe and may be left out
+        write.optional = received == 0
         self.writes.append(write)
+        if short:
+            return Outcome("truncated", write=write, errors={ERR_MALFORMED})
         return Outcome("write", write=write)
 
-    def axi_write(self, tlp, label=""):
+    def axi_write(self, tlp, label="", received=None):
         offset = tlp.address % BEAT_BYTES
         size = tlp.length * 4
         beats = (offset + size + BEAT_BYTES - 1) // BEAT_BYTES
         strobes = [0] * beats
         data = [bytearray(BEAT_BYTES) for _ in range(beats)]
         enables = byte_enables(tlp)
+        received = tlp.length if received is None else received
 
-        # Place enabled bytes on their lanes
-        for index in range(size):
+        # Place enabled bytes on their lanes, none past the last DW received
+        for index in range(4 * received):
             if not enables[index]:
                 continue
             lane = offset + index

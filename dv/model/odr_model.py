@@ -18,10 +18,14 @@ BEAT_BYTES = 32
 CONFIG_WINDOW_BYTES = 1 << 20
 HOLD_MARGIN = 8
 
-# Cycles from the W handshake to the transmit stream beyond the hold limit, and from a barrier's B to
-# the device, allowed for the pipeline. They are testbench assumptions, not specified latencies.
+# Cycles from the W handshake to the transmit stream beyond the hold limit, allowed for the pipeline.
+# This is a testbench assumption, not a specified latency.
 PIPELINE_SLACK = 48
+
+# Cycles a barrier's older bytes may trail its B when a test opts out of the exact barrier check
 BARRIER_SLACK = 48
+
+ID_LIMIT = 4
 
 
 @dataclass
@@ -118,6 +122,7 @@ class ByteWrite:
     required: bool = True
     received: bool = False
     skipped: bool = False
+    start: int = 0
 
 
 @dataclass
@@ -141,6 +146,7 @@ class PortState:
         self.outstanding = {}
         self.max_chain_received = -1
         self.doorbell_latest = {}
+        self.doorbell_chains = set()
 
 
 class OdrModel:
@@ -150,11 +156,17 @@ class OdrModel:
         self.busy = busy or (lambda port: 0)
         self.settings = [PortSettings() for _ in range(num_ports)]
         self.err_all_ones = False
-        self.check_id_limit = False
+        self.check_id_limit = True
+        self.barrier_slack = None
         self.errors = []
         self.write_listeners = []
         self.stats = {"writes": 0, "beats": 0, "bytes": 0, "received": 0, "barriers": 0, "barrier_early": 0}
         self.reset()
+
+    # Counts that the port counters must match
+    def clear_counts(self, port=None):
+        for index in range(self.num_ports) if port is None else [port]:
+            self.counts[index] = {"db_write": 0, "merge": 0, "supersede": 0, "mwr_tlp": 0, "db_tlp": 0}
 
     def reset(self):
         self.serial = 0
@@ -163,6 +175,8 @@ class OdrModel:
         self.outstanding_b = {}
         self.barrier_checks = []
         self.ports = [PortState() for _ in range(self.num_ports)]
+        self.counts = [None] * self.num_ports
+        self.clear_counts()
 
     def error(self, message):
         self.errors.append(message)
@@ -182,7 +196,7 @@ class OdrModel:
 
     def expected_response(self, write):
         if write.port is None:
-            return {DECERR, self.error_response()} if write.burst != BURST_INCR else {DECERR}
+            return {DECERR}
         if write.burst != BURST_INCR or write.size > 5:
             return {self.error_response()}
         if self.settings[write.port].contained:
@@ -203,7 +217,7 @@ class OdrModel:
         write.expected = self.expected_response(write)
 
         waiting = self.outstanding_b.setdefault(awid, [])
-        if self.check_id_limit and len(waiting) >= 4:
+        if self.check_id_limit and len(waiting) >= ID_LIMIT:
             self.error(f"cycle {cycle}: AW of ID {awid} accepted with {len(waiting)} writes of that ID waiting for B")
         waiting.append(write)
         self.writes_waiting_w.append(write)
@@ -233,6 +247,11 @@ class OdrModel:
         if write.port is not None and write.kind == "memory" and write.burst == BURST_INCR:
             self._memory_beat(write, beat, cycle, data, strobe)
         if expected_last:
+            # Start the hold bound at the last beat, because a line cannot close while its write is still open
+            busy = self.busy(write.port) if write.port is not None else 0
+            for entry in write.entries:
+                entry.start = cycle
+                entry.busy = busy
             for listener in self.write_listeners:
                 listener(write)
 
@@ -253,8 +272,12 @@ class OdrModel:
         if write.barrier and write.kind == "memory" and write.burst == BURST_INCR and write.port is not None:
             self.stats["barriers"] += 1
             check = BarrierCheck(write.port, write.last_chain, write.serial, cycle, self.busy(write.port))
-            if not self._barrier_done(check):
-                self.stats["barrier_early"] += 1
+            if self._barrier_done(check):
+                return
+            self.stats["barrier_early"] += 1
+            if self.barrier_slack is None:
+                self._barrier_error(check, cycle)
+            else:
                 self.barrier_checks.append(check)
 
     # Memory write beat into byte writes
@@ -277,7 +300,9 @@ class OdrModel:
             and state.open_line == pcie_line
             and (beat > 0 or write.combinable)
         )
-        if not merges:
+        if merges:
+            self.counts[port]["merge"] += 1
+        else:
             state.chain += 1
             state.open_line = pcie_line
         state.commit_pending = False
@@ -294,6 +319,9 @@ class OdrModel:
             and len(lanes) == 4
             and len(next(iter(doorbell_lanes.values()))) == 4
         )
+        if doorbell_lanes:
+            self.counts[port]["db_write"] += 1
+            state.doorbell_chains.add(state.chain)
         if doorbell_lanes and not full_cover:
             for latest in state.doorbell_latest.values():
                 latest[1] = False
@@ -333,6 +361,7 @@ class OdrModel:
         self.stats["bytes"] += len(entries)
 
         if superseded:
+            self.counts[port]["supersede"] += 1
             for entry in superseded:
                 self._release(state, entry)
         if full_cover:
@@ -356,21 +385,27 @@ class OdrModel:
         arrival = record.cycle if cycle is None else cycle
         busy_now = self.busy(port)
         late = []
+        chains = set()
         for address, value in record.bytes_written:
             self.stats["received"] += 1
             entry = self._match(state, port, address, value, arrival)
             if entry is None:
                 continue
+            chains.add(entry.chain)
             allowed = entry.hold + HOLD_MARGIN + PIPELINE_SLACK + (busy_now - entry.busy)
-            if arrival - entry.cycle > allowed:
-                late.append((entry, arrival - entry.cycle, allowed))
+            if entry.start and arrival - entry.start > allowed:
+                late.append((entry, arrival - entry.start, allowed))
         if late:
             entry, delay, allowed = late[0]
             self.error(
                 f"port {port} cycle {arrival}: byte {entry.address:#x} written at cycle {entry.cycle} "
-                f"reached the device after {delay} cycles, bound {allowed} (hold {entry.hold}), "
+                f"(last beat of its write at {entry.start}) reached the device after {delay} cycles, "
+                f"bound {allowed} (hold {entry.hold}), "
                 f"{len(late)} late bytes in this TLP"
             )
+        self.counts[port]["mwr_tlp"] += 1
+        if chains & state.doorbell_chains:
+            self.counts[port]["db_tlp"] += 1
         self._check_barriers(arrival)
 
     def _match(self, state, port, address, value, cycle):
@@ -385,8 +420,12 @@ class OdrModel:
             values = [f"{entry.value:#04x}" for entry in history[start:]]
             self.error(f"{where} does not match the host writes still pending there {values}")
             return None
-        ordered = [index for index in candidates if history[index].chain >= state.max_chain_received]
-        chosen = ordered[0] if ordered else candidates[0]
+        # Take the latest equal value that skips no committed byte, because an older equal value may have
+        # been merged over in the same line
+        required = next((index for index in range(start, len(history)) if history[index].required), len(history))
+        valid = [index for index in candidates if index <= required]
+        ordered = [index for index in valid if history[index].chain >= state.max_chain_received]
+        chosen = ordered[-1] if ordered else (valid or candidates)[0]
         entry = history[chosen]
 
         # Bytes passed over must have been merged over or superseded
@@ -433,15 +472,23 @@ class OdrModel:
         for check in self.barrier_checks:
             if self._barrier_done(check):
                 continue
-            allowed = BARRIER_SLACK + (self.busy(check.port) - check.busy)
+            allowed = self.barrier_slack + (self.busy(check.port) - check.busy)
             if cycle - check.cycle > allowed:
-                self.error(
-                    f"port {check.port} cycle {cycle}: barrier write {check.serial} got B at cycle "
-                    f"{check.cycle} but older bytes have not reached the device after {cycle - check.cycle} cycles"
-                )
+                self._barrier_error(check, cycle)
                 continue
             remaining.append(check)
         self.barrier_checks = remaining
+
+    def _barrier_error(self, check, cycle):
+        state = self.ports[check.port]
+        missing = [entry for chain in state.outstanding if chain <= check.chain
+                   for entry in state.outstanding[chain].values()]
+        first = min(missing, key=lambda item: item.index)
+        self.error(
+            f"port {check.port} cycle {cycle}: barrier write {check.serial} got B at cycle {check.cycle} "
+            f"with {len(missing)} bytes of it or of older writes not yet at the device, first "
+            f"{first.address:#x} = {first.value:#04x} written at cycle {first.cycle}"
+        )
 
     def tick(self, cycle):
         if self.barrier_checks:

@@ -10,6 +10,8 @@ DW_PER_BEAT = 8
 HDR_RANGE = 1 << 8
 DATA_RANGE = 1 << 12
 
+CREDIT_UPDATE_LAG = 8
+
 FIRST_BE_LEGAL = {0xF, 0xE, 0xC, 0x8}
 LAST_BE_LEGAL = {0xF, 0x7, 0x3, 0x1}
 
@@ -132,10 +134,13 @@ class OdrDevice:
         self.pending_updates = {kind: [] for kind in CREDIT_TYPES}
         self.pending_returns = []
         self.busy_cycles = 0
+        self.short_until = 0
         self.beats = 0
         self.tlps = 0
         self.nullified = 0
         self.link = False
+        self.payload_runs = []
+        self._run = None
         self.reset_stream()
 
     # Stream state
@@ -169,6 +174,13 @@ class OdrDevice:
             state.initialized = True
             self.credit[kind] = state
             self.pending_updates[kind].append((hdr, data))
+        self.pending_returns.clear()
+
+    def restart_credits(self):
+        """Forget the credit state while link_up stays high, as a reset of the block alone does."""
+        for kind in CREDIT_TYPES:
+            self.credit[kind] = CreditState(hdr_infinite=False, data_infinite=False)
+            self.pending_updates[kind].clear()
         self.pending_returns.clear()
 
     def take_link_down(self):
@@ -213,12 +225,14 @@ class OdrDevice:
 
         valid = bool(self.tx_valid.value)
         ready = bool(self.tx_ready.value)
-        if valid:
+
+        # Count a few cycles past a credit shortage, because the block sees a returned credit only after
+        # the update has crossed its input registers
+        hdr, data = self.available(POSTED)
+        if self.link and (hdr < 1 or data < self.mps_bytes // 16):
+            self.short_until = cycle + CREDIT_UPDATE_LAG
+        if valid or cycle <= self.short_until:
             self.busy_cycles += 1
-        else:
-            hdr, data = self.available(POSTED)
-            if self.link and (hdr < 1 or data < self.mps_bytes // 16):
-                self.busy_cycles += 1
         if valid and ready:
             self._beat(cycle)
 
@@ -348,6 +362,7 @@ class OdrDevice:
 
         if tlp.fmt_type in MEMORY_WRITES:
             self._apply_write(tlp, record, end)
+            self._track_run(tlp)
         else:
             for listener in self.np_listeners:
                 listener(self.port, record)
@@ -385,7 +400,7 @@ class OdrDevice:
             if tlp.last_be:
                 self.error(f"{where}: 1-DW MWr with Last BE {tlp.last_be:04b}")
             if not tlp.first_be:
-                self.log.warning("port %d: %s: 1-DW MWr with no byte enabled", self.port, where)
+                self.error(f"{where}: 1-DW MWr with First BE 0000")
         else:
             if tlp.first_be not in FIRST_BE_LEGAL:
                 self.error(f"{where}: {tlp.length}-DW MWr with First BE {tlp.first_be:04b}")
@@ -402,6 +417,44 @@ class OdrDevice:
                     self.memory[address] = value
                     written.append((address, value))
         record.bytes_written = written
+
+    # Runs of fully enabled MWr TLPs that follow one another in address and in stream order
+    def _track_run(self, tlp):
+        full = tlp.first_be == 0xF and (tlp.length == 1 or tlp.last_be == 0xF)
+        run = self._run
+        if run is not None and full and tlp.address == run[0] + run[1]:
+            run[1] += 4 * tlp.length
+            run[2].append(tlp.length)
+            return
+        self._close_run()
+        if full:
+            self._run = [tlp.address, 4 * tlp.length, [tlp.length]]
+
+    def _close_run(self):
+        if self._run is not None and self._run[1] >= 128:
+            self.payload_runs.append(tuple(self._run))
+        self._run = None
+
+    def fewest_tlps(self, address, length):
+        count = 0
+        end = address + length
+        while address < end:
+            boundary = (address | 0xFFF) + 1
+            address = min(end, boundary, address + self.mps_bytes)
+            count += 1
+        return count
+
+    def payload_report(self):
+        """Log how runs of full lines were cut into MWr TLPs, against the fewest that MPS and 4 KB allow."""
+        self._close_run()
+        if not self.payload_runs:
+            return
+        best = [run for run in self.payload_runs if len(run[2]) == self.fewest_tlps(run[0], run[1])]
+        self.log.info("port %d: %d of %d runs of full lines went out in the fewest MWr TLPs for MPS %d",
+                      self.port, len(best), len(self.payload_runs), self.mps_bytes)
+        for address, length, lengths in [run for run in self.payload_runs if run not in best][:4]:
+            self.log.info("port %d:   %d bytes at %#x sent as DW lengths %s, fewest %d TLPs", self.port, length,
+                          address, lengths, self.fewest_tlps(address, length))
 
     # Host-side helpers
     def read_memory(self, address, length):

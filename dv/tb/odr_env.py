@@ -22,6 +22,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from odr_device import CREDIT_TYPES, OdrDevice  # noqa: E402
 from odr_model import OdrModel  # noqa: E402
 from odr_regmap import RegMap  # noqa: E402
+from odr_rx_driver import RxDriver  # noqa: E402
 
 CLOCK_PERIOD_PS = 1876
 RESET_CYCLES = 8
@@ -240,10 +241,14 @@ class OdrEnv:
             for listener in self.cycle_listeners:
                 listener(self.cycle)
 
-    async def reset(self, cycles=RESET_CYCLES):
-        self.log.info("cycle %d: reset asserted for %d cycles", self.cycle, cycles)
+    async def reset(self, cycles=RESET_CYCLES, keep_link=False):
+        self.log.info("cycle %d: reset asserted for %d cycles%s", self.cycle, cycles,
+                      ", link_up held high" if keep_link else "")
         for device in self.devices:
-            device.take_link_down()
+            if keep_link and device.link:
+                device.restart_credits()
+            else:
+                device.take_link_down()
             device.reset_stream()
         self.dut.rst_n.value = 0
         await self.wait_cycles(cycles)
@@ -265,6 +270,15 @@ class OdrEnv:
 
     def ports(self, ports=None):
         return range(self.num_ports) if ports is None else ports
+
+    # Receive stream drivers
+    def attach_rx_drivers(self, gap=0.0, start="random"):
+        self.rx = [
+            RxDriver(self.dut, port, self.dut.clk, self.dut.rst_n, seed=self.seed * 16 + port, gap=gap, start=start,
+                     log=self.log)
+            for port in range(self.num_ports)
+        ]
+        return self.rx
 
     # Register access
     async def reg_write(self, name, value, port=None, error_expected=False):
@@ -352,6 +366,11 @@ class OdrEnv:
         write.b_channel.set_pause_generator(pause_pattern(self.rng, b_stall, burst) if b_stall else None)
         write.aw_channel.set_pause_generator(pause_pattern(self.rng, aw_gap, burst) if aw_gap else None)
 
+        # Clear the pause flag by hand, because removing a generator leaves its last value in place
+        for channel, probability in ((write.w_channel, w_gap), (write.b_channel, b_stall), (write.aw_channel, aw_gap)):
+            if not probability:
+                channel.pause = False
+
     # Host MMIO writes, with an optional per-beat strobe mask
     def host_write_nowait(self, address, data, awid=0, burst=AxiBurstType.INCR, size=None, cache=0b0011,
                           strobes=None):
@@ -399,10 +418,12 @@ class OdrEnv:
 
     def finish(self):
         self.model.final_check(self.devices)
+        for device in self.devices:
+            device.payload_report()
         errors = self.errors()
         stats = self.model.stats
         self.log.info(
-            "cycle %d: %d writes, %d beats, %d bytes written, %d bytes received, %d TLPs",
+            "simulated %d cycles: %d writes, %d beats, %d bytes written, %d bytes received, %d TLPs",
             self.cycle,
             stats["writes"],
             stats["beats"],

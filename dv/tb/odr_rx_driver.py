@@ -6,7 +6,8 @@ from collections import deque
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from cocotbext.pcie.core.tlp import Tlp, TlpFmt
+from cocotbext.pcie.core.tlp import Tlp, TlpFmt, TlpType
+from cocotbext.pcie.core.utils import PcieId
 
 DATA_W = 256
 DW_PER_BEAT = DATA_W // 32
@@ -36,6 +37,33 @@ def dws_to_tlp(dws):
     raw = b"".join(dw.to_bytes(4, "big") for dw in body[:header_dws])
     raw += b"".join(dw.to_bytes(4, "little") for dw in body[header_dws:])
     return Tlp.unpack(raw)
+
+
+class Message(Tlp):
+    """Message request, which the Tlp class cannot pack."""
+
+    def __init__(self, code, routing=TlpType.MSG_TO_RC, data=None, requester_id=0x0100, tag=0,
+                 td=False):
+        super().__init__()
+        self.fmt_type = routing
+        self.code = code
+        self.requester_id = PcieId.from_int(requester_id)
+        self.tag = tag
+        self.td = td
+        self.data = bytearray(data or b"")
+        self.length = len(self.data) // 4
+
+    def pack_header(self):
+        dw0 = (self.length if self.has_data() else 0) & 0x3FF
+        dw0 |= bool(self.ep) << 14
+        dw0 |= bool(self.td) << 15
+        dw0 |= (self.type & 0x1F) << 24
+        dw0 |= (self.fmt & 0x7) << 29
+        dw1 = int(self.requester_id) << 16 | (self.tag & 0xFF) << 8 | self.code
+        return b"".join(dw.to_bytes(4, "big") for dw in (dw0, dw1, 0, 0))
+
+    def get_header_size_dw(self):
+        return 4
 
 
 def is_np_request(tlp):

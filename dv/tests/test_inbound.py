@@ -1,5 +1,6 @@
-# Inbound DMA write tests
+# Inbound path tests
 
+import json
 import logging
 import random
 import sys
@@ -7,11 +8,8 @@ from collections import deque
 from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotb_coverage.coverage import CoverPoint, coverage_db, coverage_section
-from cocotbext.apb import Apb4Bus, ApbMaster
-from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
@@ -20,43 +18,40 @@ for folder in ("dv/tb", "dv/model"):
     if str(ROOT / folder) not in sys.path:
         sys.path.insert(0, str(ROOT / folder))
 
+from odr_env import OdrEnv, seed_from_env  # noqa: E402
 from odr_inbound_model import (  # noqa: E402
     AXI_BURST_INCR,
     AXI_READ_SEGMENT,
     AXI_SIZE_32B,
     DMA_ARID,
-    ERR_CPL_UNEXP,
+    ERR_FATAL_MSG,
     ERR_MALFORMED,
-    ERR_POISONED,
-    ERR_UNSUP_REQ,
+    MSG_ERR_COR,
+    MSG_ERR_FATAL,
+    MSG_ERR_NONFATAL,
     InboundModel,
     byte_enables,
 )
-from odr_regmap import RegMap  # noqa: E402
-from odr_rx_driver import RxDriver, dws_to_tlp, tlp_to_dws  # noqa: E402
+from odr_rx_driver import Message, dws_to_tlp, tlp_to_dws  # noqa: E402
 
-CLOCK_PS = 1876
-MODELLED_ERRORS = (ERR_MALFORMED, ERR_CPL_UNEXP, ERR_POISONED, ERR_UNSUP_REQ)
 MAX_LOGGED_ERRORS = 40
+ERROR_CODES = 16
 
-# Keep the sparse host memory below 2^63 bytes because AxiRam takes its len()
-HOST_MEMORY_BYTES = 1 << 48
+# Keep malformed and ERR_FATAL traffic from containing the port
+TRIGGER_CLEARED = (1 << ERR_MALFORMED) | (1 << ERR_FATAL_MSG)
 
+MSG_PM_PME = 0x18
+MSG_ASSERT_INTA = 0x20
+MSG_VENDOR_TYPE1 = 0x7F
 
-REGS = RegMap()
-
-
-def port_reg(port, name):
-    return REGS.address(name, port)
+log = logging.getLogger("cocotb.odr.inbound")
 
 
 # Coverage
 
-def length_bin(length):
-    for low, high in ((1, 1), (2, 7), (8, 8), (9, 63), (64, 64), (65, 127), (128, 128)):
-        if low <= length <= high:
-            return (low, high)
-    return (129, 1024)
+LENGTH_BINS = [(1, 1), (2, 7), (8, 8), (9, 63), (64, 64), (65, 127), (128, 128)]
+OUTCOMES = ["write", "truncated", "zero_length", "poisoned", "malformed", "read", "unsupported",
+            "completion", "message"]
 
 
 def be_class(tlp):
@@ -74,9 +69,7 @@ def be_class(tlp):
     return "sparse"
 
 
-LENGTH_BINS = [(1, 1), (2, 7), (8, 8), (9, 63), (64, 64), (65, 127), (128, 128)]
-
-inbound_cover = coverage_section(
+request_cover = coverage_section(
     CoverPoint("inbound.header_dws", xf=lambda info: info["header"], bins=[3, 4]),
     CoverPoint("inbound.start_dw", xf=lambda info: info["start"], bins=[0, 4]),
     CoverPoint("inbound.alignment", xf=lambda info: info["align"], bins=list(range(8))),
@@ -86,26 +79,33 @@ inbound_cover = coverage_section(
                bins=["zero", "full", "contiguous", "sparse"]),
     CoverPoint("inbound.digest", xf=lambda info: info["digest"], bins=[False, True]),
     CoverPoint("inbound.poisoned", xf=lambda info: info["poisoned"], bins=[False, True]),
-    CoverPoint("inbound.outcome", xf=lambda info: info["outcome"],
-               bins=["write", "zero_length", "poisoned", "malformed", "read", "unsupported",
-                     "completion"]),
 )
 
 
-@inbound_cover
-def sample_cover(info):
+@request_cover
+def sample_request(info):
     pass
 
 
-def report_coverage(log):
-    log.info("Coverage summary")
+@CoverPoint("inbound.outcome", xf=lambda outcome: outcome, bins=OUTCOMES)
+def sample_outcome(outcome):
+    pass
+
+
+def report_coverage():
+    log.info("coverage of this run:")
+    bins = {}
     for name in sorted(coverage_db):
-        if not name.startswith("inbound."):
+        if name.count(".") != 1 or not name.startswith("inbound."):
             continue
         point = coverage_db[name]
         missed = [str(key) for key, hits in point.detailed_coverage.items() if hits == 0]
         log.info("  %-22s %5.1f %%  %s", name, point.cover_percentage,
                  "missing " + ", ".join(missed) if missed else "")
+        bins[name] = {repr(key): hits for key, hits in point.detailed_coverage.items()}
+
+    # Leave the bins in the run folder for the session summary
+    Path("coverage.json").write_text(json.dumps(bins, indent=1))
 
 
 # TLP builders
@@ -137,33 +137,40 @@ def make_mrd(address, length, tag, first_be=0xF, last_be=0xF, requester_id=0x010
     return tlp
 
 
-def make_np_other(kind, tag, requester_id=0x0100):
+def make_np_other(kind, tag, requester_id=0x0100, last_be=0):
     tlp = Tlp()
     tlp.fmt_type = kind
     tlp.requester_id = PcieId.from_int(requester_id)
     tlp.tag = tag
     tlp.length = 1
     tlp.first_be = 0xF
+    tlp.last_be = last_be
     tlp.address = 0x10
     if kind in (TlpType.IO_WRITE, TlpType.CFG_WRITE_0):
         tlp.data = bytearray(4)
     return tlp
 
 
-def make_cpl(rng, tag, with_data):
+def make_cpl(rng, tag, with_data, td=False):
     tlp = Tlp()
     tlp.fmt_type = TlpType.CPL_DATA if with_data else TlpType.CPL
     tlp.completer_id = PcieId.from_int(0x0200)
     tlp.requester_id = PcieId.from_int(0x0000)
     tlp.tag = tag
     tlp.status = CplStatus.SC
+    tlp.td = td
+    tlp.byte_count = 4
     if with_data:
         tlp.length = 1
-        tlp.byte_count = 4
         tlp.data = bytearray(rng.randbytes(4))
-    else:
-        tlp.byte_count = 4
     return tlp
+
+
+def make_message(rng, code, td=False):
+    if code == MSG_VENDOR_TYPE1:
+        return Message(code, TlpType.MSG_DATA_ID, data=rng.randbytes(8), td=td)
+    routing = TlpType.MSG_LOCAL if code == MSG_ASSERT_INTA else TlpType.MSG_TO_RC
+    return Message(code, routing, td=td)
 
 
 def write_base(port, header):
@@ -192,6 +199,69 @@ def random_be(rng, length):
     return rng.randrange(1, 16), rng.randrange(1, 16)
 
 
+def resized(rng, tlp, minimum=9):
+    """Return the stream DWs of an MWr with DWs added or taken away, at least minimum long."""
+    words = tlp_to_dws(tlp)
+    payload = tlp.length + int(tlp.td)
+    change = rng.choice((-1, -1, -3, -9, 1, 5))
+    if change < 0:
+        change = max(change, 1 - payload)
+    if len(words) + change < minimum:
+        change = max(1, minimum - len(words))
+    if change < 0:
+        return words[:change]
+    return words + [rng.getrandbits(32) for _ in range(change)]
+
+
+def posted_tlp(rng, port, mps_bytes, tag):
+    """Draw one TLP that needs no completion, with its stream DWs if they are altered."""
+    choice = rng.random()
+    header = rng.choice((3, 4))
+    limit = min(128, mps_bytes // 4)
+    length = rng.choice((1, 2, 8, rng.randrange(1, limit + 1), limit))
+    address = random_address(rng, port, header, length)
+    td = rng.random() < 0.2
+
+    if choice < 0.62:
+        return make_mwr(rng, address, length, *random_be(rng, length), td=td), None
+    if choice < 0.66:
+        return make_mwr(rng, address, 1, 0, 0, td=td), None
+    if choice < 0.70:
+        return make_mwr(rng, address, length, *random_be(rng, length), td=td, ep=True), None
+    if choice < 0.76:
+        length = max(length, 2)
+        address = random_address(rng, port, header, length)
+        tlp = make_mwr(rng, address, length, *random_be(rng, length), td=td)
+        return tlp, resized(rng, tlp)
+    if choice < 0.80:
+        # Pick one header fault
+        fault = rng.randrange(3)
+        if fault == 0:
+            length = min(1024, mps_bytes // 4 + rng.randrange(1, 9))
+            address = random_address(rng, port, header, min(length, 1024))
+            return make_mwr(rng, address & ~0xFFF, length, td=td), None
+        if fault == 1:
+            page = write_base(port, header) + rng.randrange(64) * 0x1000
+            return make_mwr(rng, page + 0xFF8, min(limit, 4), td=td), None
+        return make_mwr(rng, address, max(length, 2), 0, 0xF, td=td), None
+    if choice < 0.88:
+        code = rng.choice((MSG_ERR_COR, MSG_ERR_NONFATAL, MSG_ERR_FATAL, MSG_PM_PME,
+                           MSG_ASSERT_INTA, MSG_VENDOR_TYPE1))
+        return make_message(rng, code, td), None
+    if choice < 0.94:
+        return make_cpl(rng, tag, rng.random() < 0.6, td), None
+
+    # Malformed NP requests need no completion but still release their credit
+    fault = rng.randrange(3)
+    if fault == 0:
+        page = read_base(port) + rng.randrange(4) * 0x1000
+        return make_mrd(page + 0xFF0, 8, tag), None
+    if fault == 1:
+        return make_mrd(read_base(port), 4, tag, 0x0, 0xF), None
+    kind = rng.choice((TlpType.CFG_READ_0, TlpType.IO_READ, TlpType.IO_WRITE))
+    return make_np_other(kind, tag, last_be=rng.randrange(1, 16)), None
+
+
 # DMA master checker
 
 class DmaChecker:
@@ -200,12 +270,11 @@ class DmaChecker:
     def __init__(self, bench, port):
         self.bench = bench
         self.port = port
-        self.log = bench.log
-        signal = bench.signal(port)
+        dut = bench.dut
         self.names = ("awvalid", "awready", "awaddr", "awlen", "awsize", "awburst", "awid",
                       "wvalid", "wready", "wdata", "wstrb", "wlast", "bvalid", "bready",
                       "arvalid", "arready", "araddr", "arlen", "arsize", "arburst", "arid")
-        self.sig = {name: signal(f"m_axi_{name}") for name in self.names}
+        self.sig = {name: getattr(dut, f"p{port}_m_axi_{name}") for name in self.names}
         self.errors = []
         self.clear()
         cocotb.start_soon(self._run())
@@ -223,15 +292,19 @@ class DmaChecker:
 
     def error(self, text):
         if len(self.errors) < MAX_LOGGED_ERRORS:
-            self.log.error("port %d: %s", self.port, text)
+            log.error("port %d: %s", self.port, text)
         self.errors.append(text)
 
     def expect(self, write):
         self.expected.append(write)
 
     @property
+    def missing(self):
+        return [write for write in self.expected if not write.optional]
+
+    @property
     def idle(self):
-        return not self.expected and not self.active and self.b_count == self.aw_count
+        return not self.missing and not self.active and self.b_count == self.aw_count
 
     def _value(self, name):
         return int(self.sig[name].value)
@@ -249,7 +322,9 @@ class DmaChecker:
             self.active.append([None, 0, awlen])
         else:
             for _ in range(match):
-                self.error(f"{self.expected.popleft().label}: no AXI write before the next one")
+                skipped = self.expected.popleft()
+                if not skipped.optional:
+                    self.error(f"{skipped.label}: no AXI write before the next one")
             write = self.expected.popleft()
             seen = (addr, awlen, self._value("awsize"), self._value("awburst"),
                     self._value("awid"))
@@ -303,8 +378,8 @@ class DmaChecker:
             self.error(f"AR addr {addr:#x} len {arlen} crosses a 256-byte boundary")
 
     async def _run(self):
-        clock = self.bench.clock
-        reset_n = self.bench.reset_n
+        clock = self.bench.dut.clk
+        reset_n = self.bench.dut.rst_n
         while True:
             await RisingEdge(clock)
             if not reset_n.value:
@@ -336,37 +411,25 @@ class DmaChecker:
             self.max_outstanding = max(self.max_outstanding, self.aw_count - self.b_count)
 
 
-# Transmit stream sink and completion checker
+# Completion checker on the device side of the transmit stream
 
 class CompletionChecker:
-    """Collect the transmit stream of one port and match completions to NP requests."""
+    """Match every non-MWr TLP that the device receives to an inbound NP request."""
 
     def __init__(self, bench, port):
-        self.bench = bench
         self.port = port
-        self.log = bench.log
-        signal = bench.signal(port)
-        self.tx_valid = signal("tx_valid")
-        self.tx_ready = signal("tx_ready")
-        self.tx_data = signal("tx_data")
-        self.tx_sop = signal("tx_sop")
-        self.tx_eop = signal("tx_eop")
-        self.tx_eop_dw = signal("tx_eop_dw")
-        self.tx_nullify = signal("tx_nullify")
-        self.tx_ready.value = 1
         self.completer_id = 0
         self.errors = []
         self.clear()
-        cocotb.start_soon(self._run())
+        bench.env.devices[port].np_listeners.append(self._record)
 
     def clear(self):
         self.pending = {}
-        self.words = None
         self.received = 0
 
     def error(self, text):
         if len(self.errors) < MAX_LOGGED_ERRORS:
-            self.log.error("port %d: %s", self.port, text)
+            log.error("port %d: %s", self.port, text)
         self.errors.append(text)
 
     def expect_read(self, tlp, data, label):
@@ -383,6 +446,10 @@ class CompletionChecker:
     @property
     def idle(self):
         return not self.pending
+
+    def _record(self, port, record):
+        self.received += 1
+        self._completion(record.tlp)
 
     def _completion(self, cpl):
         if cpl.fmt_type not in (TlpType.CPL, TlpType.CPL_DATA):
@@ -432,109 +499,44 @@ class CompletionChecker:
                 self.error(f"{label}: read data differs from memory at byte {wrong[0]}")
             del self.pending[cpl.tag]
 
-    async def _run(self):
-        clock = self.bench.clock
-        reset_n = self.bench.reset_n
-        while True:
-            await RisingEdge(clock)
-            if not reset_n.value:
-                self.words = None
-                continue
-            if not (self.tx_valid.value and self.tx_ready.value):
-                continue
-
-            data = int(self.tx_data.value)
-            dws = [(data >> (32 * index)) & 0xFFFFFFFF for index in range(8)]
-            if self.tx_sop.value:
-                if self.words is not None:
-                    self.error("transmit TLP started before the previous ended")
-                self.words = []
-            if self.words is None:
-                self.error("transmit beat outside a TLP")
-                continue
-            if self.tx_eop.value:
-                self.words += dws[:int(self.tx_eop_dw.value) + 1]
-                words = self.words
-                self.words = None
-                if self.tx_nullify.value:
-                    continue
-                self.received += 1
-                try:
-                    self._completion(dws_to_tlp(words))
-                except Exception as failure:  # noqa: BLE001
-                    self.error(f"transmit TLP does not parse: {failure}")
-            else:
-                self.words += dws
-
 
 # Testbench
 
 class InboundBench:
     def __init__(self, dut, seed, gap=0.0, start="random", pause=0.0):
         self.dut = dut
-        self.log = dut._log
-        self.rng = random.Random(seed)
-        self.seed = seed
-        self.clock = dut.clk
-        self.reset_n = dut.rst_n
-        self.num_ports = int(dut.tb_num_ports.value)
+        self.seed = seed_from_env() + seed
+        self.rng = random.Random(self.seed)
+        self.env = OdrEnv(dut, self.seed)
+        self.num_ports = self.env.num_ports
         self.ports = list(range(self.num_ports))
-        self.cycle = 0
         self.mps_code = 5
         self.labels = 0
+        self.host_quiet = True
+        self.host_errors = []
+        self.started = False
 
-        Clock(dut.clk, CLOCK_PS, unit="ps").start()
-        cocotb.start_soon(self._count())
-        self._tie_off()
+        self.drivers = self.env.attach_rx_drivers(gap=gap, start=start)
+        self.rams = self.env.dma
+        self.dma = [DmaChecker(self, port) for port in self.ports]
+        self.cpl = [CompletionChecker(self, port) for port in self.ports]
+        self.models = [InboundModel(port, self.mps_code) for port in self.ports]
+        self.env.cycle_listeners.append(self._watch_host)
+        self.pause = pause
 
-        self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "apb"), dut.clk)
-        self.apb.log.setLevel(logging.WARNING)
-        self.rams = []
-        self.drivers = []
-        self.dma = []
-        self.cpl = []
-        self.models = []
-        for port in self.ports:
-            ram = AxiRam(AxiBus.from_prefix(dut, f"p{port}_m_axi"), dut.clk, dut.rst_n,
-                         reset_active_level=False, size=HOST_MEMORY_BYTES)
-            ram.write_if.log.setLevel(logging.WARNING)
-            ram.read_if.log.setLevel(logging.WARNING)
-            self.rams.append(ram)
-            self.drivers.append(RxDriver(dut, port, dut.clk, dut.rst_n, seed=seed * 16 + port,
-                                         gap=gap, start=start, signal=self.signal(port),
-                                         log=self.log))
-            self.dma.append(DmaChecker(self, port))
-            self.cpl.append(CompletionChecker(self, port))
-            self.models.append(InboundModel(port, self.mps_code))
-        if pause:
-            self.set_pause(pause)
+    @property
+    def cycle(self):
+        return self.env.cycle
 
-    def signal(self, port):
-        return lambda name: getattr(self.dut, f"p{port}_{name}")
-
-    async def _count(self):
-        while True:
-            await RisingEdge(self.clock)
-            self.cycle += 1
-
-    def _tie_off(self):
-        dut = self.dut
-        for name in ("s_axi_awvalid", "s_axi_wvalid", "s_axi_arvalid", "s_axi_awid",
-                     "s_axi_awaddr", "s_axi_awlen", "s_axi_awsize", "s_axi_awburst",
-                     "s_axi_awcache", "s_axi_wdata", "s_axi_wstrb", "s_axi_wlast", "s_axi_arid",
-                     "s_axi_araddr", "s_axi_arlen", "s_axi_arsize", "s_axi_arburst",
-                     "s_axi_arcache"):
-            getattr(dut, name).value = 0
-        dut.s_axi_bready.value = 1
-        dut.s_axi_rready.value = 1
-        dut.msi_ready.value = 1
-        for port in self.ports:
-            signal = self.signal(port)
-            signal("link_up").value = 0
-            for kind in ("p", "np", "cpl"):
-                signal(f"fc_{kind}_valid").value = 0
-                signal(f"fc_{kind}_hdr").value = 0
-                signal(f"fc_{kind}_data").value = 0
+    def _watch_host(self, cycle):
+        # Inbound TLPs alone must never reach the host read or interrupt outputs
+        if not self.host_quiet or self.env.in_reset:
+            return
+        for name in ("s_axi_rvalid", "msi_valid"):
+            if int(getattr(self.dut, name).value) and len(self.host_errors) < MAX_LOGGED_ERRORS:
+                text = f"cycle {cycle}: {name} asserted with no host read or MSI outstanding"
+                log.error(text)
+                self.host_errors.append(text)
 
     def set_pause(self, probability):
         def pattern(seed):
@@ -549,49 +551,33 @@ class InboundBench:
             ram.write_if.b_channel.set_pause_generator(pattern(base + 3))
             ram.read_if.ar_channel.set_pause_generator(pattern(base + 4))
             ram.read_if.r_channel.set_pause_generator(pattern(base + 5))
-        cocotb.start_soon(self._tx_backpressure(probability))
+        self.env.set_tx_ready(1.0 - probability, stall_length=3)
 
-    async def _tx_backpressure(self, probability):
-        rng = random.Random(self.seed * 64 + 7)
-        while True:
-            await RisingEdge(self.clock)
-            for port in self.ports:
-                self.cpl[port].tx_ready.value = int(rng.random() >= probability)
-
-    async def start(self, mps_code=5, reset_cycles=8):
+    async def start(self, mps_code=5):
         """Reset the block, bring every link up and program the ports."""
         self.mps_code = mps_code
-        self.log.info("Reset for %d cycles", reset_cycles)
-        self.reset_n.value = 0
-        for port in self.ports:
-            self.signal(port)("link_up").value = 0
-        await ClockCycles(self.clock, reset_cycles)
-        self.reset_n.value = 1
-        await ClockCycles(self.clock, 4)
+        if self.started:
+            for port in self.ports:
+                self.drivers[port].clear()
+                self.cpl[port].clear()
+            await self.env.reset(cycles=6)
+            await self.env.bring_links_up()
+        else:
+            await self.env.start()
+            self.started = True
+            if self.pause:
+                self.set_pause(self.pause)
 
-        # Bring links up with infinite credits
-        for port in self.ports:
-            self.signal(port)("link_up").value = 1
-        await RisingEdge(self.clock)
-        for port in self.ports:
-            for kind in ("p", "np", "cpl"):
-                self.signal(port)(f"fc_{kind}_valid").value = 1
-        await RisingEdge(self.clock)
-        for port in self.ports:
-            for kind in ("p", "np", "cpl"):
-                self.signal(port)(f"fc_{kind}_valid").value = 0
-
-        # Program MPS and requester ID, keep malformed TLPs from containing the port
+        # Program the ports and clear what link-up may have logged
         for port in self.ports:
             requester = 0x0008 + (port << 8)
-            await self.apb.write(port_reg(port, "CFG"), requester)
-            await self.apb.write(port_reg(port, "LINK"), mps_code)
-            trigger = REGS.reset("ERR_TRIGGER", port) & ~(1 << ERR_MALFORMED)
-            await self.apb.write(port_reg(port, "ERR_TRIGGER"), trigger)
-            await self.apb.write(port_reg(port, "ERR_STATUS"), 0xFFFF)
+            await self.env.setup_port(port, requester_id=requester, mps=mps_code)
+            trigger = self.env.regs.reset("ERR_TRIGGER", port) & ~TRIGGER_CLEARED
+            await self.env.reg_write("ERR_TRIGGER", trigger, port)
+            await self.env.reg_write("ERR_STATUS", (1 << ERROR_CODES) - 1, port)
             self.cpl[port].completer_id = requester
             self.models[port] = InboundModel(port, mps_code)
-        self.log.info("Links up, MPS %d bytes", 128 << mps_code)
+        log.info("links up on %d ports, MPS %d bytes", self.num_ports, 128 << mps_code)
 
     def preload(self, port, address, length):
         data = self.rng.randbytes(length)
@@ -609,7 +595,7 @@ class InboundBench:
         model = self.models[port]
         outcome = model.expect(tlp, dw_count=len(words), label=label)
 
-        if outcome.kind == "write":
+        if outcome.write is not None:
             self.dma[port].expect(outcome.write)
         elif outcome.kind == "read":
             size = tlp.get_be_byte_count()
@@ -619,12 +605,15 @@ class InboundBench:
             self.cpl[port].expect_ur(tlp, label)
 
         position = self.drivers[port].send(tlp, start=start, dws=words)
+        sample_outcome(outcome.kind)
+        if outcome.kind == "truncated":
+            log.info("port %d: %s sent as %d DWs from DW%d, header asks for %d", port, label,
+                     len(words), position, model.expected_dws(tlp))
         if tlp.fmt_type in (TlpType.MEM_WRITE, TlpType.MEM_WRITE_64, TlpType.MEM_READ,
                             TlpType.MEM_READ_64):
-            sample_cover(dict(header=tlp.get_header_size_dw(), start=position,
-                              align=(tlp.address >> 2) & 0x7, length=tlp.length,
-                              be=be_class(tlp), digest=tlp.td, poisoned=tlp.ep,
-                              outcome=outcome.kind))
+            sample_request(dict(header=tlp.get_header_size_dw(), start=position,
+                                align=(tlp.address >> 2) & 0x7, length=tlp.length,
+                                be=be_class(tlp), digest=tlp.td, poisoned=tlp.ep))
         return outcome
 
     def busy(self):
@@ -642,33 +631,41 @@ class InboundBench:
         start = self.cycle
         last = (self.progress(), self.cycle)
         while self.busy():
-            await ClockCycles(self.clock, 16)
+            await ClockCycles(self.dut.clk, 16)
             if self.progress() != last[0]:
                 last = (self.progress(), self.cycle)
             elif self.cycle - last[1] > stall:
-                self.log.error("No progress for %d cycles", stall)
+                log.error("no progress for %d cycles", stall)
                 break
-        await ClockCycles(self.clock, quiet)
+        await ClockCycles(self.dut.clk, quiet)
         for port in self.ports:
             driver, dma, cpl = self.drivers[port], self.dma[port], self.cpl[port]
             if driver.busy:
                 dma.error(f"receive stream still busy with rx_ready {int(driver.rx_ready.value)} "
                           f"and {driver.np_credits} NP credits")
-            if dma.expected:
-                dma.error(f"{len(dma.expected)} AXI writes missing, first "
-                          f"{dma.expected[0].label}")
+            missing = dma.missing
+            if missing:
+                dma.error(f"{len(missing)} AXI writes missing, first {missing[0].label}")
             if dma.active:
                 dma.error(f"{len(dma.active)} AXI writes without all their W beats")
             if dma.aw_count != dma.b_count:
                 dma.error(f"{dma.aw_count - dma.b_count} writes without BRESP")
             for state in cpl.pending.values():
                 cpl.error(f"{state['label']}: completion missing")
-        self.log.info("Drained after %d cycles", self.cycle - start)
+        log.info("drained after %d cycles", self.cycle - start)
 
-    async def check(self, check_errors=True):
-        """Finish the test with every port checked against its model."""
+    def summary(self, port):
+        model, driver, dma = self.models[port], self.drivers[port], self.dma[port]
+        log.info("port %d: %d writes, %d AW, %d B, %d AR, %d NP requests, %d completions, "
+                 "%d receive beats, %d shared beats, peak %d writes outstanding", port,
+                 len(model.writes), dma.aw_count, dma.b_count, dma.ar_count, driver.np_sent,
+                 self.cpl[port].received, driver.beats_sent, driver.packer.shared,
+                 dma.max_outstanding)
+
+    async def check(self):
+        """Finish the test with the data path of every port checked against its model."""
         await self.drain()
-        failures = []
+        failures = list(self.host_errors)
         for port in self.ports:
             model = self.models[port]
             driver = self.drivers[port]
@@ -677,35 +674,41 @@ class InboundBench:
             failures += driver.errors
 
             # Count NP releases
-            if driver.np_released != driver.np_sent:
-                failures.append(f"port {port}: {driver.np_sent} NP requests sent, "
-                                f"{driver.np_released} rx_np_release pulses")
+            if driver.np_released != driver.np_sent or driver.np_sent != model.np_requests:
+                failures.append(f"port {port}: {model.np_requests} NP requests modelled, "
+                                f"{driver.np_sent} sent, {driver.np_released} rx_np_release "
+                                f"pulses")
 
             # Compare host memory with the image
             wrong = self.compare_memory(port)
             if wrong:
                 failures.append(f"port {port}: {len(wrong)} memory bytes differ, first at "
                                 f"{wrong[0]:#x}")
+            self.summary(port)
 
-            # Read back the error status
-            if check_errors:
-                status = await self.apb.read(port_reg(port, "ERR_STATUS"))
-                status = int.from_bytes(status, "little") if isinstance(status, bytes) \
-                    else int(status)
-                for code in MODELLED_ERRORS:
-                    want = code in model.errors
-                    if bool(status >> code & 1) != want:
-                        failures.append(f"port {port}: ERR_STATUS bit {code} expected "
-                                        f"{int(want)}, seen {status >> code & 1}")
-            self.log.info("Port %d: %d writes, %d AW, %d B, %d AR, %d NP requests, %d "
-                          "completions, %d receive beats, %d shared beats, peak %d writes "
-                          "outstanding", port, len(model.writes), self.dma[port].aw_count,
-                          self.dma[port].b_count, self.dma[port].ar_count, driver.np_sent,
-                          self.cpl[port].received, driver.beats_sent, driver.packer.shared,
-                          self.dma[port].max_outstanding)
-        report_coverage(self.log)
+        # Stray TLPs on the transmit stream show up in the device and downstream model
+        self.env.model.final_check(self.env.devices)
+        failures += self.env.errors()
+        self.finish(failures)
+
+    async def check_error_status(self):
+        """Finish the test with ERR_STATUS of every port compared with the model."""
+        await self.drain()
+        failures = []
+        for port in self.ports:
+            status = await self.env.reg_read("ERR_STATUS", port)
+            expected = sum(1 << code for code in self.models[port].errors)
+            log.info("port %d: ERR_STATUS %#06x, model %#06x", port, status, expected)
+            for code in range(ERROR_CODES):
+                if (status ^ expected) >> code & 1:
+                    failures.append(f"port {port}: ERR_STATUS bit {code} expected "
+                                    f"{expected >> code & 1}, seen {status >> code & 1}")
+        self.finish(failures)
+
+    def finish(self, failures):
+        report_coverage()
         for text in failures[:MAX_LOGGED_ERRORS]:
-            self.log.error(text)
+            log.error(text)
         assert not failures, f"{len(failures)} failures, first: {failures[0]}"
 
     def compare_memory(self, port):
@@ -727,7 +730,114 @@ class InboundBench:
         return wrong
 
 
-# Tests
+# Stimulus shared by data-path and error-status tests
+
+async def digest_poisoned_traffic(dut):
+    bench = InboundBench(dut, seed=14, gap=0.2)
+    await bench.start()
+    rng = bench.rng
+
+    for port in bench.ports:
+        log.info("port %d: digest, poisoned and zero-length writes", port)
+        for index in range(120):
+            header = rng.choice((3, 4))
+            length = rng.randrange(1, 33)
+            address = random_address(rng, port, header, length)
+            choice = index % 4
+            if choice == 0:
+                tlp = make_mwr(rng, address, length, *random_be(rng, length), td=True)
+            elif choice == 1:
+                tlp = make_mwr(rng, address, length, *random_be(rng, length),
+                               td=rng.random() < 0.5, ep=True)
+            elif choice == 2:
+                tlp = make_mwr(rng, address, 1, 0, 0, td=rng.random() < 0.5)
+            else:
+                tlp = make_mwr(rng, address, length, *random_be(rng, length))
+            bench.send(port, tlp)
+    return bench
+
+
+async def malformed_traffic(dut):
+    bench = InboundBench(dut, seed=15, gap=0.1)
+    await bench.start(mps_code=0)
+    rng = bench.rng
+
+    for port in bench.ports:
+        def good():
+            length = rng.randrange(1, 33)
+            header = rng.choice((3, 4))
+            address = random_address(rng, port, header, length)
+            bench.send(port, make_mwr(rng, address, length, *random_be(rng, length)))
+
+        for header in (3, 4):
+            base = write_base(port, header) + 0x80000
+            cases = []
+
+            # Build payloads above MPS
+            cases.append(("above MPS", make_mwr(rng, base, 33), None, "malformed"))
+            cases.append(("above MPS", make_mwr(rng, base + 0x1000, 64), None, "malformed"))
+
+            # Build 4 KB crossings
+            cases.append(("4 KB crossing", make_mwr(rng, base + 0x2FFC, 2), None, "malformed"))
+            cases.append(("4 KB crossing", make_mwr(rng, base + 0x3FC4, 16), None, "malformed"))
+
+            # Build bad byte enables
+            tlp = make_mwr(rng, base + 0x4000, 1, 0xF)
+            tlp.last_be = 0x3
+            cases.append(("1 DW with Last BE", tlp, None, "malformed"))
+            cases.append(("zero First BE", make_mwr(rng, base + 0x5000, 4, 0x0, 0xF), None,
+                          "malformed"))
+            cases.append(("zero Last BE", make_mwr(rng, base + 0x6000, 4, 0xF, 0x0), None,
+                          "malformed"))
+            cases.append(("zero First and Last BE", make_mwr(rng, base + 0x6100, 2, 0, 0), None,
+                          "malformed"))
+
+            # Build DW counts that disagree with the header
+            tlp = make_mwr(rng, base + 0x7000, 8)
+            cases.append(("extra DW", tlp, tlp_to_dws(tlp) + [0x12345678], "truncated"))
+            tlp = make_mwr(rng, base + 0x7100, 13, 0xE, 0x7)
+            cases.append(("5 extra DWs", tlp, tlp_to_dws(tlp) + [0xA5A5A5A5] * 5, "truncated"))
+            tlp = make_mwr(rng, base + 0x8000, 8)
+            cases.append(("missing DW", tlp, tlp_to_dws(tlp)[:-1], "truncated"))
+            tlp = make_mwr(rng, base + 0x8104, 24, 0xC, 0x3)
+            cases.append(("11 missing DWs", tlp, tlp_to_dws(tlp)[:-11], "truncated"))
+            tlp = make_mwr(rng, base + 0x8200, 2)
+            cases.append(("no payload", tlp, tlp_to_dws(tlp)[:-2], "truncated"))
+            tlp = make_mwr(rng, base + 0x9000, 8, td=True)
+            cases.append(("missing digest", tlp, tlp_to_dws(tlp)[:-1], "truncated"))
+            tlp = make_mwr(rng, base + 0x9114, 6, 0x8, 0xF, td=True)
+            cases.append(("extra DW with digest", tlp, tlp_to_dws(tlp) + [0x0BADF00D],
+                          "truncated"))
+            tlp = make_mwr(rng, base + 0x9200, 8, ep=True)
+            cases.append(("poisoned, missing DW", tlp, tlp_to_dws(tlp)[:-1], "malformed"))
+
+            for name, tlp, words, kind in cases:
+                log.info("port %d: malformed, %s, %d-DW header", port, name, header)
+                good()
+                outcome = bench.send(port, tlp, dws=words, label=f"malformed {name}")
+                assert outcome.kind == kind, f"model gave {outcome.kind} for {name}"
+                good()
+    return bench
+
+
+async def posted_random_traffic(dut, count=400):
+    bench = InboundBench(dut, seed=21, gap=0.15, pause=0.15)
+    await bench.start(mps_code=1)
+    rng = bench.rng
+    tag = 0
+    per_port = count if bench.num_ports <= 2 else max(100, count * 2 // bench.num_ports)
+
+    for index in range(per_port * bench.num_ports):
+        port = rng.choice(bench.ports)
+        tlp, words = posted_tlp(rng, port, 128 << bench.mps_code, tag)
+        tag = (tag + 1) % 256
+        bench.send(port, tlp, dws=words)
+        if index % 200 == 199:
+            log.info("queued %d TLPs", index + 1)
+    return bench
+
+
+# Data-path tests
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_alignment_and_byte_enables(dut):
@@ -739,7 +849,7 @@ async def test_alignment_and_byte_enables(dut):
     for port in bench.ports:
         for header in (3, 4):
             for align in range(8):
-                dut._log.info("Port %d, %d-DW header, addr[4:2] %d", port, header, align)
+                log.info("port %d, %d-DW header, addr[4:2] %d", port, header, align)
 
                 # Send 1-DW writes with every First BE
                 for first_be in range(16):
@@ -766,14 +876,14 @@ async def test_lengths(dut):
     rng = bench.rng
 
     for port in bench.ports:
-        dut._log.info("Port %d: lengths 1 to 128 DW", port)
+        log.info("port %d: lengths 1 to 128 DW", port)
         for length in range(1, 129):
             header = rng.choice((3, 4))
             address = random_address(rng, port, header, length, rng.randrange(8))
             first_be, last_be = random_be(rng, length)
             bench.send(port, make_mwr(rng, address, length, first_be, last_be))
 
-        dut._log.info("Port %d: 256-byte writes", port)
+        log.info("port %d: 256-byte writes", port)
         for align in range(8):
             for header in (3, 4):
                 address = random_address(rng, port, header, 64, align)
@@ -790,7 +900,7 @@ async def test_start_positions(dut):
 
     for port in bench.ports:
         for pattern in ("dw0", "dw4", "alternate", "shared"):
-            dut._log.info("Port %d: start pattern %s", port, pattern)
+            log.info("port %d: start pattern %s", port, pattern)
             for index in range(48):
                 header = (3, 4)[index % 2]
                 td = index % 3 == 0
@@ -809,8 +919,8 @@ async def test_start_positions(dut):
             await bench.drivers[port].wait_idle()
 
         shared = bench.drivers[port].packer.shared
-        dut._log.info("Port %d: %d beats carried the end of one TLP and the start of the next",
-                      port, shared)
+        log.info("port %d: %d beats carried the end of one TLP and the start of the next",
+                 port, shared)
         assert shared > 0, "no shared beats were generated"
     await bench.check()
 
@@ -818,78 +928,54 @@ async def test_start_positions(dut):
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_digest_poisoned_zero_length(dut):
     """Digests are stripped, poisoned and zero-length writes issue no AXI write."""
-    bench = InboundBench(dut, seed=14, gap=0.2)
-    await bench.start()
-    rng = bench.rng
-
-    for port in bench.ports:
-        dut._log.info("Port %d: digest, poisoned and zero-length writes", port)
-        for index in range(120):
-            header = rng.choice((3, 4))
-            length = rng.randrange(1, 33)
-            address = random_address(rng, port, header, length)
-            choice = index % 4
-            if choice == 0:
-                tlp = make_mwr(rng, address, length, *random_be(rng, length), td=True)
-            elif choice == 1:
-                tlp = make_mwr(rng, address, length, *random_be(rng, length),
-                               td=rng.random() < 0.5, ep=True)
-            elif choice == 2:
-                tlp = make_mwr(rng, address, 1, 0, 0, td=rng.random() < 0.5)
-            else:
-                tlp = make_mwr(rng, address, length, *random_be(rng, length))
-            bench.send(port, tlp)
+    bench = await digest_poisoned_traffic(dut)
     await bench.check()
 
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_malformed(dut):
-    """Malformed writes are dropped without any AXI write and raise the error."""
-    bench = InboundBench(dut, seed=15, gap=0.1)
+    """Header faults are dropped, wrong DW counts are written as far as received."""
+    bench = await malformed_traffic(dut)
+    await bench.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_single_beat_length_mismatch(dut):
+    """MWr whose wrong DW count ends in the beat that starts it."""
+    bench = InboundBench(dut, seed=25, gap=0.1)
     await bench.start(mps_code=0)
     rng = bench.rng
 
     for port in bench.ports:
         def good():
-            length = rng.randrange(1, 33)
-            header = rng.choice((3, 4))
-            address = random_address(rng, port, header, length)
+            length = rng.randrange(9, 33)
+            address = random_address(rng, port, 3, length)
             bench.send(port, make_mwr(rng, address, length, *random_be(rng, length)))
 
         for header in (3, 4):
-            base = write_base(port, header) + 0x80000
-            cases = []
+            for start in (0, 4):
+                room = 8 - start - header
+                base = write_base(port, header) + 0xC0000 + (start << 12)
+                cases = []
 
-            # Build payloads above MPS
-            cases.append(("above MPS", make_mwr(rng, base, 33), None))
-            cases.append(("above MPS", make_mwr(rng, base + 0x1000, 64), None))
+                # Build short and long TLPs that fit in one beat
+                if room >= 1:
+                    tlp = make_mwr(rng, base + 0x10, room + 1, 0xF, 0xF)
+                    cases.append(("missing DW", tlp, tlp_to_dws(tlp)[:-1]))
+                    tlp = make_mwr(rng, base + 0x114, room, 0xE, 0xF, td=True)
+                    cases.append(("missing digest", tlp, tlp_to_dws(tlp)[:-1]))
+                if room >= 2:
+                    tlp = make_mwr(rng, base + 0x208, room - 1, 0xC, 0x7)
+                    cases.append(("extra DW", tlp, tlp_to_dws(tlp) + [0x5A5A5A5A]))
 
-            # Build 4 KB crossings
-            cases.append(("4 KB crossing", make_mwr(rng, base + 0x2FFC, 2), None))
-            cases.append(("4 KB crossing", make_mwr(rng, base + 0x3FC4, 16), None))
-
-            # Build bad byte enables
-            tlp = make_mwr(rng, base + 0x4000, 1, 0xF)
-            tlp.last_be = 0x3
-            cases.append(("1 DW with Last BE", tlp, None))
-            cases.append(("zero First BE", make_mwr(rng, base + 0x5000, 4, 0x0, 0xF), None))
-            cases.append(("zero Last BE", make_mwr(rng, base + 0x6000, 4, 0xF, 0x0), None))
-            cases.append(("zero First and Last BE", make_mwr(rng, base + 0x6100, 2, 0, 0), None))
-
-            # Build DW counts that disagree with the length
-            tlp = make_mwr(rng, base + 0x7000, 8)
-            cases.append(("extra DW", tlp, tlp_to_dws(tlp) + [0x12345678]))
-            tlp = make_mwr(rng, base + 0x8000, 8)
-            cases.append(("missing DW", tlp, tlp_to_dws(tlp)[:-1]))
-            tlp = make_mwr(rng, base + 0x9000, 8, td=True)
-            cases.append(("missing digest", tlp, tlp_to_dws(tlp)[:-1]))
-
-            for name, tlp, words in cases:
-                dut._log.info("Port %d: malformed, %s, %d-DW header", port, name, header)
-                good()
-                outcome = bench.send(port, tlp, dws=words, label=f"malformed {name}")
-                assert outcome.kind == "malformed", f"model did not flag {name}"
-                good()
+                for name, tlp, words in cases:
+                    log.info("port %d: %s in one beat, %d-DW header from DW%d", port, name,
+                             header, start)
+                    good()
+                    outcome = bench.send(port, tlp, start=start, dws=words,
+                                         label=f"{name} in one beat")
+                    assert outcome.kind == "truncated", f"model gave {outcome.kind} for {name}"
+                    good()
     await bench.check()
 
 
@@ -905,7 +991,7 @@ async def test_nonposted_and_completions(dut):
         bench.preload(port, read_base(port), 0x4000)
 
     for port in bench.ports:
-        dut._log.info("Port %d: reads after writes", port)
+        log.info("port %d: reads after writes", port)
         for index in range(8):
             length = rng.randrange(1, 40)
             address = random_address(rng, port, 3, length)
@@ -913,7 +999,7 @@ async def test_nonposted_and_completions(dut):
             bench.send(port, make_mrd(address, length, tag))
             tag = (tag + 1) % 256
 
-        dut._log.info("Port %d: %d mixed NP requests and completions", port, 100)
+        log.info("port %d: %d mixed NP requests and completions", port, 100)
         for index in range(100):
             choice = rng.randrange(6)
             if choice < 3:
@@ -939,7 +1025,7 @@ async def test_nonposted_and_completions(dut):
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_both_ports_backpressure(dut):
-    """Random traffic on every port at once with backpressure on every AXI channel."""
+    """Writes and reads on every port at once with backpressure on every AXI channel."""
     bench = InboundBench(dut, seed=17, gap=0.3, pause=0.4)
     await bench.start(mps_code=2)
     rng = bench.rng
@@ -968,7 +1054,26 @@ async def test_both_ports_backpressure(dut):
                 tag = (tag + 1) % 256
             bench.send(port, tlp)
         if index % 100 == 99:
-            dut._log.info("Queued %d TLPs per port", index + 1)
+            log.info("queued %d TLPs per port", index + 1)
+    await bench.check()
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_posted_backpressure(dut):
+    """TLPs that need no completion on every port at once, every AXI channel stalled."""
+    bench = InboundBench(dut, seed=22, gap=0.3, pause=0.4)
+    await bench.start(mps_code=2)
+    rng = bench.rng
+    per_port = 300 if bench.num_ports <= 2 else 120
+
+    tag = 0
+    for index in range(per_port):
+        for port in bench.ports:
+            tlp, words = posted_tlp(rng, port, 128 << bench.mps_code, tag)
+            tag = (tag + 1) % 256
+            bench.send(port, tlp, dws=words)
+        if index % 100 == 99:
+            log.info("queued %d TLPs per port", index + 1)
     await bench.check()
 
 
@@ -986,13 +1091,10 @@ async def test_reset_under_traffic(dut):
             bench.send(port, make_mwr(rng, address, length))
     await ClockCycles(dut.clk, 300 + rng.randrange(200))
 
-    dut._log.info("Reset under traffic at cycle %d", bench.cycle)
-    for port in bench.ports:
-        bench.drivers[port].clear()
-        bench.cpl[port].clear()
-    await bench.start(reset_cycles=6)
+    log.info("reset under traffic at cycle %d", bench.cycle)
+    await bench.start()
 
-    dut._log.info("Clean traffic after reset")
+    log.info("clean traffic after reset")
     for port in bench.ports:
         for index in range(150):
             length = rng.randrange(1, 65)
@@ -1033,10 +1135,40 @@ async def test_random_mix(dut):
     await bench.check()
 
 
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_posted_random(dut):
+    """Random TLPs that need no completion, random start positions, gaps and stalls."""
+    bench = await posted_random_traffic(dut)
+    await bench.check()
+
+
+# Error-status tests
+
 @cocotb.test(timeout_time=4, timeout_unit="ms")
-async def test_inbound_throughput(dut):
-    """256-byte posted writes at one receive beat per cycle on every port."""
-    bench = InboundBench(dut, seed=20, gap=0.0, start="dense")
+async def test_poisoned_error_status(dut):
+    """Poisoned writes set ERR_STATUS bit 8 and nothing else."""
+    bench = await digest_poisoned_traffic(dut)
+    await bench.check_error_status()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_malformed_error_status(dut):
+    """Malformed TLPs, wrong DW counts included, set ERR_STATUS bit 0."""
+    bench = await malformed_traffic(dut)
+    await bench.check_error_status()
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_posted_random_error_status(dut):
+    """Messages, stray completions, poisoned and malformed TLPs set their status bits."""
+    bench = await posted_random_traffic(dut)
+    await bench.check_error_status()
+
+
+# Throughput
+
+async def measure_throughput(dut, start, seed):
+    bench = InboundBench(dut, seed=seed, gap=0.0, start=start)
     await bench.start(mps_code=1)
     rng = bench.rng
     count = 400
@@ -1058,13 +1190,37 @@ async def test_inbound_throughput(dut):
         first = cycles[0] + warmup
         beats = sum(1 for cycle in cycles if first <= cycle < first + window)
         stalls = sum(1 for cycle in bench.dma[port].w_stalls if first <= cycle < first + window)
-        dut._log.info("Port %d: %d W beats and %d cycles with WREADY low in the window",
-                      port, beats, stalls)
+        log.info("port %d: %d W beats and %d cycles with WREADY low in %d cycles", port, beats,
+                 stalls, window)
         figures.append((port, beats / window))
 
     await bench.check()
+    return figures
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_inbound_throughput(dut):
+    """256-byte MWr on a packed receive stream at one beat per cycle on every port."""
+    figures = await measure_throughput(dut, "dense", seed=20)
     for port, figure in figures:
-        dut._log.info("Port %d: %.3f W beats per cycle over %d cycles after %d warm-up cycles",
-                      port, figure, window, warmup)
+        log.info("inbound throughput port %d: %.3f W beats per cycle", port, figure)
     slow = [port for port, figure in figures if figure < 0.90]
     assert not slow, f"ports {slow} below 0.90 W beats per cycle"
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_inbound_throughput_dw0(dut):
+    """The same load with every TLP starting at DW0, reported for information."""
+    figures = await measure_throughput(dut, 0, seed=23)
+    for port, figure in figures:
+        log.info("inbound throughput port %d, DW0 starts: %.3f W beats per cycle", port, figure)
+    assert all(figure > 0 for _, figure in figures), "a port wrote nothing"
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_inbound_throughput_dw4(dut):
+    """The same load with every TLP starting at DW4, reported for information."""
+    figures = await measure_throughput(dut, 4, seed=24)
+    for port, figure in figures:
+        log.info("inbound throughput port %d, DW4 starts: %.3f W beats per cycle", port, figure)
+    assert all(figure > 0 for _, figure in figures), "a port wrote nothing"

@@ -6,7 +6,7 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import Combine
+from cocotb.triggers import Combine, with_timeout
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 from cocotbext.axi import AxiBurstType
 
@@ -14,14 +14,17 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_env import OdrEnv, seed_from_env  # noqa: E402
-from odr_model import DECERR, OKAY, SLVERR  # noqa: E402
+from odr_model import BARRIER_SLACK, DECERR, OKAY, SLVERR  # noqa: E402
+from cocotbext.pcie.core.tlp import Tlp, TlpType  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.test")
 
 WINDOW_LOG2 = 24
 BARRIER_CACHE = 0b0010
 BUFFERABLE_CACHE = 0b0011
-TIMEOUT_US = 4000
+TIMEOUT_US = 200
+CONFIG_BASE = 0x7000_0000
+MISS_BASE = 0x6000_0000
 
 
 def axi_base(port):
@@ -100,11 +103,14 @@ def report_coverage():
 
 # Bring-up
 async def bring_up(dut, ports=(0,), combine=True, hold=256, mps=0, high=False, credits=None, tx_ready=0.7,
-                   w_gap=0.15, b_stall=0.2, seed_offset=0):
+                   w_gap=0.15, b_stall=0.2, seed_offset=0, exact_barrier=True, port_credits=None):
     env = OdrEnv(dut, seed_from_env() + seed_offset)
+    env.model.barrier_slack = None if exact_barrier else BARRIER_SLACK
     for port in range(env.num_ports):
         if credits:
             env.set_credits(port, "p", *credits)
+        if port_credits and port in port_credits:
+            env.set_credits(port, "p", *port_credits[port])
     env.model.write_listeners.append(sample_write)
     for device in env.devices:
         device.listeners.append(lambda port, record, env=env: sample_tlp(record, env.model.settings[port].mps))
@@ -384,6 +390,13 @@ async def test_decode_miss(dut):
         await env.set_error_mode(all_ones)
         writes = [dict(address=address, data=rng.randbytes(32), size=5, awid=index)
                   for index, address in enumerate(misses)]
+
+        # Add FIXED and WRAP bursts, which still get DECERR when they miss
+        for burst in (AxiBurstType.FIXED, AxiBurstType.WRAP):
+            for size in (2, 5):
+                address = MISS_BASE + 0x1000 * len(writes)
+                writes.append(dict(address=address, data=rng.randbytes(4 << size), size=size, burst=burst,
+                                   awid=len(writes) % 16))
         log.info("writing %d unmapped addresses with ERR_ALL_ONES %d", len(writes), all_ones)
         await issue(env, writes, expect=DECERR)
         hits = [random_write(rng, axi_base(0), 0x1000) for _ in range(10)]
@@ -546,7 +559,7 @@ async def test_b_per_id_limit(dut):
     await env.wait_cycles(300)
     log.info("with BREADY low: %d AWs of ID 3 and %d of ID 5 accepted", accepted[3], accepted[5])
     assert accepted[3] == 4, f"{accepted[3]} AWs of ID 3 accepted while every B was held, expected 4"
-    env.host.write_if.b_channel.set_pause_generator(None)
+    env.set_host_backpressure()
     await Combine(*tasks)
     await finish(env)
 
@@ -578,22 +591,529 @@ async def test_one_dw_throughput(dut):
     assert rate >= 0.95, f"sustained {rate:.3f} MWr per cycle, expected at least 0.95"
 
 
-@cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
+@cocotb.test(timeout_time=8 * TIMEOUT_US, timeout_unit="us")
 async def test_eight_ports(dut):
-    env = await bring_up(dut, ports=range(8), combine=True, hold=40)
+    env = await bring_up(dut, ports=range(8), combine=True, hold=40, tx_ready=0.7,
+                         port_credits={1: (8, 64), 6: (4, 32)})
     rng = env.rng
-    for port in (2, 5):
-        await env.setup_memory_window(port, axi_base(port), pcie_base(port, True), WINDOW_LOG2, combine=False)
-    writes = []
-    for _ in range(800):
-        port = rng.randrange(8)
-        write = random_write(rng, axi_base(port), 0x4000, max_beats=8, sparse=0.25, hot_lines=[0, 1, 2])
-        if rng.random() < 0.05:
-            write["cache"] = BARRIER_CACHE
-        writes.append(write)
-    log.info("issuing %d writes over eight ports", len(writes))
-    await issue(env, writes, expect=OKAY)
+
+    # Vary window type, address width, hold and credits across the ports
+    doorbells = {}
+    for port in range(8):
+        if port in (2, 5):
+            await env.setup_memory_window(port, axi_base(port), pcie_base(port, True), WINDOW_LOG2, combine=False)
+        if port % 3 == 0:
+            doorbells[port] = axi_base(port) + DOORBELL_OFFSET
+            await env.setup_doorbells(port, doorbells[port], 3, 16)
+        await env.set_hold(port, (0, 4, 40, 200)[port % 4])
+        if port in (1, 6):
+            env.devices[port].return_delay = 30
+    log.info("ports with doorbells %s, holds 0/4/40/200 by port", sorted(doorbells))
+
+    writes = [mixed_write(rng, port, doorbells.get(port))
+              for port in (rng.randrange(8) for _ in range(1000))]
+    log.info("issuing %d mixed writes over eight ports", len(writes))
+    await issue(env, writes)
     await finish(env)
     silent = [port for port in range(8) if not env.devices[port].tlps]
     assert not silent, f"ports {silent} received no TLP"
 
+
+# Mixed stimulus for the long random runs
+DOORBELL_OFFSET = 0x8000
+
+
+def doorbell_write(rng, base, count=16, stride_log2=3):
+    number = rng.randrange(count)
+    address = base + (number << stride_log2)
+    pick = rng.random()
+    if pick < 0.7:
+        return dict(address=address, data=rng.randbytes(4), size=2, awid=rng.randrange(16))
+    if pick < 0.85:
+        return dict(address=address + rng.choice([0, 2]), data=rng.randbytes(2), size=1, awid=rng.randrange(16))
+    address &= ~0xF
+    return dict(address=address, data=rng.randbytes(16), size=4, awid=rng.randrange(16))
+
+
+def mixed_write(rng, port, doorbell_base=None):
+    pick = rng.random()
+    if doorbell_base is not None and pick < 0.12:
+        write = doorbell_write(rng, doorbell_base)
+    elif pick < 0.15:
+        burst = rng.choice([AxiBurstType.FIXED, AxiBurstType.WRAP])
+        size = rng.choice([2, 3, 5])
+        beats = rng.choice([2, 4, 8])
+        address = axi_base(port) + 0x100 * rng.randrange(64)
+        write = dict(address=address, data=rng.randbytes(beats << size), size=size, burst=burst,
+                     awid=rng.randrange(16))
+    elif pick < 0.17:
+        address = MISS_BASE + rng.randrange(0x10000)
+        write = dict(address=address, data=rng.randbytes(rng.randint(1, 64)), size=rng.choice([0, 2, 5]),
+                     awid=rng.randrange(16))
+    else:
+        hot = [0, 1, 2, 3, 0x40, 0x41] if rng.random() < 0.6 else None
+        write = random_write(rng, axi_base(port), 0x4000, max_beats=16, sparse=0.25, zero=0.03, hot_lines=hot)
+    if write.get("burst", AxiBurstType.INCR) == AxiBurstType.INCR and rng.random() < 0.06:
+        write["cache"] = BARRIER_CACHE
+    return write
+
+
+async def credit_stalls(env, port, stop, period=900, length=250):
+    device = env.devices[port]
+    while not stop:
+        await env.wait_cycles(period)
+        device.withhold = True
+        await env.wait_cycles(length)
+        device.release_credits()
+
+
+# Barrier response after transmission
+@cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+async def test_barrier_transmitted(dut):
+    env = await bring_up(dut, ports=(0, 1), combine=True, hold=2000, tx_ready=0.4, port_credits={0: (6, 40)})
+    rng = env.rng
+    env.set_tx_ready(0.4, stall_length=12)
+    await env.setup_memory_window(1, axi_base(1), pcie_base(1), WINDOW_LOG2, combine=False)
+
+    for round_index in range(16):
+        writes = []
+        for _ in range(rng.randint(2, 10)):
+            port = rng.randrange(2)
+            writes.append(random_write(rng, axi_base(port), 0x2000, max_beats=16, hot_lines=[0, 1, 8, 9]))
+        barrier = random_write(rng, axi_base(0), 0x2000, sizes=[2, 5], max_beats=rng.choice([1, 4]))
+        barrier["cache"] = BARRIER_CACHE
+        start = env.cycle
+        await issue(env, writes + [barrier], expect=OKAY)
+        log.info("round %d: %d writes and a barrier answered in %d cycles", round_index, len(writes),
+                 env.cycle - start)
+    await finish(env)
+    log.info("barriers checked %d, answered before their older bytes had left %d", env.model.stats["barriers"],
+             env.model.stats["barrier_early"])
+    assert env.model.stats["barriers"] >= 16, "the model saw fewer barrier B responses than were issued"
+
+
+# Credit initialization when the block is reset with the link up
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_reset_link_held(dut):
+    env = await bring_up(dut, combine=True, hold=32, credits=(8, 64))
+    rng = env.rng
+    device = env.devices[0]
+    writes = [random_write(rng, axi_base(0), 0x2000, max_beats=4) for _ in range(60)]
+    for write in writes:
+        env.host_write_nowait(write["address"], write["data"], awid=write["awid"], size=write["size"])
+    await env.wait_cycles(200)
+
+    log.info("cycle %d: reset with link_up high, %d TLPs received", env.cycle, device.tlps)
+    await env.reset(keep_link=True)
+    device.memory.clear()
+    device.received.clear()
+    limit = await env.reg_read_fields("CREDIT_P_LIMIT", 0)
+    assert limit["INIT"] == 0, f"CREDIT_P_LIMIT {limit} before the first update after reset"
+
+    # Queue writes before any credit update
+    await env.setup_port(0)
+    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2, combine=True)
+    await env.set_hold(0, 32)
+    writes = [random_write(rng, axi_base(0), 0x2000, max_beats=2) for _ in range(6)]
+    tasks = [env.host_write_nowait(write["address"], write["data"], awid=write["awid"], size=write["size"])
+             for write in writes]
+    received = device.tlps
+    await env.wait_cycles(300)
+    log.info("cycle %d: %d TLPs sent with no credit update since reset", env.cycle, device.tlps - received)
+    assert device.tlps == received, "TLPs were sent before the first credit update after reset"
+
+    # Send the first update and expect traffic under its limits
+    env.set_credits(0, "p", 5, 24)
+    for kind in ("np", "cpl"):
+        env.set_credits(0, kind, 0, 0)
+    device.bring_link_up()
+    await Combine(*tasks)
+    await env.drain()
+    limit = await env.reg_read_fields("CREDIT_P_LIMIT", 0)
+    log.info("cycle %d: %d TLPs after the first update, CREDIT_P_LIMIT %s", env.cycle, device.tlps - received,
+             limit)
+    assert device.tlps > received, "no TLP was sent after the first credit update"
+    assert limit["INIT"] == 1 and limit["HDR_INF"] == 0 and limit["DATA_INF"] == 0, f"CREDIT_P_LIMIT {limit}"
+    state = device.credit["p"]
+    assert (limit["HDR"], limit["DATA"]) == (state.hdr_limit, state.data_limit), \
+        f"CREDIT_P_LIMIT {limit}, device advertised {state.hdr_limit} and {state.data_limit}"
+    await finish(env)
+
+
+# Register map
+GLOBAL_REGISTERS = {
+    "ID": "RO", "BUILD": "RO", "CTRL": "RW", "IRQ_STATUS": "RO", "MSI_BASE_LO": "RW", "MSI_BASE_HI": "RW",
+    "MSI_MASK_LO": "RW", "MSI_MASK_HI": "RW", "TICK_PRESCALE": "RW", "CPL_TIMEOUT": "RW", "STALL_TIMEOUT": "RW",
+}
+PORT_REGISTERS = {
+    "PORT_CFG": "RW", "PORT_LINK": "RW", "MEM_AXI_LO": "RW", "MEM_AXI_HI": "RW", "MEM_PCIE_LO": "RW",
+    "MEM_PCIE_HI": "RW", "MEM_CTRL": "RW", "CFG_AXI_LO": "RW", "CFG_AXI_HI": "RW", "CFG_CTRL": "RW",
+    "DB_BASE_LO": "RW", "DB_BASE_HI": "RW", "DB_CTRL": "RW", "WCB_HOLD": "RW", "CONTAIN_CTRL": "WO",
+    "CONTAIN_STATUS": "RO", "ERR_STATUS": "W1C", "ERR_CLASS": "RW", "ERR_TRIGGER": "RW", "ERR_IRQ_EN": "RW",
+    "ERR_LOG": "LOG", "ERR_LOG_HDR0": "RO", "ERR_LOG_HDR1": "RO", "ERR_LOG_HDR2": "RO", "ERR_LOG_HDR3": "RO",
+    "CREDIT_P_LIMIT": "RO", "CREDIT_P_USED": "RO", "CREDIT_NP_LIMIT": "RO", "CREDIT_NP_USED": "RO",
+    "CREDIT_CPL_LIMIT": "RO", "CREDIT_CPL_USED": "RO", "TAG_STATUS": "RO",
+    **{f"ERR_COUNT{code}": "RC" for code in range(16)},
+    "CNT_DB_WRITE": "RC", "CNT_SUPERSEDE": "RC", "CNT_DB_TLP": "RC", "CNT_MWR_TLP": "RC", "CNT_MERGE": "RC",
+    "CNT_NP_REQ": "RC",
+}
+FIELD_RANGES = {
+    ("MEM_CTRL", "SIZE_LOG2"): (12, 47),
+    ("DB_CTRL", "STRIDE_LOG2"): (2, 12),
+    ("DB_CTRL", "COUNT"): (0, 64),
+    ("PORT_LINK", "MPS"): (0, 5),
+    ("PORT_LINK", "CPL_BOUNDARY"): (0, 6),
+}
+TRIGGER_ALWAYS = (1 << 13) | (1 << 14)
+UNMAPPED_GLOBAL = [0x02C, 0x030, 0x100, 0x800, 0xFFC]
+UNMAPPED_PORT = [0x008, 0x00C, 0x024, 0x03C, 0x04C, 0x054, 0x068, 0x094, 0x0BC, 0x0FC, 0x158, 0x1FC]
+
+
+def writable_mask(env, name, port):
+    mask = 0
+    for shift, field_mask in env.regs.register(name, port).fields.values():
+        mask |= field_mask
+    return mask
+
+
+def register_value(env, rng, name, port, pattern):
+    """Return a value for an RW register that keeps every ranged field legal."""
+    mask = writable_mask(env, name, port)
+    value = {"ones": mask, "zeros": 0, "random": rng.getrandbits(32) & mask}[pattern]
+    for field_name, (shift, field_mask) in env.regs.register(name, port).fields.items():
+        bounds = FIELD_RANGES.get((name, field_name))
+        if bounds is None:
+            continue
+        low, high = bounds
+        number = {"ones": high, "zeros": low, "random": rng.randint(low, high)}[pattern]
+        value = (value & ~field_mask) | (number << shift)
+    return value
+
+
+def expected_reset(env, name, port, link_credits=None):
+    if port is None and name == "BUILD":
+        return env.num_ports | env.wcb_lines << 8 | 64 << 16 | 64 << 24
+    if link_credits and name in link_credits:
+        return link_credits[name]
+    return env.regs.reset(name, port)
+
+
+def credit_limit_word(hdr, data):
+    word = 1 << 31
+    word |= (1 << 29) if hdr == 0 else hdr
+    word |= (1 << 30) if data == 0 else data << 8
+    return word
+
+
+async def check_register(env, rng, name, port, kind, failures):
+    where = f"{name}" + ("" if port is None else f" of port {port}")
+
+    async def expect(value, what):
+        seen = await env.reg_read(name, port)
+        if seen != value:
+            failures.append(f"{where} {what}: read {seen:#010x}, expected {value:#010x}")
+        return seen
+
+    if kind == "RW":
+        for pattern in ("ones", "random", "zeros", "random"):
+            value = register_value(env, rng, name, port, pattern)
+            await env.reg_write(name, value | ~writable_mask(env, name, port) & 0xFFFFFFFF, port)
+            if name == "ERR_TRIGGER":
+                value |= TRIGGER_ALWAYS
+            await expect(value, f"after writing the {pattern} pattern")
+
+        # Write single bytes with PSTRB and expect the other bytes kept
+        base = register_value(env, rng, name, port, "zeros")
+        await env.reg_write(name, base, port)
+        value = register_value(env, rng, name, port, "ones")
+        for lane in range(4):
+            lane_mask = 0xFF << (8 * lane)
+            await env.apb.write(env.regs.address(name, port), value, strb=1 << lane)
+            base = (base & ~lane_mask) | (value & lane_mask)
+            if name == "ERR_TRIGGER":
+                base |= TRIGGER_ALWAYS
+            await expect(base, f"after a write with PSTRB {1 << lane:04b}")
+        await env.reg_write(name, expected_reset(env, name, port), port)
+    elif kind in ("RO", "W1C", "LOG"):
+        before = await env.reg_read(name, port)
+        await env.reg_write(name, 0xFFFFFFFF if kind != "LOG" else 1 << 31, port)
+        await expect(before if kind == "RO" else 0, "after a write of ones")
+    elif kind == "RC":
+        await env.reg_write(name, 0xFFFFFFFF, port)
+        await expect(0, "after a write")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_registers(dut):
+    env = OdrEnv(dut, seed_from_env())
+    rng = env.rng
+    await env.start(link_up=False)
+    failures = []
+    ports = list(range(env.num_ports))
+
+    # Read reset values with every link down
+    for name in GLOBAL_REGISTERS:
+        seen = await env.reg_read(name)
+        if seen != expected_reset(env, name, None):
+            failures.append(f"{name} reset value {seen:#010x}, expected {expected_reset(env, name, None):#010x}")
+    for port in ports:
+        for name, kind in PORT_REGISTERS.items():
+            if kind == "WO":
+                continue
+            seen = await env.reg_read(name, port)
+            if seen != expected_reset(env, name, port):
+                failures.append(f"{name} of port {port} reset value {seen:#010x}, "
+                                f"expected {expected_reset(env, name, port):#010x}")
+    log.info("reset values of %d global and %d port registers read, %d mismatches", len(GLOBAL_REGISTERS),
+             len(PORT_REGISTERS) * len(ports), len(failures))
+
+    # Bring the links up and read the credit limits of the first updates
+    credits = {"p": (12, 300), "np": (0, 0), "cpl": (3, 0)}
+    for port in ports:
+        for kind, (hdr, data) in credits.items():
+            env.set_credits(port, kind, hdr + port, data)
+    await env.bring_links_up()
+    for port in ports:
+        for kind, (hdr, data) in credits.items():
+            name = f"CREDIT_{kind.upper()}_LIMIT"
+            expected = credit_limit_word(hdr + port, data)
+            seen = await env.reg_read(name, port)
+            if seen != expected:
+                failures.append(f"{name} of port {port} after the first update: {seen:#010x}, "
+                                f"expected {expected:#010x}")
+            used = await env.reg_read(f"CREDIT_{kind.upper()}_USED", port)
+            if used:
+                failures.append(f"CREDIT_{kind.upper()}_USED of port {port} is {used:#x} with no TLP sent")
+
+    # Check the access type of every register, on the first and last port only to keep the large build quick
+    for name in GLOBAL_REGISTERS:
+        await check_register(env, rng, name, None, GLOBAL_REGISTERS[name], failures)
+    for port in sorted({0, ports[-1]}):
+        for name, kind in PORT_REGISTERS.items():
+            await check_register(env, rng, name, port, kind, failures)
+    log.info("access types checked, %d mismatches so far", len(failures))
+
+    # Unmapped offsets and absent port blocks answer PSLVERR and read zero
+    addresses = list(UNMAPPED_GLOBAL)
+    addresses += [env.regs.port_base(port) + offset for port in ports for offset in UNMAPPED_PORT]
+    for port in range(env.num_ports, 8):
+        addresses += [env.regs.port_base(port) + offset for offset in (0x000, 0x020, 0x050, 0x140)]
+    addresses += [env.regs.port_base(8), 0x4000, 0x8000, 0xFFFC]
+    for address in addresses:
+        data = await env.apb.read(address, error_expected=True)
+        if int.from_bytes(data, "little"):
+            failures.append(f"unmapped address {address:#06x} read {int.from_bytes(data, 'little'):#x}")
+        await env.apb.write(address, 0xFFFFFFFF, error_expected=True)
+    log.info("%d unmapped addresses answered PSLVERR", len(addresses))
+
+    # Confirm that the last writes left no register changed
+    seen = await env.reg_read("WCB_HOLD", 0)
+    if seen != env.regs.reset("WCB_HOLD", 0):
+        failures.append(f"WCB_HOLD of port 0 reads {seen:#x} after the unmapped writes")
+    assert int(dut.err_irq.value) == 0, "err_irq raised with no error status set"
+
+    for message in failures:
+        log.error("%s", message)
+    log.info("simulated %d cycles", env.cycle)
+    assert not failures, f"{len(failures)} register checks failed, first: {failures[0]}"
+
+
+# Port counters against the model
+async def counter_segment(env, rng, doorbells):
+    writes = []
+    for _ in range(rng.randint(4, 14)):
+        port = rng.randrange(2)
+        if rng.random() < 0.35:
+            writes.append(doorbell_write(rng, doorbells[port]))
+        else:
+            writes.append(random_write(rng, axi_base(port), 0x1000, max_beats=6, hot_lines=[0, 1, 2, 0x201, 0x202]))
+    for port in range(2):
+        barrier = random_write(rng, axi_base(port), 0x1000, sizes=[2], max_beats=1)
+        barrier["cache"] = BARRIER_CACHE
+        writes.append(barrier)
+    await issue(env, writes, expect=OKAY)
+    await env.drain(quiet_cycles=16)
+    return len(writes)
+
+
+COUNTERS = {"CNT_DB_WRITE": "db_write", "CNT_MERGE": "merge", "CNT_MWR_TLP": "mwr_tlp", "CNT_DB_TLP": "db_tlp"}
+
+
+@cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+async def test_counters(dut):
+    # Keep the hold limit far above a segment, so that only the barriers commit and merges are predictable
+    env = await bring_up(dut, ports=(0, 1), combine=True, hold=4000)
+    rng = env.rng
+    doorbells = {port: axi_base(port) + DOORBELL_OFFSET for port in range(2)}
+    for port in range(2):
+        await env.setup_doorbells(port, doorbells[port], 3, 16)
+    env.model.clear_counts()
+
+    issued = 0
+    for _ in range(30):
+        issued += await counter_segment(env, rng, doorbells)
+    log.info("%d writes issued in 30 segments", issued)
+
+    failures = []
+    for port in range(2):
+        counts = env.model.counts[port]
+        sent = sum(1 for record in env.devices[port].received if record.tlp.fmt_type in (TlpType.MEM_WRITE,
+                                                                                          TlpType.MEM_WRITE_64))
+        nonposted = len(env.devices[port].received) - sent
+        expected = {name: counts[key] for name, key in COUNTERS.items()}
+        expected["CNT_MWR_TLP"] = sent
+        expected["CNT_NP_REQ"] = nonposted
+        for name, value in expected.items():
+            seen = await env.reg_read(name, port)
+            log.info("port %d %-13s %6d, model %6d", port, name, seen, value)
+            if seen != value:
+                failures.append(f"port {port} {name} {seen}, expected {value}")
+        if counts["mwr_tlp"] != sent:
+            failures.append(f"port {port}: model matched {counts['mwr_tlp']} MWr TLPs, device received {sent}")
+
+        # Clear every counter with a write
+        for name in [*expected, "CNT_SUPERSEDE"]:
+            await env.reg_write(name, rng.getrandbits(32), port)
+            if await env.reg_read(name, port):
+                failures.append(f"port {port} {name} not cleared by a write")
+    await finish(env)
+    assert not failures, f"{len(failures)} counter checks failed, first: {failures[0]}"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_supersede_counter(dut):
+    env = await bring_up(dut, combine=True, hold=4000, tx_ready=1.0, w_gap=0.0, b_stall=0.0)
+    rng = env.rng
+    base = axi_base(0) + DOORBELL_OFFSET
+    await env.setup_doorbells(0, base, 3, 16)
+    env.model.clear_counts()
+
+    # Ring one doorbell between writes to other lines, so that most supersedes reach a closed line
+    for round_index in range(4):
+        for index in range(6):
+            doorbell = dict(address=base + 8 * (round_index % 2), data=rng.randbytes(4), size=2)
+            await issue(env, [doorbell], expect=OKAY)
+            if index % 2:
+                other = dict(address=axi_base(0) + 0x400 + 64 * index, data=rng.randbytes(8), size=3)
+                await issue(env, [other], expect=OKAY)
+        barrier = dict(address=axi_base(0) + 0x100, data=rng.randbytes(4), size=2, cache=BARRIER_CACHE)
+        await issue(env, [barrier], expect=OKAY)
+        await env.drain(quiet_cycles=16)
+    await finish(env)
+
+    expected = env.model.counts[0]["supersede"]
+    seen = await env.reg_read("CNT_SUPERSEDE", 0)
+    log.info("CNT_SUPERSEDE %d, model %d", seen, expected)
+    assert expected > 0, "the stimulus produced no supersede in the model"
+    assert seen == expected, f"CNT_SUPERSEDE {seen}, expected {expected}"
+
+
+# Configuration window
+def ecam_offset(device, function, register):
+    return device << 15 | function << 12 | register << 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_config_write(dut):
+    env = await bring_up(dut, combine=True, tx_ready=1.0, w_gap=0.0, b_stall=0.0)
+    rng = env.rng
+    rx = env.attach_rx_drivers()
+    device = env.devices[0]
+    sec_bus = env.model.settings[0].sec_bus
+    await env.setup_config_window(0, CONFIG_BASE)
+
+    requests = []
+    device.np_listeners.append(lambda port, record: requests.append(record))
+
+    for case in range(6):
+        function = rng.randrange(8)
+        register = rng.randrange(1024)
+        lanes = rng.choice([0xF, 0x1, 0x6, 0xC, 0x8])
+        address = CONFIG_BASE + ecam_offset(0, function, register)
+        data = rng.randbytes(4)
+        lane_shift = address % 32
+        task = env.host_write_nowait(address, data, size=2, strobes=[lanes << lane_shift])
+
+        # Answer the CfgWr0 with a successful completion
+        waited = 0
+        while not requests and waited < 400:
+            await env.wait_cycles(1)
+            waited += 1
+        assert requests, f"case {case}: no CfgWr0 for ECAM offset {address - CONFIG_BASE:#x} within 400 cycles"
+        tlp = requests.pop(0).tlp
+        expected_id = sec_bus << 8 | function
+        assert tlp.fmt_type == TlpType.CFG_WRITE_0, f"case {case}: {tlp.fmt_type.name}, expected CFG_WRITE_0"
+        assert int(tlp.completer_id) == expected_id, f"case {case}: destination {int(tlp.completer_id):#06x}"
+        assert tlp.address & 0xFFC == register << 2, f"case {case}: register {tlp.address & 0xFFC:#x}"
+        assert tlp.length == 1 and tlp.first_be == lanes and tlp.last_be == 0, f"case {case}: {tlp!r}"
+        enabled = [index for index in range(4) if lanes >> index & 1]
+        assert all(tlp.data[index] == data[index] for index in enabled), f"case {case}: payload {tlp.data.hex()}"
+        completion = Tlp.create_completion_for_tlp(tlp, tlp.completer_id)
+        completion.byte_count = 4
+        rx[0].send(completion)
+        response = await with_timeout(task, 4000, "ns")
+        log.info("case %d: CfgWr0 function %d register %#x BE %04b answered %s", case, function, register, lanes,
+                 response.resp)
+        assert response.resp == OKAY, f"case {case}: BRESP {response.resp} after a successful completion"
+
+    # Device numbers other than 0 are not forwarded
+    for all_ones in (False, True):
+        await env.set_error_mode(all_ones)
+        response = await env.host_write(CONFIG_BASE + ecam_offset(3, 0, 4), rng.randbytes(4), size=2)
+        await env.wait_cycles(100)
+        assert not requests, f"a request to device 3 was forwarded: {requests[0].tlp!r}"
+        assert response.resp == (OKAY if all_ones else SLVERR), f"device 3 write answered {response.resp}"
+    await finish(env)
+
+
+# Long random runs
+@cocotb.test(timeout_time=8 * TIMEOUT_US, timeout_unit="us")
+async def test_long_random(dut):
+    env = await bring_up(dut, ports=(0, 1), combine=True, hold=24, tx_ready=0.7, w_gap=0.2, b_stall=0.25,
+                         port_credits={1: (6, 48)})
+    rng = env.rng
+    doorbells = {0: axi_base(0) + DOORBELL_OFFSET}
+    await env.setup_doorbells(0, doorbells[0], 3, 16)
+    await env.setup_memory_window(1, axi_base(1), pcie_base(1, True), WINDOW_LOG2, combine=True)
+    await env.set_hold(1, 2)
+    env.devices[1].return_delay = 25
+    stop = []
+    cocotb.start_soon(credit_stalls(env, 1, stop))
+
+    # Run the first phase and reset in the middle of it
+    writes = [mixed_write(rng, port, doorbells.get(port)) for port in (rng.randrange(2) for _ in range(700))]
+    log.info("phase 1: %d mixed writes over both ports", len(writes))
+    await issue(env, writes[:400])
+    for write in writes[400:]:
+        env.host_write_nowait(write["address"], write["data"], awid=write["awid"], size=write.get("size"),
+                              cache=write.get("cache", BUFFERABLE_CACHE), strobes=write.get("strobes"),
+                              burst=write.get("burst", AxiBurstType.INCR))
+    await env.wait_cycles(rng.randint(200, 500))
+    log.info("cycle %d: reset under traffic, %d and %d TLPs received", env.cycle, env.devices[0].tlps,
+             env.devices[1].tlps)
+    stop.append(True)
+    env.set_credits(0, "p", 4, 64)
+    env.set_credits(1, "p", 0, 0)
+    await env.reset(cycles=6)
+    await env.bring_links_up()
+    for device in env.devices:
+        device.memory.clear()
+        device.received.clear()
+        device.withhold = False
+
+    # Run the second phase with other holds, MPS and credits
+    for port in range(2):
+        await env.setup_port(port, mps=port + 1)
+        await env.setup_memory_window(port, axi_base(port), pcie_base(port, port == 0), WINDOW_LOG2,
+                                      combine=port == 0)
+    await env.setup_doorbells(0, doorbells[0], 3, 16)
+    await env.set_hold(0, 100)
+    await env.set_hold(1, 0)
+    stop = []
+    cocotb.start_soon(credit_stalls(env, 0, stop, period=700, length=150))
+    writes = [mixed_write(rng, port, doorbells.get(port)) for port in (rng.randrange(2) for _ in range(900))]
+    log.info("phase 2: %d mixed writes, holds 100 and 0, MPS 256 and 512", len(writes))
+    await issue(env, writes)
+    stop.append(True)
+    env.devices[0].release_credits()
+    await finish(env)

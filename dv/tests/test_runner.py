@@ -3,7 +3,9 @@
 import functools
 import json
 import os
+import re
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -18,6 +20,11 @@ FILELIST = Path(os.environ.get("ODR_FILELIST", REPO / "rtl" / "odr.f")).resolve(
 HARNESS = REPO / "dv" / "tb" / "odr_tb.sv"
 CHECKERS = sorted((REPO / "dv" / "checkers").glob("*.sv"))
 SEED = int(os.environ.get("ODR_SEED", "20240607"))
+CLOCK_PERIOD_NS = 1.876
+SIM_TIME = re.compile(r'name="sim_time_duration" value="([0-9.]+)"')
+
+# Simulated cycles and wall time of every run in this session
+RUN_TIMES = []
 
 CONFIGS = {
     "small": {"NUM_PORTS": 2, "WCB_LINES": 8},
@@ -87,30 +94,66 @@ def build(config):
     return runner
 
 
+def report_cycles(name, config, test_dir, started):
+    cycles = 0
+    for path in test_dir.glob("*.xml"):
+        if path.stat().st_mtime >= started:
+            match = SIM_TIME.search(path.read_text())
+            cycles = round(float(match.group(1)) / CLOCK_PERIOD_NS) if match else 0
+    wall = time.time() - started
+    RUN_TIMES.append((name, config, cycles, wall))
+    print(f"{name}: {cycles} cycles simulated in {wall:.1f} s", flush=True)
+
+
 def run(config, module, testcase, seed=SEED):
     runner = build(config)
     print(f"running {module}.{testcase} on the {config} build, seed {seed}", flush=True)
-    results = runner.test(
-        hdl_toplevel_lang="verilog",
-        test_module=module,
-        testcase=testcase,
-        hdl_toplevel="odr_tb",
-        build_dir=BUILD_ROOT / config,
-        test_dir=BUILD_ROOT / config / "runs" / f"{module}.{testcase}",
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env={"ODR_SEED": str(seed)},
-    )
+    started = time.time()
+    test_dir = BUILD_ROOT / config / "runs" / f"{module}.{testcase}"
+    try:
+        results = runner.test(
+            hdl_toplevel_lang="verilog",
+            test_module=module,
+            testcase=testcase,
+            hdl_toplevel="odr_tb",
+            build_dir=BUILD_ROOT / config,
+            test_dir=test_dir,
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            extra_env={"ODR_SEED": str(seed)},
+        )
+    finally:
+        report_cycles(f"{module}.{testcase}", config, test_dir, started)
 
     # Fail a run that executed no test, e.g. after a renamed testcase
     total, failed = get_results(results)
     assert total == 1 and failed == 0, f"{module}.{testcase}: {total} run, {failed} failed"
 
 
+def prebuild(session):
+    """Build every configuration that the selected tests need, in parallel."""
+    configs = {"large" if "large" in item.name else "small" for item in session.items}
+    stale = [config for config in sorted(configs) if not up_to_date(config)]
+    if len(stale) < 2:
+        return
+    threads = [threading.Thread(target=build, args=(config,)) for config in stale]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+
 @pytest.fixture(scope="session", autouse=True)
 def coverage_summary(request):
     started = time.time()
+    prebuild(request.session)
     yield
+    capture = request.config.pluginmanager.getplugin("capturemanager")
+    if RUN_TIMES:
+        with capture.global_and_fixture_disabled():
+            print("\nsimulated cycles of this session:")
+            for name, config, cycles, wall in RUN_TIMES:
+                print(f"  {name:45} {config:5} {cycles:8} cycles {wall:6.1f} s")
     merged = {}
     for path in sorted(BUILD_ROOT.glob("*/runs/*/coverage.json")):
         if path.stat().st_mtime < started:
@@ -123,7 +166,6 @@ def coverage_summary(request):
         return
 
     # Print past the output capture so that the summary shows in a plain run
-    capture = request.config.pluginmanager.getplugin("capturemanager")
     with capture.global_and_fixture_disabled():
         print("\ncoverage of this session:")
         for name, bins in sorted(merged.items()):
@@ -158,17 +200,27 @@ MMIO_WRITE_TESTS = [
     "test_reset_under_traffic",
     "test_random_traffic",
     "test_b_per_id_limit",
+    "test_barrier_transmitted",
+    "test_reset_link_held",
+    "test_registers",
+    "test_counters",
+    "test_supersede_counter",
+    "test_config_write",
+    "test_long_random",
 ]
 
 MMIO_WRITE_LARGE_TESTS = [
     "test_one_dw_throughput",
     "test_eight_ports",
+    "test_registers",
 ]
 
 MMIO_WRITE_ISSUES = {
-    "test_random_traffic": "doorbell write W at cycle 662 held 104 cycles with WCB_HOLD 24 and the transmit stream idle",
-    "test_b_per_id_limit": "7 AWs of ID 3 are accepted while 4 writes of that ID wait for their B",
+    "test_random_traffic": "port 0 write W at cycle 5368 held 112 cycles with WCB_HOLD 24, transmit stream idle",
+    "test_long_random": "port 0 write W at cycle 21309 held 210 cycles with WCB_HOLD 100, credits free and tx idle",
     "test_one_dw_throughput": "host slave alternates AWREADY and WREADY, 0.5 single-beat writes and MWr per cycle",
+    "test_supersede_counter": "doorbell supersede is not built in this release, CNT_SUPERSEDE stays 0",
+    "test_config_write": "configuration window is not built in this release, no CfgWr0 is sent",
 }
 
 

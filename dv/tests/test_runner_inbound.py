@@ -15,50 +15,61 @@ INBOUND_TESTS = [
     "test_start_positions",
     "test_digest_poisoned_zero_length",
     "test_malformed",
+    "test_single_beat_length_mismatch",
     "test_nonposted_and_completions",
     "test_both_ports_backpressure",
+    "test_posted_backpressure",
     "test_reset_under_traffic",
+    "test_random_mix",
+    "test_posted_random",
+    "test_poisoned_error_status",
+    "test_malformed_error_status",
+    "test_posted_random_error_status",
+    "test_inbound_throughput",
+    "test_inbound_throughput_dw0",
+    "test_inbound_throughput_dw4",
+]
+
+INBOUND_LARGE_TESTS = [
+    "test_posted_backpressure",
+    "test_posted_random",
+    "test_both_ports_backpressure",
     "test_random_mix",
     "test_inbound_throughput",
 ]
 
-INBOUND_LARGE_TESTS = [
-    "test_both_ports_backpressure",
-    "test_random_mix",
-]
+DMA_READS = "DMA reads not built: inbound MRd issues no AXI read and no CplD"
+ERROR_REPORTING = "error reporting not built: ERR_STATUS bits stay clear"
 
 # Failing cases of the design, kept in the run and marked
 INBOUND_ISSUES = {
-    ("small", "test_malformed"):
-        "MWr with an extra or missing DW is written to AXI, ERR_STATUS bit 0 stays clear",
-    ("small", "test_digest_poisoned_zero_length"):
-        "poisoned MWr is dropped but ERR_STATUS bit 8 stays clear",
-    ("small", "test_nonposted_and_completions"):
-        "inbound MRd issues no AXI read and no CplD, UR completions missing",
-    ("small", "test_both_ports_backpressure"):
-        "inbound MRd issues no AXI read and no CplD",
-    ("small", "test_random_mix"):
-        "inbound MRd issues no AXI read and no CplD, ERR_STATUS bits 7 and 8 stay clear",
-    ("large", "test_both_ports_backpressure"):
-        "inbound MRd issues no AXI read and no CplD",
-    ("large", "test_random_mix"):
-        "inbound MRd issues no AXI read and no CplD, ERR_STATUS bits 7 and 8 stay clear",
+    "test_nonposted_and_completions": DMA_READS + ", UR completions missing",
+    "test_both_ports_backpressure": DMA_READS,
+    "test_random_mix": DMA_READS,
+    "test_single_beat_length_mismatch":
+        "MWr with a wrong DW count that starts and ends in one receive beat is dropped, "
+        "received bytes not written",
+    "test_poisoned_error_status": ERROR_REPORTING + " (bit 8 for poisoned MWr)",
+    "test_malformed_error_status": ERROR_REPORTING + " (bit 0 for malformed TLPs)",
+    "test_posted_random_error_status":
+        ERROR_REPORTING + " (bits 0, 1, 2, 3, 7, 8 and 15 for malformed TLPs, messages, "
+        "stray completions and poisoned MWr)",
 }
 
 
-def cases(names, config):
+def cases(names):
     marked = []
     for name in names:
-        reason = INBOUND_ISSUES.get((config, name))
+        reason = INBOUND_ISSUES.get(name)
         marked.append(pytest.param(name, marks=known_issue(reason)) if reason else name)
     return marked
 
 
-@pytest.mark.parametrize("testcase", cases(INBOUND_TESTS, "small"))
+@pytest.mark.parametrize("testcase", cases(INBOUND_TESTS))
 def test_inbound(testcase):
     run("small", "test_inbound", testcase)
 
 
-@pytest.mark.parametrize("testcase", cases(INBOUND_LARGE_TESTS, "large"))
+@pytest.mark.parametrize("testcase", cases(INBOUND_LARGE_TESTS))
 def test_inbound_large(testcase):
     run("large", "test_inbound", testcase)
