@@ -1,0 +1,75 @@
+Verification
+============
+
+The block is verified at the top level against one transaction-level
+reference model, and the two hardest units, the write-combining buffer and
+the transmit unit, also have testbenches of their own. The reference model,
+the device and data link layer models and the top-level tests are written
+from ``doc/interface.rst`` and ``sw/odr_regs.h`` alone. Where a test and the
+design disagree, the specification decides which one is changed, and a
+decision of that kind is written into the specification. How to run the tests
+is described in ``dv/README.rst``.
+
+Testbench
+---------
+
+The testbench is cocotb 2.1 under Verilator, run by pytest. These parts are
+used as the independent side of every check.
+
+=======================  ======================================================
+Part                     Role
+=======================  ======================================================
+cocotbext-axi            ``AxiMaster`` drives the host MMIO slave, ``AxiRam``
+                         serves host memory on the DMA master of every port
+cocotbext-pcie           its ``Tlp`` class builds every received TLP and parses
+                         every transmitted one
+cocotbext-apb            ``ApbMaster`` drives the register port
+cocotb-coverage          holds the cover points, whose summary is printed at
+                         the end of each pytest session
+``dv/model``             reference model of the downstream posted path and of
+                         the inbound path
+``dv/tb/odr_device.py``  link partner on each transmit stream, with credit
+                         accounting and byte-enable legality checks
+=======================  ======================================================
+
+Tests run on fixed seeds from random initial state
+(``+verilator+rand+reset+2``), with random backpressure on every stream, and
+each has a cycle watchdog. The Murphi models of the ordering protocol are
+described in ``doc/models.rst`` and run with ``make model``, outside CI.
+
+Checkers
+--------
+
+Concurrent assertions sit in checker modules under ``dv/checkers`` that are
+bound to the units, and never in the RTL. They follow the method of
+"SystemVerilog 断言与 SVA:从立即断言到协议检查" (SystemVerilog assertions and
+SVA, from immediate assertions to protocol checks): every assertion is
+labelled ``a_<unit>_<clause>`` and reports through ``$error`` (section 1.7),
+the checkers are attached with ``bind`` (section 1.8), every assertion is
+paired with a cover property ``c_<unit>_<clause>`` so that a vacuous pass
+shows up (sections 1.9 and 2.9), and every property is disabled during reset
+with ``disable iff`` (section 1.3).
+
+=========================  ==========  ==================================================
+Checker                    Assertions  Main clauses
+=========================  ==========  ==================================================
+``odr_mmio_checker``       12          host handshakes, one B per AW, B order per ID,
+                                       no beat of an unforwarded write
+``odr_wcb_checker``        16          handshakes, ring occupancy, commit between sent
+                                       and tail, data behind descriptors, hold bound
+``odr_tx_checker``         10          stream format, length against beats, credit
+                                       test at every TLP start
+``odr_rx_checker``         15          receive and DMA handshakes, W beats per AW,
+                                       outstanding writes, BRESP count
+``odr_regs_checker``       10          APB access phases, PSLVERR for absent blocks,
+                                       error interrupt, fixed trigger bits
+``odr_lib_checkers``       6           FIFO push and pop, skid hold, credit consume
+=========================  ==========  ==================================================
+
+A failing assertion stops the simulation, so the test that ran it fails.
+
+Review cases
+------------
+
+Every row of the plan review is listed in ``doc/design_review.rst`` with the
+test or run that covers it. Rows whose feature is not built yet say so there.
