@@ -3,23 +3,28 @@
 module odr_tx_checker
   import odr_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         tx_valid,
-    input logic                         tx_ready,
-    input logic         [   DATA_W-1:0] tx_data,
-    input logic                         tx_sop,
-    input logic                         tx_sop_pos,
-    input logic                         tx_eop,
-    input logic         [ DW_IDX_W-1:0] tx_eop_dw,
-    input logic                         tx_nullify,
-    input credit_stat_t                 credit_p,
-    input logic                         p_take,
-    input logic         [FC_DATA_W-1:0] p_need,
-    input logic         [         10:0] p_len
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          tx_valid,
+    input logic                          tx_ready,
+    input logic         [    DATA_W-1:0] tx_data,
+    input logic                          tx_sop,
+    input logic                          tx_sop_pos,
+    input logic                          tx_eop,
+    input logic         [  DW_IDX_W-1:0] tx_eop_dw,
+    input logic                          tx_nullify,
+    input credit_stat_t                  credit_p,
+    input logic                          p_take,
+    input logic         [ FC_DATA_W-1:0] p_need,
+    input logic         [          10:0] p_len,
+    input logic                          desc_valid,
+    input logic                          desc_ready,
+    input logic         [LINE_BYTES-1:0] desc_be,
+    input logic                          done
 );
 
   localparam int TOTAL_W = 12;
+  localparam int COUNT_W = 16;
 
   logic                 beat_taken;
   logic                 in_tlp;
@@ -35,6 +40,9 @@ module odr_tx_checker
   logic [FC_DATA_W-1:0] data_gap;
   logic [FC_DATA_W-1:0] need_check;
   logic                 credit_fits;
+  logic [  COUNT_W-1:0] used_count_q;
+  logic [  COUNT_W-1:0] done_count_q;
+  logic [  COUNT_W-1:0] tlp_count_q;
 
   assign beat_taken = tx_valid && tx_ready;
 
@@ -80,6 +88,19 @@ module odr_tx_checker
   assign credit_fits = credit_p.init &&
       (credit_p.hdr_inf || (hdr_gap <= FC_HDR_W'(1 << (FC_HDR_W - 1)))) &&
       (credit_p.data_inf || (data_gap <= FC_DATA_W'(1 << (FC_DATA_W - 1))));
+
+  // Count lines with bytes, done pulses and finished TLPs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used_count_q <= '0;
+      done_count_q <= '0;
+      tlp_count_q  <= '0;
+    end else begin
+      used_count_q <= used_count_q + COUNT_W'(desc_valid && desc_ready && (desc_be != '0));
+      done_count_q <= done_count_q + COUNT_W'(done);
+      tlp_count_q  <= tlp_count_q + COUNT_W'(beat_taken && tx_eop);
+    end
+  end
 
   // Handshake
   a_tx_hold :
@@ -151,6 +172,19 @@ module odr_tx_checker
   c_tx_need :
   cover property (@(posedge clk) disable iff (!rst_n) p_take && (p_len > 11'd4));
 
+  // Line completions
+  a_tx_done_line :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> used_count_q != done_count_q)
+  else $error("odr_tx: done pulse with every line already reported");
+  c_tx_done_line :
+  cover property (@(posedge clk) disable iff (!rst_n) done && $past(done));
+
+  a_tx_done_tlp :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> tlp_count_q != '0)
+  else $error("odr_tx: done pulse before any TLP has ended");
+  c_tx_done_tlp :
+  cover property (@(posedge clk) disable iff (!rst_n) done && !tx_valid);
+
 endmodule
 
 bind odr_tx odr_tx_checker u_odr_tx_checker (
@@ -167,5 +201,9 @@ bind odr_tx odr_tx_checker u_odr_tx_checker (
     .credit_p  (credit_p),
     .p_take    (p_take),
     .p_need    (p_need),
-    .p_len     (p_req.len)
+    .p_len     (p_req.len),
+    .desc_valid(line.desc_valid),
+    .desc_ready(line.desc_ready),
+    .desc_be   (line.desc_be),
+    .done      (line.done)
 );

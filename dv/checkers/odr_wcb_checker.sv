@@ -27,6 +27,7 @@ module odr_wcb_checker
     input logic              data_valid,
     input logic              data_ready,
     input logic [LINE_W-1:0] data,
+    input logic              done,
 
     // Ring state
     input logic [        SEQ_W-1:0] tail,
@@ -42,6 +43,8 @@ module odr_wcb_checker
     input logic                     read_pending,
     input logic                     barrier_push,
     input logic [BARRIER_CNT_W-1:0] barrier_count,
+    input logic [BARRIER_CNT_W-1:0] armed_count,
+    input logic                     desc_more,
     input logic                     barrier_done,
 
     // Deadlines
@@ -59,8 +62,11 @@ module odr_wcb_checker
   logic [  COUNT_W-1:0] desc_count_q;
   logic [  COUNT_W-1:0] data_count_q;
   logic [  COUNT_W-1:0] desc_ahead;
+  logic [  COUNT_W-1:0] done_count_q;
+  logic [  COUNT_W-1:0] done_behind;
   logic [WCB_LINES-1:0] overdue;
 
+  logic                 desc_taken_q;
   logic                 wr_stalled_q;
   logic                 desc_stalled_q;
   logic                 data_stalled_q;
@@ -74,7 +80,9 @@ module odr_wcb_checker
       wr_stalled_q   <= 1'b0;
       desc_stalled_q <= 1'b0;
       data_stalled_q <= 1'b0;
+      desc_taken_q   <= 1'b0;
     end else begin
+      desc_taken_q   <= desc_valid && desc_ready;
       wr_stalled_q   <= wr_valid && !wr_ready;
       desc_stalled_q <= desc_valid && !desc_ready;
       data_stalled_q <= data_valid && !data_ready;
@@ -94,13 +102,16 @@ module odr_wcb_checker
     if (!rst_n) begin
       desc_count_q <= '0;
       data_count_q <= '0;
+      done_count_q <= '0;
     end else begin
       desc_count_q <= desc_count_q + COUNT_W'(desc_push);
       data_count_q <= data_count_q + COUNT_W'(data_valid && data_ready);
+      done_count_q <= done_count_q + COUNT_W'(done);
     end
   end
 
-  assign desc_ahead = desc_count_q - data_count_q;
+  assign desc_ahead  = desc_count_q - data_count_q;
+  assign done_behind = data_count_q - done_count_q;
 
   // Find uncommitted lines past the hold bound
   always_comb begin
@@ -214,10 +225,25 @@ module odr_wcb_checker
   // Queue barriers only with room
   a_wcb_barrier_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      barrier_push |-> barrier_count < BARRIER_CNT_W'(BARRIER_DEPTH))
+      barrier_push |-> (barrier_count + armed_count) < BARRIER_CNT_W'(BARRIER_DEPTH))
   else $error("odr_wcb: barrier queue overflow");
   c_wcb_barrier_room :
   cover property (@(posedge clk) disable iff (!rst_n) barrier_done);
+
+  // Accept done only for lines whose data was taken
+  a_wcb_done_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> done_behind != '0)
+  else $error("odr_wcb: done pulse with no line data outstanding");
+  c_wcb_done_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) done && (done_behind >= COUNT_W'(2)));
+
+  // Flag more lines only with a committed line still to come
+  a_wcb_more_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_more |-> desc_valid || (desc_offset < commit_offset) || desc_taken_q)
+  else $error("odr_wcb: desc_more high with no committed line left at %0d", desc_seq);
+  c_wcb_more_committed :
+  cover property (@(posedge clk) disable iff (!rst_n) desc_more && !desc_valid);
 
   // Commit every line within the hold bound
   a_wcb_hold_bound :
@@ -247,6 +273,7 @@ bind odr_wcb odr_wcb_checker #(
     .data_valid(line.data_valid),
     .data_ready(line.data_ready),
     .data(line.data),
+    .done(line.done),
     .tail(tail_q),
     .commit(commit_q),
     .sent(sent_q),
@@ -254,12 +281,14 @@ bind odr_wcb odr_wcb_checker #(
     .data_seq(data_seq_q),
     .slot_room(slot_room),
     .line_open(line_open),
-    .desc_push(desc_offer && desc_in_ready),
+    .desc_push(desc_push),
     .bypass(bypass),
     .store_read(store_read),
     .read_pending(read_pending),
     .barrier_push(barrier_push),
     .barrier_count(barrier_count),
+    .armed_count(armed_count),
+    .desc_more(line.desc_more),
     .barrier_done(barrier_done_q),
     .now(now_q),
     .deadline(line_deadline)

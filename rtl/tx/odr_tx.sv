@@ -27,6 +27,7 @@ module odr_tx
   logic                                flag_ready;
   logic                                flag_used;
 
+  logic                                scan_pending;
   logic                                scan_valid;
   logic                                scan_ready;
   tx_line_t                            scan_line;
@@ -70,6 +71,7 @@ module odr_tx
       .flag_valid(flag_valid),
       .flag_ready(flag_ready),
       .flag_used (flag_used),
+      .pending   (scan_pending),
       .out_valid (scan_valid),
       .out_ready (scan_ready),
       .out_line  (scan_line)
@@ -80,6 +82,7 @@ module odr_tx
       .rst_n     (rst_n),
       .mps       (cfg.mps),
       .busy      ((queue_count > 1) || form_busy),
+      .coming    (line.desc_more || line.desc_valid || scan_pending),
       .line_valid(scan_valid),
       .line_ready(scan_ready),
       .line      (scan_line),
@@ -197,6 +200,7 @@ module odr_tx
       .tx_eop    (tx.eop),
       .tx_eop_dw (tx.eop_dw),
       .busy      (form_busy),
+      .done      (line.done),
       .evt       (evt)
   );
 

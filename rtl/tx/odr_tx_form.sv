@@ -22,75 +22,86 @@ module odr_tx_form
     output logic                   tx_eop,
     output logic    [DW_IDX_W-1:0] tx_eop_dw,
     output logic                   busy,
+    output logic                   done,
     output tx_evt_t                evt
 );
 
-  // Let descriptors run ahead by a full ring of the large build, so that a run can
-  // chain every committed line
+  // Let descriptors run ahead by a full ring of the large build, so that a run can chain every
+  // committed line. The planner waits for descriptors that are on their way, so a depth below
+  // WCB_LINES could block one of them behind the flags and hang the port.
   localparam int FLAG_DEPTH = 32;
   localparam int FLAG_CNT_W = $clog2(FLAG_DEPTH + 1);
   localparam int HALF_W = LINE_W / 2;
-  localparam int BEAT_W = DATA_W + 2 + DW_IDX_W + $bits(tx_evt_t);
+  localparam int BEAT_W = DATA_W + 2 + DW_IDX_W + RUN_LINES_W + $bits(tx_evt_t);
+  // A TLP finishes at most 64 lines and the buffer supplies at most one line per cycle, so the
+  // count of lines waiting to be reported stays far below 256.
+  localparam int BACKLOG_W = 8;
   localparam int END_W = POS_W + 1;
 
   // Line flags, one per descriptor, in data order
-  logic                                 head_valid;
-  logic                                 head_used;
-  logic                                 head_pop;
+  logic                                  head_valid;
+  logic                                  head_used;
+  logic                                  head_pop;
   // The flag count is not needed, the ready signal is enough
   // verilator lint_off UNUSEDSIGNAL
-  logic    [FLAG_CNT_W-1:0]             flag_count;
+  logic    [ FLAG_CNT_W-1:0]             flag_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // Window of two lines
-  logic    [           1:0]             win_valid;
-  logic    [           1:0][LINE_W-1:0] win_data;
-  logic                                 take;
-  logic    [           1:0]             win_keep;
-  logic                                 fill_low;
-  logic                                 fill_high;
+  logic    [            1:0]             win_valid;
+  logic    [            1:0][LINE_W-1:0] win_data;
+  logic                                  take;
+  logic    [            1:0]             win_keep;
+  logic                                  fill_low;
+  logic                                  fill_high;
 
   // Sequencer
-  logic                                 first;
-  logic    [     POS_W-1:0]             pos;
-  logic    [     LEN_W-1:0]             rem;
-  logic    [           2:0]             hdr_dws;
-  logic    [  DW_IDX_W-1:0]             offset;
-  logic    [  DW_IDX_W-1:0]             shift;
-  logic                                 behind;
-  logic    [           3:0]             cap;
-  logic    [     LEN_W-1:0]             remaining;
-  logic                                 last;
-  logic    [           3:0]             count;
-  logic    [     END_W-1:0]             beat_start;
-  logic    [     END_W-1:0]             beat_end;
-  logic                                 need_next;
-  logic                                 pass_line;
-  logic                                 pop_one;
-  logic                                 pop_two;
-  logic    [           1:0]             cur_idx;
-  logic    [    HALF_W-1:0]             cur_half;
-  logic    [    HALF_W-1:0]             carry_half;
-  logic                                 data_ok;
-  logic                                 go;
+  logic                                  first;
+  logic    [      POS_W-1:0]             pos;
+  logic    [      LEN_W-1:0]             rem;
+  logic    [            2:0]             hdr_dws;
+  logic    [   DW_IDX_W-1:0]             offset;
+  logic    [   DW_IDX_W-1:0]             shift;
+  logic                                  behind;
+  logic    [            3:0]             cap;
+  logic    [      LEN_W-1:0]             remaining;
+  logic                                  last;
+  logic    [            3:0]             count;
+  logic    [      END_W-1:0]             beat_start;
+  logic    [      END_W-1:0]             beat_end;
+  logic                                  need_next;
+  logic                                  pass_line;
+  logic                                  pop_one;
+  logic                                  pop_two;
+  logic    [            1:0]             cur_idx;
+  logic    [     HALF_W-1:0]             cur_half;
+  logic    [     HALF_W-1:0]             carry_half;
+  logic                                  data_ok;
+  logic                                  go;
 
   // Beat register ahead of the rotator
-  logic                                 beat_valid;
-  logic                                 beat_advance;
-  logic                                 beat_load;
-  logic    [    DATA_W-1:0]             beat_cur;
-  logic    [  DW_IDX_W-1:0]             beat_shift;
-  logic                                 beat_sop;
-  logic                                 beat_eop;
-  logic    [  DW_IDX_W-1:0]             beat_eop_dw;
-  logic                                 beat_hdr4;
-  logic    [   HDR_DWS-1:0][      31:0] beat_hdr;
-  tx_evt_t                              beat_evt;
+  logic                                  beat_valid;
+  logic                                  beat_advance;
+  logic                                  beat_load;
+  logic    [     DATA_W-1:0]             beat_cur;
+  logic    [   DW_IDX_W-1:0]             beat_shift;
+  logic                                  beat_sop;
+  logic                                  beat_eop;
+  logic    [   DW_IDX_W-1:0]             beat_eop_dw;
+  logic                                  beat_hdr4;
+  logic    [    HDR_DWS-1:0][      31:0] beat_hdr;
+  logic    [RUN_LINES_W-1:0]             beat_lines;
+  tx_evt_t                               beat_evt;
 
-  logic    [    DATA_W-1:0]             rotated;
-  logic    [    DATA_W-1:0]             beat_data;
-  logic                                 out_ready;
-  tx_evt_t                              out_evt;
+  logic    [     DATA_W-1:0]             rotated;
+  logic    [     DATA_W-1:0]             beat_data;
+  logic                                  out_ready;
+  logic    [RUN_LINES_W-1:0]             out_lines;
+  tx_evt_t                               out_evt;
+
+  // Lines finished by TLPs that have left
+  logic    [  BACKLOG_W-1:0]             done_backlog;
+  logic    [RUN_LINES_W-1:0]             done_arrive;
 
   odr_fifo #(
       .WIDTH(1),
@@ -214,6 +225,7 @@ module odr_tx_form
       beat_eop    <= last;
       beat_eop_dw <= (first ? hdr_dws : 3'd0) + 3'(count) - 3'd1;
       beat_hdr4   <= req.hdr4;
+      beat_lines  <= last ? req.lines : '0;
       beat_evt    <= req.evt;
       if (first) begin
         beat_hdr <= req.hdr;
@@ -255,11 +267,24 @@ module odr_tx_form
       .rst_n    (rst_n),
       .in_valid (beat_valid),
       .in_ready (out_ready),
-      .in_data  ({beat_data, beat_sop, beat_eop, beat_eop_dw, beat_evt}),
+      .in_data  ({beat_data, beat_sop, beat_eop, beat_eop_dw, beat_lines, beat_evt}),
       .out_valid(tx_valid),
       .out_ready(tx_ready),
-      .out_data ({tx_data, tx_sop, tx_eop, tx_eop_dw, out_evt})
+      .out_data ({tx_data, tx_sop, tx_eop, tx_eop_dw, out_lines, out_evt})
   );
+
+  // Report finished lines one per cycle
+  // Only the eop beat carries a line count, so the count is taken on every handshake.
+  assign done_arrive = (tx_valid && tx_ready) ? out_lines : '0;
+  assign done = done_backlog != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_backlog <= '0;
+    end else begin
+      done_backlog <= done_backlog + BACKLOG_W'(done_arrive) - BACKLOG_W'(done);
+    end
+  end
 
   // Count each TLP as its first beat is taken
   always_ff @(posedge clk) begin

@@ -77,6 +77,7 @@ module odr_tx_pgate
     req.start       = held.start;
     req.len         = held.len;
     req.line_last   = held.line_last;
+    req.lines       = held.lines;
     req.evt         = '0;
     req.evt.mwr_tlp = 1'b1;
     req.evt.db_tlp  = held.db;

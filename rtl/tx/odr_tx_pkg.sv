@@ -9,6 +9,7 @@ package odr_tx_pkg;
   localparam int DW_ADDR_W = ADDR_W - 2;
   localparam int HDR_DWS = 4;
   localparam int MPS_CODE_MAX = 5;
+  localparam int RUN_LINES_W = 7;
 
   // One committed line after scanning its byte enables
   typedef struct packed {
@@ -28,13 +29,14 @@ package odr_tx_pkg;
 
   // Planned posted TLP
   typedef struct packed {
-    logic [DW_ADDR_W-1:0] addr;
-    logic [3:0]           first_be;
-    logic [3:0]           last_be;
-    logic [LEN_W-1:0]     len;
-    logic [POS_W-1:0]     start;
-    logic                 line_last;
-    logic                 db;
+    logic [DW_ADDR_W-1:0]   addr;
+    logic [3:0]             first_be;
+    logic [3:0]             last_be;
+    logic [LEN_W-1:0]       len;
+    logic [POS_W-1:0]       start;
+    logic                   line_last;
+    logic [RUN_LINES_W-1:0] lines;
+    logic                   db;
   } tx_prec_t;
 
   // TLP request to the formation stage
@@ -44,6 +46,7 @@ package odr_tx_pkg;
     logic [POS_W-1:0]         start;
     logic [LEN_W-1:0]         len;
     logic                     line_last;
+    logic [RUN_LINES_W-1:0]   lines;
     tx_evt_t                  evt;
   } tx_req_t;
 

@@ -8,6 +8,7 @@ module odr_tx_plan
     input  logic           rst_n,
     input  logic     [2:0] mps,
     input  logic           busy,
+    input  logic           coming,
     input  logic           line_valid,
     output logic           line_ready,
     input  tx_line_t       line,
@@ -16,38 +17,40 @@ module odr_tx_plan
     output tx_prec_t       rec
 );
 
-  logic     [    LEN_W-1:0] mps_dws;
+  logic     [      LEN_W-1:0] mps_dws;
 
-  logic                     cur_valid;
+  logic                       cur_valid;
   // The line start and chain fields are read from the incoming line only
   // verilator lint_off UNUSEDSIGNAL
-  tx_line_t                 cur;
+  tx_line_t                   cur;
   // verilator lint_on UNUSEDSIGNAL
-  logic     [    POS_W-1:0] pos;
-  logic                     open_tlp;
-  logic     [    LEN_W-1:0] acc;
-  logic     [    LEN_W-1:0] room;
-  logic     [DW_ADDR_W-1:0] tlp_addr;
-  logic     [    POS_W-1:0] tlp_start;
-  logic     [          3:0] tlp_first_be;
-  logic                     tlp_db;
+  logic     [      POS_W-1:0] pos;
+  logic                       open_tlp;
+  logic     [      LEN_W-1:0] acc;
+  logic     [      LEN_W-1:0] room;
+  logic     [RUN_LINES_W-1:0] lines_acc;
+  logic     [RUN_LINES_W-1:0] lines_open;
+  logic     [  DW_ADDR_W-1:0] tlp_addr;
+  logic     [      POS_W-1:0] tlp_start;
+  logic     [            3:0] tlp_first_be;
+  logic                       tlp_db;
 
-  logic     [    POS_W-1:0] piece_start;
-  logic     [    POS_W-1:0] run_end;
-  logic                     run_open;
-  logic     [      POS_W:0] run_next;
-  logic     [      POS_W:0] run_len;
-  logic     [    LEN_W-1:0] budget;
-  logic                     clamp;
-  logic     [    POS_W-1:0] piece_end;
-  logic     [      POS_W:0] piece_len;
-  logic     [    LEN_W-1:0] room_left;
-  logic                     line_done;
-  logic                     chain;
-  logic                     extend;
-  logic                     wait_next;
-  logic                     fire;
-  logic     [    LEN_W-1:0] total;
+  logic     [      POS_W-1:0] piece_start;
+  logic     [      POS_W-1:0] run_end;
+  logic                       run_open;
+  logic     [        POS_W:0] run_next;
+  logic     [        POS_W:0] run_len;
+  logic     [      LEN_W-1:0] budget;
+  logic                       clamp;
+  logic     [      POS_W-1:0] piece_end;
+  logic     [        POS_W:0] piece_len;
+  logic     [      LEN_W-1:0] room_left;
+  logic                       line_done;
+  logic                       chain;
+  logic                       extend;
+  logic                       wait_next;
+  logic                       fire;
+  logic     [      LEN_W-1:0] total;
 
   // Max payload in DWs
   always_comb begin
@@ -96,12 +99,13 @@ module odr_tx_plan
       line.cont_ok;
   assign extend = run_open && !clamp && chain && (room_left != '0);
 
-  // Hold an open run at the line end while older TLPs are still queued, because the next
-  // descriptor often arrives before they drain and the longer TLP costs nothing in latency
-  assign wait_next = run_open && !clamp && !line_valid && busy && (room_left != '0);
+  // Hold an open run at the line end while another committed line is on its way, or while older
+  // TLPs are still queued so that waiting costs no latency
+  assign wait_next = run_open && !clamp && !line_valid && (coming || busy) && (room_left != '0);
 
   // Record of a finished TLP
   assign total = (open_tlp ? acc : '0) + LEN_W'(piece_len);
+  assign lines_open = open_tlp ? lines_acc : '0;
 
   always_comb begin
     rec.addr      = open_tlp ? tlp_addr : {cur.addr, piece_start};
@@ -110,6 +114,7 @@ module odr_tx_plan
     rec.len       = total;
     rec.start     = open_tlp ? tlp_start : piece_start;
     rec.line_last = line_done;
+    rec.lines     = lines_open + RUN_LINES_W'(line_done);
     rec.db        = (open_tlp && tlp_db) || cur.db;
   end
 
@@ -125,6 +130,7 @@ module odr_tx_plan
       open_tlp  <= 1'b0;
       acc       <= '0;
       room      <= '0;
+      lines_acc <= '0;
     end else begin
       if (line_ready) begin
         cur_valid <= line_valid;
@@ -133,9 +139,10 @@ module odr_tx_plan
         pos <= clamp ? piece_end + 1'b1 : run_next[POS_W-1:0];
       end
       if (fire) begin
-        open_tlp <= extend;
-        acc      <= total;
-        room     <= room_left;
+        open_tlp  <= extend;
+        acc       <= total;
+        room      <= room_left;
+        lines_acc <= extend ? lines_open + 1'b1 : '0;
       end
     end
   end

@@ -14,6 +14,7 @@ module odr_tx_scan
     output logic                       flag_valid,
     input  logic                       flag_ready,
     output logic                       flag_used,
+    output logic                       pending,
     output logic                       out_valid,
     input  logic                       out_ready,
     output tx_line_t                   out_line
@@ -113,6 +114,9 @@ module odr_tx_scan
       end
     end
   end
+
+  // Tell the planner that a descriptor is still on its way
+  assign pending = in_valid || scan_valid;
 
   // Stage one
   assign scan_ready = !scan_valid || out_ready || !out_valid;

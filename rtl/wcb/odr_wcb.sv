@@ -27,12 +27,14 @@ module odr_wcb
   localparam int DATA_DEPTH = 2;
   localparam int DATA_CNT_W = $clog2(DATA_DEPTH + 1);
   localparam int DESC_W = LINE_ADDR_W + LINE_BYTES + 1;
+  localparam int LINE_CNT_W = 10;
   localparam int ENTRY_W = SEQ_W + LINE_W;
   localparam bit USE_RAM = WCB_LINES > 8;
   localparam logic [SEQ_W-1:0] RING_SIZE = SEQ_W'(WCB_LINES);
 
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [IDX_W-1:0] slot_t;
+  typedef logic [LINE_CNT_W-1:0] count_t;
 
   // Cycle count for deadlines
   logic [TIME_W-1:0] now_q;
@@ -96,7 +98,11 @@ module odr_wcb
   logic desc_offer;
   logic desc_step;
   logic desc_in_ready;
+  logic desc_push;
+  logic desc_more_q;
   logic [DESC_W-1:0] desc_out;
+  count_t desc_count_q;
+  count_t done_count_q;
 
   // Data side
   seq_t data_seq_q;
@@ -126,10 +132,16 @@ module odr_wcb
   logic barrier_push;
   logic barrier_room;
   logic [BARRIER_CNT_W-1:0] barrier_count;
+  logic [BARRIER_CNT_W-1:0] armed_count;
+  logic [BARRIER_CNT_W:0] barrier_total;
   logic barrier_wait;
-  logic barrier_pop;
+  logic barrier_issued;
   seq_t barrier_seq;
   seq_t barrier_distance;
+  logic barrier_armed;
+  logic barrier_pop;
+  count_t barrier_target;
+  count_t done_distance;
   logic barrier_done_q;
 
   // Doorbell supersede is not built yet, so the beat's doorbell index and full-cover flag are
@@ -153,8 +165,9 @@ module odr_wcb
   // update stage never waits and its deadline, counted from the handshake, keeps its bound.
   // This stage is where a doorbell table read will go, ahead of the update stage.
   assign slot_room = (occupancy + SEQ_W'(line_open)) < RING_SIZE;
-  assign barrier_room = (barrier_count + BARRIER_CNT_W'(barrier_push)) <
-      BARRIER_CNT_W'(BARRIER_DEPTH);
+  assign barrier_total = (BARRIER_CNT_W + 1)'(barrier_count) + (BARRIER_CNT_W + 1)'(armed_count) +
+      (BARRIER_CNT_W + 1)'(barrier_push);
+  assign barrier_room = barrier_total < (BARRIER_CNT_W + 1)'(BARRIER_DEPTH);
   assign wr.ready = slot_room && (barrier_room || !(wr.barrier && wr.last));
   assign accept = wr.valid && wr.ready;
 
@@ -293,6 +306,7 @@ module odr_wcb
   assign desc_pending = desc_seq_q != commit_q;
   assign desc_offer = desc_pending && line_live[desc_slot];
   assign desc_step = desc_pending && (!line_live[desc_slot] || desc_in_ready);
+  assign desc_push = desc_offer && desc_in_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -316,6 +330,19 @@ module odr_wcb
   );
 
   assign {line.desc_addr, line.desc_be, line.desc_db} = desc_out;
+
+  // Flag committed lines on their way to the transmit side
+  // The flag is registered to keep the planner's wait off the pointer compare. It can stay high
+  // for a cycle after its line was taken, which the transmit side covers with its own pipeline.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_more_q <= 1'b0;
+    end else begin
+      desc_more_q <= desc_offer || line.desc_valid;
+    end
+  end
+
+  assign line.desc_more = desc_more_q;
 
   // Fetch line data behind the descriptors
   // Data never passes the descriptor pointer, so a slot is freed only after its descriptor has
@@ -403,7 +430,20 @@ module odr_wcb
     end
   end
 
-  // Track barrier targets
+  // Count descriptors issued and lines transmitted
+  // The two counts differ by at most a ring plus the lines held in the transmit unit, far
+  // inside the half range that the compare below needs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_count_q <= '0;
+      done_count_q <= '0;
+    end else begin
+      desc_count_q <= desc_count_q + LINE_CNT_W'(desc_push);
+      done_count_q <= done_count_q + LINE_CNT_W'(line.done);
+    end
+  end
+
+  // Queue barrier targets in sequence space
   assign barrier_push = beat_valid && barrier_last;
 
   odr_fifo #(
@@ -414,21 +454,46 @@ module odr_wcb
       .rst_n    (rst_n),
       .flush    (1'b0),
       .in_valid (barrier_push),
-      // Room is checked from the count a beat ahead, so the queue's own ready is not used.
+      // Room is checked from the counts a beat ahead, so the queue's own ready is not used.
       // verilator lint_off PINCONNECTEMPTY
       .in_ready (),
       // verilator lint_on PINCONNECTEMPTY
       .in_data  (tail_next),
       .out_valid(barrier_wait),
-      .out_ready(barrier_pop),
+      .out_ready(barrier_issued),
       .out_data (barrier_seq),
       .count    (barrier_count)
   );
 
-  // Sequence space is four rings deep, so sent is past a target when it is less than two rings
-  // ahead of it.
-  assign barrier_distance = sent_q - barrier_seq;
-  assign barrier_pop = barrier_wait && !barrier_distance[SEQ_W-1];
+  // Turn a target into a descriptor count once the descriptor pointer has passed it
+  // Sequence space is four rings deep, so the pointer is past a target when it is less than
+  // two rings ahead of it. A pointer already beyond the target also counts the lines issued
+  // since, which only delays the response by those lines.
+  assign barrier_distance = desc_seq_q - barrier_seq;
+  assign barrier_issued   = barrier_wait && !barrier_distance[SEQ_W-1];
+
+  odr_fifo #(
+      .WIDTH(LINE_CNT_W),
+      .DEPTH(BARRIER_DEPTH)
+  ) u_armed_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (barrier_issued),
+      // Both queues share the room check above.
+      // verilator lint_off PINCONNECTEMPTY
+      .in_ready (),
+      // verilator lint_on PINCONNECTEMPTY
+      .in_data  (desc_count_q),
+      .out_valid(barrier_armed),
+      .out_ready(barrier_pop),
+      .out_data (barrier_target),
+      .count    (armed_count)
+  );
+
+  // Answer once the transmit side has reported that many lines
+  assign done_distance = done_count_q - barrier_target;
+  assign barrier_pop   = barrier_armed && !done_distance[LINE_CNT_W-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

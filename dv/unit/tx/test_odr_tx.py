@@ -10,6 +10,7 @@ LINE_DWS = 16
 FULL = 0xF
 STARTS = {0xF, 0xE, 0xC, 0x8}
 ENDS = {0xF, 0x7, 0x3, 0x1}
+RING_LINES = 32
 
 
 class Line:
@@ -78,12 +79,13 @@ class Bench:
         self.db_events = 0
         self.cycle = 0
         self.tx_valid_cycles = []
+        self.done_cycles = []
 
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         for sig in ("desc_valid", "data_valid", "fc_p_valid", "fc_np_valid", "fc_cpl_valid",
-                    "tx_ready", "link_up", "desc_addr", "desc_be", "desc_db", "data",
+                    "tx_ready", "link_up", "desc_addr", "desc_be", "desc_db", "desc_more", "data",
                     "fc_p_hdr", "fc_p_data", "fc_np_hdr", "fc_np_data", "fc_cpl_hdr",
                     "fc_cpl_data"):
             getattr(dut, sig).value = 0
@@ -105,7 +107,11 @@ class Bench:
         self.dut.fc_p_valid.value = 0
 
     async def run(self, lines, max_cycles=200000, credit_step=None):
-        """Drive both line streams and collect the transmit beats."""
+        """Drive both line streams and collect the transmit beats and done pulses.
+
+        Descriptors run at most a ring of the large build ahead of the data, as they do behind
+        the buffer, and desc_more is high while the next line is already inside that ring.
+        """
         dut = self.dut
         rng = self.rng
         desc_queue = list(lines)
@@ -115,9 +121,13 @@ class Bench:
         total = len(expect)
         got = 0
         idle = 0
+        issued = 0
+        taken = 0
         while True:
-            if not desc_on and desc_queue and rng.random() < self.in_rate:
+            ring_room = issued - taken < RING_LINES
+            if not desc_on and desc_queue and ring_room and rng.random() < self.in_rate:
                 ln = desc_queue.pop(0)
+                issued += 1
                 dut.desc_addr.value = ln.addr
                 dut.desc_be.value = ln.be
                 dut.desc_db.value = int(ln.db)
@@ -128,6 +138,7 @@ class Bench:
                 dut.data.value = ln.data
                 dut.data_valid.value = 1
                 data_on = True
+            dut.desc_more.value = int(bool(desc_queue) and issued - taken < RING_LINES)
             dut.tx_ready.value = int(rng.random() < self.ready_rate)
             if credit_step is not None:
                 hdr, data = credit_step(self)
@@ -143,6 +154,9 @@ class Bench:
                 desc_on = False
             if data_on and int(dut.data_ready.value):
                 data_on = False
+                taken += 1
+            if int(dut.line_done.value):
+                self.done_cycles.append(self.cycle)
             tx_valid = int(dut.tx_valid.value)
             if tx_valid:
                 self.tx_valid_cycles.append(self.cycle)
@@ -173,6 +187,7 @@ class Bench:
         dut.tx_ready.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
+            assert not int(dut.line_done.value), "done pulse after the stream went idle"
             evt = int(dut.evt.value)
             self.mwr_events += (evt >> 2) & 1
             self.db_events += (evt >> 1) & 1
@@ -187,9 +202,10 @@ def parse_tlps(beats):
         dws = [(data >> (32 * k)) & 0xFFFFFFFF for k in range(8)]
         if sop:
             assert cur is None, "sop inside a TLP"
-            cur = {"dws": [], "cycle": cycle}
+            cur = {"dws": [], "cycle": cycle, "end": cycle}
         assert cur is not None, "beat outside a TLP"
         if eop:
+            cur["end"] = cycle
             cur["dws"] += dws[: eop_dw + 1]
             for k in range(eop_dw + 1, 8):
                 assert dws[k] == 0, "DW above eop_dw not zero"
@@ -205,6 +221,7 @@ def check_tlps(tlps, lines, mps, requester_id):
     """Check every MWr against the formation rules and return its enabled bytes."""
     mps_bytes = 128 << min(mps, 5)
     sent = []
+    sent_end = []
     db_tlps = 0
     db_addrs = {ln.addr for ln in lines if ln.db}
     for tlp in tlps:
@@ -242,8 +259,21 @@ def check_tlps(tlps, lines, mps, requester_id):
             for i in range(4):
                 if (be >> i) & 1:
                     sent.append((addr + 4 * n + i, (dw >> (8 * i)) & 0xFF))
+                    sent_end.append(tlp["end"])
         db_tlps += int(has_db)
-    return sent, db_tlps
+    return sent, sent_end, db_tlps
+
+
+def check_done(bench, lines, sent_end):
+    """Every line with bytes gets one done pulse, in order, after the TLP with its last byte."""
+    used = [ln for ln in lines if ln.be]
+    assert len(bench.done_cycles) == len(used), (
+        f"{len(bench.done_cycles)} done pulses for {len(used)} lines with bytes")
+    count = 0
+    for number, (ln, done) in enumerate(zip(used, bench.done_cycles)):
+        count += bin(ln.be).count("1")
+        end = sent_end[count - 1]
+        assert done > end, f"line {number} done at cycle {done}, its last TLP ended at {end}"
 
 
 async def scenario(dut, seed, lines, mps, ready_rate, in_rate, **kw):
@@ -253,8 +283,9 @@ async def scenario(dut, seed, lines, mps, ready_rate, in_rate, **kw):
         await bench.credit_update(0, 0)
     expect = await bench.run(lines, **kw)
     tlps = parse_tlps(bench.beats)
-    sent, db_tlps = check_tlps(tlps, lines, mps, bench.requester_id)
+    sent, sent_end, db_tlps = check_tlps(tlps, lines, mps, bench.requester_id)
     assert sent == expect, "bytes at the device differ from the committed lines"
+    check_done(bench, lines, sent_end)
     assert bench.mwr_events == len(tlps), f"mwr_tlp {bench.mwr_events} for {len(tlps)} TLPs"
     assert bench.db_events == db_tlps, f"db_tlp {bench.db_events} for {db_tlps} TLPs"
     dut._log.info("%d lines, %d TLPs, %d beats, %d cycles", len(lines), len(tlps),
@@ -285,8 +316,9 @@ async def test_long_runs(dut):
         dut._log.info("mps code %d, 200 full lines", mps)
         _, tlps = await scenario(dut, mps, lines, mps, ready_rate=1.0, in_rate=1.0)
         longest = max((t["dws"][0] & 0x3FF) or 1024 for t in tlps)
-        # Runs chain only the lines whose descriptors are visible, about 30 here
-        want = min(32 << mps, 256)
+        # The header needs the length, so a run cannot outgrow the lines held in the ring, and it
+        # reaches MPS up to 30 lines
+        want = min(32 << mps, 480)
         dut._log.info("longest TLP %d DWs", longest)
         assert longest >= want and longest <= 32 << mps, f"longest TLP {longest} DWs"
 
@@ -338,3 +370,16 @@ async def test_credit_wait(dut):
                                  infinite=False, credit_step=step)
     used_hdr = int(dut.credit_p.value) >> 12 & 0xFF
     assert used_hdr == len(tlps) & 0xFF
+
+
+@cocotb.test()
+async def test_chain_wait(dut):
+    """A run waits for a flagged next line that arrives late and still reaches MPS."""
+    rng = random.Random(13)
+    base = rng.randrange(1 << 14) << 6
+    lines = [Line(base + i, (1 << 64) - 1, rng.getrandbits(512), False) for i in range(128)]
+    _, tlps = await scenario(dut, 13, lines, 1, ready_rate=1.0, in_rate=0.3)
+    lengths = [(t["dws"][0] & 0x3FF) or 1024 for t in tlps]
+    dut._log.info("%d TLPs from %d sparse-timed lines, lengths %s", len(tlps), len(lines),
+                  sorted(set(lengths)))
+    assert lengths == [64] * 32, f"TLP lengths {lengths}"

@@ -19,6 +19,7 @@ TESTS = [
     "test_one_dw_rate",
     "test_multi_beat_rate",
     "test_credit_wait",
+    "test_chain_wait",
 ]
 
 

@@ -25,9 +25,11 @@ module tb_wcb
     output logic [LINE_ADDR_W-1:0] desc_addr,
     output logic [ LINE_BYTES-1:0] desc_be,
     output logic                   desc_db,
+    output logic                   desc_more,
     output logic                   data_valid,
     input  logic                   data_ready,
     output logic [     LINE_W-1:0] data,
+    input  logic                   line_done,
     output logic [      SEQ_W-1:0] seq_tail,
     output logic [      SEQ_W-1:0] seq_commit,
     output logic [      SEQ_W-1:0] seq_sent,
@@ -72,9 +74,11 @@ module tb_wcb
   assign desc_addr = line.desc_addr;
   assign desc_be = line.desc_be;
   assign desc_db = line.desc_db;
+  assign desc_more = line.desc_more;
   assign data_valid = line.data_valid;
   assign line.data_ready = data_ready;
   assign data = line.data;
+  assign line.done = line_done;
 
   assign seq_tail = seq.tail;
   assign seq_commit = seq.commit;

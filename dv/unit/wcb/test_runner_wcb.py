@@ -23,6 +23,8 @@ TESTS = [
     "test_barrier_order",
     "test_dead_lines",
     "test_bypass_throughput",
+    "test_barrier_waits_done",
+    "test_desc_more",
 ]
 
 SOURCES = [

@@ -17,13 +17,14 @@ FULL_STRB = (1 << 32) - 1
 class WcbBench:
     """Drives write beats, takes lines and records every handshake, one cycle at a time."""
 
-    def __init__(self, dut, seed=1, hold=256, gap=0.0, desc_pause=0.0, data_pause=0.0):
+    def __init__(self, dut, seed=1, hold=256, gap=0.0, desc_pause=0.0, data_pause=0.0, done_delay=6):
         self.dut = dut
         self.rng = random.Random(seed)
         self.hold = hold
         self.gap = gap
         self.desc_pause = desc_pause
         self.data_pause = data_pause
+        self.done_delay = done_delay
         self.lines_total = int(dut.WCB_LINES.value)
         self.seq_mod = 1 << (self.lines_total.bit_length() + 1)
         self.pending = deque()
@@ -32,6 +33,12 @@ class WcbBench:
         self.descs = []
         self.datas = []
         self.barrier_cycles = []
+        self.done_due = deque()
+        self.done_cycles = []
+        self.last_due = 0
+        self.hold_done = False
+        self.more_marks = []
+        self.more_cycles = 0
         self.commit_cycles = []
         self.db_events = 0
         self.merge_events = 0
@@ -56,6 +63,7 @@ class WcbBench:
         self.idle_write()
         dut.desc_ready.value = 0
         dut.data_ready.value = 0
+        dut.line_done.value = 0
         await ClockCycles(dut.clk, 5)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -112,6 +120,15 @@ class WcbBench:
                           int(dut.data_valid.value))
         if int(dut.wr_barrier_done.value):
             self.barrier_cycles.append(self.cycle)
+
+        # Remember how many descriptors had been taken when desc_more promised another
+        if int(dut.desc_more.value):
+            self.more_cycles += 1
+            taken = len(self.descs)
+            while taken and self.descs[taken - 1].desc_cycle >= self.cycle - 1:
+                taken -= 1
+            if not self.more_marks or self.more_marks[-1] != taken:
+                self.more_marks.append(taken)
         self.db_events += int(dut.evt_db_write.value)
         self.merge_events += int(dut.evt_merge.value)
         assert not int(dut.evt_supersede.value), "supersede pulsed in a build without it"
@@ -146,6 +163,13 @@ class WcbBench:
         dut.desc_ready.value = int(self.desc_ready)
         dut.data_ready.value = int(self.data_ready)
 
+        # Report transmitted lines in order, one per cycle
+        done = not self.hold_done and bool(self.done_due) and self.done_due[0] <= self.cycle
+        if done:
+            self.done_due.popleft()
+            self.done_cycles.append(self.cycle)
+        dut.line_done.value = int(done)
+
     def predict_handshakes(self):
         """Work out the transfers of the coming rising edge from the settled inputs."""
         dut = self.dut
@@ -161,6 +185,9 @@ class WcbBench:
                                    db=bool(int(dut.desc_db.value)), desc_cycle=self.cycle))
         if self.data_ready and int(dut.data_valid.value):
             self.datas.append((int(dut.data.value), self.cycle))
+            due = max(self.cycle + 1 + self.rng.randrange(self.done_delay + 1), self.last_due + 1)
+            self.last_due = due
+            self.done_due.append(due)
 
     async def drain(self, limit=None):
         """Wait until every beat is in and every line has left."""
@@ -168,7 +195,7 @@ class WcbBench:
         limit = limit or (self.hold + 2000 + 40 * len(self.pending))
         for _ in range(limit):
             await FallingEdge(dut.clk)
-            if self.pending or self.current is not None or self.wr_fire:
+            if self.pending or self.current is not None or self.wr_fire or self.done_due:
                 continue
             tail = int(dut.seq_tail.value)
             if tail == int(dut.seq_sent.value) and tail == int(dut.seq_commit.value):
@@ -181,9 +208,12 @@ class WcbBench:
         assert len(self.descs) == len(self.datas), (
             f"{len(self.descs)} descriptors but {len(self.datas)} data lines")
         out = []
-        for desc, (data, cycle) in zip(self.descs, self.datas):
+        assert len(self.done_cycles) == len(self.datas), (
+            f"{len(self.done_cycles)} done pulses for {len(self.datas)} lines")
+        for desc, (data, cycle), done in zip(self.descs, self.datas, self.done_cycles):
             desc.data = data
             desc.data_cycle = cycle
+            desc.done_cycle = done
             out.append(desc)
         return out
 
@@ -192,6 +222,10 @@ class WcbBench:
         lines = self.lines()
         log.info("Checking %d beats against %d lines", len(self.accepted), len(lines))
         line_of_beat = match_lines(self.accepted, lines, self.hold)
+
+        # Check that desc_more was always followed by a descriptor
+        for taken in self.more_marks:
+            assert taken < len(lines), f"desc_more high after {taken} of {len(lines)} descriptors"
 
         # Check counter events
         db_beats = sum(1 for beat in self.accepted if beat.db_touch)
@@ -206,9 +240,9 @@ class WcbBench:
             f"{len(self.barrier_cycles)} barrier_done pulses for {len(targets)} barriers")
         for number, (target, cycle) in enumerate(zip(targets, self.barrier_cycles)):
             if target >= 0:
-                taken = lines[target].data_cycle
-                assert cycle > taken, (
-                    f"barrier {number} done at cycle {cycle}, its line {target} taken at {taken}")
+                sent = lines[target].done_cycle
+                assert cycle > sent, (
+                    f"barrier {number} done at cycle {cycle}, its line {target} sent at {sent}")
         log.info("Matched %d lines, %d merges, %d barriers", len(lines), merges, len(targets))
         return lines
 
@@ -395,3 +429,41 @@ async def test_bypass_throughput(dut):
                   span, rate, bench.ready_low)
     assert rate >= 0.99, f"line rate {rate:.3f} per cycle"
     assert bench.ready_low == 0, f"write ready low for {bench.ready_low} cycles"
+
+
+@cocotb.test()
+async def test_barrier_waits_done(dut):
+    """A barrier is answered only after the transmit side reports its lines."""
+    bench = WcbBench(dut, seed=70, hold=2000)
+    await bench.start()
+    bench.hold_done = True
+    rng = bench.rng
+    for index in range(4):
+        bench.write(make_write(rng, 0x3000 + 2 * index, 1, strb=FULL_STRB))
+    bench.write(make_write(rng, 0x3100, 1, combine=False, barrier=True, strb=FULL_STRB))
+    await ClockCycles(dut.clk, 80)
+    dut._log.info("Lines taken with done held: %d, barrier pulses %d", len(bench.datas),
+                  len(bench.barrier_cycles))
+    assert len(bench.datas) == 5, f"{len(bench.datas)} lines taken, expected 5"
+    assert not bench.barrier_cycles, "barrier answered before its lines were transmitted"
+    bench.hold_done = False
+    await bench.drain()
+    bench.check()
+    assert len(bench.barrier_cycles) == 1
+
+
+@cocotb.test()
+async def test_desc_more(dut):
+    """desc_more is high while committed lines wait behind the descriptor on desc."""
+    bench = WcbBench(dut, seed=80, hold=0)
+    await bench.start()
+    bench.hold_desc = True
+    for index in range(5):
+        bench.write(make_write(bench.rng, 0x5000 + 2 * index, 1, combine=False, strb=FULL_STRB))
+    await ClockCycles(dut.clk, 30)
+    assert int(dut.desc_valid.value) and int(dut.desc_more.value), "desc_more low with lines held"
+    bench.hold_desc = False
+    await bench.drain()
+    bench.check()
+    dut._log.info("desc_more high for %d cycles", bench.more_cycles)
+    assert not int(dut.desc_more.value), "desc_more high with the buffer empty"

@@ -42,6 +42,7 @@ class Line:
     data: int = 0
     desc_cycle: int = -1
     data_cycle: int = -1
+    done_cycle: int = -1
 
 
 @dataclass
