@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 from cocotbext.pcie.core.tlp import TlpType
 
 BEAT_BYTES = 32
+BEAT_DWS = 8
 AXI_SIZE_32B = 5
 AXI_BURST_INCR = 1
 DMA_AWID = 0
@@ -119,6 +120,9 @@ class InboundModel:
                 return True
         return False
 
+    def ends_in_first_beat(self, dw_count, start):
+        return dw_count is not None and start + dw_count <= BEAT_DWS
+
     def malformed(self, tlp, dw_count=None):
         if self.header_malformed(tlp):
             return True
@@ -129,8 +133,8 @@ class InboundModel:
             return False
         return ((tlp.address ^ self.msi_base) & self.msi_mask & ~0x3) == 0
 
-    def expect(self, tlp, dw_count=None, label=""):
-        """Classify a TLP and return its Outcome, updating the memory image."""
+    def expect(self, tlp, dw_count=None, label="", start=0):
+        """Classify a TLP that starts at DW start of a beat and return its Outcome."""
         kind = fmt_type(tlp)
         nonposted = kind is not None and not kind.name.startswith("PREFIX") and tlp.is_nonposted()
         if nonposted:
@@ -140,10 +144,11 @@ class InboundModel:
             self.errors.add(ERR_MALFORMED)
             return Outcome("malformed", errors={ERR_MALFORMED})
 
-        # A cut-through MWr of the wrong size is written as far as it was received
+        # Drop a wrong size seen in the first beat, write a longer one as far as it was received
         short = dw_count is not None and dw_count != self.expected_dws(tlp)
         if short and (kind not in MWR_TYPES or tlp.ep or self.in_msi_window(tlp)
-                      or (tlp.length == 1 and tlp.first_be == 0)):
+                      or (tlp.length == 1 and tlp.first_be == 0)
+                      or self.ends_in_first_beat(dw_count, start)):
             self.errors.add(ERR_MALFORMED)
             return Outcome("malformed", errors={ERR_MALFORMED})
 

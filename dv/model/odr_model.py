@@ -16,11 +16,15 @@ BURST_WRAP = 2
 LINE_BYTES = 64
 BEAT_BYTES = 32
 CONFIG_WINDOW_BYTES = 1 << 20
-HOLD_MARGIN = 8
 
-# Cycles from the W handshake to the transmit stream beyond the hold limit, allowed for the pipeline.
+# Hold bound from the last W beat, less transmit-busy and credit-wait cycles
+ENTRY_LATENCY = 8
+COMMIT_LATENCY = 8
+HOLD_BOUND_MARGIN = ENTRY_LATENCY + COMMIT_LATENCY
+
+# Cycles after its AW in which WREADY low on a beat is taken as decode latency rather than a wait for a line.
 # This is a testbench assumption, not a specified latency.
-PIPELINE_SLACK = 48
+W_DECODE_CYCLES = 8
 
 # Cycles a barrier's older bytes may trail its B when a test opts out of the exact barrier check
 BARRIER_SLACK = 48
@@ -101,6 +105,9 @@ class HostWrite:
     expected: object = None
     received_beats: int = 0
     last_w_cycle: int = 0
+    w_waited: bool = False
+    ring_full: bool = False
+    first_chain: int = None
     strobes: list = field(default_factory=list)
     entries: list = field(default_factory=list)
     doorbell_bytes: int = 0
@@ -122,7 +129,7 @@ class ByteWrite:
     required: bool = True
     received: bool = False
     skipped: bool = False
-    start: int = 0
+    start: int = None
 
 
 @dataclass
@@ -147,11 +154,13 @@ class PortState:
         self.max_chain_received = -1
         self.doorbell_latest = {}
         self.doorbell_chains = set()
+        self.doorbell_floor = 0
 
 
 class OdrModel:
-    def __init__(self, num_ports, log=None, busy=None):
+    def __init__(self, num_ports, log=None, busy=None, wcb_lines=None):
         self.num_ports = num_ports
+        self.wcb_lines = wcb_lines
         self.log = log or logging.getLogger("cocotb.odr.model")
         self.busy = busy or (lambda port: 0)
         self.settings = [PortSettings() for _ in range(num_ports)]
@@ -160,7 +169,8 @@ class OdrModel:
         self.barrier_slack = None
         self.errors = []
         self.write_listeners = []
-        self.stats = {"writes": 0, "beats": 0, "bytes": 0, "received": 0, "barriers": 0, "barrier_early": 0}
+        self.stats = {"writes": 0, "beats": 0, "bytes": 0, "received": 0, "barriers": 0, "barrier_early": 0,
+                      "hold_relaxed": 0, "ring_full": 0}
         self.reset()
 
     # Counts that the port counters must match
@@ -172,6 +182,8 @@ class OdrModel:
         self.serial = 0
         self.writes_waiting_w = []
         self.pending_w = []
+        self.w_stalled = False
+        self.queued_writes = []
         self.outstanding_b = {}
         self.barrier_checks = []
         self.ports = [PortState() for _ in range(self.num_ports)]
@@ -227,15 +239,25 @@ class OdrModel:
         for beat in pending:
             self.w(*beat)
 
-    def w(self, cycle, data, strobe, last):
+    def w_stall(self, cycle):
+        # Ignore stalls soon after the write's AW, because the slave may hold a beat back while it decodes the AW
+        if self.writes_waiting_w and cycle - self.writes_waiting_w[0].cycle > W_DECODE_CYCLES:
+            self.w_stalled = True
+
+    def w(self, cycle, data, strobe, last, waited=None):
+        if waited is None:
+            waited, self.w_stalled = self.w_stalled, False
         if not self.writes_waiting_w:
-            self.pending_w.append((cycle, data, strobe, last))
+            self.pending_w.append((cycle, data, strobe, last, waited))
             return
         write = self.writes_waiting_w[0]
         beat = write.received_beats
         write.received_beats += 1
         write.last_w_cycle = cycle
         write.strobes.append(strobe)
+        write.w_waited |= waited
+        if write.port is not None and self.wcb_lines:
+            write.ring_full |= self.backlog(write.port) >= self.wcb_lines
         self.stats["beats"] += 1
 
         expected_last = write.received_beats == write.beats
@@ -248,12 +270,44 @@ class OdrModel:
             self._memory_beat(write, beat, cycle, data, strobe)
         if expected_last:
             # Start the hold bound at the last beat, because a line cannot close while its write is still open
-            busy = self.busy(write.port) if write.port is not None else 0
-            for entry in write.entries:
-                entry.start = cycle
-                entry.busy = busy
+            if write.entries and (write.w_waited or write.ring_full):
+                self.stats["hold_relaxed"] += 1
+                self.stats["ring_full"] += write.ring_full
+                self.queued_writes.append(write)
+                self._start_queued(cycle)
+            elif write.entries:
+                self._start_hold(write, cycle)
             for listener in self.write_listeners:
                 listener(write)
+
+    # Hold bound start
+    def backlog(self, port, before=None):
+        """Lines of a port not yet received by the device, optionally only those older than a line."""
+        return sum(1 for chain, table in self.ports[port].outstanding.items()
+                   if table and (before is None or chain < before))
+
+    def _start_hold(self, write, cycle):
+        busy = self.busy(write.port)
+        for entry in write.entries:
+            entry.start = cycle
+            entry.busy = busy
+
+    def _start_queued(self, cycle):
+        """Start the bound of a write that may wait for a free line once the rings it can wait on have room.
+
+        A W beat that waited with WREADY low can be queued behind any port, so such a write waits on every
+        ring. A write that found its own ring full waits on that ring only.
+        """
+        waiting = []
+        for write in self.queued_writes:
+            ports = range(self.num_ports) if write.w_waited else [write.port]
+            full = any(self.backlog(port, write.first_chain if port == write.port else None) >= self.wcb_lines
+                       for port in ports)
+            if full:
+                waiting.append(write)
+            else:
+                self._start_hold(write, cycle)
+        self.queued_writes = waiting
 
     def b(self, cycle, bid, bresp):
         waiting = self.outstanding_b.get(bid)
@@ -323,13 +377,15 @@ class OdrModel:
             self.counts[port]["db_write"] += 1
             state.doorbell_chains.add(state.chain)
         if doorbell_lanes and not full_cover:
+            # Raise the floor past the open line, so a full-cover write merged after this one stays too
+            state.doorbell_floor = state.chain + 1
             for latest in state.doorbell_latest.values():
                 latest[1] = False
         superseded = None
         if full_cover:
             number = next(iter(doorbell_lanes))
             latest = state.doorbell_latest.get(number)
-            if latest and latest[1]:
+            if latest and latest[1] and latest[0][0].chain >= state.doorbell_floor:
                 superseded = latest[0]
 
         # Record the bytes
@@ -357,6 +413,8 @@ class OdrModel:
             entries.append(entry)
         write.entries.extend(entries)
         write.last_chain = state.chain
+        if write.first_chain is None:
+            write.first_chain = state.chain
         state.beat_index += 1
         self.stats["bytes"] += len(entries)
 
@@ -392,8 +450,10 @@ class OdrModel:
             if entry is None:
                 continue
             chains.add(entry.chain)
-            allowed = entry.hold + HOLD_MARGIN + PIPELINE_SLACK + (busy_now - entry.busy)
-            if entry.start and arrival - entry.start > allowed:
+            if entry.start is None:
+                continue
+            allowed = entry.hold + HOLD_BOUND_MARGIN + (busy_now - entry.busy)
+            if arrival - entry.start > allowed:
                 late.append((entry, arrival - entry.start, allowed))
         if late:
             entry, delay, allowed = late[0]
@@ -407,6 +467,8 @@ class OdrModel:
         if chains & state.doorbell_chains:
             self.counts[port]["db_tlp"] += 1
         self._check_barriers(arrival)
+        if self.queued_writes:
+            self._start_queued(arrival)
 
     def _match(self, state, port, address, value, cycle):
         history = state.history.get(address)

@@ -57,6 +57,7 @@ class HostMonitor:
         self.dut = dut
         self.aw_listeners = []
         self.w_listeners = []
+        self.w_stall_listeners = []
         self.b_listeners = []
         self.ar_listeners = []
         self.r_listeners = []
@@ -100,6 +101,9 @@ class HostMonitor:
             fields = (self.value("wdata"), self.value("wstrb"), bool(self.value("wlast")))
             for listener in self.w_listeners:
                 listener(cycle, *fields)
+        elif self.value("wvalid"):
+            for listener in self.w_stall_listeners:
+                listener(cycle)
         if self.ar_listeners and self.value("arvalid") and self.value("arready"):
             fields = (
                 self.value("arid"),
@@ -170,10 +174,12 @@ class OdrEnv:
 
         logging.disable(logging.NOTSET)
 
-        self.model = OdrModel(self.num_ports, busy=lambda port: self.devices[port].busy_cycles)
+        self.model = OdrModel(self.num_ports, busy=lambda port: self.devices[port].busy_cycles,
+                              wcb_lines=self.wcb_lines)
         self.monitor = HostMonitor(dut)
         self.monitor.aw_listeners.append(self.model.aw)
         self.monitor.w_listeners.append(self.model.w)
+        self.monitor.w_stall_listeners.append(self.model.w_stall)
         self.monitor.b_listeners.append(self.model.b)
         for device in self.devices:
             device.listeners.append(self._device_tlp)
@@ -431,6 +437,8 @@ class OdrEnv:
             stats["received"],
             sum(device.tlps for device in self.devices),
         )
+        self.log.info("%d writes found a full ring or a stalled W channel (%d a full ring of their own), so their "
+                      "hold bound started when the rings had room", stats["hold_relaxed"], stats["ring_full"])
         if errors:
             for message in errors[:20]:
                 self.log.error("%s", message)

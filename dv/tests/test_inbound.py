@@ -199,15 +199,13 @@ def random_be(rng, length):
     return rng.randrange(1, 16), rng.randrange(1, 16)
 
 
-def resized(rng, tlp, minimum=9):
-    """Return the stream DWs of an MWr with DWs added or taken away, at least minimum long."""
+def resized(rng, tlp):
+    """Return the stream DWs of an MWr with DWs added or taken away."""
     words = tlp_to_dws(tlp)
     payload = tlp.length + int(tlp.td)
     change = rng.choice((-1, -1, -3, -9, 1, 5))
     if change < 0:
         change = max(change, 1 - payload)
-    if len(words) + change < minimum:
-        change = max(1, minimum - len(words))
     if change < 0:
         return words[:change]
     return words + [rng.getrandbits(32) for _ in range(change)]
@@ -512,6 +510,7 @@ class InboundBench:
         self.ports = list(range(self.num_ports))
         self.mps_code = 5
         self.labels = 0
+        self.single_beat_mismatches = 0
         self.host_quiet = True
         self.host_errors = []
         self.started = False
@@ -593,7 +592,12 @@ class InboundBench:
                          f"be {tlp.first_be:x}/{tlp.last_be:x}"
         words = dws if dws is not None else tlp_to_dws(tlp)
         model = self.models[port]
-        outcome = model.expect(tlp, dw_count=len(words), label=label)
+
+        # Queue first, because the outcome of a wrong DW count depends on the start position
+        position = self.drivers[port].send(tlp, start=start, dws=words)
+        outcome = model.expect(tlp, dw_count=len(words), label=label, start=position)
+        if len(words) != model.expected_dws(tlp) and model.ends_in_first_beat(len(words), position):
+            self.single_beat_mismatches += 1
 
         if outcome.write is not None:
             self.dma[port].expect(outcome.write)
@@ -604,7 +608,6 @@ class InboundBench:
         elif outcome.kind == "unsupported":
             self.cpl[port].expect_ur(tlp, label)
 
-        position = self.drivers[port].send(tlp, start=start, dws=words)
         sample_outcome(outcome.kind)
         if outcome.kind == "truncated":
             log.info("port %d: %s sent as %d DWs from DW%d, header asks for %d", port, label,
@@ -802,7 +805,7 @@ async def malformed_traffic(dut):
             tlp = make_mwr(rng, base + 0x8104, 24, 0xC, 0x3)
             cases.append(("11 missing DWs", tlp, tlp_to_dws(tlp)[:-11], "truncated"))
             tlp = make_mwr(rng, base + 0x8200, 2)
-            cases.append(("no payload", tlp, tlp_to_dws(tlp)[:-2], "truncated"))
+            cases.append(("no payload", tlp, tlp_to_dws(tlp)[:-2], "malformed"))
             tlp = make_mwr(rng, base + 0x9000, 8, td=True)
             cases.append(("missing digest", tlp, tlp_to_dws(tlp)[:-1], "truncated"))
             tlp = make_mwr(rng, base + 0x9114, 6, 0x8, 0xF, td=True)
@@ -834,6 +837,11 @@ async def posted_random_traffic(dut, count=400):
         bench.send(port, tlp, dws=words)
         if index % 200 == 199:
             log.info("queued %d TLPs", index + 1)
+
+    # Make sure the mix still holds wrong DW counts that end in their first beat
+    log.info("%d TLPs with a wrong DW count end in the beat that starts them",
+             bench.single_beat_mismatches)
+    assert bench.single_beat_mismatches, "no single-beat DW count mismatch was generated"
     return bench
 
 
@@ -934,14 +942,14 @@ async def test_digest_poisoned_zero_length(dut):
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_malformed(dut):
-    """Header faults are dropped, wrong DW counts are written as far as received."""
+    """Header faults and one-beat size faults are dropped, longer ones written as received."""
     bench = await malformed_traffic(dut)
     await bench.check()
 
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_single_beat_length_mismatch(dut):
-    """MWr whose wrong DW count ends in the beat that starts it."""
+    """MWr whose wrong DW count ends in the beat that starts it is dropped."""
     bench = InboundBench(dut, seed=25, gap=0.1)
     await bench.start(mps_code=0)
     rng = bench.rng
@@ -959,6 +967,8 @@ async def test_single_beat_length_mismatch(dut):
                 cases = []
 
                 # Build short and long TLPs that fit in one beat
+                tlp = make_mwr(rng, base + 0x30C, 1, 0xF, 0)
+                cases.append(("no payload", tlp, tlp_to_dws(tlp)[:-1]))
                 if room >= 1:
                     tlp = make_mwr(rng, base + 0x10, room + 1, 0xF, 0xF)
                     cases.append(("missing DW", tlp, tlp_to_dws(tlp)[:-1]))
@@ -974,7 +984,7 @@ async def test_single_beat_length_mismatch(dut):
                     good()
                     outcome = bench.send(port, tlp, start=start, dws=words,
                                          label=f"{name} in one beat")
-                    assert outcome.kind == "truncated", f"model gave {outcome.kind} for {name}"
+                    assert outcome.kind == "malformed", f"model gave {outcome.kind} for {name}"
                     good()
     await bench.check()
 

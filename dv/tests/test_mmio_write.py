@@ -6,7 +6,7 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import Combine, with_timeout
+from cocotb.triggers import Combine, FallingEdge, with_timeout
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 from cocotbext.axi import AxiBurstType
 
@@ -14,7 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_env import OdrEnv, seed_from_env  # noqa: E402
-from odr_model import BARRIER_SLACK, DECERR, OKAY, SLVERR  # noqa: E402
+from odr_model import BARRIER_SLACK, BEAT_BYTES, DECERR, OKAY, SLVERR  # noqa: E402
 from cocotbext.pcie.core.tlp import Tlp, TlpType  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.test")
@@ -690,6 +690,189 @@ async def test_barrier_transmitted(dut):
     log.info("barriers checked %d, answered before their older bytes had left %d", env.model.stats["barriers"],
              env.model.stats["barrier_early"])
     assert env.model.stats["barriers"] >= 16, "the model saw fewer barrier B responses than were issued"
+
+
+# Writes that follow a barrier or a non-combinable write in the next cycles
+FOLLOW_LINE_STRIDE = 0x100
+FOLLOW_LEAD_ID = 6
+FOLLOW_ID = 9
+
+
+def enabled_bytes(write):
+    """Map the AXI address of every byte that an INCR write enables to its value."""
+    size = write["size"]
+    aligned = write["address"] & ~((1 << size) - 1)
+    strobes = write.get("strobes")
+    enabled = {}
+    for index, value in enumerate(write["data"]):
+        address = write["address"] + index
+        beat = (address - aligned) >> size
+        if strobes is None or strobes[beat] >> (address % BEAT_BYTES) & 1:
+            enabled[address] = value
+    return enabled
+
+
+def lead_write(rng, line):
+    length = rng.choice([1, 2, 4, 8])
+    address = line + rng.randrange(0, 64, length)
+    return dict(address=address, data=rng.randbytes(length), size=length.bit_length() - 1, awid=FOLLOW_LEAD_ID)
+
+
+def follow_write(rng, line, taken):
+    """Draw a write to bytes of the line that the lead write left alone."""
+    if rng.random() < 0.35:
+        # Cover the whole line in two beats with the lead bytes and some others masked off
+        strobes = []
+        for beat in range(2):
+            mask = rng.getrandbits(32) | rng.choice([0, 0xFFFFFFFF])
+            for address in taken:
+                if (address - line) // BEAT_BYTES == beat:
+                    mask &= ~(1 << (address % BEAT_BYTES))
+            strobes.append(mask)
+        return dict(address=line, data=rng.randbytes(64), size=5, strobes=strobes, awid=FOLLOW_ID)
+    while True:
+        size = rng.choice([0, 1, 2, 3, 4, 5])
+        beats = rng.choice([1, 1, 2, 3])
+        address = line + rng.randrange(64)
+        span = write_span(address, size, beats)
+        if (address - line) + span > 64:
+            continue
+        write = dict(address=address, data=rng.randbytes(span), size=size, awid=FOLLOW_ID)
+        if not set(enabled_bytes(write)) & set(taken):
+            return write
+
+
+async def issue_pair(env, lead, follow, gap):
+    """Issue two writes so that the second trails the first by gap cycles on AW and on W."""
+    clock = env.dut.clk
+    channels = (env.host.write_if.aw_channel, env.host.write_if.w_channel)
+
+    # Queue both between edges, then pause the sources for gap cycles after the lead beats go out
+    await FallingEdge(clock)
+    tasks = [env.host_write_nowait(write["address"], write["data"], awid=write["awid"], size=write["size"],
+                                   cache=write["cache"], strobes=write.get("strobes"))
+             for write in (lead, follow)]
+    if gap:
+        await FallingEdge(clock)
+        for channel in channels:
+            channel.pause = True
+        for _ in range(gap):
+            await FallingEdge(clock)
+        for channel in channels:
+            channel.pause = False
+    await Combine(*tasks)
+    return [task.result().resp for task in tasks]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_write_after_barrier(dut):
+    env = await bring_up(dut, ports=(0, 1), combine=True, hold=400, tx_ready=0.7, w_gap=0.0, b_stall=0.2)
+    rng = env.rng
+    await env.setup_memory_window(1, axi_base(1), pcie_base(1), WINDOW_LOG2, combine=False)
+    owner = {}
+    arrivals = {}
+    failures = []
+    current = {}
+
+    # Record handshake cycles and every byte that reaches a device
+    aw_cycles = []
+    w_cycles = []
+    env.monitor.aw_listeners.append(lambda cycle, *fields: aw_cycles.append(cycle))
+    env.monitor.w_listeners.append(lambda cycle, *fields: w_cycles.append(cycle))
+
+    def on_tlp(port, record):
+        rounds = {}
+        for address, value in record.bytes_written:
+            key = (port, address)
+            if key not in owner:
+                continue
+            number, role, expected = owner[key]
+            arrivals.setdefault(key, []).append((record.end_cycle, value))
+            rounds.setdefault(number, set()).add(role)
+        for number, roles in rounds.items():
+            if len(roles) == 2:
+                failures.append(f"round {number}: lead and follower bytes arrived in one MWr at cycle "
+                                f"{record.end_cycle}, addr {record.tlp.address:#x} len {record.tlp.length}")
+
+    def on_b(cycle, bid, bresp):
+        if bid != FOLLOW_LEAD_ID or not current.get("barrier"):
+            return
+        missing = [key for key in current["lead"] if key not in arrivals]
+        if missing:
+            failures.append(f"round {current['number']}: barrier B at cycle {cycle} with "
+                            f"{len(missing)} of its bytes not at the device, first {missing[0][1]:#x}")
+
+    for device in env.devices[:2]:
+        device.listeners.append(on_tlp)
+    env.monitor.b_listeners.append(on_b)
+
+    rounds = []
+    gaps_seen = {}
+    number = 0
+    for lead_kind in ("barrier", "non-combinable"):
+        port = 0 if lead_kind == "barrier" else 1
+        for gap in range(4):
+            log.info("%s lead write on port %d, follower %d cycles behind", lead_kind, port, gap)
+            for _ in range(8):
+                line = axi_base(port) + 0x10000 + number * FOLLOW_LINE_STRIDE
+                lead = lead_write(rng, line)
+                lead["cache"] = BARRIER_CACHE if lead_kind == "barrier" else BUFFERABLE_CACHE
+                lead_bytes = enabled_bytes(lead)
+                follow = follow_write(rng, line, lead_bytes)
+                follow["cache"] = BUFFERABLE_CACHE
+                follow_bytes = enabled_bytes(follow)
+
+                # Map every byte to its PCIe address, round and role
+                translate = env.model.settings[port].memory.translate
+                keys = {}
+                for role, enabled in (("lead", lead_bytes), ("follow", follow_bytes)):
+                    keys[role] = []
+                    for address, value in enabled.items():
+                        key = (port, translate(address))
+                        owner[key] = (number, role, value)
+                        keys[role].append(key)
+                current.update(number=number, barrier=lead_kind == "barrier", lead=keys["lead"])
+                rounds.append((number, lead_kind, keys))
+
+                aw_index, w_index = len(aw_cycles), len(w_cycles)
+                responses = await issue_pair(env, lead, follow, gap)
+                assert responses == [OKAY, OKAY], f"round {number}: responses {responses}"
+                lead_beats = 1
+                aw_gap = aw_cycles[aw_index + 1] - aw_cycles[aw_index] - 1
+                w_gap = w_cycles[w_index + lead_beats] - w_cycles[w_index + lead_beats - 1] - 1
+                gaps_seen.setdefault(gap, []).append((aw_gap, w_gap))
+                log.info("round %d: lead %d bytes at %#x, follower size %d, %d bytes, AW gap %d, W gap %d",
+                         number, len(lead_bytes), lead["address"], follow["size"], len(follow_bytes), aw_gap,
+                         w_gap)
+                number += 1
+
+    current.clear()
+    await finish(env)
+
+    # Check every byte once, with its value, and the lead bytes ahead of the follower bytes
+    for number, lead_kind, keys in rounds:
+        last_lead = 0
+        for role in ("lead", "follow"):
+            for key in keys[role]:
+                seen = arrivals.get(key, [])
+                expected = owner[key][2]
+                if [value for _, value in seen] != [expected]:
+                    failures.append(f"round {number} ({lead_kind}): {role} byte {key[1]:#x} arrived as "
+                                    f"{[hex(value) for _, value in seen]}, expected [{expected:#04x}]")
+                    continue
+                if role == "lead":
+                    last_lead = max(last_lead, seen[0][0])
+                elif seen[0][0] < last_lead:
+                    failures.append(f"round {number} ({lead_kind}): follower byte {key[1]:#x} arrived at cycle "
+                                    f"{seen[0][0]}, ahead of a lead byte at cycle {last_lead}")
+
+    for gap, seen in sorted(gaps_seen.items()):
+        exact = sum(1 for aw_gap, w_gap in seen if aw_gap == gap and w_gap == gap)
+        log.info("target gap %d: %d of %d rounds had exactly that gap on AW and W, seen %s", gap, exact,
+                 len(seen), sorted(set(seen)))
+    for message in failures[:20]:
+        log.error("%s", message)
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
 
 # Credit initialization when the block is reset with the link up

@@ -46,9 +46,6 @@ INBOUND_ISSUES = {
     "test_nonposted_and_completions": DMA_READS + ", UR completions missing",
     "test_both_ports_backpressure": DMA_READS,
     "test_random_mix": DMA_READS,
-    "test_single_beat_length_mismatch":
-        "MWr with a wrong DW count that starts and ends in one receive beat is dropped, "
-        "received bytes not written",
     "test_poisoned_error_status": ERROR_REPORTING + " (bit 8 for poisoned MWr)",
     "test_malformed_error_status": ERROR_REPORTING + " (bit 0 for malformed TLPs)",
     "test_posted_random_error_status":
