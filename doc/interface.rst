@@ -445,10 +445,14 @@ checked there too and is dropped the same way. A longer TLP's DW count is
 known only at its end, because the receive path forwards a write without
 waiting for its last beat. Such an MWr that ends early finishes its AXI
 write with zero strobes in every lane that was not received, and DWs past
-the header's length are discarded. With TD set, the last DW received is taken as the digest. The TLP is
-reported as malformed, which contains the port by default, and the bytes that
+the header's length are discarded. With TD set, the last DW received is
+taken as the digest. The TLP is reported as malformed, which contains the port by default, and the bytes that
 were received in range stay written. A malformed TLP of a non-posted type
-still pulses ``rx_np_release``, so the link partner's credit is not lost.
+still pulses ``rx_np_release``, so the link partner's credit is not lost. The
+type is taken from the Type field alone: memory reads (Type 00000 or 00001
+without data), I/O and configuration requests and the atomic operations
+(Type 01100 to 01110) are non-posted whatever their Fmt, memory writes and
+messages are posted, and completions are completions.
 
 Byte enables of a received MWr are applied as they are, including
 non-contiguous First and Last BE on requests longer than 2 DW. A memory

@@ -5,4 +5,4 @@ flatten
 opt_clean
 check -assert
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
-tee -o /dev/stdout stat -top odr_top
+stat -top odr_top
