@@ -3,28 +3,28 @@
 module odr_credit
   import odr_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 link_up,
-    input  logic                 upd_valid,
-    input  logic [FC_HDR_W-1:0]  upd_hdr,
-    input  logic [FC_DATA_W-1:0] upd_data,
-    input  logic [FC_DATA_W-1:0] need_data,
-    output logic                 ok,
-    input  logic                 consume,
-    input  logic                 refund,
-    input  logic [FC_DATA_W-1:0] refund_data,
-    output credit_stat_t         stat
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         link_up,
+    input  logic                         upd_valid,
+    input  logic         [ FC_HDR_W-1:0] upd_hdr,
+    input  logic         [FC_DATA_W-1:0] upd_data,
+    input  logic         [FC_DATA_W-1:0] need_data,
+    output logic                         ok,
+    input  logic                         consume,
+    input  logic                         refund,
+    input  logic         [FC_DATA_W-1:0] refund_data,
+    output credit_stat_t                 stat
 );
 
   logic                 init;
   logic                 hdr_inf;
   logic                 data_inf;
-  logic [FC_HDR_W-1:0]  hdr_limit;
+  logic [ FC_HDR_W-1:0] hdr_limit;
   logic [FC_DATA_W-1:0] data_limit;
-  logic [FC_HDR_W-1:0]  hdr_used;
+  logic [ FC_HDR_W-1:0] hdr_used;
   logic [FC_DATA_W-1:0] data_used;
-  logic [FC_HDR_W-1:0]  hdr_gap;
+  logic [ FC_HDR_W-1:0] hdr_gap;
   logic [FC_DATA_W-1:0] data_gap;
   logic                 hdr_ok;
   logic                 data_ok;

@@ -6,14 +6,14 @@ module odr_dw_rotate
     input  logic                clk,
     input  logic                rst_n,
     input  logic [DW_IDX_W-1:0] shift,
-    input  logic [DATA_W-1:0]   cur,
+    input  logic [  DATA_W-1:0] cur,
     input  logic                step,
     input  logic                preload,
-    input  logic [DATA_W-1:0]   preload_data,
-    output logic [DATA_W-1:0]   out
+    input  logic [  DATA_W-1:0] preload_data,
+    output logic [  DATA_W-1:0] out
 );
 
-  logic [DATA_W-1:0]   carry;
+  logic [  DATA_W-1:0] carry;
   logic [2*DATA_W-1:0] joined;
 
   // Window of the current beat above the carried one

@@ -1,8 +1,8 @@
 // Flop FIFO
 
 module odr_fifo #(
-    parameter int WIDTH = 8,
-    parameter int DEPTH = 4,
+    parameter  int WIDTH = 8,
+    parameter  int DEPTH = 4,
     localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
@@ -18,7 +18,7 @@ module odr_fifo #(
     output logic [CNT_W-1:0] count
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem    [DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
   logic             push;

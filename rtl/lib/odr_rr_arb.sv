@@ -6,9 +6,9 @@ module odr_rr_arb #(
 ) (
     input  logic             clk,
     input  logic             rst_n,
-    input  logic [N-1:0]     req,
+    input  logic [    N-1:0] req,
     input  logic             advance,
-    output logic [N-1:0]     grant,
+    output logic [    N-1:0] grant,
     output logic [IDX_W-1:0] grant_idx
 );
 

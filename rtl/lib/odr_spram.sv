@@ -1,16 +1,16 @@
 // Single-port RAM wrapper
 
 module odr_spram #(
-    parameter int DEPTH = 64,
-    parameter int WIDTH = 512,
+    parameter  int DEPTH  = 64,
+    parameter  int WIDTH  = 512,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              ce,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
-    input  logic [WIDTH-1:0]  wdata,
-    output logic [WIDTH-1:0]  rdata
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 
 `ifdef ODR_ASAP7
@@ -18,8 +18,12 @@ module odr_spram #(
   localparam int COLUMNS = WIDTH / MACRO_W;
   localparam bit USE_MACRO = (DEPTH * WIDTH > 4096) && (WIDTH % MACRO_W == 0) &&
       ((DEPTH == 64) || (DEPTH == 256));
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
   if (USE_MACRO) begin : g_macro
+`ifdef ODR_ASAP7
     // Columns of ASAP7 fakeram, one 256-bit slice each
     for (genvar c = 0; c < COLUMNS; c++) begin : g_col
       if (DEPTH == 64) begin : g_d64
@@ -42,10 +46,8 @@ module odr_spram #(
         );
       end
     end
-  end else begin : g_flops
-`else
-  begin : g_flops
 `endif
+  end else begin : g_flops
     // Behavioural array, read data registered
     logic [WIDTH-1:0] mem[DEPTH];
 

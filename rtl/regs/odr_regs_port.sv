@@ -225,10 +225,11 @@ module odr_regs_port
     end
   end
 
-  // Update the error status, a new error wins over the clear
+  // Update the error status
   assign err_status_clear = wr_select[REG_ERR_STATUS[OFS_W-1:2]]
       ? (wr_data[ERR_TYPES-1:0] & byte_mask[ERR_TYPES-1:0]) : '0;
 
+  // A new error wins over a clear of the same bit in the same cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_status <= '0;

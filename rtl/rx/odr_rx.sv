@@ -6,7 +6,8 @@ module odr_rx
 (
     input  logic             clk,
     input  logic             rst_n,
-    // Only the Max Payload Size is read until completions and MSI-X are built.
+    // Only the Max Payload Size and the MSI window are read until completions and MSI-X
+    // are built.
     // verilator lint_off UNUSEDSIGNAL
     input  port_cfg_t        cfg,
     input  glb_cfg_t         glb_cfg,

@@ -108,7 +108,7 @@ module odr_rx_parse
   assign new_count = (decoded.payload_dws < TLP_DW_W'(new_payload)) ? BEAT_DW_W'(decoded.payload_dws) :
       new_payload;
 
-  // A TLP that ends in its start beat has its length checked here, so it is never written
+  // Check the DW count of a TLP that ends in its start beat, to drop it before it is written
   assign new_bad = decoded.malformed || (eop_new && (TLP_DW_W'(new_dws) != decoded.tlp_dws));
   assign new_wr = (decoded.kind == RX_KIND_MWR) && !new_bad && !decoded.poisoned && !decoded.msi_hit &&
       !decoded.zero_length;

@@ -6,18 +6,18 @@ module odr_port
     parameter int WCB_LINES = 8,
     parameter int SEQ_W = 5
 ) (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  port_cfg_t  cfg,
-    input  glb_cfg_t   glb_cfg,
-    output port_stat_t stat,
-    odr_wr_if.snk      wr,
-    odr_tlp_if.snk     rx,
-    odr_tlp_if.src     tx,
-    odr_fc_if.snk      fc,
-    input  logic       link_up,
-    odr_axi_if.master  dma,
-    output logic       rx_np_release
+    input  logic             clk,
+    input  logic             rst_n,
+    input  port_cfg_t        cfg,
+    input  glb_cfg_t         glb_cfg,
+    output port_stat_t       stat,
+           odr_wr_if.snk     wr,
+           odr_tlp_if.snk    rx,
+           odr_tlp_if.src    tx,
+           odr_fc_if.snk     fc,
+    input  logic             link_up,
+           odr_axi_if.master dma,
+    output logic             rx_np_release
 );
 
   odr_line_if line_if ();

@@ -11,34 +11,34 @@ module odr_top
     input logic rst_n,
 
     // Host MMIO slave
-    input  logic [AXI_ID_W-1:0]  s_axi_awid,
-    input  logic [ADDR_W-1:0]    s_axi_awaddr,
+    input  logic [ AXI_ID_W-1:0] s_axi_awid,
+    input  logic [   ADDR_W-1:0] s_axi_awaddr,
     input  logic [AXI_LEN_W-1:0] s_axi_awlen,
-    input  logic [2:0]           s_axi_awsize,
-    input  logic [1:0]           s_axi_awburst,
-    input  logic [3:0]           s_axi_awcache,
+    input  logic [          2:0] s_axi_awsize,
+    input  logic [          1:0] s_axi_awburst,
+    input  logic [          3:0] s_axi_awcache,
     input  logic                 s_axi_awvalid,
     output logic                 s_axi_awready,
-    input  logic [DATA_W-1:0]    s_axi_wdata,
-    input  logic [STRB_W-1:0]    s_axi_wstrb,
+    input  logic [   DATA_W-1:0] s_axi_wdata,
+    input  logic [   STRB_W-1:0] s_axi_wstrb,
     input  logic                 s_axi_wlast,
     input  logic                 s_axi_wvalid,
     output logic                 s_axi_wready,
-    output logic [AXI_ID_W-1:0]  s_axi_bid,
-    output logic [1:0]           s_axi_bresp,
+    output logic [ AXI_ID_W-1:0] s_axi_bid,
+    output logic [          1:0] s_axi_bresp,
     output logic                 s_axi_bvalid,
     input  logic                 s_axi_bready,
-    input  logic [AXI_ID_W-1:0]  s_axi_arid,
-    input  logic [ADDR_W-1:0]    s_axi_araddr,
+    input  logic [ AXI_ID_W-1:0] s_axi_arid,
+    input  logic [   ADDR_W-1:0] s_axi_araddr,
     input  logic [AXI_LEN_W-1:0] s_axi_arlen,
-    input  logic [2:0]           s_axi_arsize,
-    input  logic [1:0]           s_axi_arburst,
-    input  logic [3:0]           s_axi_arcache,
+    input  logic [          2:0] s_axi_arsize,
+    input  logic [          1:0] s_axi_arburst,
+    input  logic [          3:0] s_axi_arcache,
     input  logic                 s_axi_arvalid,
     output logic                 s_axi_arready,
-    output logic [AXI_ID_W-1:0]  s_axi_rid,
-    output logic [DATA_W-1:0]    s_axi_rdata,
-    output logic [1:0]           s_axi_rresp,
+    output logic [ AXI_ID_W-1:0] s_axi_rid,
+    output logic [   DATA_W-1:0] s_axi_rdata,
+    output logic [          1:0] s_axi_rresp,
     output logic                 s_axi_rlast,
     output logic                 s_axi_rvalid,
     input  logic                 s_axi_rready,
@@ -49,10 +49,10 @@ module odr_top
     input  logic                  apb_penable,
     input  logic                  apb_pwrite,
     input  logic [APB_DATA_W-1:0] apb_pwdata,
-    input  logic [3:0]            apb_pstrb,
-    // verilator lint_off UNUSEDSIGNAL
+    input  logic [           3:0] apb_pstrb,
     // Protection attributes are accepted for APB4 compatibility and not checked
-    input  logic [2:0]            apb_pprot,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [           2:0] apb_pprot,
     // verilator lint_on UNUSEDSIGNAL
     output logic [APB_DATA_W-1:0] apb_prdata,
     output logic                  apb_pready,
@@ -60,19 +60,19 @@ module odr_top
 
     // Interrupts
     output logic              msi_valid,
-    // verilator lint_off UNUSEDSIGNAL
     // The interrupt-message arbiter that takes this is not built yet
+    // verilator lint_off UNUSEDSIGNAL
     input  logic              msi_ready,
     // verilator lint_on UNUSEDSIGNAL
     output logic [PORT_W-1:0] msi_port,
     output logic [ADDR_W-1:0] msi_addr,
-    output logic [31:0]       msi_data,
+    output logic [      31:0] msi_data,
     output logic              err_irq,
 
     // TLP receive
     input  logic [NUM_PORTS-1:0]               rx_valid,
     output logic [NUM_PORTS-1:0]               rx_ready,
-    input  logic [NUM_PORTS-1:0][DATA_W-1:0]   rx_data,
+    input  logic [NUM_PORTS-1:0][  DATA_W-1:0] rx_data,
     input  logic [NUM_PORTS-1:0]               rx_sop,
     input  logic [NUM_PORTS-1:0]               rx_sop_pos,
     input  logic [NUM_PORTS-1:0]               rx_eop,
@@ -82,7 +82,7 @@ module odr_top
     // TLP transmit
     output logic [NUM_PORTS-1:0]               tx_valid,
     input  logic [NUM_PORTS-1:0]               tx_ready,
-    output logic [NUM_PORTS-1:0][DATA_W-1:0]   tx_data,
+    output logic [NUM_PORTS-1:0][  DATA_W-1:0] tx_data,
     output logic [NUM_PORTS-1:0]               tx_sop,
     output logic [NUM_PORTS-1:0]               tx_eop,
     output logic [NUM_PORTS-1:0][DW_IDX_W-1:0] tx_eop_dw,
@@ -90,43 +90,43 @@ module odr_top
 
     // Credit updates and link
     input logic [NUM_PORTS-1:0]                fc_p_valid,
-    input logic [NUM_PORTS-1:0][FC_HDR_W-1:0]  fc_p_hdr,
+    input logic [NUM_PORTS-1:0][ FC_HDR_W-1:0] fc_p_hdr,
     input logic [NUM_PORTS-1:0][FC_DATA_W-1:0] fc_p_data,
     input logic [NUM_PORTS-1:0]                fc_np_valid,
-    input logic [NUM_PORTS-1:0][FC_HDR_W-1:0]  fc_np_hdr,
+    input logic [NUM_PORTS-1:0][ FC_HDR_W-1:0] fc_np_hdr,
     input logic [NUM_PORTS-1:0][FC_DATA_W-1:0] fc_np_data,
     input logic [NUM_PORTS-1:0]                fc_cpl_valid,
-    input logic [NUM_PORTS-1:0][FC_HDR_W-1:0]  fc_cpl_hdr,
+    input logic [NUM_PORTS-1:0][ FC_HDR_W-1:0] fc_cpl_hdr,
     input logic [NUM_PORTS-1:0][FC_DATA_W-1:0] fc_cpl_data,
     input logic [NUM_PORTS-1:0]                link_up,
 
     // DMA masters
-    output logic [NUM_PORTS-1:0][AXI_ID_W-1:0]  m_axi_awid,
-    output logic [NUM_PORTS-1:0][ADDR_W-1:0]    m_axi_awaddr,
+    output logic [NUM_PORTS-1:0][ AXI_ID_W-1:0] m_axi_awid,
+    output logic [NUM_PORTS-1:0][   ADDR_W-1:0] m_axi_awaddr,
     output logic [NUM_PORTS-1:0][AXI_LEN_W-1:0] m_axi_awlen,
-    output logic [NUM_PORTS-1:0][2:0]           m_axi_awsize,
-    output logic [NUM_PORTS-1:0][1:0]           m_axi_awburst,
+    output logic [NUM_PORTS-1:0][          2:0] m_axi_awsize,
+    output logic [NUM_PORTS-1:0][          1:0] m_axi_awburst,
     output logic [NUM_PORTS-1:0]                m_axi_awvalid,
     input  logic [NUM_PORTS-1:0]                m_axi_awready,
-    output logic [NUM_PORTS-1:0][DATA_W-1:0]    m_axi_wdata,
-    output logic [NUM_PORTS-1:0][STRB_W-1:0]    m_axi_wstrb,
+    output logic [NUM_PORTS-1:0][   DATA_W-1:0] m_axi_wdata,
+    output logic [NUM_PORTS-1:0][   STRB_W-1:0] m_axi_wstrb,
     output logic [NUM_PORTS-1:0]                m_axi_wlast,
     output logic [NUM_PORTS-1:0]                m_axi_wvalid,
     input  logic [NUM_PORTS-1:0]                m_axi_wready,
-    input  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]  m_axi_bid,
-    input  logic [NUM_PORTS-1:0][1:0]           m_axi_bresp,
+    input  logic [NUM_PORTS-1:0][ AXI_ID_W-1:0] m_axi_bid,
+    input  logic [NUM_PORTS-1:0][          1:0] m_axi_bresp,
     input  logic [NUM_PORTS-1:0]                m_axi_bvalid,
     output logic [NUM_PORTS-1:0]                m_axi_bready,
-    output logic [NUM_PORTS-1:0][AXI_ID_W-1:0]  m_axi_arid,
-    output logic [NUM_PORTS-1:0][ADDR_W-1:0]    m_axi_araddr,
+    output logic [NUM_PORTS-1:0][ AXI_ID_W-1:0] m_axi_arid,
+    output logic [NUM_PORTS-1:0][   ADDR_W-1:0] m_axi_araddr,
     output logic [NUM_PORTS-1:0][AXI_LEN_W-1:0] m_axi_arlen,
-    output logic [NUM_PORTS-1:0][2:0]           m_axi_arsize,
-    output logic [NUM_PORTS-1:0][1:0]           m_axi_arburst,
+    output logic [NUM_PORTS-1:0][          2:0] m_axi_arsize,
+    output logic [NUM_PORTS-1:0][          1:0] m_axi_arburst,
     output logic [NUM_PORTS-1:0]                m_axi_arvalid,
     input  logic [NUM_PORTS-1:0]                m_axi_arready,
-    input  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]  m_axi_rid,
-    input  logic [NUM_PORTS-1:0][DATA_W-1:0]    m_axi_rdata,
-    input  logic [NUM_PORTS-1:0][1:0]           m_axi_rresp,
+    input  logic [NUM_PORTS-1:0][ AXI_ID_W-1:0] m_axi_rid,
+    input  logic [NUM_PORTS-1:0][   DATA_W-1:0] m_axi_rdata,
+    input  logic [NUM_PORTS-1:0][          1:0] m_axi_rresp,
     input  logic [NUM_PORTS-1:0]                m_axi_rlast,
     input  logic [NUM_PORTS-1:0]                m_axi_rvalid,
     output logic [NUM_PORTS-1:0]                m_axi_rready
@@ -134,8 +134,8 @@ module odr_top
 
   localparam int SEQ_W = $clog2(WCB_LINES) + 2;
 
-  port_cfg_t  port_cfg  [NUM_PORTS];
-  port_stat_t port_stat [NUM_PORTS];
+  port_cfg_t  port_cfg [NUM_PORTS];
+  port_stat_t port_stat[NUM_PORTS];
   glb_cfg_t   glb_cfg;
 
   odr_axi_if #(
@@ -181,21 +181,21 @@ module odr_top
   assign host_if.rready  = s_axi_rready;
 
   // Register port
-  assign apb_if.paddr   = apb_paddr;
-  assign apb_if.psel    = apb_psel;
-  assign apb_if.penable = apb_penable;
-  assign apb_if.pwrite  = apb_pwrite;
-  assign apb_if.pwdata  = apb_pwdata;
-  assign apb_if.pstrb   = apb_pstrb;
-  assign apb_prdata     = apb_if.prdata;
-  assign apb_pready     = apb_if.pready;
-  assign apb_pslverr    = apb_if.pslverr;
+  assign apb_if.paddr    = apb_paddr;
+  assign apb_if.psel     = apb_psel;
+  assign apb_if.penable  = apb_penable;
+  assign apb_if.pwrite   = apb_pwrite;
+  assign apb_if.pwdata   = apb_pwdata;
+  assign apb_if.pstrb    = apb_pstrb;
+  assign apb_prdata      = apb_if.prdata;
+  assign apb_pready      = apb_if.pready;
+  assign apb_pslverr     = apb_if.pslverr;
 
   // Interrupt messages are not produced by this release
-  assign msi_valid = 1'b0;
-  assign msi_port  = '0;
-  assign msi_addr  = '0;
-  assign msi_data  = '0;
+  assign msi_valid       = 1'b0;
+  assign msi_port        = '0;
+  assign msi_addr        = '0;
+  assign msi_data        = '0;
 
   odr_mmio #(
       .NUM_PORTS(NUM_PORTS)
@@ -232,34 +232,34 @@ module odr_top
     ) dma_if ();
 
     // Receive stream
-    assign rx_if.valid   = rx_valid[p];
-    assign rx_ready[p]   = rx_if.ready;
-    assign rx_if.data    = rx_data[p];
-    assign rx_if.sop     = rx_sop[p];
-    assign rx_if.sop_pos = rx_sop_pos[p];
-    assign rx_if.eop     = rx_eop[p];
-    assign rx_if.eop_dw  = rx_eop_dw[p];
-    assign rx_if.nullify = 1'b0;
+    assign rx_if.valid      = rx_valid[p];
+    assign rx_ready[p]      = rx_if.ready;
+    assign rx_if.data       = rx_data[p];
+    assign rx_if.sop        = rx_sop[p];
+    assign rx_if.sop_pos    = rx_sop_pos[p];
+    assign rx_if.eop        = rx_eop[p];
+    assign rx_if.eop_dw     = rx_eop_dw[p];
+    assign rx_if.nullify    = 1'b0;
 
     // Transmit stream
-    assign tx_valid[p]   = tx_if.valid;
-    assign tx_if.ready   = tx_ready[p];
-    assign tx_data[p]    = tx_if.data;
-    assign tx_sop[p]     = tx_if.sop;
-    assign tx_eop[p]     = tx_if.eop;
-    assign tx_eop_dw[p]  = tx_if.eop_dw;
-    assign tx_nullify[p] = tx_if.nullify;
+    assign tx_valid[p]      = tx_if.valid;
+    assign tx_if.ready      = tx_ready[p];
+    assign tx_data[p]       = tx_if.data;
+    assign tx_sop[p]        = tx_if.sop;
+    assign tx_eop[p]        = tx_if.eop;
+    assign tx_eop_dw[p]     = tx_if.eop_dw;
+    assign tx_nullify[p]    = tx_if.nullify;
 
     // Credit updates
-    assign fc_if.p_valid   = fc_p_valid[p];
-    assign fc_if.p_hdr     = fc_p_hdr[p];
-    assign fc_if.p_data    = fc_p_data[p];
-    assign fc_if.np_valid  = fc_np_valid[p];
-    assign fc_if.np_hdr    = fc_np_hdr[p];
-    assign fc_if.np_data   = fc_np_data[p];
-    assign fc_if.cpl_valid = fc_cpl_valid[p];
-    assign fc_if.cpl_hdr   = fc_cpl_hdr[p];
-    assign fc_if.cpl_data  = fc_cpl_data[p];
+    assign fc_if.p_valid    = fc_p_valid[p];
+    assign fc_if.p_hdr      = fc_p_hdr[p];
+    assign fc_if.p_data     = fc_p_data[p];
+    assign fc_if.np_valid   = fc_np_valid[p];
+    assign fc_if.np_hdr     = fc_np_hdr[p];
+    assign fc_if.np_data    = fc_np_data[p];
+    assign fc_if.cpl_valid  = fc_cpl_valid[p];
+    assign fc_if.cpl_hdr    = fc_cpl_hdr[p];
+    assign fc_if.cpl_data   = fc_cpl_data[p];
 
     // DMA master
     assign m_axi_awid[p]    = dma_if.awid;
