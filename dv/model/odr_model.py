@@ -155,6 +155,8 @@ class PortState:
         self.doorbell_latest = {}
         self.doorbell_chains = set()
         self.doorbell_floor = 0
+        self.chain_opened = 0
+        self.chain_hold = 0
 
 
 class OdrModel:
@@ -359,6 +361,8 @@ class OdrModel:
         else:
             state.chain += 1
             state.open_line = pcie_line
+            state.chain_opened = cycle
+            state.chain_hold = settings.hold
         state.commit_pending = False
 
         # Doorbell supersede and floor
@@ -385,7 +389,7 @@ class OdrModel:
         if full_cover:
             number = next(iter(doorbell_lanes))
             latest = state.doorbell_latest.get(number)
-            if latest and latest[1] and latest[0][0].chain >= state.doorbell_floor:
+            if latest and latest[1] and (latest[0][0].chain >= state.doorbell_floor or latest[2]):
                 superseded = latest[0]
 
         # Record the bytes
@@ -423,7 +427,10 @@ class OdrModel:
             for entry in superseded:
                 self._release(state, entry)
         if full_cover:
-            state.doorbell_latest[next(iter(doorbell_lanes))] = [entries, True]
+            # Let a ring placed behind the floor in an old line be superseded, because an unseen deadline
+            # commit may have put it in a line of its own
+            uncertain = state.chain < state.doorbell_floor and cycle - state.chain_opened >= state.chain_hold - 16
+            state.doorbell_latest[next(iter(doorbell_lanes))] = [entries, True, uncertain]
 
         # Commit every line after the last beat of a non-combinable write
         if beat == write.beats - 1 and not write.combinable:
@@ -444,9 +451,11 @@ class OdrModel:
         busy_now = self.busy(port)
         late = []
         chains = set()
+        hint = None
         for address, value in record.bytes_written:
             self.stats["received"] += 1
-            entry = self._match(state, port, address, value, arrival)
+            entry = self._match(state, port, address, value, arrival, hint)
+            hint = (address >> 2, entry.chain) if entry is not None else None
             if entry is None:
                 continue
             chains.add(entry.chain)
@@ -470,7 +479,7 @@ class OdrModel:
         if self.queued_writes:
             self._start_queued(arrival)
 
-    def _match(self, state, port, address, value, cycle):
+    def _match(self, state, port, address, value, cycle, hint=None):
         history = state.history.get(address)
         where = f"port {port} cycle {cycle}: byte {address:#x} = {value:#04x}"
         if not history:
@@ -488,6 +497,12 @@ class OdrModel:
         valid = [index for index in candidates if index <= required]
         ordered = [index for index in valid if history[index].chain >= state.max_chain_received]
         chosen = ordered[-1] if ordered else (valid or candidates)[0]
+
+        # Keep the bytes of one DW in one line, because a TLP takes every DW from a single line
+        if hint is not None and hint[0] == address >> 2:
+            same_line = [index for index in valid if history[index].chain == hint[1]]
+            if same_line:
+                chosen = same_line[-1]
         entry = history[chosen]
 
         # Bytes passed over must have been merged over or superseded

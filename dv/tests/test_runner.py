@@ -201,6 +201,7 @@ MMIO_WRITE_TESTS = [
     "test_random_traffic",
     "test_b_per_id_limit",
     "test_barrier_transmitted",
+    "test_write_after_barrier",
     "test_reset_link_held",
     "test_registers",
     "test_counters",
@@ -236,3 +237,33 @@ def test_mmio_write(testcase):
 @pytest.mark.parametrize("testcase", with_issues(MMIO_WRITE_LARGE_TESTS, MMIO_WRITE_ISSUES))
 def test_mmio_write_large(testcase):
     run("large", "test_mmio_write", testcase)
+
+
+# Doorbell supersede tests on the small build, and the coalescing benchmark on both builds
+DOORBELL_TESTS = [
+    "test_partial_no_supersede",
+    "test_partial_between_rings",
+    "test_back_to_back_rings",
+    "test_ring_after_barrier",
+    "test_sequence_wrap",
+    "test_several_doorbells",
+    "test_non_combinable_window",
+    "test_random_doorbell_mix",
+    "test_coalescing_benchmark",
+]
+
+DOORBELL_LARGE_TESTS = [
+    "test_coalescing_benchmark",
+]
+
+DOORBELL_ISSUES = {}
+
+
+@pytest.mark.parametrize("testcase", with_issues(DOORBELL_TESTS, DOORBELL_ISSUES))
+def test_doorbell(testcase):
+    run("small", "test_doorbell", testcase)
+
+
+@pytest.mark.parametrize("testcase", with_issues(DOORBELL_LARGE_TESTS, DOORBELL_ISSUES))
+def test_doorbell_large(testcase):
+    run("large", "test_doorbell", testcase)
