@@ -386,7 +386,9 @@ including writes on consecutive cycles:
   or supersedes in, a line that the earlier write committed;
 - a supersede that clears doorbell bytes in the line that another write is
   merging into in the same cycle takes effect after the merge, so the bytes
-  of the cancelled write never survive.
+  of the cancelled write never survive;
+- a line that has reached its deadline counts as committed from that cycle
+  on, so a doorbell that keeps ringing never cancels a value that is due.
 
 Outcome at the device
 ~~~~~~~~~~~~~~~~~~~~~

@@ -16,9 +16,15 @@ module odr_wcb_checker
     input logic rst_n,
 
     // Write port
-    input logic            wr_valid,
-    input logic            wr_ready,
-    input logic [WR_W-1:0] wr_payload,
+    input logic                wr_valid,
+    input logic                wr_ready,
+    input logic [    WR_W-1:0] wr_payload,
+    input logic [  STRB_W-1:0] wr_strb,
+    input logic                wr_first,
+    input logic                wr_last,
+    input logic                wr_db_touch,
+    input logic                wr_db_full,
+    input logic [DB_IDX_W-1:0] wr_db_index,
 
     // Line port
     input logic              desc_valid,
@@ -49,30 +55,63 @@ module odr_wcb_checker
 
     // Deadlines
     input logic [TIME_W-1:0] now,
-    input logic [TIME_W-1:0] deadline[WCB_LINES]
+    input logic [TIME_W-1:0] deadline[WCB_LINES],
+
+    // Line contents
+    input logic [LINE_ADDR_W-1:0] line_addr[WCB_LINES],
+    input logic [ LINE_BYTES-1:0] line_be  [WCB_LINES],
+    input logic [  WCB_LINES-1:0] line_live,
+
+    // Supersede
+    input logic                   beat_valid,
+    input logic [LINE_ADDR_W-1:0] beat_line,
+    input logic [ LINE_BYTES-1:0] beat_be,
+    input logic                   beat_full,
+    input logic                   supersede,
+    input logic [      SEQ_W-1:0] target,
+    input logic [      SEQ_W-1:0] floor_seq,
+    input logic [     DB_MAX-1:0] table_valid,
+    input logic [      SEQ_W-1:0] table_seq  [DB_MAX]
 );
 
   localparam int IDX_W = $clog2(WCB_LINES);
   localparam int HOLD_SLACK = 8;
 
-  logic [    SEQ_W-1:0] occupancy;
-  logic [    SEQ_W-1:0] commit_offset;
-  logic [    SEQ_W-1:0] desc_offset;
-  logic [    SEQ_W-1:0] data_offset;
-  logic [  COUNT_W-1:0] desc_count_q;
-  logic [  COUNT_W-1:0] data_count_q;
-  logic [  COUNT_W-1:0] desc_ahead;
-  logic [  COUNT_W-1:0] done_count_q;
-  logic [  COUNT_W-1:0] done_behind;
-  logic [WCB_LINES-1:0] overdue;
+  logic [     SEQ_W-1:0] occupancy;
+  logic [     SEQ_W-1:0] commit_offset;
+  logic [     SEQ_W-1:0] desc_offset;
+  logic [     SEQ_W-1:0] data_offset;
+  logic [   COUNT_W-1:0] desc_count_q;
+  logic [   COUNT_W-1:0] data_count_q;
+  logic [   COUNT_W-1:0] desc_ahead;
+  logic [   COUNT_W-1:0] done_count_q;
+  logic [   COUNT_W-1:0] done_behind;
+  logic [ WCB_LINES-1:0] overdue;
+  logic [     SEQ_W-1:0] floor_offset;
+  logic [     SEQ_W-1:0] target_offset;
+  logic [     SEQ_W-1:0] target_commit_offset;
+  logic [     IDX_W-1:0] target_slot;
+  logic [ WCB_LINES-1:0] committed;
+  logic [ WCB_LINES-1:0] held;
+  logic [ WCB_LINES-1:0] committed_q;
+  logic [ WCB_LINES-1:0] be_changed;
+  logic [ WCB_LINES-1:0] be_lost;
+  logic [ WCB_LINES-1:0] opened_q;
+  logic [ WCB_LINES-1:0] dead_mismatch;
+  logic [    DB_MAX-1:0] table_stale;
+  logic [LINE_BYTES-1:0] be_q                 [WCB_LINES];
+  logic [LINE_BYTES-1:0] clear_q;
+  logic                  supersede_q;
+  logic [     IDX_W-1:0] target_slot_q;
+  logic                  full_cover_strb;
 
-  logic                 desc_taken_q;
-  logic                 wr_stalled_q;
-  logic                 desc_stalled_q;
-  logic                 data_stalled_q;
-  logic [     WR_W-1:0] wr_payload_q;
-  logic [   DESC_W-1:0] desc_payload_q;
-  logic [   LINE_W-1:0] data_q;
+  logic                  desc_taken_q;
+  logic                  wr_stalled_q;
+  logic                  desc_stalled_q;
+  logic                  data_stalled_q;
+  logic [      WR_W-1:0] wr_payload_q;
+  logic [    DESC_W-1:0] desc_payload_q;
+  logic [    LINE_W-1:0] data_q;
 
   // Remember stalled handshakes
   always_ff @(posedge clk) begin
@@ -110,7 +149,61 @@ module odr_wcb_checker
     end
   end
 
-  assign desc_ahead  = desc_count_q - data_count_q;
+  assign desc_ahead = desc_count_q - data_count_q;
+
+  // Place the floor and the supersede target in the ring
+  assign floor_offset = floor_seq - sent;
+  assign target_offset = target - sent;
+  assign target_commit_offset = target - commit;
+  assign target_slot = target[IDX_W-1:0];
+
+  // Mark committed slots and find byte enables that changed
+  always_comb begin
+    for (int slot = 0; slot < WCB_LINES; slot++) begin
+      logic [IDX_W-1:0] offset;
+      offset = IDX_W'(slot) - sent[IDX_W-1:0];
+      committed[slot] = SEQ_W'(offset) < commit_offset;
+      held[slot] = SEQ_W'(offset) < occupancy;
+      be_changed[slot] = line_be[slot] != be_q[slot];
+      be_lost[slot] = |(be_q[slot] & ~line_be[slot] &
+          ~((supersede_q && (target_slot_q == IDX_W'(slot))) ? clear_q : '0));
+      dead_mismatch[slot] = line_live[slot] != (|line_be[slot]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed_q <= '0;
+      opened_q    <= '0;
+      supersede_q <= 1'b0;
+    end else begin
+      committed_q <= committed;
+      opened_q    <= line_open ? (WCB_LINES'(1) << tail[IDX_W-1:0]) : '0;
+      supersede_q <= supersede;
+    end
+    be_q          <= line_be;
+    clear_q       <= beat_be;
+    target_slot_q <= target_slot;
+  end
+
+  // Find table entries that name a line no longer in the ring
+  always_comb begin
+    for (int entry = 0; entry < DB_MAX; entry++) begin
+      logic [SEQ_W-1:0] offset;
+      offset = table_seq[entry] - sent;
+      table_stale[entry] = table_valid[entry] && (offset >= occupancy);
+    end
+  end
+
+  // Check that a full-cover beat is one whole DW of one beat
+  always_comb begin
+    full_cover_strb = 1'b0;
+    for (int dw = 0; dw < STRB_W / 4; dw++) begin
+      if (wr_strb == (STRB_W'(4'hf) << (4 * dw))) begin
+        full_cover_strb = 1'b1;
+      end
+    end
+  end
   assign done_behind = data_count_q - done_count_q;
 
   // Find uncommitted lines past the hold bound
@@ -252,6 +345,85 @@ module odr_wcb_checker
   c_wcb_hold_bound :
   cover property (@(posedge clk) disable iff (!rst_n) commit != $past(commit) && !line_open);
 
+  // Classify full-cover beats consistently
+  a_wcb_full_cover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && wr_db_full |-> wr_first && wr_last && wr_db_touch && full_cover_strb)
+  else $error("odr_wcb: full-cover beat of doorbell %0d is not one whole DW", wr_db_index);
+  c_wcb_full_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_ready && wr_db_full);
+
+  // Supersede only in an uncommitted line
+  a_wcb_supersede_uncommitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      supersede |-> beat_valid && beat_full && (target_commit_offset < (tail - commit)))
+  else
+    $error("odr_wcb: supersede in line %0d outside commit %0d and tail %0d", target, commit, tail);
+  c_wcb_supersede_uncommitted :
+  cover property (@(posedge clk) disable iff (!rst_n) supersede && (commit != sent));
+
+  // Supersede only at or above the floor
+  a_wcb_supersede_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) supersede |-> target_offset >= floor_offset)
+  else $error("odr_wcb: supersede in line %0d below floor %0d", target, floor_seq);
+  c_wcb_supersede_floor :
+  cover property (@(posedge clk) disable iff (!rst_n) supersede && (floor_seq != commit));
+
+  // Supersede only in a line holding the doorbell's address
+  a_wcb_supersede_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      supersede |-> line_addr[target_slot] == beat_line)
+  else
+    $error(
+        "odr_wcb: supersede in line %0d at %h for a doorbell at %h",
+        target,
+        line_addr[target_slot],
+        beat_line
+    );
+  c_wcb_supersede_addr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      supersede && (target_commit_offset != (tail - commit - 1'b1)));
+
+  // Clear bytes only by a supersede and only the doorbell's own
+  a_wcb_clear_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n) (be_lost & ~opened_q) == '0)
+  else $error("odr_wcb: byte enables of lines %b cleared outside a supersede", be_lost & ~opened_q);
+  c_wcb_clear_bytes :
+  cover property (@(posedge clk) disable iff (!rst_n) supersede_q && !line_live[target_slot_q]);
+
+  // Never change a committed line
+  a_wcb_committed_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (committed & committed_q & be_changed) == '0)
+  else
+    $error(
+        "odr_wcb: byte enables of committed lines %b changed", committed & committed_q & be_changed
+    );
+  c_wcb_committed_stable :
+  cover property (@(posedge clk) disable iff (!rst_n) supersede && (committed != '0));
+
+  // Keep live flags in step with byte enables
+  a_wcb_live_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) (dead_mismatch & held) == '0)
+  else $error("odr_wcb: live flags of lines %b disagree with their enables", dead_mismatch & held);
+  c_wcb_live_flag :
+  cover property (@(posedge clk) disable iff (!rst_n) (committed & ~line_live) != '0);
+
+  // Keep the floor between commit and tail
+  a_wcb_floor_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (floor_offset >= commit_offset) && (floor_offset <= occupancy))
+  else $error("odr_wcb: floor %0d outside commit %0d and tail %0d", floor_seq, commit, tail);
+  c_wcb_floor_range :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (floor_offset != commit_offset) && (floor_offset != occupancy));
+
+  // Point table entries only at lines in the ring
+  a_wcb_table_live :
+  assert property (@(posedge clk) disable iff (!rst_n) table_stale == '0)
+  else $error("odr_wcb: doorbell entries %b name freed lines", table_stale);
+  c_wcb_table_live :
+  cover property (@(posedge clk) disable iff (!rst_n) (table_valid != '0) && (occupancy == '0));
+
 endmodule
 
 bind odr_wcb odr_wcb_checker #(
@@ -267,6 +439,12 @@ bind odr_wcb odr_wcb_checker #(
     .wr_payload({
       wr.addr, wr.data, wr.strb, wr.first, wr.last, wr.combine, wr.barrier, wr.db_touch
     }),
+    .wr_strb(wr.strb),
+    .wr_first(wr.first),
+    .wr_last(wr.last),
+    .wr_db_touch(wr.db_touch),
+    .wr_db_full(wr.db_full),
+    .wr_db_index(wr.db_index),
     .desc_valid(line.desc_valid),
     .desc_ready(line.desc_ready),
     .desc_payload({line.desc_addr, line.desc_be, line.desc_db}),
@@ -291,5 +469,17 @@ bind odr_wcb odr_wcb_checker #(
     .desc_more(line.desc_more),
     .barrier_done(barrier_done_q),
     .now(now_q),
-    .deadline(line_deadline)
+    .deadline(line_deadline),
+    .line_addr(line_addr),
+    .line_be(line_be),
+    .line_live(line_live),
+    .beat_valid(beat_valid),
+    .beat_line(beat_line),
+    .beat_be(beat_be),
+    .beat_full(beat_full),
+    .supersede(supersede),
+    .target(beat_target),
+    .floor_seq(floor_q),
+    .table_valid(u_doorbell.entry_valid_q),
+    .table_seq(u_doorbell.entry_seq_q)
 );

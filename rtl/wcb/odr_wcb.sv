@@ -9,7 +9,7 @@ module odr_wcb
     input logic clk,
     input logic rst_n,
 
-    // Only the hold limit is read until doorbell supersede is built.
+    // Only the hold limit is read here, because doorbells are decoded in the MMIO target.
     // verilator lint_off UNUSEDSIGNAL
     input port_cfg_t cfg,
     // verilator lint_on UNUSEDSIGNAL
@@ -39,6 +39,28 @@ module odr_wcb
   // Cycle count for deadlines
   logic [TIME_W-1:0] now_q;
 
+  // Beat in the check stage
+  logic check_valid;
+  logic [LINE_ADDR_W-1:0] check_line;
+  logic check_upper;
+  logic [DATA_W-1:0] check_data;
+  logic [STRB_W-1:0] check_strb;
+  logic check_first;
+  logic check_last;
+  logic check_combinable;
+  logic check_barrier;
+  logic check_db;
+  logic check_full;
+  logic [DB_IDX_W-1:0] check_index;
+  logic check_same_line;
+  logic [TIME_W-1:0] check_deadline;
+  logic check_entry_valid;
+  seq_t check_entry_seq;
+  logic check_forward;
+  logic check_addr_match;
+  logic check_candidate;
+  seq_t check_target;
+
   // Beat in the update stage
   logic beat_valid;
   logic [LINE_ADDR_W-1:0] beat_line;
@@ -50,12 +72,41 @@ module odr_wcb
   logic beat_combinable;
   logic beat_barrier;
   logic beat_db;
-  logic beat_any;
+  logic beat_full;
+  logic [DB_IDX_W-1:0] beat_index;
+  logic beat_candidate;
+  seq_t beat_target;
   logic beat_same_line;
   logic [TIME_W-1:0] beat_deadline;
   logic [LINE_BYTES-1:0] beat_be;
   logic beat_merge;
   logic accept;
+  logic ring_room;
+  logic [1:0] lines_ahead;
+
+  // Supersede
+  seq_t floor_q;
+  seq_t floor_next;
+  seq_t place_seq;
+  seq_t target_offset;
+  seq_t floor_offset;
+  seq_t uncommitted_count;
+  slot_t target_slot;
+  logic [WCB_LINES-1:0] line_reached;
+  logic floor_raise;
+  logic floor_passed;
+  logic supersede;
+  logic victim_first;
+  logic inherit;
+  logic [TIME_W-1:0] victim_deadline;
+  logic [TIME_W-1:0] base_deadline;
+  logic [TIME_W-1:0] place_deadline;
+  logic [TIME_W-1:0] open_deadline_q;
+  logic [TIME_W-1:0] deadline_gap;
+  logic table_read_valid;
+  seq_t table_read_seq;
+  logic table_write;
+  seq_t free_count;
 
   // Ring pointers and open line
   seq_t tail_q;
@@ -89,6 +140,8 @@ module odr_wcb
   logic [WCB_LINES-1:0] line_db;
   logic [WCB_LINES-1:0] line_live;
   logic [TIME_W-1:0] line_deadline[WCB_LINES];
+  logic [LINE_BYTES-1:0] line_be_next[WCB_LINES];
+  logic [WCB_LINES-1:0] line_be_write;
   logic [LINE_W-1:0] staging;
 
   // Descriptor side
@@ -144,13 +197,6 @@ module odr_wcb
   count_t done_distance;
   logic barrier_done_q;
 
-  // Doorbell supersede is not built yet, so the beat's doorbell index and full-cover flag are
-  // not read.
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_db;
-  assign unused_db = wr.db_full ^ (^wr.db_index);
-  // verilator lint_on UNUSEDSIGNAL
-
   // Count cycles
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -160,39 +206,91 @@ module odr_wcb
     end
   end
 
-  // Register the beat
+  // Register the beat and read its doorbell entry
   // Beats are held at the port while the ring or the barrier queue could fill, so a beat in the
-  // update stage never waits and its deadline, counted from the handshake, keeps its bound.
-  // This stage is where a doorbell table read will go, ahead of the update stage.
-  assign slot_room = (occupancy + SEQ_W'(line_open)) < RING_SIZE;
+  // update stage never waits and its deadline, counted from the handshake, keeps its bound. The
+  // beat in the check stage is counted as opening a line because it may still do so.
+  assign lines_ahead = 2'(line_open) + 2'(check_valid);
+  assign ring_room = (occupancy + SEQ_W'(line_open)) < RING_SIZE;
+  assign slot_room = (occupancy + SEQ_W'(lines_ahead)) < RING_SIZE;
   assign barrier_total = (BARRIER_CNT_W + 1)'(barrier_count) + (BARRIER_CNT_W + 1)'(armed_count) +
-      (BARRIER_CNT_W + 1)'(barrier_push);
+      (BARRIER_CNT_W + 1)'(barrier_push) +
+      (BARRIER_CNT_W + 1)'(check_valid && check_barrier && check_last);
   assign barrier_room = barrier_total < (BARRIER_CNT_W + 1)'(BARRIER_DEPTH);
   assign wr.ready = slot_room && (barrier_room || !(wr.barrier && wr.last));
   assign accept = wr.valid && wr.ready;
 
+  odr_wcb_doorbell #(
+      .SEQ_W(SEQ_W)
+  ) u_doorbell (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_index (wr.db_index),
+      .read_valid (table_read_valid),
+      .read_seq   (table_read_seq),
+      .write_en   (table_write),
+      .write_index(beat_index),
+      .write_seq  (place_seq),
+      .free_start (sent_q),
+      .free_count (free_count)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_valid <= 1'b0;
+      check_valid <= 1'b0;
+      beat_valid  <= 1'b0;
     end else begin
-      beat_valid <= accept;
+      check_valid <= accept;
+      beat_valid  <= check_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      beat_line       <= wr.addr[BEAT_ADDR_W-1:1];
-      beat_upper      <= wr.addr[0];
-      beat_data       <= wr.data;
-      beat_strb       <= wr.strb;
-      beat_first      <= wr.first;
-      beat_last       <= wr.last;
-      beat_combinable <= wr.combine && !wr.barrier && (cfg.hold_limit != '0);
-      beat_barrier    <= wr.barrier;
-      beat_db         <= wr.db_touch;
-      beat_any        <= |wr.strb;
-      beat_same_line  <= wr.addr[BEAT_ADDR_W-1:1] == beat_line;
-      beat_deadline   <= now_q + TIME_W'(cfg.hold_limit);
+      check_line        <= wr.addr[BEAT_ADDR_W-1:1];
+      check_upper       <= wr.addr[0];
+      check_data        <= wr.data;
+      check_strb        <= wr.strb;
+      check_first       <= wr.first;
+      check_last        <= wr.last;
+      check_combinable  <= wr.combine && !wr.barrier && (cfg.hold_limit != '0);
+      check_barrier     <= wr.barrier;
+      check_db          <= wr.db_touch;
+      check_full        <= wr.db_full;
+      check_index       <= wr.db_index;
+      check_same_line   <= wr.addr[BEAT_ADDR_W-1:1] == check_line;
+      check_deadline    <= now_q + TIME_W'(cfg.hold_limit);
+      check_entry_valid <= table_read_valid;
+      check_entry_seq   <= table_read_seq;
+    end
+  end
+
+  // Check the entry against the line it names
+  // The beat ahead is placed in this cycle and has not written its entry, so a full-cover write
+  // of the same doorbell there is taken as the target instead.
+  assign check_forward = beat_valid && beat_full && (beat_index == check_index);
+  assign check_addr_match = line_addr[check_entry_seq[IDX_W-1:0]] == check_line;
+  assign check_candidate = check_full &&
+      (check_forward ? check_same_line : (check_entry_valid && check_addr_match));
+  assign check_target = check_forward ? place_seq : check_entry_seq;
+
+  always_ff @(posedge clk) begin
+    if (check_valid) begin
+      beat_line       <= check_line;
+      beat_upper      <= check_upper;
+      beat_data       <= check_data;
+      beat_strb       <= check_strb;
+      beat_first      <= check_first;
+      beat_last       <= check_last;
+      beat_combinable <= check_combinable;
+      beat_barrier    <= check_barrier;
+      beat_db         <= check_db;
+      beat_full       <= check_full;
+      beat_index      <= check_index;
+      beat_same_line  <= check_same_line;
+      beat_deadline   <= check_deadline;
+      beat_candidate  <= check_candidate;
+      beat_target     <= check_target;
     end
   end
 
@@ -212,10 +310,45 @@ module odr_wcb
   assign line_merge = beat_valid && beat_merge;
   assign close_valid = open_valid && (open_committed || line_open);
   assign tail_next = tail_q + SEQ_W'(line_open);
+  assign place_seq = beat_merge ? open_seq : tail_q;
+
+  // Decide the supersede
+  // The entry was checked a cycle ago, so the commit and floor tests are made here against the
+  // pointers that every earlier beat has already moved. A line past its deadline counts as
+  // committed, so a doorbell rung without pause still reaches the device.
+  assign target_slot = beat_target[IDX_W-1:0];
+  assign target_offset = beat_target - commit_q;
+  assign floor_offset = floor_q - commit_q;
+  assign uncommitted_count = tail_q - commit_q;
+  assign supersede = beat_valid && beat_candidate && (target_offset < uncommitted_count) &&
+      (target_offset >= floor_offset) && !line_reached[target_slot];
+
+  // Pass on the earlier deadline
+  assign victim_deadline = line_deadline[target_slot];
+  assign base_deadline = beat_merge ? open_deadline_q : beat_deadline;
+  assign deadline_gap = victim_deadline - base_deadline;
+  assign victim_first = deadline_gap[TIME_W-1];
+  assign inherit = supersede && victim_first;
+  assign place_deadline = inherit ? victim_deadline : base_deadline;
+
+  // Record full-cover writes and raise the floor
+  assign table_write = beat_valid && beat_full;
+  assign floor_raise = beat_valid && beat_db && !beat_full;
+  assign floor_passed = (commit_next - commit_q) > floor_offset;
+
+  always_comb begin
+    if (floor_raise) begin
+      floor_next = tail_next;
+    end else if (floor_passed) begin
+      floor_next = commit_next;
+    end else begin
+      floor_next = floor_q;
+    end
+  end
 
   // Pick the furthest commit point
   assign commit_all = beat_valid && beat_last && !beat_combinable;
-  assign commit_oldest = wr.valid && !slot_room && (commit_q == sent_q);
+  assign commit_oldest = wr.valid && !ring_room && (commit_q == sent_q);
   assign commit_offset = commit_q - sent_q;
   assign expire_offset = expire_seq - sent_q;
 
@@ -242,11 +375,13 @@ module odr_wcb
       tail_q     <= '0;
       commit_q   <= '0;
       sent_q     <= '0;
+      floor_q    <= '0;
       open_valid <= 1'b0;
     end else begin
       tail_q   <= tail_next;
       commit_q <= commit_next;
       sent_q   <= sent_next;
+      floor_q  <= floor_next;
       if (line_open) begin
         open_valid <= 1'b1;
       end else if (close_valid) begin
@@ -255,20 +390,51 @@ module odr_wcb
     end
   end
 
+  // Work out byte enables
+  // The clear is applied before the beat's own bytes, because the superseding write may be
+  // merged into the line that it clears.
+  always_comb begin
+    for (int slot = 0; slot < WCB_LINES; slot++) begin
+      logic clear;
+      logic open;
+      logic merge;
+      clear = supersede && (target_slot == slot_t'(slot));
+      open = line_open && (tail_slot == slot_t'(slot));
+      merge = line_merge && (open_slot == slot_t'(slot));
+      line_be_next[slot] = clear ? (line_be[slot] & ~beat_be) : line_be[slot];
+      if (open) begin
+        line_be_next[slot] = beat_be;
+      end else if (merge) begin
+        line_be_next[slot] = line_be_next[slot] | beat_be;
+      end
+      line_be_write[slot] = clear || open || merge;
+    end
+  end
+
   // Write line state
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < WCB_LINES; slot++) begin
+      if (line_be_write[slot]) begin
+        line_be[slot]   <= line_be_next[slot];
+        line_live[slot] <= |line_be_next[slot];
+      end
       if (line_open && (tail_slot == slot_t'(slot))) begin
         line_addr[slot]     <= beat_line;
-        line_be[slot]       <= beat_be;
         line_db[slot]       <= beat_db;
-        line_live[slot]     <= beat_any;
-        line_deadline[slot] <= beat_deadline;
+        line_deadline[slot] <= place_deadline;
       end else if (line_merge && (open_slot == slot_t'(slot))) begin
-        line_be[slot]   <= line_be[slot] | beat_be;
-        line_db[slot]   <= line_db[slot] | beat_db;
-        line_live[slot] <= line_live[slot] | beat_any;
+        line_db[slot] <= line_db[slot] | beat_db;
+        if (inherit) begin
+          line_deadline[slot] <= victim_deadline;
+        end
       end
+    end
+  end
+
+  // Track the open line's deadline
+  always_ff @(posedge clk) begin
+    if (line_open || (line_merge && inherit)) begin
+      open_deadline_q <= place_deadline;
     end
   end
 
@@ -297,6 +463,7 @@ module odr_wcb
       .deadline    (line_deadline),
       .commit      (commit_q),
       .tail        (tail_q),
+      .reached     (line_reached),
       .expire_valid(expire_valid),
       .expire_seq  (expire_seq)
   );
@@ -430,6 +597,8 @@ module odr_wcb
     end
   end
 
+  assign free_count = sent_next - sent_q;
+
   // Count descriptors issued and lines transmitted
   // The two counts differ by at most a ring plus the lines held in the transmit unit, far
   // inside the half range that the compare below needs.
@@ -517,7 +686,7 @@ module odr_wcb
     end else begin
       evt.db_write  <= beat_valid && beat_db;
       evt.merge     <= line_merge;
-      evt.supersede <= 1'b0;
+      evt.supersede <= supersede;
     end
   end
 

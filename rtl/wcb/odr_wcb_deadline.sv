@@ -12,12 +12,12 @@ module odr_wcb_deadline #(
     input  logic [TIME_W-1:0] deadline    [LINES],
     input  logic [ SEQ_W-1:0] commit,
     input  logic [ SEQ_W-1:0] tail,
+    output logic [ LINES-1:0] reached,
     output logic              expire_valid,
     output logic [ SEQ_W-1:0] expire_seq
 );
 
   logic [LINES-1:0] uncommitted;
-  logic [LINES-1:0] reached;
   logic [LINES-1:0] expired_q;
   logic [LINES-1:0] pending;
   logic [LINES-1:0] ordered;

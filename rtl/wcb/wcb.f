@@ -1,3 +1,4 @@
 odr_wcb_store.sv
 odr_wcb_deadline.sv
+odr_wcb_doorbell.sv
 odr_wcb.sv

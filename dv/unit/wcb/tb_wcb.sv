@@ -19,6 +19,8 @@ module tb_wcb
     input  logic                   wr_combine,
     input  logic                   wr_barrier,
     input  logic                   wr_db_touch,
+    input  logic                   wr_db_full,
+    input  logic [   DB_IDX_W-1:0] wr_db_index,
     output logic                   wr_barrier_done,
     output logic                   desc_valid,
     input  logic                   desc_ready,
@@ -63,8 +65,8 @@ module tb_wcb
   assign wr.combine = wr_combine;
   assign wr.barrier = wr_barrier;
   assign wr.db_touch = wr_db_touch;
-  assign wr.db_full = 1'b0;
-  assign wr.db_index = '0;
+  assign wr.db_full = wr_db_full;
+  assign wr.db_index = wr_db_index;
   assign wr_ready = wr.ready;
   assign wr_barrier_done = wr.barrier_done;
 

@@ -25,6 +25,14 @@ TESTS = [
     "test_bypass_throughput",
     "test_barrier_waits_done",
     "test_desc_more",
+    "test_db_back_to_back",
+    "test_db_clear_and_merge",
+    "test_db_partial_between",
+    "test_db_after_barrier",
+    "test_db_stale_entry",
+    "test_db_dead_line",
+    "test_db_deadline_inherit",
+    "test_db_random",
 ]
 
 SOURCES = [
@@ -38,6 +46,7 @@ SOURCES = [
     "rtl/lib/odr_credit.sv",
     "rtl/wcb/odr_wcb_store.sv",
     "rtl/wcb/odr_wcb_deadline.sv",
+    "rtl/wcb/odr_wcb_doorbell.sv",
     "rtl/wcb/odr_wcb.sv",
     "dv/checkers/odr_lib_checkers.sv",
     "dv/checkers/odr_wcb_checker.sv",

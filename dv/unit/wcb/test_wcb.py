@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
-from wcb_model import Beat, Line, barrier_deadlines, match_lines
+from wcb_model import Beat, Line, barrier_deadlines, check_doorbells, match_lines
 
 CLOCK_PS = 1876
 HOLD_SLACK = 8
@@ -42,6 +42,10 @@ class WcbBench:
         self.commit_cycles = []
         self.db_events = 0
         self.merge_events = 0
+        self.supersede_cycles = set()
+        self.supersedes = 0
+        self.tails = {}
+        self.commits = {}
         self.opened = 0
         self.cycle = 0
         self.ready_low = 0
@@ -83,6 +87,8 @@ class WcbBench:
         dut.wr_combine.value = 0
         dut.wr_barrier.value = 0
         dut.wr_db_touch.value = 0
+        dut.wr_db_full.value = 0
+        dut.wr_db_index.value = 0
 
     def present(self, beat):
         dut = self.dut
@@ -95,6 +101,8 @@ class WcbBench:
         dut.wr_combine.value = int(beat.combine)
         dut.wr_barrier.value = int(beat.barrier)
         dut.wr_db_touch.value = int(beat.db_touch)
+        dut.wr_db_full.value = int(beat.db_full)
+        dut.wr_db_index.value = beat.db_index
 
     def write(self, beats):
         self.pending.extend(beats)
@@ -131,9 +139,12 @@ class WcbBench:
                 self.more_marks.append(taken)
         self.db_events += int(dut.evt_db_write.value)
         self.merge_events += int(dut.evt_merge.value)
-        assert not int(dut.evt_supersede.value), "supersede pulsed in a build without it"
+        if int(dut.evt_supersede.value):
+            self.supersede_cycles.add(self.cycle)
         tail = int(dut.seq_tail.value)
         commit = int(dut.seq_commit.value)
+        self.tails[self.cycle] = tail
+        self.commits[self.cycle] = commit
         self.opened += (tail - self.last_tail) % self.seq_mod
         if commit != self.last_commit:
             self.commit_cycles.append(self.cycle)
@@ -197,6 +208,9 @@ class WcbBench:
             await FallingEdge(dut.clk)
             if self.pending or self.current is not None or self.wr_fire or self.done_due:
                 continue
+            # Wait for the last beat to pass the check and update stages
+            if self.accepted and self.cycle - self.accepted[-1].cycle < 4:
+                continue
             tail = int(dut.seq_tail.value)
             if tail == int(dut.seq_sent.value) and tail == int(dut.seq_commit.value):
                 await ClockCycles(dut.clk, 4)
@@ -221,7 +235,12 @@ class WcbBench:
         log = self.dut._log
         lines = self.lines()
         log.info("Checking %d beats against %d lines", len(self.accepted), len(lines))
-        line_of_beat = match_lines(self.accepted, lines, self.hold)
+        effective, self.supersedes = check_doorbells(self.accepted, self.hold, self.tails,
+                                                     self.commits, self.supersede_cycles,
+                                                     self.seq_mod)
+        assert self.supersedes == len(self.supersede_cycles), (
+            f"{len(self.supersede_cycles)} supersede pulses, {self.supersedes} placed beats")
+        line_of_beat = match_lines(effective, lines, self.hold)
 
         # Check that desc_more was always followed by a descriptor
         for taken in self.more_marks:
@@ -243,7 +262,8 @@ class WcbBench:
                 sent = lines[target].done_cycle
                 assert cycle > sent, (
                     f"barrier {number} done at cycle {cycle}, its line {target} sent at {sent}")
-        log.info("Matched %d lines, %d merges, %d barriers", len(lines), merges, len(targets))
+        log.info("Matched %d lines, %d merges, %d barriers, %d supersedes", len(lines), merges,
+                 len(targets), self.supersedes)
         return lines
 
 
@@ -467,3 +487,274 @@ async def test_desc_more(dut):
     bench.check()
     dut._log.info("desc_more high for %d cycles", bench.more_cycles)
     assert not int(dut.desc_more.value), "desc_more high with the buffer empty"
+
+
+DB_BASE = 0x8000_0000
+DB_STRIDE = 8
+DB_COUNT = 16
+PLAIN_BASE = 0x9000_0000
+
+
+def ring(rng, index, combine=True, barrier=False, data=None):
+    """A full-cover write of one doorbell in the NVMe layout."""
+    byte = DB_BASE + DB_STRIDE * index
+    return [Beat(addr=byte >> 5, data=rng.getrandbits(256) if data is None else data,
+                 strb=0xF << (byte & 31), first=True, last=True, combine=combine,
+                 barrier=barrier, db_touch=True, db_full=True, db_index=index)]
+
+
+def partial(rng, index, strb_in_dw=0x3, combine=True):
+    """A write of part of one doorbell."""
+    byte = DB_BASE + DB_STRIDE * index
+    return [Beat(addr=byte >> 5, data=rng.getrandbits(256), strb=strb_in_dw << (byte & 31),
+                 first=True, last=True, combine=combine, barrier=False, db_touch=True)]
+
+
+def plain(rng, line, combine=True, barrier=False, strb=FULL_STRB, base=PLAIN_BASE):
+    """A one-beat write with no doorbell byte."""
+    return [Beat(addr=(base >> 5) + 2 * line, data=rng.getrandbits(256), strb=strb, first=True,
+                 last=True, combine=combine, barrier=barrier, db_touch=False)]
+
+
+async def doorbell_round(dut, name, writes, hold=5000, start=True, bench=None):
+    """Send writes back to back, drain and check, and return the bench."""
+    if bench is None:
+        bench = WcbBench(dut, seed=90, hold=hold)
+        await bench.start(clock=start)
+    for write in writes:
+        bench.write(write)
+    dut._log.info("%s: sent %d writes", name, len(writes))
+    await bench.drain()
+    lines = bench.check()
+    dut._log.info("%s: %d lines, %d supersedes", name, len(lines), bench.supersedes)
+    return bench, lines
+
+
+def doorbell_value(line, index):
+    offset = (DB_STRIDE * index) % LINE_BYTES_TB
+    assert (line.be >> offset) & 0xF == 0xF, f"doorbell {index} not enabled in the line"
+    return (line.data >> (8 * offset)) & 0xFFFF_FFFF
+
+
+def beat_value(beat):
+    shift = (beat.strb & -beat.strb).bit_length() - 1
+    return (beat.data >> (8 * shift)) & 0xFFFF_FFFF
+
+
+LINE_BYTES_TB = 64
+
+
+@cocotb.test()
+async def test_db_back_to_back(dut):
+    """A ring in the cycle after another of the same doorbell cancels it."""
+    bench = WcbBench(dut, seed=91, hold=5000)
+    await bench.start()
+    rng = bench.rng
+    first = ring(rng, 0)
+    second = ring(rng, 0, combine=False)
+    bench, lines = await doorbell_round(dut, "two rings", [first, second], bench=bench)
+    assert bench.supersedes == 1, f"{bench.supersedes} supersedes"
+    assert len(lines) == 1, f"{len(lines)} lines sent"
+    assert doorbell_value(lines[0], 0) == beat_value(second[0]), "older ring reached the device"
+
+
+@cocotb.test()
+async def test_db_clear_and_merge(dut):
+    """A clear of the line that the ring ahead is merging into removes that ring."""
+    bench = WcbBench(dut, seed=92, hold=5000)
+    await bench.start()
+    rng = bench.rng
+
+    # Merge a ring into a line that holds other bytes, then cancel it at once
+    gap_strb = 0xF0 << 0
+    other = [Beat(addr=DB_BASE >> 5, data=rng.getrandbits(256), strb=gap_strb, first=True,
+                  last=True, combine=True, barrier=False, db_touch=False)]
+    writes = [other, ring(rng, 0), ring(rng, 0, combine=False)]
+    bench, lines = await doorbell_round(dut, "clear under merge", writes, bench=bench)
+    assert bench.supersedes == 1, f"{bench.supersedes} supersedes"
+    assert len(lines) == 2, f"{len(lines)} lines sent"
+    assert lines[0].be == gap_strb, f"first line enables {lines[0].be:#x}"
+    assert doorbell_value(lines[1], 0) == beat_value(writes[2][0])
+
+    # Merge the superseding ring into the line that it clears
+    writes = [ring(rng, 3), ring(rng, 3), plain(rng, 0, combine=False)]
+    bench, lines = await doorbell_round(dut, "merge over own target", writes, bench=bench)
+    assert bench.supersedes == 2, f"{bench.supersedes} supersedes in total"
+
+
+@cocotb.test()
+async def test_db_partial_between(dut):
+    """A partial write between two rings keeps both."""
+    bench = WcbBench(dut, seed=93, hold=5000)
+    await bench.start()
+    rng = bench.rng
+    writes = [ring(rng, 0), partial(rng, 0), ring(rng, 0, combine=False)]
+    bench, lines = await doorbell_round(dut, "partial between", writes, bench=bench)
+    assert bench.supersedes == 0, f"{bench.supersedes} supersedes"
+    assert len(lines) == 2, f"{len(lines)} lines sent"
+
+    # Raise the floor from another doorbell, then ring in the raised line
+    writes = [ring(rng, 1), partial(rng, 2), ring(rng, 1), ring(rng, 1, combine=False)]
+    bench, lines = await doorbell_round(dut, "floor from another doorbell", writes, bench=bench)
+    assert bench.supersedes == 0, f"{bench.supersedes} supersedes"
+
+
+@cocotb.test()
+async def test_db_after_barrier(dut):
+    """No beat merges into or supersedes in a line that a barrier just committed."""
+    bench = WcbBench(dut, seed=94, hold=5000)
+    await bench.start()
+    rng = bench.rng
+    base = DB_BASE
+    writes = [plain(rng, 0, combine=False, base=base), plain(rng, 0, base=base)]
+    bench, lines = await doorbell_round(dut, "write after barrier", writes, bench=bench)
+    assert len(lines) == 2, f"{len(lines)} lines sent"
+    assert bench.merge_events == 0, "merged into a committed line"
+
+    writes = [ring(rng, 4), plain(rng, 5, combine=False, barrier=True), ring(rng, 4)]
+    writes.append(plain(rng, 6, combine=False))
+    bench, lines = await doorbell_round(dut, "ring after barrier", writes, bench=bench)
+    assert bench.supersedes == 0, f"{bench.supersedes} supersedes"
+    assert len(lines) == 6, f"{len(lines)} lines sent in total"
+
+
+async def wrap_to(bench, target_seq, line):
+    """Open non-combinable lines until the tail reaches a sequence number."""
+    while int(bench.dut.seq_tail.value) != target_seq:
+        await doorbell_round(bench.dut, "wrap", [plain(bench.rng, line, combine=False)],
+                             bench=bench)
+
+
+@cocotb.test()
+async def test_db_stale_entry(dut):
+    """A doorbell idle while the sequence wraps does not cancel a write in the reused line."""
+    bench = WcbBench(dut, seed=95, hold=5000)
+    await bench.start()
+    rng = bench.rng
+
+    # Leave doorbell 9's entry on a line, then wrap the sequence back onto it
+    first = ring(rng, 9)
+    await doorbell_round(dut, "ring doorbell 9", [first, plain(rng, 1, combine=False)],
+                         bench=bench)
+    reused = (bench.tails[first[0].cycle + 3] - 1) % bench.seq_mod
+    dut._log.info("Doorbell 9 rang in line %d, wrapping back to it", reused)
+    await wrap_to(bench, reused, 1)
+
+    # Ring doorbell 1, at the same offset in the other line, into the reused sequence number
+    victim = ring(rng, 1)
+    writes = [victim, ring(rng, 9, combine=False)]
+    bench, lines = await doorbell_round(dut, "stale entry", writes, bench=bench)
+    opened = (bench.tails[victim[0].cycle + 3] - 1) % bench.seq_mod
+    assert opened == reused, f"doorbell 1 opened line {opened}, not {reused}"
+    assert bench.supersedes == 0, f"{bench.supersedes} supersedes"
+    assert doorbell_value(lines[-2], 1) == beat_value(victim[0]), "doorbell 1 lost"
+
+    # Repeat on the doorbell's own address with a plain write in the reused line
+    first = ring(rng, 0, combine=False)
+    await doorbell_round(dut, "ring doorbell 0", [first], bench=bench)
+    reused = (bench.tails[first[0].cycle + 3] - 1) % bench.seq_mod
+    await wrap_to(bench, reused, 2)
+    gap = [Beat(addr=DB_BASE >> 5, data=rng.getrandbits(256), strb=0xF0, first=True, last=True,
+                combine=True, barrier=False, db_touch=False)]
+    bench, lines = await doorbell_round(dut, "stale own entry", [gap, ring(rng, 0, combine=False)],
+                                        bench=bench)
+    assert bench.supersedes == 0, f"{bench.supersedes} supersedes"
+
+
+@cocotb.test()
+async def test_db_dead_line(dut):
+    """A line left with no enabled byte by a supersede is freed without being sent."""
+    bench = WcbBench(dut, seed=96, hold=5000)
+    await bench.start()
+    rng = bench.rng
+    writes = [ring(rng, 2), plain(rng, 3), ring(rng, 2), plain(rng, 4, combine=False)]
+    bench, lines = await doorbell_round(dut, "dead line", writes, bench=bench)
+    assert bench.supersedes == 1, f"{bench.supersedes} supersedes"
+    assert len(lines) == 3, f"{len(lines)} lines sent"
+    assert doorbell_value(lines[1], 2) == beat_value(writes[2][0])
+
+
+def first_full_commit(bench, after):
+    for cycle in sorted(bench.commits):
+        if cycle > after and bench.commits[cycle] == bench.tails[cycle]:
+            return cycle
+    raise AssertionError("the buffer was never fully committed")
+
+
+@cocotb.test()
+async def test_db_deadline_inherit(dut):
+    """A superseding ring takes over the earlier deadline of the write it cancels."""
+    hold = 200
+    for number, merge in enumerate((False, True)):
+        bench = WcbBench(dut, seed=97 + number, hold=hold)
+        await bench.start(clock=number == 0)
+        rng = bench.rng
+        first = ring(rng, 5)
+        bench.write(first)
+        bench.write(plain(rng, 7))
+        if merge:
+            bench.write(plain(rng, 0, base=DB_BASE + 0x40 * (5 * DB_STRIDE // 64), strb=0xF0))
+        await ClockCycles(dut.clk, hold // 2)
+        late = ring(rng, 5)
+        bench.write(late)
+        await bench.drain()
+        bench.check()
+        assert bench.supersedes == 1, f"{bench.supersedes} supersedes"
+        committed = first_full_commit(bench, late[0].cycle + 2)
+        delay = committed - first[0].cycle
+        dut._log.info("Merge %s: committed %d cycles after the first ring", merge, delay)
+        assert hold <= delay <= hold + HOLD_SLACK, f"committed {delay} cycles after the first ring"
+        bench.stop()
+
+
+def nvme_writes(rng, count):
+    """Doorbell traffic on 16 doorbells at an 8-byte stride, with queue entries in between."""
+    writes = []
+    for _ in range(count):
+        choice = rng.random()
+        index = rng.randrange(DB_COUNT)
+        if choice < 0.55:
+            writes.append(ring(rng, index, combine=rng.random() < 0.85,
+                               barrier=rng.random() < 0.03))
+        elif choice < 0.59:
+            writes.append(partial(rng, index, strb_in_dw=rng.choice((0x1, 0x3, 0x6, 0xFF))))
+        elif choice < 0.61:
+            byte = DB_BASE + DB_STRIDE * (index & ~1)
+            writes.append([Beat(addr=byte >> 5, data=rng.getrandbits(256),
+                                strb=0xF0F << (byte & 31), first=True, last=True, combine=True,
+                                barrier=False, db_touch=True)])
+        elif choice < 0.63:
+            beats = make_write(rng, DB_BASE >> 5, 2, strb=FULL_STRB, db_touch=True)
+            writes.append(beats)
+        elif choice < 0.75:
+            byte = DB_BASE + DB_STRIDE * index + 4
+            writes.append([Beat(addr=byte >> 5, data=rng.getrandbits(256), strb=0xF << (byte & 31),
+                                first=True, last=True, combine=True, barrier=False,
+                                db_touch=False)])
+        else:
+            writes.append(make_write(rng, (PLAIN_BASE >> 5) + rng.randrange(8),
+                                     rng.choice((1, 2)), combine=rng.random() < 0.7,
+                                     barrier=rng.random() < 0.03))
+    return writes
+
+
+@cocotb.test()
+async def test_db_random(dut):
+    """Random NVMe doorbell traffic, with every supersede and every miss checked."""
+    total = 0
+    for number, (seed, hold, gap, pause) in enumerate(((100, 5000, 0.0, 0.0),
+                                                       (101, 256, 0.3, 0.3),
+                                                       (102, 40, 0.1, 0.5),
+                                                       (103, 3, 0.2, 0.2),
+                                                       (104, 5000, 0.0, 0.7))):
+        bench = WcbBench(dut, seed=seed, hold=hold, gap=gap, desc_pause=pause, data_pause=pause)
+        await bench.start(clock=number == 0)
+        for write in nvme_writes(bench.rng, 800):
+            bench.write(write)
+        dut._log.info("Seed %d, hold %d: queued %d beats", seed, hold, len(bench.pending))
+        await bench.drain()
+        bench.check()
+        total += bench.supersedes
+        bench.stop()
+    dut._log.info("%d supersedes over every run", total)
+    assert total > 100, f"only {total} supersedes"

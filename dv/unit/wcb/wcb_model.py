@@ -1,7 +1,7 @@
 # Write-combining buffer reference model
 
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 LINE_BYTES = 64
 BEAT_BYTES = 32
@@ -17,6 +17,8 @@ class Beat:
     combine: bool
     barrier: bool
     db_touch: bool
+    db_full: bool = False
+    db_index: int = 0
     cycle: int = -1
 
     @property
@@ -152,3 +154,80 @@ def barrier_deadlines(beats, line_of_beat):
         if beat.barrier and beat.last:
             targets.append(youngest)
     return targets
+
+
+class DoorbellError(Exception):
+    pass
+
+
+def seq_distance(start, end, seq_mod):
+    return (end - start) % seq_mod
+
+
+def check_doorbells(beats, hold, tails, commits, supersede_cycles, seq_mod, log=None):
+    """Check every supersede and every missed one, and return the beats as the device sees them.
+
+    The buffer places a beat two cycles after its handshake, so the tail and commit samples of
+    that cycle say which line the beat took and which lines were still open to a supersede. A
+    full-cover write must cancel the latest full-cover write of its doorbell exactly when that
+    write sits at the same line address, in a line opened after the last floor raise, with no
+    commit-all write from it onwards, and its line is uncommitted and short of its deadline.
+    Cancelled bytes are removed from every earlier beat of the cancelled line.
+    """
+    effective = [replace(beat) for beat in beats]
+    serial_of = []
+    seq_of = []
+    deadline_of_serial = {}
+    latest = {}
+    raise_serial = -1
+    last_commit_all = -1
+    serial = -1
+    supersedes = 0
+    for index, beat in enumerate(beats):
+        update = beat.cycle + 2
+        opened = seq_distance(tails[update], tails[update + 1], seq_mod) == 1
+        if opened:
+            serial += 1
+            deadline_of_serial[serial] = beat.cycle + hold
+        serial_of.append(serial)
+        seq_of.append((tails[update + 1] - 1) % seq_mod)
+        superseded = (update + 1) in supersede_cycles
+
+        victim = latest.get(beat.db_index) if beat.db_full else None
+        eligible = (
+            victim is not None
+            and beats[victim].line == beat.line
+            and serial_of[victim] > raise_serial
+            and last_commit_all < victim
+        )
+        if eligible:
+            commit = commits[update]
+            uncommitted = (seq_distance(commit, seq_of[victim], seq_mod)
+                           < seq_distance(commit, tails[update], seq_mod))
+            reached = update >= deadline_of_serial[serial_of[victim]]
+            eligible = uncommitted and not reached
+
+        if superseded and not eligible:
+            raise DoorbellError(f"beat {index} (doorbell {beat.db_index}) superseded at cycle "
+                                f"{update} without a write it may cancel")
+        if eligible and not superseded:
+            raise DoorbellError(f"beat {index} (doorbell {beat.db_index}) missed beat {victim}, "
+                                f"still open at cycle {update}")
+        if superseded:
+            supersedes += 1
+            mask = beats[victim].strb
+            for earlier in range(index):
+                if serial_of[earlier] == serial_of[victim] and beats[earlier].addr == beat.addr:
+                    effective[earlier].strb &= ~mask
+            inherited = deadline_of_serial[serial_of[victim]]
+            deadline_of_serial[serial] = min(deadline_of_serial[serial], inherited)
+            if log:
+                log(f"beat {index} supersedes beat {victim} of doorbell {beat.db_index}")
+
+        if beat.db_full:
+            latest[beat.db_index] = index
+        elif beat.db_touch:
+            raise_serial = serial
+        if beat.last and not beat.combinable(hold):
+            last_commit_all = index
+    return effective, supersedes
