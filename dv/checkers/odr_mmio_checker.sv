@@ -2,8 +2,10 @@
 
 module odr_mmio_checker
   import odr_pkg::*;
+  import odr_mmio_pkg::*;
 #(
     parameter int NUM_PORTS = 2,
+    localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
     parameter int ID_QUEUE_DEPTH = 8,
     parameter int W_QUEUE_DEPTH = 16,
     parameter int MAX_OUTSTANDING = AXI_IDS * 4
@@ -34,18 +36,9 @@ module odr_mmio_checker
     input logic                 rvalid,
 
     // Beats to the port buffers
-    input logic [  NUM_PORTS-1:0] wr_valid,
-    input logic [  NUM_PORTS-1:0] wr_ready,
-    input logic [BEAT_ADDR_W-1:0] wr_addr,
-    input logic [     DATA_W-1:0] wr_data,
-    input logic [     STRB_W-1:0] wr_strb,
-    input logic                   wr_first,
-    input logic                   wr_last,
-    input logic                   wr_combine,
-    input logic                   wr_barrier,
-    input logic                   wr_db_touch,
-    input logic                   wr_db_full,
-    input logic [   DB_IDX_W-1:0] wr_db_index,
+    input logic     [NUM_PORTS-1:0] wr_valid,
+    input logic     [NUM_PORTS-1:0] wr_ready,
+    input wr_beat_t [NUM_PORTS-1:0] wr_beat,
 
     input port_cfg_t port_cfg[NUM_PORTS],
     input glb_cfg_t  glb_cfg
@@ -57,20 +50,22 @@ module odr_mmio_checker
   logic aw_fire;
   logic w_fire;
   logic b_fire;
-  logic wr_fire;
+  logic [NUM_PORTS-1:0] wr_fire;
 
   assign aw_fire = awvalid && awready;
   assign w_fire  = wvalid && wready;
   assign b_fire  = bvalid && bready;
-  assign wr_fire = |(wr_valid & wr_ready);
+  assign wr_fire = wr_valid & wr_ready;
 
-  // Expected response of a write, decoded from the window settings
-  function automatic logic [2:0] decode_write(input logic [ADDR_W-1:0] addr,
-                                              input logic [1:0] burst, input logic [2:0] size);
-    logic hit;
-    logic forward;
+  // Expected response and port of a write, decoded from the window settings
+  function automatic logic [PORT_W+2:0] decode_write(
+      input logic [ADDR_W-1:0] addr, input logic [1:0] burst, input logic [2:0] size);
+    logic              hit;
+    logic              forward;
+    logic [PORT_W-1:0] port;
     hit     = 1'b0;
     forward = 1'b0;
+    port    = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       int                size_log2;
       logic [ADDR_W-1:0] base;
@@ -84,40 +79,44 @@ module odr_mmio_checker
       if (!hit && (mem_hit || cfg_hit)) begin
         hit     = 1'b1;
         forward = mem_hit && (burst == AXI_BURST_INCR) && (size <= 3'd5);
+        port    = PORT_W'(p);
       end
     end
     if (!hit) begin
-      return {1'b0, AXI_DECERR};
+      return {port, 1'b0, AXI_DECERR};
     end
     if (forward || glb_cfg.err_all_ones) begin
-      return {forward, AXI_OKAY};
+      return {port, forward, AXI_OKAY};
     end
-    return {1'b0, AXI_SLVERR};
+    return {port, 1'b0, AXI_SLVERR};
   endfunction
 
-  logic [2:0] aw_expect;
+  logic [PORT_W+2:0] aw_expect;
   assign aw_expect = decode_write(awaddr, awburst, awsize);
 
   // Expected responses per ID
-  logic [          1:0] id_resp       [      AXI_IDS] [ID_QUEUE_DEPTH];
-  logic [IDQ_PTR_W-1:0] id_wr_ptr     [      AXI_IDS];
-  logic [IDQ_PTR_W-1:0] id_rd_ptr     [      AXI_IDS];
-  logic [  IDQ_PTR_W:0] id_count      [      AXI_IDS];
+  logic [          1:0] id_resp      [      AXI_IDS] [ID_QUEUE_DEPTH];
+  logic [IDQ_PTR_W-1:0] id_wr_ptr    [      AXI_IDS];
+  logic [IDQ_PTR_W-1:0] id_rd_ptr    [      AXI_IDS];
+  logic [  IDQ_PTR_W:0] id_count     [      AXI_IDS];
 
   // Writes waiting for their W beats, in AW order
-  logic                 wq_forward    [W_QUEUE_DEPTH];
-  logic [AXI_LEN_W-1:0] wq_len        [W_QUEUE_DEPTH];
+  logic                 wq_forward   [W_QUEUE_DEPTH];
+  logic [   PORT_W-1:0] wq_port      [W_QUEUE_DEPTH];
+  logic [AXI_LEN_W-1:0] wq_len       [W_QUEUE_DEPTH];
   logic [ WQ_PTR_W-1:0] wq_wr_ptr;
   logic [ WQ_PTR_W-1:0] wq_rd_ptr;
   logic [   WQ_PTR_W:0] wq_count;
   logic [AXI_LEN_W-1:0] w_beat;
 
   logic [         31:0] outstanding;
-  logic [         31:0] forward_beats;
+  logic [         31:0] port_beats   [    NUM_PORTS];
   logic                 head_forward;
+  logic [   PORT_W-1:0] head_port;
   logic                 head_last;
 
   assign head_forward = wq_forward[wq_rd_ptr];
+  assign head_port    = wq_port[wq_rd_ptr];
   assign head_last    = (w_beat == wq_len[wq_rd_ptr]);
 
   // Track AW, W, B and port beats
@@ -128,17 +127,20 @@ module odr_mmio_checker
         id_rd_ptr[i] <= '0;
         id_count[i]  <= '0;
       end
-      wq_wr_ptr     <= '0;
-      wq_rd_ptr     <= '0;
-      wq_count      <= '0;
-      w_beat        <= '0;
-      outstanding   <= '0;
-      forward_beats <= '0;
+      wq_wr_ptr   <= '0;
+      wq_rd_ptr   <= '0;
+      wq_count    <= '0;
+      w_beat      <= '0;
+      outstanding <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_beats[p] <= '0;
+      end
     end else begin
       if (aw_fire) begin
         id_resp[awid][id_wr_ptr[awid]] <= aw_expect[1:0];
         id_wr_ptr[awid]                <= id_wr_ptr[awid] + 1'b1;
         wq_forward[wq_wr_ptr]          <= aw_expect[2];
+        wq_port[wq_wr_ptr]             <= aw_expect[PORT_W+2:3];
         wq_len[wq_wr_ptr]              <= awlen;
         wq_wr_ptr                      <= wq_wr_ptr + 1'b1;
       end
@@ -161,7 +163,10 @@ module odr_mmio_checker
 
       wq_count <= wq_count + (WQ_PTR_W + 1)'(aw_fire) - (WQ_PTR_W + 1)'(w_fire && head_last);
       outstanding <= outstanding + 32'(aw_fire) - 32'(b_fire);
-      forward_beats <= forward_beats + 32'(w_fire && head_forward) - 32'(wr_fire);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_beats[p] <= port_beats[p] +
+            32'(w_fire && head_forward && (head_port == PORT_W'(p))) - 32'(wr_fire[p]);
+      end
     end
   end
 
@@ -190,24 +195,35 @@ module odr_mmio_checker
   c_mmio_b_stable :
   cover property (@(posedge clk) disable iff (!rst_n) bvalid && !bready);
 
-  // Port beats hold until taken
+  // Port beats hold until taken, and every port moves on its own
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_mmio_wr_stable :
     assert property (@(posedge clk) disable iff (!rst_n) wr_valid[p] && !wr_ready[p] |=>
         wr_valid[p] && $stable(
-        {wr_addr, wr_data, wr_strb, wr_first, wr_last, wr_combine,
-                                wr_barrier, wr_db_touch, wr_db_full, wr_db_index}
+        wr_beat[p]
     ))
     else $error("port %0d beat changed before ready", p);
     c_mmio_wr_stable :
     cover property (@(posedge clk) disable iff (!rst_n) wr_valid[p] && !wr_ready[p]);
-  end
 
-  a_mmio_wr_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_valid))
-  else $error("beat offered to more than one port");
-  c_mmio_wr_onehot :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_valid != '0);
+    // Count forwarded beats per port
+    a_mmio_wr_forwarded :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_fire[p] |-> port_beats[p] != 0)
+    else $error("port %0d beat without a forwarded W beat", p);
+    c_mmio_wr_forwarded :
+    cover property (@(posedge clk) disable iff (!rst_n) wr_fire[p] && (port_beats[p] > 1));
+
+    a_mmio_wr_room :
+    assert property (@(posedge clk) disable iff (!rst_n) port_beats[p] <= OUT_DEPTH)
+    else $error("port %0d has more than %0d beats in flight", p, OUT_DEPTH);
+    c_mmio_wr_room :
+    cover property (@(posedge clk) disable iff (!rst_n) port_beats[p] == OUT_DEPTH);
+
+    // A stalled port does not hold a beat of another port
+    c_mmio_wr_pass :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        wr_valid[p] && !wr_ready[p] && ((wr_fire & ~(NUM_PORTS'(1) << p)) != '0));
+  end
 
   // W follows its AW and ends on the counted beat
   a_mmio_w_after_aw :
@@ -244,11 +260,8 @@ module odr_mmio_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       b_fire && (bresp != AXI_OKAY) && (id_count[bid] > 1));
 
-  // Port beats only for forwarded writes
-  a_mmio_wr_forwarded :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> forward_beats != 0)
-  else $error("port beat without a forwarded W beat");
-  c_mmio_wr_forwarded :
+  // Dropped writes send no port beat
+  c_mmio_w_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) w_fire && !head_forward);
 
   // Read channels stay idle
@@ -263,40 +276,31 @@ endmodule
 bind odr_mmio odr_mmio_checker #(
     .NUM_PORTS(NUM_PORTS)
 ) u_odr_mmio_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .awid       (host.awid),
-    .awaddr     (host.awaddr),
-    .awlen      (host.awlen),
-    .awsize     (host.awsize),
-    .awburst    (host.awburst),
-    .awcache    (host.awcache),
-    .awvalid    (host.awvalid),
-    .awready    (host.awready),
-    .wdata      (host.wdata),
-    .wstrb      (host.wstrb),
-    .wlast      (host.wlast),
-    .wvalid     (host.wvalid),
-    .wready     (host.wready),
-    .bid        (host.bid),
-    .bresp      (host.bresp),
-    .bvalid     (host.bvalid),
-    .bready     (host.bready),
-    .arvalid    (host.arvalid),
-    .arready    (host.arready),
-    .rvalid     (host.rvalid),
-    .wr_valid   (wr_valid),
-    .wr_ready   (wr_ready),
-    .wr_addr    (wr_addr),
-    .wr_data    (wr_data),
-    .wr_strb    (wr_strb),
-    .wr_first   (wr_first),
-    .wr_last    (wr_last),
-    .wr_combine (wr_combine),
-    .wr_barrier (wr_barrier),
-    .wr_db_touch(wr_db_touch),
-    .wr_db_full (wr_db_full),
-    .wr_db_index(wr_db_index),
-    .port_cfg   (port_cfg),
-    .glb_cfg    (glb_cfg)
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .awid    (host.awid),
+    .awaddr  (host.awaddr),
+    .awlen   (host.awlen),
+    .awsize  (host.awsize),
+    .awburst (host.awburst),
+    .awcache (host.awcache),
+    .awvalid (host.awvalid),
+    .awready (host.awready),
+    .wdata   (host.wdata),
+    .wstrb   (host.wstrb),
+    .wlast   (host.wlast),
+    .wvalid  (host.wvalid),
+    .wready  (host.wready),
+    .bid     (host.bid),
+    .bresp   (host.bresp),
+    .bvalid  (host.bvalid),
+    .bready  (host.bready),
+    .arvalid (host.arvalid),
+    .arready (host.arready),
+    .rvalid  (host.rvalid),
+    .wr_valid(wr_valid),
+    .wr_ready(wr_ready),
+    .wr_beat (wr_beat),
+    .port_cfg(port_cfg),
+    .glb_cfg (glb_cfg)
 );

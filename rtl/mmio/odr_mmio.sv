@@ -16,60 +16,51 @@ module odr_mmio
 );
 
   // Response slot allocation
-  logic                                  alloc_valid;
-  logic [    AXI_ID_W-1:0]               alloc_id;
-  logic [     AXI_IDS-1:0]               alloc_full;
-  logic [     AXI_IDS-1:0][B_SLOT_W-1:0] alloc_slot;
+  logic                                      alloc_valid;
+  logic     [    AXI_ID_W-1:0]               alloc_id;
+  logic     [     AXI_IDS-1:0]               alloc_full;
+  logic     [     AXI_IDS-1:0][B_SLOT_W-1:0] alloc_slot;
 
   // Decoded response
-  logic                                  resp_valid;
-  logic [    AXI_ID_W-1:0]               resp_id;
-  logic [    B_SLOT_W-1:0]               resp_slot;
-  logic [             1:0]               resp_code;
-  logic                                  resp_barrier;
-  logic [      PORT_W-1:0]               resp_port;
+  logic                                      resp_valid;
+  logic     [    AXI_ID_W-1:0]               resp_id;
+  logic     [    B_SLOT_W-1:0]               resp_slot;
+  logic     [             1:0]               resp_code;
+  logic                                      resp_barrier;
+  logic     [      PORT_W-1:0]               resp_port;
 
   // Command queue head
-  logic                                  cmd_valid;
-  logic                                  cmd_ready;
-  logic                                  cmd_forward;
-  logic [      PORT_W-1:0]               cmd_port;
-  logic [      PAGE_W-1:0]               cmd_page;
-  logic [  PAGE_OFF_W-1:0]               cmd_offset;
-  logic [             2:0]               cmd_size;
-  logic [   AXI_LEN_W-1:0]               cmd_len;
-  logic                                  cmd_combine;
-  logic                                  cmd_barrier;
-  logic [    AXI_ID_W-1:0]               cmd_id;
-  logic [    B_SLOT_W-1:0]               cmd_slot;
-  logic                                  cmd_db_hit;
-  logic [   DB_PAGE_W-1:0]               cmd_db_page;
-  logic [  DB_LIMIT_W-1:0]               cmd_db_limit;
-  logic [DB_SHIFT_MAX-1:0]               cmd_db_align;
-  logic [  DB_SHIFT_W-1:0]               cmd_db_shift;
+  logic                                      cmd_valid;
+  logic                                      cmd_ready;
+  logic                                      cmd_forward;
+  logic     [      PORT_W-1:0]               cmd_port;
+  logic     [      PAGE_W-1:0]               cmd_page;
+  logic     [  PAGE_OFF_W-1:0]               cmd_offset;
+  logic     [             2:0]               cmd_size;
+  logic     [   AXI_LEN_W-1:0]               cmd_len;
+  logic                                      cmd_combine;
+  logic                                      cmd_barrier;
+  logic     [    AXI_ID_W-1:0]               cmd_id;
+  logic     [    B_SLOT_W-1:0]               cmd_slot;
+  logic                                      cmd_db_hit;
+  logic     [   DB_PAGE_W-1:0]               cmd_db_page;
+  logic     [  DB_LIMIT_W-1:0]               cmd_db_limit;
+  logic     [DB_SHIFT_MAX-1:0]               cmd_db_align;
+  logic     [  DB_SHIFT_W-1:0]               cmd_db_shift;
 
   // Beats to the port buffers
-  logic [   NUM_PORTS-1:0]               wr_valid;
-  logic [   NUM_PORTS-1:0]               wr_ready;
-  logic [   NUM_PORTS-1:0]               wr_barrier_done;
-  logic [ BEAT_ADDR_W-1:0]               wr_addr;
-  logic [      DATA_W-1:0]               wr_data;
-  logic [      STRB_W-1:0]               wr_strb;
-  logic                                  wr_first;
-  logic                                  wr_last;
-  logic                                  wr_combine;
-  logic                                  wr_barrier;
-  logic                                  wr_db_touch;
-  logic                                  wr_db_full;
-  logic [    DB_IDX_W-1:0]               wr_db_index;
+  logic     [   NUM_PORTS-1:0]               wr_valid;
+  logic     [   NUM_PORTS-1:0]               wr_ready;
+  wr_beat_t [   NUM_PORTS-1:0]               wr_beat;
+  logic     [   NUM_PORTS-1:0]               wr_barrier_done;
 
   // Write completion
-  logic                                  fwd_done_valid;
-  logic [    AXI_ID_W-1:0]               fwd_done_id;
-  logic [    B_SLOT_W-1:0]               fwd_done_slot;
-  logic                                  drop_done_valid;
-  logic [    AXI_ID_W-1:0]               drop_done_id;
-  logic [    B_SLOT_W-1:0]               drop_done_slot;
+  logic     [   NUM_PORTS-1:0]               fwd_done_valid;
+  logic     [   NUM_PORTS-1:0][AXI_ID_W-1:0] fwd_done_id;
+  logic     [   NUM_PORTS-1:0][B_SLOT_W-1:0] fwd_done_slot;
+  logic                                      drop_done_valid;
+  logic     [    AXI_ID_W-1:0]               drop_done_id;
+  logic     [    B_SLOT_W-1:0]               drop_done_slot;
 
   odr_mmio_decode #(
       .NUM_PORTS(NUM_PORTS)
@@ -143,16 +134,7 @@ module odr_mmio
       .w_ready        (host.wready),
       .out_valid      (wr_valid),
       .out_ready      (wr_ready),
-      .out_addr       (wr_addr),
-      .out_data       (wr_data),
-      .out_strb       (wr_strb),
-      .out_first      (wr_first),
-      .out_last       (wr_last),
-      .out_combine    (wr_combine),
-      .out_barrier    (wr_barrier),
-      .out_db_touch   (wr_db_touch),
-      .out_db_full    (wr_db_full),
-      .out_db_index   (wr_db_index),
+      .out_beat       (wr_beat),
       .fwd_done_valid (fwd_done_valid),
       .fwd_done_id    (fwd_done_id),
       .fwd_done_slot  (fwd_done_slot),
@@ -189,19 +171,19 @@ module odr_mmio
       .b_resp         (host.bresp)
   );
 
-  // Drive every port buffer from the shared beat
+  // Connect the port buffers
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wr
     assign wr[p].valid        = wr_valid[p];
-    assign wr[p].addr         = wr_addr;
-    assign wr[p].data         = wr_data;
-    assign wr[p].strb         = wr_strb;
-    assign wr[p].first        = wr_first;
-    assign wr[p].last         = wr_last;
-    assign wr[p].combine      = wr_combine;
-    assign wr[p].barrier      = wr_barrier;
-    assign wr[p].db_touch     = wr_db_touch;
-    assign wr[p].db_full      = wr_db_full;
-    assign wr[p].db_index     = wr_db_index;
+    assign wr[p].addr         = wr_beat[p].addr;
+    assign wr[p].data         = wr_beat[p].data;
+    assign wr[p].strb         = wr_beat[p].strb;
+    assign wr[p].first        = wr_beat[p].first;
+    assign wr[p].last         = wr_beat[p].last;
+    assign wr[p].combine      = wr_beat[p].combine;
+    assign wr[p].barrier      = wr_beat[p].barrier;
+    assign wr[p].db_touch     = wr_beat[p].db_touch;
+    assign wr[p].db_full      = wr_beat[p].db_full;
+    assign wr[p].db_index     = wr_beat[p].db_index;
     assign wr_ready[p]        = wr[p].ready;
     assign wr_barrier_done[p] = wr[p].barrier_done;
   end

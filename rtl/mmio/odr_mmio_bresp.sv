@@ -24,14 +24,14 @@ module odr_mmio_bresp
     input logic                resp_barrier,
     input logic [  PORT_W-1:0] resp_port,
 
-    // Write completion
-    input logic                 fwd_done_valid,
-    input logic [ AXI_ID_W-1:0] fwd_done_id,
-    input logic [ B_SLOT_W-1:0] fwd_done_slot,
-    input logic                 drop_done_valid,
-    input logic [ AXI_ID_W-1:0] drop_done_id,
-    input logic [ B_SLOT_W-1:0] drop_done_slot,
-    input logic [NUM_PORTS-1:0] barrier_done,
+    // Write completion, one forwarded write per port and one dropped write per cycle
+    input logic [NUM_PORTS-1:0]               fwd_done_valid,
+    input logic [NUM_PORTS-1:0][AXI_ID_W-1:0] fwd_done_id,
+    input logic [NUM_PORTS-1:0][B_SLOT_W-1:0] fwd_done_slot,
+    input logic                               drop_done_valid,
+    input logic [ AXI_ID_W-1:0]               drop_done_id,
+    input logic [ B_SLOT_W-1:0]               drop_done_slot,
+    input logic [NUM_PORTS-1:0]               barrier_done,
 
     // Host write response
     output logic                b_valid,
@@ -45,6 +45,8 @@ module odr_mmio_bresp
   logic [    AXI_IDS-1:0][   B_SLOT_W-1:0] rd_ptr;
   logic [    AXI_IDS-1:0][  B_COUNT_W-1:0] queued;
   logic [    AXI_IDS-1:0][  B_COUNT_W-1:0] held;
+  logic [    AXI_IDS-1:0][  B_COUNT_W-1:0] held_next;
+  logic [    AXI_IDS-1:0]                  held_full;
 
   // Queue entries
   logic [            1:0]                  entry_code      [AXI_IDS][B_DEPTH];
@@ -68,19 +70,43 @@ module odr_mmio_bresp
   logic [    AXI_IDS-1:0]                  alloc_hit;
   logic [    AXI_IDS-1:0]                  pop_hit;
   logic [    AXI_IDS-1:0]                  retire_hit;
+  logic [    AXI_IDS-1:0][    B_DEPTH-1:0] done_hit;
 
-  // Count a write until its B is taken, so the output register holds one of the four
-  always_comb begin
-    for (int i = 0; i < AXI_IDS; i++) begin
-      alloc_full[i] = (held[i] == B_COUNT_W'(B_DEPTH));
-      alloc_slot[i] = wr_ptr[i];
-    end
-  end
-
+  // Decode handshakes per ID
   always_comb begin
     for (int i = 0; i < AXI_IDS; i++) begin
       alloc_hit[i]  = alloc_valid && (alloc_id == AXI_ID_W'(i));
       retire_hit[i] = b_valid && b_ready && (b_id == AXI_ID_W'(i));
+      held_next[i]  = held[i] + B_COUNT_W'(alloc_hit[i]) - B_COUNT_W'(retire_hit[i]);
+    end
+  end
+
+  // Count a write until its B is taken, so the output register holds one of the four
+  // The full flags are flops because AWREADY selects one of them by AWID in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_full <= '0;
+    end else begin
+      for (int i = 0; i < AXI_IDS; i++) begin
+        held_full[i] <= held_next[i] == B_COUNT_W'(B_DEPTH);
+      end
+    end
+  end
+
+  assign alloc_full = held_full;
+
+  assign alloc_slot = wr_ptr;
+
+  // Decode completed entries
+  always_comb begin
+    done_hit = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (fwd_done_valid[p]) begin
+        done_hit[fwd_done_id[p]][fwd_done_slot[p]] = 1'b1;
+      end
+    end
+    if (drop_done_valid) begin
+      done_hit[drop_done_id][drop_done_slot] = 1'b1;
     end
   end
 
@@ -111,7 +137,7 @@ module odr_mmio_bresp
           rd_ptr[i] <= rd_ptr[i] + 1'b1;
         end
         queued[i] <= queued[i] + B_COUNT_W'(alloc_hit[i]) - B_COUNT_W'(pop_hit[i]);
-        held[i]   <= held[i] + B_COUNT_W'(alloc_hit[i]) - B_COUNT_W'(retire_hit[i]);
+        held[i]   <= held_next[i];
       end
     end
   end
@@ -147,21 +173,15 @@ module odr_mmio_bresp
     end else begin
       for (int i = 0; i < AXI_IDS; i++) begin
         for (int s = 0; s < B_DEPTH; s++) begin
-          logic              fwd_hit;
-          logic              drop_hit;
           logic [PORT_W-1:0] port;
 
-          fwd_hit  = fwd_done_valid && (fwd_done_id == AXI_ID_W'(i)) &&
-              (fwd_done_slot == B_SLOT_W'(s));
-          drop_hit = drop_done_valid && (drop_done_id == AXI_ID_W'(i)) &&
-              (drop_done_slot == B_SLOT_W'(s));
           port = entry_port[i][s];
 
           if (alloc_hit[i] && (wr_ptr[i] == B_SLOT_W'(s))) begin
             entry_data_done[i][s]  <= 1'b0;
             entry_fence_wait[i][s] <= 1'b0;
           end else begin
-            if (fwd_hit || drop_hit) begin
+            if (done_hit[i][s]) begin
               entry_data_done[i][s] <= 1'b1;
             end
             if (resp_valid && (resp_id == AXI_ID_W'(i)) && (resp_slot == B_SLOT_W'(s))) begin

@@ -177,7 +177,9 @@ module odr_mmio_decode
   end
 
   // Take an AW only while its ID has a free response slot
-  // AWREADY depends on AWID through one 16:1 select, so the ID queue limit is exact at the host.
+  // AWREADY is combinational from AWID through a 16:1 select of the full flops, ANDed with the
+  // skid flop, so the limit of 4 writes per ID holds at the handshake. No other input reaches
+  // it, but the path must be budgeted as an input-to-output path at the block boundary.
   assign aw_open = !alloc_full[aw_id];
   assign aw_ready = aw_space && aw_open;
   assign alloc_valid = aw_valid && aw_ready;

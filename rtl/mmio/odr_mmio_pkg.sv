@@ -14,9 +14,10 @@ package odr_mmio_pkg;
   localparam int B_COUNT_W = $clog2(B_DEPTH + 1);
   localparam int FENCE_SEQ_W = $clog2(AXI_IDS * B_DEPTH);
 
-  // Decoded commands and output beats in flight
+  // Decoded commands, and beats in flight per port
   localparam int CMD_DEPTH = 4;
   localparam int OUT_DEPTH = 4;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   // Doorbell region, counted in DWs from DB_BASE
   localparam int DB_STRIDE_MIN = 2;
@@ -26,5 +27,19 @@ package odr_mmio_pkg;
   localparam int DB_OFFSET_W = DB_IDX_W + DB_SHIFT_MAX;
   localparam int DB_PAGE_W = DB_OFFSET_W - (PAGE_OFF_W - 2);
   localparam int DB_LIMIT_W = DB_CNT_W + DB_SHIFT_MAX;
+
+  // Beat to one port buffer
+  typedef struct packed {
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [DATA_W-1:0]      data;
+    logic [STRB_W-1:0]      strb;
+    logic                   first;
+    logic                   last;
+    logic                   combine;
+    logic                   barrier;
+    logic                   db_touch;
+    logic                   db_full;
+    logic [DB_IDX_W-1:0]    db_index;
+  } wr_beat_t;
 
 endpackage

@@ -36,108 +36,101 @@ module odr_mmio_wpath
     output logic              w_ready,
 
     // Beats to the port buffers
-    output logic [  NUM_PORTS-1:0] out_valid,
-    input  logic [  NUM_PORTS-1:0] out_ready,
-    output logic [BEAT_ADDR_W-1:0] out_addr,
-    output logic [     DATA_W-1:0] out_data,
-    output logic [     STRB_W-1:0] out_strb,
-    output logic                   out_first,
-    output logic                   out_last,
-    output logic                   out_combine,
-    output logic                   out_barrier,
-    output logic                   out_db_touch,
-    output logic                   out_db_full,
-    output logic [   DB_IDX_W-1:0] out_db_index,
+    output logic     [NUM_PORTS-1:0] out_valid,
+    input  logic     [NUM_PORTS-1:0] out_ready,
+    output wr_beat_t [NUM_PORTS-1:0] out_beat,
 
     // Last beat in a port buffer, or consumed for a dropped write
-    output logic                fwd_done_valid,
-    output logic [AXI_ID_W-1:0] fwd_done_id,
-    output logic [B_SLOT_W-1:0] fwd_done_slot,
-    output logic                drop_done_valid,
-    output logic [AXI_ID_W-1:0] drop_done_id,
-    output logic [B_SLOT_W-1:0] drop_done_slot
+    output logic [NUM_PORTS-1:0]               fwd_done_valid,
+    output logic [NUM_PORTS-1:0][AXI_ID_W-1:0] fwd_done_id,
+    output logic [NUM_PORTS-1:0][B_SLOT_W-1:0] fwd_done_slot,
+    output logic                               drop_done_valid,
+    output logic [ AXI_ID_W-1:0]               drop_done_id,
+    output logic [ B_SLOT_W-1:0]               drop_done_slot
 );
 
-  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int LANE_W = BEAT_OFF_W;
 
   typedef struct packed {
-    logic [PORT_W-1:0]      port;
-    logic [BEAT_ADDR_W-1:0] addr;
-    logic [DATA_W-1:0]      data;
-    logic [STRB_W-1:0]      strb;
-    logic                   first;
-    logic                   last;
-    logic                   combine;
-    logic                   barrier;
-    logic                   db_touch;
-    logic                   db_full;
-    logic [DB_IDX_W-1:0]    db_index;
-    logic [AXI_ID_W-1:0]    id;
-    logic [B_SLOT_W-1:0]    slot;
-  } beat_t;
+    wr_beat_t            beat;
+    logic [AXI_ID_W-1:0] id;
+    logic [B_SLOT_W-1:0] slot;
+  } entry_t;
 
   // Burst position
-  logic                                   w_fire;
-  logic                                   w_forward;
-  logic                                   beat_first;
-  logic                                   beat_last;
-  logic  [   AXI_LEN_W-1:0]               beat_count;
-  logic  [  PAGE_OFF_W-1:0]               beat_offset;
-  logic  [  PAGE_OFF_W-1:0]               next_offset;
-  logic  [  PAGE_OFF_W-1:0]               size_mask;
-  logic  [ OUT_COUNT_W-1:0]               out_count;
-  logic  [ OUT_COUNT_W-1:0]               out_pending;
+  logic                                       w_fire;
+  logic                                       w_forward;
+  logic                                       beat_first;
+  logic                                       beat_last;
+  logic   [   AXI_LEN_W-1:0]                  beat_count;
+  logic   [  PAGE_OFF_W-1:0]                  beat_offset;
+  logic   [  PAGE_OFF_W-1:0]                  next_offset;
+  logic   [  PAGE_OFF_W-1:0]                  size_mask;
 
   // Stage 1, lanes and doorbell compares
-  logic                                   s1_valid;
-  logic  [      PORT_W-1:0]               s1_port;
-  logic  [      PAGE_W-1:0]               s1_page;
-  logic  [  PAGE_OFF_W-1:0]               s1_offset;
-  logic  [      LANE_W-1:0]               s1_size_mask;
-  logic  [      DATA_W-1:0]               s1_data;
-  logic  [      STRB_W-1:0]               s1_strb;
-  logic                                   s1_first;
-  logic                                   s1_last;
-  logic                                   s1_single;
-  logic                                   s1_combine;
-  logic                                   s1_barrier;
-  logic  [    AXI_ID_W-1:0]               s1_id;
-  logic  [    B_SLOT_W-1:0]               s1_slot;
-  logic                                   s1_db_hit;
-  logic  [   DB_PAGE_W-1:0]               s1_db_page;
-  logic  [  DB_LIMIT_W-1:0]               s1_db_limit;
-  logic  [DB_SHIFT_MAX-1:0]               s1_db_align;
-  logic  [  DB_SHIFT_W-1:0]               s1_db_shift;
-  logic  [      STRB_W-1:0]               lane_ok;
-  logic  [ DW_PER_BEAT-1:0]               dw_hit;
-  logic  [ DW_PER_BEAT-1:0][DB_IDX_W-1:0] dw_index;
+  logic                                       s1_valid;
+  logic   [      PORT_W-1:0]                  s1_port;
+  logic   [      PAGE_W-1:0]                  s1_page;
+  logic   [  PAGE_OFF_W-1:0]                  s1_offset;
+  logic   [      LANE_W-1:0]                  s1_size_mask;
+  logic   [      DATA_W-1:0]                  s1_data;
+  logic   [      STRB_W-1:0]                  s1_strb;
+  logic                                       s1_first;
+  logic                                       s1_last;
+  logic                                       s1_single;
+  logic                                       s1_combine;
+  logic                                       s1_barrier;
+  logic   [    AXI_ID_W-1:0]                  s1_id;
+  logic   [    B_SLOT_W-1:0]                  s1_slot;
+  logic                                       s1_db_hit;
+  logic   [   DB_PAGE_W-1:0]                  s1_db_page;
+  logic   [  DB_LIMIT_W-1:0]                  s1_db_limit;
+  logic   [DB_SHIFT_MAX-1:0]                  s1_db_align;
+  logic   [  DB_SHIFT_W-1:0]                  s1_db_shift;
+  logic   [      STRB_W-1:0]                  lane_ok;
+  logic   [ DW_PER_BEAT-1:0]                  dw_hit;
+  logic   [ DW_PER_BEAT-1:0][   DB_IDX_W-1:0] dw_index;
 
   // Stage 2, doorbell classification
-  logic                                   s2_valid;
-  logic  [      PORT_W-1:0]               s2_port;
-  logic  [ BEAT_ADDR_W-1:0]               s2_addr;
-  logic  [      DATA_W-1:0]               s2_data;
-  logic  [      STRB_W-1:0]               s2_strb;
-  logic                                   s2_first;
-  logic                                   s2_last;
-  logic                                   s2_single;
-  logic                                   s2_combine;
-  logic                                   s2_barrier;
-  logic  [    AXI_ID_W-1:0]               s2_id;
-  logic  [    B_SLOT_W-1:0]               s2_slot;
-  logic  [ DW_PER_BEAT-1:0]               s2_dw_hit;
-  logic  [ DW_PER_BEAT-1:0][DB_IDX_W-1:0] s2_dw_index;
-  logic  [ DW_PER_BEAT-1:0]               dw_any;
-  logic  [ DW_PER_BEAT-1:0]               dw_full;
-  beat_t                                  beat_in;
-  beat_t                                  beat_out;
-  logic                                   out_any;
-  logic                                   out_pop;
+  logic                                       s2_valid;
+  logic   [      PORT_W-1:0]                  s2_port;
+  logic   [ BEAT_ADDR_W-1:0]                  s2_addr;
+  logic   [      DATA_W-1:0]                  s2_data;
+  logic   [      STRB_W-1:0]                  s2_strb;
+  logic                                       s2_first;
+  logic                                       s2_last;
+  logic                                       s2_single;
+  logic                                       s2_combine;
+  logic                                       s2_barrier;
+  logic   [    AXI_ID_W-1:0]                  s2_id;
+  logic   [    B_SLOT_W-1:0]                  s2_slot;
+  logic   [ DW_PER_BEAT-1:0]                  s2_dw_hit;
+  logic   [ DW_PER_BEAT-1:0][   DB_IDX_W-1:0] s2_dw_index;
+  logic   [ DW_PER_BEAT-1:0]                  dw_any;
+  logic   [ DW_PER_BEAT-1:0]                  dw_full;
+  entry_t                                     entry_in;
 
-  // Accept W only with room for every beat already in the pipe
-  assign out_pending = out_count + OUT_COUNT_W'(s1_valid) + OUT_COUNT_W'(s2_valid);
-  assign w_ready = cmd_valid && (!cmd_forward || (out_pending < OUT_COUNT_W'(OUT_DEPTH)));
+  // Port queues
+  logic   [   NUM_PORTS-1:0]                  queue_room;
+  logic   [   NUM_PORTS-1:0][OUT_COUNT_W-1:0] queue_count;
+  entry_t [   NUM_PORTS-1:0]                  queue_head;
+  logic   [   NUM_PORTS-1:0]                  queue_pop;
+
+  // Reserve queue space for every beat of a port still in the pipe
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [OUT_COUNT_W-1:0] pending;
+
+      pending = queue_count[p] + OUT_COUNT_W'(s1_valid && (s1_port == PORT_W'(p))) +
+          OUT_COUNT_W'(s2_valid && (s2_port == PORT_W'(p)));
+      queue_room[p] = pending < OUT_COUNT_W'(OUT_DEPTH);
+    end
+  end
+
+  // Accept W while the target port has room
+  // WREADY is a select of registered state by the registered command port, so WVALID never
+  // reaches it.
+  assign w_ready = cmd_valid && (!cmd_forward || queue_room[cmd_port]);
   assign w_fire = w_valid && w_ready;
   assign w_forward = w_fire && cmd_forward;
   assign beat_last = (beat_count == cmd_len);
@@ -263,75 +256,61 @@ module odr_mmio_wpath
   end
 
   always_comb begin
-    beat_in          = '0;
-    beat_in.port     = s2_port;
-    beat_in.addr     = s2_addr;
-    beat_in.data     = s2_data;
-    beat_in.strb     = s2_strb;
-    beat_in.first    = s2_first;
-    beat_in.last     = s2_last;
-    beat_in.combine  = s2_combine;
-    beat_in.barrier  = s2_barrier;
-    beat_in.db_touch = |(dw_any & s2_dw_hit);
-    beat_in.db_full  = s2_single && |(dw_full & s2_dw_hit);
-    beat_in.id       = s2_id;
-    beat_in.slot     = s2_slot;
+    entry_in               = '0;
+    entry_in.beat.addr     = s2_addr;
+    entry_in.beat.data     = s2_data;
+    entry_in.beat.strb     = s2_strb;
+    entry_in.beat.first    = s2_first;
+    entry_in.beat.last     = s2_last;
+    entry_in.beat.combine  = s2_combine;
+    entry_in.beat.barrier  = s2_barrier;
+    entry_in.beat.db_touch = |(dw_any & s2_dw_hit);
+    entry_in.beat.db_full  = s2_single && |(dw_full & s2_dw_hit);
+    entry_in.id            = s2_id;
+    entry_in.slot          = s2_slot;
     for (int k = 0; k < DW_PER_BEAT; k++) begin
-      beat_in.db_index |= (dw_full[k] && s2_dw_hit[k]) ? s2_dw_index[k] : '0;
+      entry_in.beat.db_index |= (dw_full[k] && s2_dw_hit[k]) ? s2_dw_index[k] : '0;
     end
   end
 
-  // Output queue, never full because W waits on out_pending
-  odr_fifo #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (s2_valid),
-      // Space is reserved before the push, so in_ready is never low here.
-      // verilator lint_off PINCONNECTEMPTY
-      .in_ready (),
-      // verilator lint_on PINCONNECTEMPTY
-      .in_data  (beat_in),
-      .out_valid(out_any),
-      .out_ready(out_pop),
-      .out_data (beat_out),
-      .count    (out_count)
-  );
+  // Queue beats per port, so a full buffer holds only its own port
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_queue
+    odr_fifo #(
+        .WIDTH($bits(entry_t)),
+        .DEPTH(OUT_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (s2_valid && (s2_port == PORT_W'(p))),
+        // Space is reserved at the W handshake, so in_ready is never low on a push.
+        // verilator lint_off PINCONNECTEMPTY
+        .in_ready (),
+        // verilator lint_on PINCONNECTEMPTY
+        .in_data  (entry_in),
+        .out_valid(out_valid[p]),
+        .out_ready(out_ready[p]),
+        .out_data (queue_head[p]),
+        .count    (queue_count[p])
+    );
 
-  // Steer the head beat to its port
-  always_comb begin
-    out_valid = '0;
-    out_valid[beat_out.port] = out_any;
-  end
+    assign out_beat[p]  = queue_head[p].beat;
+    assign queue_pop[p] = out_valid[p] && out_ready[p];
 
-  assign out_pop      = out_any && out_ready[beat_out.port];
-  assign out_addr     = beat_out.addr;
-  assign out_data     = beat_out.data;
-  assign out_strb     = beat_out.strb;
-  assign out_first    = beat_out.first;
-  assign out_last     = beat_out.last;
-  assign out_combine  = beat_out.combine;
-  assign out_barrier  = beat_out.barrier;
-  assign out_db_touch = beat_out.db_touch;
-  assign out_db_full  = beat_out.db_full;
-  assign out_db_index = beat_out.db_index;
-
-  // Report the last beat taken by a port buffer
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fwd_done_valid <= 1'b0;
-    end else begin
-      fwd_done_valid <= out_pop && beat_out.last;
+    // Report the last beat taken by the port buffer
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fwd_done_valid[p] <= 1'b0;
+      end else begin
+        fwd_done_valid[p] <= queue_pop[p] && queue_head[p].beat.last;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (out_pop) begin
-      fwd_done_id   <= beat_out.id;
-      fwd_done_slot <= beat_out.slot;
+    always_ff @(posedge clk) begin
+      if (queue_pop[p]) begin
+        fwd_done_id[p]   <= queue_head[p].id;
+        fwd_done_slot[p] <= queue_head[p].slot;
+      end
     end
   end
 
