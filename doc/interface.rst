@@ -451,7 +451,7 @@ the header's length are discarded. With TD set, the last DW received is
 taken as the digest. The TLP is reported as malformed, which contains the port by default, and the bytes that
 were received in range stay written. A malformed TLP of a non-posted type
 still pulses ``rx_np_release``, so the link partner's credit is not lost. The
-type is taken from the Type field alone: memory reads (Type 00000 or 00001
+type is taken from the Type field alone, for a TLP without a prefix: memory reads (Type 00000 or 00001
 without data), I/O and configuration requests and the atomic operations
 (Type 01100 to 01110) are non-posted whatever their Fmt, memory writes and
 messages are posted, and completions are completions.
@@ -579,9 +579,9 @@ Registers are 32 bits wide. The global block is at offset 0x0000 and port
 ``p`` has its block at ``0x1000 + 0x200 * p``. An access to an offset not
 listed, or to the block of a port that the build does not have, gets
 PSLVERR, and a read of it returns zero. Writes to read-only fields are
-ignored. Fields marked W1C are cleared by writing 1, and counters are
-cleared by any write. The software header ``sw/odr_regs.h`` gives the same
-layout as C definitions.
+ignored. Fields marked W1C are cleared by writing 1, and counters (type WC)
+are cleared by any write and are not changed by a read. The software header
+``sw/odr_regs.h`` gives the same layout as C definitions.
 
 Global block
 ~~~~~~~~~~~~
@@ -646,14 +646,14 @@ Offset  Name              Type  Reset     Fields
 0x0B0   CREDIT_CPL_LIMIT  RO    0         as CREDIT_P_LIMIT
 0x0B4   CREDIT_CPL_USED   RO    0         as CREDIT_P_USED
 0x0B8   TAG_STATUS        RO    0         6:0 tags in use
-0x100   ERR_COUNT0..15    RC    0         one 32-bit counter per error code,
+0x100   ERR_COUNT0..15    WC    0         one 32-bit counter per error code,
                                           at 0x100 + 4 * code
-0x140   CNT_DB_WRITE      RC    0         write beats that touch a doorbell
-0x144   CNT_SUPERSEDE     RC    0         doorbell supersedes
-0x148   CNT_DB_TLP        RC    0         MWr TLPs with bytes of a doorbell line
-0x14C   CNT_MWR_TLP       RC    0         MWr TLPs sent
-0x150   CNT_MERGE         RC    0         write beats merged into an open line
-0x154   CNT_NP_REQ        RC    0         NP requests sent
+0x140   CNT_DB_WRITE      WC    0         write beats that touch a doorbell
+0x144   CNT_SUPERSEDE     WC    0         doorbell supersedes
+0x148   CNT_DB_TLP        WC    0         MWr TLPs with bytes of a doorbell line
+0x14C   CNT_MWR_TLP       WC    0         MWr TLPs sent
+0x150   CNT_MERGE         WC    0         write beats merged into an open line
+0x154   CNT_NP_REQ        WC    0         NP requests sent
 ======  ================  ====  ========  ======================================
 
 MPS is coded as ``128 << code`` bytes, from 0 (128) to 5 (4096), and

@@ -27,6 +27,12 @@ MSG_ERR_FATAL = 0x33
 MESSAGE_ERRORS = {MSG_ERR_COR: ERR_COR_MSG, MSG_ERR_NONFATAL: ERR_NONFATAL_MSG,
                   MSG_ERR_FATAL: ERR_FATAL_MSG}
 
+# Type field codes, non-posted by Type alone
+TYPE_MEM = 0b00000
+TYPE_MEM_LOCKED = 0b00001
+NP_TYPE_CODES = (0b00010, 0b00100, 0b00101, 0b01100, 0b01101, 0b01110)
+FMT_DATA_BIT = 0b010
+
 MWR_TYPES = (TlpType.MEM_WRITE, TlpType.MEM_WRITE_64)
 MRD_TYPES = (TlpType.MEM_READ, TlpType.MEM_READ_64)
 CPL_TYPES = (TlpType.CPL, TlpType.CPL_DATA)
@@ -84,6 +90,18 @@ def fmt_type(tlp):
         return None
 
 
+def nonposted_type(fmt, type_code):
+    """Memory reads, I/O, configuration and atomics are non-posted, whatever the Fmt."""
+    if type_code in (TYPE_MEM, TYPE_MEM_LOCKED):
+        return not fmt & FMT_DATA_BIT
+    return type_code in NP_TYPE_CODES
+
+
+def type_name(tlp):
+    kind = fmt_type(tlp)
+    return kind.name if kind is not None else f"Fmt {tlp.fmt:03b} Type {tlp.type:05b}"
+
+
 class InboundModel:
     """Expected outcome of every TLP received on one port."""
 
@@ -136,7 +154,7 @@ class InboundModel:
     def expect(self, tlp, dw_count=None, label="", start=0):
         """Classify a TLP that starts at DW start of a beat and return its Outcome."""
         kind = fmt_type(tlp)
-        nonposted = kind is not None and not kind.name.startswith("PREFIX") and tlp.is_nonposted()
+        nonposted = nonposted_type(tlp.fmt, tlp.type)
         if nonposted:
             self.np_requests += 1
 

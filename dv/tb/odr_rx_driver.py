@@ -9,6 +9,8 @@ from cocotb.triggers import RisingEdge
 from cocotbext.pcie.core.tlp import Tlp, TlpFmt, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
+from odr_inbound_model import nonposted_type
+
 DATA_W = 256
 DW_PER_BEAT = DATA_W // 32
 RX_NP_DEPTH = 32
@@ -66,11 +68,9 @@ class Message(Tlp):
         return 4
 
 
-def is_np_request(tlp):
-    try:
-        return tlp.is_nonposted()
-    except (KeyError, ValueError):
-        return False
+def stream_nonposted(dws):
+    """Classify a TLP by the Fmt and Type of its first stream DW."""
+    return nonposted_type((dws[0] >> 29) & 0x7, (dws[0] >> 24) & 0x1F)
 
 
 class RxBeat:
@@ -183,6 +183,8 @@ class RxDriver:
         self.np_credits = RX_NP_DEPTH
         self.np_sent = 0
         self.np_released = 0
+        self.min_credits = RX_NP_DEPTH
+        self.credit_waits = 0
         self.beats_sent = 0
         self.errors = []
         self._current = None
@@ -214,7 +216,7 @@ class RxDriver:
     def send(self, tlp, start=None, digest=None, dws=None):
         """Queue one TLP. dws overrides the encoded DWs for malformed cases."""
         words = tlp_to_dws(tlp, digest) if dws is None else list(dws)
-        np_request = is_np_request(tlp)
+        np_request = stream_nonposted(words)
         position = self.packer.add(words, self.pick_start(start), np_request)
         self.sent.append((tlp, position, np_request))
         return position
@@ -227,6 +229,8 @@ class RxDriver:
         self.np_credits = RX_NP_DEPTH
         self.np_sent = 0
         self.np_released = 0
+        self.min_credits = RX_NP_DEPTH
+        self.credit_waits = 0
         self._idle()
 
     @property
@@ -275,6 +279,9 @@ class RxDriver:
                     if beat.np_start:
                         self.np_credits -= 1
                         self.np_sent += 1
+                        self.min_credits = min(self.min_credits, self.np_credits)
+                else:
+                    self.credit_waits += 1
 
             if beat is None:
                 self.rx_valid.value = 0

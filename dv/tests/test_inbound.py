@@ -31,8 +31,10 @@ from odr_inbound_model import (  # noqa: E402
     MSG_ERR_NONFATAL,
     InboundModel,
     byte_enables,
+    fmt_type,
+    type_name,
 )
-from odr_rx_driver import Message, dws_to_tlp, tlp_to_dws  # noqa: E402
+from odr_rx_driver import RX_NP_DEPTH, Message, dws_to_tlp, tlp_to_dws  # noqa: E402
 
 MAX_LOGGED_ERRORS = 40
 ERROR_CODES = 16
@@ -149,6 +151,74 @@ def make_np_other(kind, tag, requester_id=0x0100, last_be=0):
     if kind in (TlpType.IO_WRITE, TlpType.CFG_WRITE_0):
         tlp.data = bytearray(4)
     return tlp
+
+
+def make_atomic(rng, kind, address, tag, length=1, requester_id=0x0100):
+    tlp = Tlp()
+    tlp.fmt_type = kind
+    tlp.requester_id = PcieId.from_int(requester_id)
+    tlp.address = address & ~0x3
+    tlp.tag = tag
+    tlp.length = length
+    tlp.first_be = 0xF
+    tlp.last_be = 0 if length == 1 else 0xF
+    tlp.data = bytearray(rng.randbytes(4 * length))
+    return tlp
+
+
+def with_fmt(rng, tlp, fmt):
+    """Return a copy of a request under another Fmt, with stream DWs that agree with it.
+
+    A header grown to 4 DWs gets a zero DW2, as a 64-bit address would, so the
+    TLP is malformed by its Fmt and Type alone and never by its DW count.
+    """
+    words = tlp_to_dws(tlp)
+    size = tlp.get_header_size_dw()
+    header, payload = words[:size], words[size:]
+    altered = Tlp(tlp)
+    altered.fmt = fmt
+
+    # Resize the header
+    if altered.get_header_size_dw() > size:
+        header.insert(2, 0)
+    elif altered.get_header_size_dw() < size:
+        del header[2]
+    header[0] = (header[0] & ~(0x7 << 29)) | fmt << 29
+
+    # Match the payload to the data bit
+    if not altered.has_data():
+        altered.data = bytearray()
+        payload = []
+    elif not payload:
+        altered.data = bytearray(rng.randbytes(4 * tlp.length))
+        payload = [int.from_bytes(altered.data[i:i + 4], "little")
+                   for i in range(0, len(altered.data), 4)]
+    return altered, header + payload
+
+
+def locked_read(address, tag):
+    tlp = make_mrd(address, 2, tag)
+    tlp.fmt_type = TlpType.MEM_READ_LOCKED
+    return tlp
+
+
+def wrong_fmt_requests(rng, port, tag):
+    """Non-posted Types under a Fmt that no such TLP has, and one posted control."""
+    base = read_base(port) + 0x3000
+    fetch_add = make_atomic(rng, TlpType.FETCH_ADD, base, tag)
+    swap = make_atomic(rng, TlpType.SWAP_64, base + 0x10, tag)
+    cas = make_atomic(rng, TlpType.CAS, base + 0x20, tag, 2)
+    cases = [
+        ("CfgWr0 with a 4-DW header", make_np_other(TlpType.CFG_WRITE_0, tag), 0b011, True),
+        ("CfgRd0 with a 4-DW header", make_np_other(TlpType.CFG_READ_0, tag), 0b001, True),
+        ("IORd with a 4-DW header", make_np_other(TlpType.IO_READ, tag), 0b001, True),
+        ("IOWr with a 4-DW header", make_np_other(TlpType.IO_WRITE, tag), 0b011, True),
+        ("FetchAdd without data", fetch_add, 0b000, True),
+        ("Swap without data, 4-DW header", swap, 0b001, True),
+        ("CAS without data", cas, 0b000, True),
+        ("Type 00001 with data", locked_read(base + 0x40, tag), 0b010, False),
+    ]
+    return [(name, *with_fmt(rng, tlp, fmt), nonposted) for name, tlp, fmt, nonposted in cases]
 
 
 def make_cpl(rng, tag, with_data, td=False):
@@ -417,6 +487,7 @@ class CompletionChecker:
     def __init__(self, bench, port):
         self.port = port
         self.completer_id = 0
+        self.strict = True
         self.errors = []
         self.clear()
         bench.env.devices[port].np_listeners.append(self._record)
@@ -455,7 +526,8 @@ class CompletionChecker:
             return
         state = self.pending.get(cpl.tag)
         if state is None:
-            self.error(f"completion with tag {cpl.tag} matches no request")
+            if self.strict:
+                self.error(f"completion with tag {cpl.tag} matches no request")
             return
         request = state["tlp"]
         label = state["label"]
@@ -501,7 +573,7 @@ class CompletionChecker:
 # Testbench
 
 class InboundBench:
-    def __init__(self, dut, seed, gap=0.0, start="random", pause=0.0):
+    def __init__(self, dut, seed, gap=0.0, start="random", pause=0.0, completions=True):
         self.dut = dut
         self.seed = seed_from_env() + seed
         self.rng = random.Random(self.seed)
@@ -519,6 +591,10 @@ class InboundBench:
         self.rams = self.env.dma
         self.dma = [DmaChecker(self, port) for port in self.ports]
         self.cpl = [CompletionChecker(self, port) for port in self.ports]
+        self.completions = completions
+        for checker in self.cpl:
+            checker.strict = completions
+        self.failures = []
         self.models = [InboundModel(port, self.mps_code) for port in self.ports]
         self.env.cycle_listeners.append(self._watch_host)
         self.pause = pause
@@ -587,7 +663,7 @@ class InboundBench:
     def send(self, port, tlp, start=None, dws=None, label=None):
         """Queue one TLP on a port and record what the model expects of it."""
         self.labels += 1
-        kind = tlp.fmt_type.name
+        kind = type_name(tlp)
         label = label or f"#{self.labels} {kind} addr {tlp.address:#x} len {tlp.length} " \
                          f"be {tlp.first_be:x}/{tlp.last_be:x}"
         words = dws if dws is not None else tlp_to_dws(tlp)
@@ -601,23 +677,37 @@ class InboundBench:
 
         if outcome.write is not None:
             self.dma[port].expect(outcome.write)
-        elif outcome.kind == "read":
+        elif self.completions and outcome.kind == "read":
             size = tlp.get_be_byte_count()
             first = tlp.address + tlp.get_first_be_offset()
             self.cpl[port].expect_read(tlp, model.read_bytes(first, size), label)
-        elif outcome.kind == "unsupported":
+        elif self.completions and outcome.kind == "unsupported":
             self.cpl[port].expect_ur(tlp, label)
 
         sample_outcome(outcome.kind)
         if outcome.kind == "truncated":
             log.info("port %d: %s sent as %d DWs from DW%d, header asks for %d", port, label,
                      len(words), position, model.expected_dws(tlp))
-        if tlp.fmt_type in (TlpType.MEM_WRITE, TlpType.MEM_WRITE_64, TlpType.MEM_READ,
-                            TlpType.MEM_READ_64):
+        if fmt_type(tlp) in (TlpType.MEM_WRITE, TlpType.MEM_WRITE_64, TlpType.MEM_READ,
+                             TlpType.MEM_READ_64):
             sample_request(dict(header=tlp.get_header_size_dw(), start=position,
                                 align=(tlp.address >> 2) & 0x7, length=tlp.length,
                                 be=be_class(tlp), digest=tlp.td, poisoned=tlp.ep))
         return outcome
+
+    async def settle_releases(self, phase, quiet=64, limit=4000):
+        """Wait for the receive streams to empty and compare releases with NP requests."""
+        start = self.cycle
+        while any(self.drivers[port].busy for port in self.ports) and self.cycle - start < limit:
+            await ClockCycles(self.dut.clk, 16)
+        await ClockCycles(self.dut.clk, quiet)
+        for port in self.ports:
+            driver = self.drivers[port]
+            log.info("port %d, after %s: %d NP requests sent, %d rx_np_release pulses", port,
+                     phase, driver.np_sent, driver.np_released)
+            if driver.np_released != driver.np_sent:
+                self.failures.append(f"port {port}, after {phase}: {driver.np_sent} NP requests "
+                                     f"sent, {driver.np_released} rx_np_release pulses")
 
     def busy(self):
         for port in self.ports:
@@ -668,7 +758,7 @@ class InboundBench:
     async def check(self):
         """Finish the test with the data path of every port checked against its model."""
         await self.drain()
-        failures = list(self.host_errors)
+        failures = list(self.host_errors) + self.failures
         for port in self.ports:
             model = self.models[port]
             driver = self.drivers[port]
@@ -823,6 +913,69 @@ async def malformed_traffic(dut):
     return bench
 
 
+async def malformed_nonposted_traffic(dut):
+    # Check releases and credits only, because completions have their own test
+    bench = InboundBench(dut, seed=26, gap=0.1, completions=False)
+    await bench.start()
+    rng = bench.rng
+    tag = 0
+
+    for port in bench.ports:
+        bench.preload(port, read_base(port), 0x1000)
+
+    def good(port):
+        length = rng.randrange(1, 33)
+        address = random_address(rng, port, rng.choice((3, 4)), length)
+        bench.send(port, make_mwr(rng, address, length, *random_be(rng, length)))
+
+    def ordinary(port, tag):
+        choice = rng.randrange(4)
+        if choice == 0:
+            length = rng.randrange(1, 17)
+            return make_mrd(read_base(port) + 0x40 * rng.randrange(48), length, tag)
+        if choice == 1:
+            kind = rng.choice((TlpType.CFG_READ_0, TlpType.CFG_WRITE_0, TlpType.IO_READ,
+                               TlpType.IO_WRITE))
+            return make_np_other(kind, tag)
+        kind = rng.choice((TlpType.FETCH_ADD, TlpType.SWAP, TlpType.CAS))
+        length = 2 if kind == TlpType.CAS else 1
+        return make_atomic(rng, kind, read_base(port) + 0x3800 + 8 * rng.randrange(64), tag, length)
+
+    # Send each fault alone between writes
+    for port in bench.ports:
+        log.info("port %d: wrong-Fmt NP requests one at a time", port)
+        for name, tlp, words, nonposted in wrong_fmt_requests(rng, port, tag):
+            for start in (0, 4):
+                good(port)
+                outcome = bench.send(port, tlp, start=start, dws=words, label=name)
+                assert outcome.kind == "malformed", f"model gave {outcome.kind} for {name}"
+                good(port)
+            tag = (tag + 1) % 256
+    await bench.settle_releases("single wrong-Fmt requests")
+
+    # Send a full queue of faults and then ordinary NP requests
+    for port in bench.ports:
+        log.info("port %d: %d wrong-Fmt NP requests in a row, then %d ordinary ones", port,
+                 RX_NP_DEPTH, RX_NP_DEPTH // 2)
+        faults = [case for case in wrong_fmt_requests(rng, port, tag) if case[3]]
+        for index in range(RX_NP_DEPTH):
+            name, tlp, words, _ = rng.choice(faults)
+            bench.send(port, tlp, dws=words, label=f"{name}, {index + 1} of {RX_NP_DEPTH}")
+        for index in range(RX_NP_DEPTH // 2):
+            bench.send(port, ordinary(port, tag))
+            tag = (tag + 1) % 256
+    await bench.settle_releases("a full queue of wrong-Fmt requests")
+
+    for port in bench.ports:
+        driver = bench.drivers[port]
+        log.info("port %d: NP credit fell to %d, %d cycles an NP request waited for credit",
+                 port, driver.min_credits, driver.credit_waits)
+        if driver.min_credits == 0:
+            bench.failures.append(f"port {port}: NP credit ran out, an NP request waited "
+                                  f"{driver.credit_waits} cycles")
+    return bench
+
+
 async def posted_random_traffic(dut, count=400):
     bench = InboundBench(dut, seed=21, gap=0.15, pause=0.15)
     await bench.start(mps_code=1)
@@ -944,6 +1097,13 @@ async def test_digest_poisoned_zero_length(dut):
 async def test_malformed(dut):
     """Header faults and one-beat size faults are dropped, longer ones written as received."""
     bench = await malformed_traffic(dut)
+    await bench.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_malformed_nonposted(dut):
+    """Non-posted Types with a wrong Fmt release their credit, also a full queue of them."""
+    bench = await malformed_nonposted_traffic(dut)
     await bench.check()
 
 
@@ -1165,6 +1325,13 @@ async def test_poisoned_error_status(dut):
 async def test_malformed_error_status(dut):
     """Malformed TLPs, wrong DW counts included, set ERR_STATUS bit 0."""
     bench = await malformed_traffic(dut)
+    await bench.check_error_status()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_malformed_nonposted_error_status(dut):
+    """Wrong-Fmt NP requests set ERR_STATUS bit 0 and unsupported ones bit 12."""
+    bench = await malformed_nonposted_traffic(dut)
     await bench.check_error_status()
 
 

@@ -267,3 +267,17 @@ def test_doorbell(testcase):
 @pytest.mark.parametrize("testcase", with_issues(DOORBELL_LARGE_TESTS, DOORBELL_ISSUES))
 def test_doorbell_large(testcase):
     run("large", "test_doorbell", testcase)
+
+
+# Error status, counter, log and interrupt tests on the small build
+REGISTER_IRQ_TESTS = [
+    "test_error_interrupt",
+    "test_error_interrupt_ports",
+]
+
+REGISTER_IRQ_ISSUES = {}
+
+
+@pytest.mark.parametrize("testcase", with_issues(REGISTER_IRQ_TESTS, REGISTER_IRQ_ISSUES))
+def test_registers_irq(testcase):
+    run("small", "test_registers_irq", testcase)

@@ -15,6 +15,7 @@ INBOUND_TESTS = [
     "test_start_positions",
     "test_digest_poisoned_zero_length",
     "test_malformed",
+    "test_malformed_nonposted",
     "test_single_beat_length_mismatch",
     "test_nonposted_and_completions",
     "test_both_ports_backpressure",
@@ -24,6 +25,7 @@ INBOUND_TESTS = [
     "test_posted_random",
     "test_poisoned_error_status",
     "test_malformed_error_status",
+    "test_malformed_nonposted_error_status",
     "test_posted_random_error_status",
     "test_inbound_throughput",
     "test_inbound_throughput_dw0",
@@ -48,6 +50,8 @@ INBOUND_ISSUES = {
     "test_random_mix": DMA_READS,
     "test_poisoned_error_status": ERROR_REPORTING + " (bit 8 for poisoned MWr)",
     "test_malformed_error_status": ERROR_REPORTING + " (bit 0 for malformed TLPs)",
+    "test_malformed_nonposted_error_status":
+        ERROR_REPORTING + " (bit 0 for wrong-Fmt NP requests, bit 12 for unsupported ones)",
     "test_posted_random_error_status":
         ERROR_REPORTING + " (bits 0, 1, 2, 3, 7, 8 and 15 for malformed TLPs, messages, "
         "stray completions and poisoned MWr)",
