@@ -34,10 +34,13 @@ or run that covers it. A row whose test has not been written yet says so.
        supersede floor and holds the doorbell's 64-byte address. Entries of
        committed lines are invalidated before the sequence can wrap onto
        them.
-     - ``make model``: the pipeline model checks that a supersede never
-       clears a byte it may not cancel, and its finding "Stale entry on
-       another address" reproduces this case on a variant. The RTL test is
-       not written yet because doorbell supersede is not built.
+     - ``test_doorbell``: ``test_sequence_wrap`` leaves one doorbell idle for
+       one to four full sequence wraps while another doorbell's value sits at
+       the same line offset, then rings it, and ``test_random_doorbell_mix``
+       runs a long supersede mix against the reference model. ``make model``:
+       the pipeline model checks that a supersede never clears a byte it may
+       not cancel, and its finding "Stale entry on another address"
+       reproduces this case on a variant.
    * - 3
      - CfgRd0 at ECAM offset 0x10 returns a legal CplD with Lower Address 0
        and Byte Count 4. The tracker expects address 0x10 and drops it as
@@ -112,7 +115,9 @@ or run that covers it. A row whose test has not been written yet says so.
      - No change to the line counts, which are required. The target is met on
        the 32-line buffer, and the small build's figure is reported and listed
        as a known miss if it falls short.
-     - Not yet covered. Doorbell supersede is not built yet.
+     - ``test_doorbell``: ``test_coalescing_benchmark`` on both builds. The
+       large build's figure is held to the target and the small build's is
+       reported (see the README).
    * - 11
      - One-DW non-combinable writes at one per cycle each need a RAM write at
        close and a RAM read to transmit, so the large build's single-port
