@@ -86,12 +86,29 @@ module odr_skid_checker #(
 
 endmodule
 
-module odr_credit_checker (
-    input logic clk,
-    input logic rst_n,
-    input logic ok,
-    input logic consume
+module odr_credit_checker
+  import odr_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic         [FC_DATA_W-1:0] need_data,
+    input logic                         ok,
+    input logic                         consume,
+    input credit_stat_t                 stat
 );
+
+  localparam logic [FC_HDR_W-1:0] HDR_HALF = FC_HDR_W'(1 << (FC_HDR_W - 1));
+  localparam logic [FC_DATA_W-1:0] DATA_HALF = FC_DATA_W'(1 << (FC_DATA_W - 1));
+
+  logic [ FC_HDR_W-1:0] hdr_gap;
+  logic [FC_DATA_W-1:0] data_gap;
+  logic                 expected_ok;
+
+  // Apply the PCIe modular test to the reported limit and used counts
+  assign hdr_gap = stat.hdr_limit - (stat.hdr_used + 1'b1);
+  assign data_gap = stat.data_limit - (stat.data_used + need_data);
+  assign expected_ok = stat.init && (stat.hdr_inf || (hdr_gap <= HDR_HALF))
+      && (stat.data_inf || (data_gap <= DATA_HALF));
 
   // Consume only with credit
   a_credit_consume_ok :
@@ -99,6 +116,153 @@ module odr_credit_checker (
   else $error("odr_credit: consume without credit");
   c_credit_consume_ok :
   cover property (@(posedge clk) disable iff (!rst_n) consume);
+
+  // Remaining credit agrees with limit and used
+  a_credit_ok_model :
+  assert property (@(posedge clk) disable iff (!rst_n) ok == expected_ok)
+  else
+    $error(
+        "odr_credit: ok %0b with limit %0d/%0d, used %0d/%0d, need %0d",
+        ok,
+        stat.hdr_limit,
+        stat.data_limit,
+        stat.hdr_used,
+        stat.data_used,
+        need_data
+    );
+  c_credit_ok_model :
+  cover property (@(posedge clk) disable iff (!rst_n) stat.init && !ok);
+
+endmodule
+
+module odr_rr_arb_checker #(
+    parameter int N = 4,
+    parameter int IDX_W = 2
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [    N-1:0] req,
+    input logic             advance,
+    input logic [    N-1:0] grant,
+    input logic [IDX_W-1:0] grant_idx
+);
+
+  localparam int WAIT_W = $clog2(N + 1);
+
+  logic [N-1:0][WAIT_W-1:0] waited;
+  logic                     overdue;
+  logic                     worst_wait;
+
+  // Count grants to others while a requester waits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waited <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if (!req[i] || (advance && grant[i])) begin
+          waited[i] <= '0;
+        end else if (advance && (waited[i] < WAIT_W'(N))) begin
+          waited[i] <= waited[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    overdue    = 1'b0;
+    worst_wait = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      overdue |= (waited[i] >= WAIT_W'(N));
+      worst_wait |= req[i] && advance && grant[i] && (waited[i] == WAIT_W'(N - 1));
+    end
+  end
+
+  // At most one grant
+  a_arb_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
+  else $error("odr_rr_arb: grant %b is not one-hot", grant);
+  c_arb_onehot :
+  cover property (@(posedge clk) disable iff (!rst_n) advance && !$onehot0(req));
+
+  // Grant only a requester
+  a_arb_within_req :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req) == '0)
+  else $error("odr_rr_arb: grant %b outside request %b", grant, req);
+  c_arb_within_req :
+  cover property (@(posedge clk) disable iff (!rst_n) advance && (grant != '0));
+
+  // Grant whenever anyone requests
+  a_arb_grant_any :
+  assert property (@(posedge clk) disable iff (!rst_n) (req != '0) |-> (grant != '0))
+  else $error("odr_rr_arb: request %b with no grant", req);
+  c_arb_grant_any :
+  cover property (@(posedge clk) disable iff (!rst_n) (req != '0) && !advance);
+
+  // Index names the granted requester
+  a_arb_index :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant != '0) |-> grant[grant_idx])
+  else $error("odr_rr_arb: index %0d for grant %b", grant_idx, grant);
+  c_arb_index :
+  cover property (@(posedge clk) disable iff (!rst_n) (grant != '0) && (grant_idx != '0));
+
+  // A waiting requester is granted within N grants
+  a_arb_fair :
+  assert property (@(posedge clk) disable iff (!rst_n) !overdue)
+  else $error("odr_rr_arb: a requester waited %0d grants", N);
+  c_arb_fair :
+  cover property (@(posedge clk) disable iff (!rst_n) worst_wait);
+
+endmodule
+
+module odr_dw_rotate_checker
+  import odr_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic [DW_IDX_W-1:0] shift,
+    input logic [  DATA_W-1:0] cur,
+    input logic                step,
+    input logic                preload,
+    input logic [  DATA_W-1:0] preload_data,
+    input logic [  DATA_W-1:0] out
+);
+
+  logic [DW_PER_BEAT-1:0][31:0] cur_dw;
+  logic [DW_PER_BEAT-1:0][31:0] carry_dw;
+  logic [DW_PER_BEAT-1:0][31:0] out_dw;
+  logic [DW_PER_BEAT-1:0]       dw_bad;
+
+  assign cur_dw = cur;
+  assign out_dw = out;
+
+  // Track the carried beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      carry_dw <= '0;
+    end else if (preload) begin
+      carry_dw <= preload_data;
+    end else if (step) begin
+      carry_dw <= cur;
+    end
+  end
+
+  // Compare each output DW with its source lane
+  always_comb begin
+    for (int i = 0; i < DW_PER_BEAT; i++) begin
+      if (i >= int'(shift)) begin
+        dw_bad[i] = (out_dw[i] != cur_dw[i-int'(shift)]);
+      end else begin
+        dw_bad[i] = (out_dw[i] != carry_dw[DW_PER_BEAT+i-int'(shift)]);
+      end
+    end
+  end
+
+  // Take each DW from its input or carry lane
+  a_rotate_dw :
+  assert property (@(posedge clk) disable iff (!rst_n) dw_bad == '0)
+  else $error("odr_dw_rotate: DWs %b wrong for shift %0d", dw_bad, shift);
+  c_rotate_dw :
+  cover property (@(posedge clk) disable iff (!rst_n) (shift != '0) && $past(step));
 
 endmodule
 
@@ -127,10 +291,35 @@ bind odr_skid odr_skid_checker #(
 );
 
 bind odr_credit odr_credit_checker u_credit_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .ok     (ok),
-    .consume(consume)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .need_data(need_data),
+    .ok       (ok),
+    .consume  (consume),
+    .stat     (stat)
+);
+
+bind odr_rr_arb odr_rr_arb_checker #(
+    .N    (N),
+    .IDX_W(IDX_W)
+) u_rr_arb_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req      (req),
+    .advance  (advance),
+    .grant    (grant),
+    .grant_idx(grant_idx)
+);
+
+bind odr_dw_rotate odr_dw_rotate_checker u_dw_rotate_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .shift       (shift),
+    .cur         (cur),
+    .step        (step),
+    .preload     (preload),
+    .preload_data(preload_data),
+    .out         (out)
 );
 
 // verilator lint_on DECLFILENAME

@@ -32,6 +32,12 @@ module odr_rx_checker
     input logic                 bvalid,
     input logic                 bready,
     input logic                 arvalid,
+    // Credit release and error pulses
+    input logic                 rx_np_release,
+    input logic                 parse_take,
+    input logic                 malformed_old,
+    input logic                 malformed_new,
+    input logic                 poisoned,
     // Write engine
     input logic                 old_go,
     input logic                 write_open,
@@ -40,6 +46,9 @@ module odr_rx_checker
 
   localparam int TRACK = 256;
   localparam int TRACK_W = $clog2(TRACK);
+
+  // Beats held in the receive register, plus one taken by the parser
+  localparam int NP_IN_FLIGHT = 3;
 
   logic                 aw_fire;
   logic                 w_fire;
@@ -58,12 +67,44 @@ module odr_rx_checker
   logic                 count_check;
   logic                 count_match;
 
+  // Non-posted requests taken and released
+  logic                 start_data;
+  logic [          4:0] start_typ;
+  logic                 np_start;
+  logic [         31:0] np_started;
+  logic [         31:0] np_released;
+  logic [         31:0] np_pending;
+
   assign aw_fire = awvalid && awready;
   assign w_fire = wvalid && wready;
   assign b_fire = bvalid && bready;
   assign outstanding = aw_total - b_total;
   assign aw_index = aw_total[TRACK_W-1:0];
   assign w_index = w_bursts[TRACK_W-1:0];
+
+  // Classify a received TLP by its Type field
+  assign start_data = rx_sop_pos ? rx_data[HALF_BEAT_DWS*32+30] : rx_data[30];
+  assign start_typ = rx_sop_pos ? rx_data[HALF_BEAT_DWS*32+24+:5] : rx_data[24+:5];
+
+  always_comb begin
+    case (start_typ)
+      TYPE_MEM, TYPE_MEM_LOCKED: np_start = !start_data;
+      TYPE_IO, TYPE_CFG0, TYPE_CFG1, TYPE_FETCH_ADD, TYPE_SWAP, TYPE_CAS: np_start = 1'b1;
+      default: np_start = 1'b0;
+    endcase
+  end
+
+  assign np_pending = np_started - np_released;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      np_started  <= '0;
+      np_released <= '0;
+    end else begin
+      np_started  <= np_started + 32'(rx_valid && rx_ready && rx_sop && np_start);
+      np_released <= np_released + 32'(rx_np_release);
+    end
+  end
 
   // Count handshakes
   always_ff @(posedge clk) begin
@@ -203,6 +244,29 @@ module odr_rx_checker
   c_rx_ar_idle :
   cover property (@(posedge clk) disable iff (!rst_n) !arvalid);
 
+  // One NP release per received NP request
+  a_rx_np_release :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_np_release |-> (np_pending != '0))
+  else $error("odr_rx: rx_np_release with no NP request received");
+  c_rx_np_release :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_np_release && (np_pending > 32'd1));
+
+  a_rx_np_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) np_pending <= NP_IN_FLIGHT)
+  else $error("odr_rx: %0d NP requests received without rx_np_release", np_pending);
+  c_rx_np_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) np_pending == NP_IN_FLIGHT);
+
+  // Error pulses follow a parsed beat
+  a_rx_err_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (malformed_old || malformed_new || poisoned) |-> $past(
+      parse_take
+  ))
+  else $error("odr_rx: receive error pulse with no beat parsed");
+  c_rx_err_take :
+  cover property (@(posedge clk) disable iff (!rst_n) malformed_old && malformed_new);
+
   // Write engine state
   a_rx_old_open :
   assert property (@(posedge clk) disable iff (!rst_n) old_go |-> write_open)
@@ -219,33 +283,38 @@ module odr_rx_checker
 endmodule
 
 bind odr_rx odr_rx_checker u_rx_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .rx_valid    (rx.valid),
-    .rx_ready    (rx.ready),
-    .rx_data     (rx.data),
-    .rx_sop      (rx.sop),
-    .rx_sop_pos  (rx.sop_pos),
-    .rx_eop      (rx.eop),
-    .rx_eop_dw   (rx.eop_dw),
-    .awid        (dma.awid),
-    .awaddr      (dma.awaddr),
-    .awlen       (dma.awlen),
-    .awsize      (dma.awsize),
-    .awburst     (dma.awburst),
-    .awvalid     (dma.awvalid),
-    .awready     (dma.awready),
-    .wdata       (dma.wdata),
-    .wstrb       (dma.wstrb),
-    .wlast       (dma.wlast),
-    .wvalid      (dma.wvalid),
-    .wready      (dma.wready),
-    .bid         (dma.bid),
-    .bresp       (dma.bresp),
-    .bvalid      (dma.bvalid),
-    .bready      (dma.bready),
-    .arvalid     (dma.arvalid),
-    .old_go      (u_dma.old_go),
-    .write_open  (u_dma.write_open),
-    .write_filled(u_dma.write_filled)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rx_valid     (rx.valid),
+    .rx_ready     (rx.ready),
+    .rx_data      (rx.data),
+    .rx_sop       (rx.sop),
+    .rx_sop_pos   (rx.sop_pos),
+    .rx_eop       (rx.eop),
+    .rx_eop_dw    (rx.eop_dw),
+    .awid         (dma.awid),
+    .awaddr       (dma.awaddr),
+    .awlen        (dma.awlen),
+    .awsize       (dma.awsize),
+    .awburst      (dma.awburst),
+    .awvalid      (dma.awvalid),
+    .awready      (dma.awready),
+    .wdata        (dma.wdata),
+    .wstrb        (dma.wstrb),
+    .wlast        (dma.wlast),
+    .wvalid       (dma.wvalid),
+    .wready       (dma.wready),
+    .bid          (dma.bid),
+    .bresp        (dma.bresp),
+    .bvalid       (dma.bvalid),
+    .bready       (dma.bready),
+    .arvalid      (dma.arvalid),
+    .rx_np_release(rx_np_release),
+    .parse_take   (u_parse.take),
+    .malformed_old(err.malformed_old),
+    .malformed_new(err.malformed_new),
+    .poisoned     (err.poisoned),
+    .old_go       (u_dma.old_go),
+    .write_open   (u_dma.write_open),
+    .write_filled (u_dma.write_filled)
 );

@@ -17,6 +17,9 @@ module odr_credit
     output credit_stat_t                 stat
 );
 
+  localparam logic [FC_HDR_W-1:0] HDR_HALF = FC_HDR_W'(1 << (FC_HDR_W - 1));
+  localparam logic [FC_DATA_W-1:0] DATA_HALF = FC_DATA_W'(1 << (FC_DATA_W - 1));
+
   logic                 init;
   logic                 hdr_inf;
   logic                 data_inf;
@@ -24,16 +27,22 @@ module odr_credit
   logic [FC_DATA_W-1:0] data_limit;
   logic [ FC_HDR_W-1:0] hdr_used;
   logic [FC_DATA_W-1:0] data_used;
-  logic [ FC_HDR_W-1:0] hdr_gap;
+  logic [ FC_HDR_W-1:0] hdr_left;
+  logic [FC_DATA_W-1:0] data_left;
+  logic [ FC_HDR_W-1:0] hdr_delta;
+  logic [FC_DATA_W-1:0] data_delta;
+  logic [ FC_HDR_W-1:0] hdr_base;
+  logic [FC_DATA_W-1:0] data_base;
   logic [FC_DATA_W-1:0] data_gap;
   logic                 hdr_ok;
   logic                 data_ok;
 
-  // PCIe modular test on the credits after this TLP
-  assign hdr_gap  = hdr_limit - (hdr_used + 1'b1);
-  assign data_gap = data_limit - (data_used + need_data);
-  assign hdr_ok   = hdr_inf || (hdr_gap <= FC_HDR_W'(1 << (FC_HDR_W - 1)));
-  assign data_ok  = data_inf || (data_gap <= FC_DATA_W'(1 << (FC_DATA_W - 1)));
+  // Test the remaining credit modulo the field
+  // A header needs exactly one credit, so its gap test becomes a range check on hdr_left
+  // (1 to HDR_HALF + 1) with no subtract.
+  assign data_gap = data_left - need_data;
+  assign hdr_ok   = hdr_inf || ((hdr_left != '0) && (hdr_left <= HDR_HALF + 1'b1));
+  assign data_ok  = data_inf || (data_gap <= DATA_HALF);
   assign ok       = init && hdr_ok && data_ok;
 
   // Limits, set by the first update after link-up
@@ -55,14 +64,33 @@ module odr_credit
     end
   end
 
+  // Net change of the consumed credits
+  assign hdr_delta  = FC_HDR_W'(consume) - FC_HDR_W'(refund);
+  assign data_delta = (consume ? need_data : '0) - (refund ? refund_data : '0);
+
   // Consumed credits
   always_ff @(posedge clk) begin
     if (!rst_n || !link_up) begin
       hdr_used  <= '0;
       data_used <= '0;
     end else begin
-      hdr_used  <= hdr_used + FC_HDR_W'(consume) - FC_HDR_W'(refund);
-      data_used <= data_used + (consume ? need_data : '0) - (refund ? refund_data : '0);
+      hdr_used  <= hdr_used + hdr_delta;
+      data_used <= data_used + data_delta;
+    end
+  end
+
+  // Rebase the remaining credit on a limit update
+  assign hdr_base  = upd_valid ? upd_hdr - hdr_used : hdr_left;
+  assign data_base = upd_valid ? upd_data - data_used : data_left;
+
+  // Remaining credits, limit minus consumed
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_up) begin
+      hdr_left  <= '0;
+      data_left <= '0;
+    end else begin
+      hdr_left  <= hdr_base - hdr_delta;
+      data_left <= data_base - data_delta;
     end
   end
 

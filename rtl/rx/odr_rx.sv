@@ -54,25 +54,26 @@ module odr_rx
 
   // Parser
   odr_rx_parse u_parse (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .mps          (cfg.mps),
-      .msi_en       (glb_cfg.msi_en),
-      .msi_base     (glb_cfg.msi_base),
-      .msi_mask     (glb_cfg.msi_mask),
-      .in_valid     (in_valid),
-      .in_ready     (in_ready),
-      .in_data      (beat_data),
-      .in_sop       (beat_sop),
-      .in_sop_pos   (beat_sop_pos),
-      .in_eop       (beat_eop),
-      .in_eop_dw    (beat_eop_dw),
-      .out_valid    (parsed_valid),
-      .out_ready    (parsed_ready),
-      .out_beat     (parsed_beat),
-      .np_release   (rx_np_release),
-      .err_malformed(err.malformed),
-      .err_poisoned (err.poisoned)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .mps              (cfg.mps),
+      .msi_en           (glb_cfg.msi_en),
+      .msi_base         (glb_cfg.msi_base),
+      .msi_mask         (glb_cfg.msi_mask),
+      .in_valid         (in_valid),
+      .in_ready         (in_ready),
+      .in_data          (beat_data),
+      .in_sop           (beat_sop),
+      .in_sop_pos       (beat_sop_pos),
+      .in_eop           (beat_eop),
+      .in_eop_dw        (beat_eop_dw),
+      .out_valid        (parsed_valid),
+      .out_ready        (parsed_ready),
+      .out_beat         (parsed_beat),
+      .np_release       (rx_np_release),
+      .err_malformed_old(err.malformed_old),
+      .err_malformed_new(err.malformed_new),
+      .err_poisoned     (err.poisoned)
   );
 
   // DMA write engine

@@ -28,6 +28,7 @@ module odr_rx_hdr
   logic         [TLP_DW_W-1:0] mps_dws;
   logic         [  TLP_DW_W:0] page_end;
   rx_kind_e                    kind;
+  logic                        np_type;
   logic                        mem_request;
   logic                        be_request;
   logic                        over_mps;
@@ -88,6 +89,16 @@ module odr_rx_hdr
     end
   end
 
+  // Decode the NP credit class from Type alone. The link partner counts a malformed request by
+  // its Type too, whatever the Fmt.
+  always_comb begin
+    case (dw0.typ)
+      TYPE_MEM, TYPE_MEM_LOCKED: np_type = !has_data;
+      TYPE_IO, TYPE_CFG0, TYPE_CFG1, TYPE_FETCH_ADD, TYPE_SWAP, TYPE_CAS: np_type = 1'b1;
+      default: np_type = 1'b0;
+    endcase
+  end
+
   // Check size, page and byte enables
   assign mps_dws  = TLP_DW_W'(32) << ((mps > MPS_4096) ? MPS_4096 : mps);
   assign over_mps = has_data && (length_dws > mps_dws);
@@ -107,6 +118,7 @@ module odr_rx_hdr
 
   assign decoded = '{
           kind: kind,
+          np_type: np_type,
           malformed: (kind == RX_KIND_BAD) || over_mps || cross_4k || be_bad,
           poisoned: dw0.ep,
           msi_hit:

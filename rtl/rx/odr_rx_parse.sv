@@ -21,7 +21,8 @@ module odr_rx_parse
     input  logic                    out_ready,
     output rx_beat_t                out_beat,
     output logic                    np_release,
-    output logic                    err_malformed,
+    output logic                    err_malformed_old,
+    output logic                    err_malformed_new,
     output logic                    err_poisoned
 );
 
@@ -183,14 +184,16 @@ module odr_rx_parse
   // Release and error pulses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      np_release    <= 1'b0;
-      err_malformed <= 1'b0;
-      err_poisoned  <= 1'b0;
+      np_release        <= 1'b0;
+      err_malformed_old <= 1'b0;
+      err_malformed_new <= 1'b0;
+      err_poisoned      <= 1'b0;
     end else begin
-      // A malformed NP request also releases its credit, because the link partner counted it.
-      np_release    <= take && in_sop && (decoded.kind == RX_KIND_NP);
-      err_malformed <= take && ((in_sop && new_bad) || (old_length_bad && !open_bad));
-      err_poisoned  <= take && in_sop && !new_bad && decoded.poisoned;
+      // Release the credit of every NP type, malformed or not
+      np_release        <= take && in_sop && decoded.np_type;
+      err_malformed_old <= take && old_length_bad && !open_bad;
+      err_malformed_new <= take && in_sop && new_bad;
+      err_poisoned      <= take && in_sop && !new_bad && decoded.poisoned;
     end
   end
 

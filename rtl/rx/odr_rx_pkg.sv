@@ -36,6 +36,7 @@ package odr_rx_pkg;
   // Decoded header
   typedef struct packed {
     rx_kind_e            kind;
+    logic                np_type;
     logic                malformed;
     logic                poisoned;
     logic                msi_hit;
@@ -76,7 +77,9 @@ package odr_rx_pkg;
 
   // Error events, one-cycle pulses
   typedef struct packed {
-    logic malformed;
+    // One beat can end a malformed TLP and start another
+    logic malformed_old;
+    logic malformed_new;
     logic poisoned;
     logic axi_resp;
   } rx_err_t;
