@@ -54,16 +54,23 @@ with ``disable iff`` (section 1.3).
 Checker                    Assertions  Main clauses
 =========================  ==========  ==================================================
 ``odr_mmio_checker``       12          host handshakes, one B per AW, B order per ID,
-                                       no beat of an unforwarded write
-``odr_wcb_checker``        16          handshakes, ring occupancy, commit between sent
-                                       and tail, data behind descriptors, hold bound
+                                       per-port beat queues, no beat of an unforwarded
+                                       write
+``odr_wcb_checker``        25          handshakes, ring occupancy, commit between sent
+                                       and tail, data behind descriptors, hold bound,
+                                       barrier done after transmission, supersede only
+                                       in an uncommitted line at or above the floor
 ``odr_tx_checker``         10          stream format, length against beats, credit
-                                       test at every TLP start
-``odr_rx_checker``         15          receive and DMA handshakes, W beats per AW,
-                                       outstanding writes, BRESP count
-``odr_regs_checker``       10          APB access phases, PSLVERR for absent blocks,
-                                       error interrupt, fixed trigger bits
-``odr_lib_checkers``       6           FIFO push and pop, skid hold, credit consume
+                                       test at every TLP start, line done order
+``odr_rx_checker``         18          receive and DMA handshakes, W beats per AW,
+                                       outstanding writes, BRESP count, one NP release
+                                       per received NP request
+``odr_regs_checker``       15          APB access phases, PSLVERR for absent blocks,
+                                       interrupt against the status and enable read
+                                       back, fixed trigger bits
+``odr_lib_checkers``       13          FIFO push and pop, skid hold, credit test
+                                       against the PCIe formula, arbiter one-hot and
+                                       fairness, rotator lanes
 =========================  ==========  ==================================================
 
 A failing assertion stops the simulation, so the test that ran it fails.
