@@ -42,6 +42,7 @@ module odr_wcb_checker
     input logic [        SEQ_W-1:0] desc_seq,
     input logic [        SEQ_W-1:0] data_seq,
     input logic                     slot_room,
+    input logic                     commit_oldest,
     input logic                     line_open,
     input logic                     desc_push,
     input logic                     bypass,
@@ -55,7 +56,9 @@ module odr_wcb_checker
 
     // Deadlines
     input logic [TIME_W-1:0] now,
-    input logic [TIME_W-1:0] deadline[WCB_LINES],
+    input logic [TIME_W-1:0] deadline   [WCB_LINES],
+    input logic              write_open,
+    input logic [ SEQ_W-1:0] write_start,
 
     // Line contents
     input logic [LINE_ADDR_W-1:0] line_addr[WCB_LINES],
@@ -76,6 +79,7 @@ module odr_wcb_checker
 
   localparam int IDX_W = $clog2(WCB_LINES);
   localparam int HOLD_SLACK = 8;
+  localparam int RELEASE_W = $clog2(HOLD_SLACK + 1);
 
   logic [     SEQ_W-1:0] occupancy;
   logic [     SEQ_W-1:0] commit_offset;
@@ -87,6 +91,8 @@ module odr_wcb_checker
   logic [   COUNT_W-1:0] done_count_q;
   logic [   COUNT_W-1:0] done_behind;
   logic [ WCB_LINES-1:0] overdue;
+  logic [ WCB_LINES-1:0] arriving;
+  logic [ RELEASE_W-1:0] release_q            [WCB_LINES];
   logic [     SEQ_W-1:0] floor_offset;
   logic [     SEQ_W-1:0] target_offset;
   logic [     SEQ_W-1:0] target_commit_offset;
@@ -206,6 +212,29 @@ module odr_wcb_checker
   end
   assign done_behind = data_count_q - done_count_q;
 
+  // Mark lines held for a write still arriving
+  always_comb begin
+    for (int slot = 0; slot < WCB_LINES; slot++) begin
+      logic [IDX_W-1:0] offset;
+      offset = IDX_W'(slot) - commit[IDX_W-1:0];
+      arriving[slot] = write_open && (SEQ_W'(offset) >= (write_start - commit));
+    end
+  end
+
+  // Time the release of held lines
+  // A held line is due from the cycle its write completes, so it gets the usual slack from then.
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < WCB_LINES; slot++) begin
+      if (!rst_n) begin
+        release_q[slot] <= '0;
+      end else if (arriving[slot]) begin
+        release_q[slot] <= RELEASE_W'(HOLD_SLACK);
+      end else if (release_q[slot] != '0) begin
+        release_q[slot] <= release_q[slot] - 1'b1;
+      end
+    end
+  end
+
   // Find uncommitted lines past the hold bound
   always_comb begin
     for (int slot = 0; slot < WCB_LINES; slot++) begin
@@ -214,7 +243,7 @@ module odr_wcb_checker
       offset = IDX_W'(slot) - commit[IDX_W-1:0];
       elapsed = now - deadline[slot];
       overdue[slot] = (SEQ_W'(offset) < (tail - commit)) && !elapsed[TIME_W-1] &&
-          (elapsed > TIME_W'(HOLD_SLACK));
+          (elapsed > TIME_W'(HOLD_SLACK)) && !arriving[slot] && (release_q[slot] == '0);
     end
   end
 
@@ -307,6 +336,13 @@ module odr_wcb_checker
   c_wcb_open_free :
   cover property (@(posedge clk) disable iff (!rst_n)
       line_open && (occupancy == SEQ_W'(WCB_LINES - 1)));
+
+  // Commit for a full ring short of the youngest line
+  a_wcb_ring_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_oldest |-> (tail - commit) > SEQ_W'(1))
+  else $error("odr_wcb: full-ring commit of the youngest line %0d", commit);
+  c_wcb_ring_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_oldest && (commit != sent));
 
   // Accept a beat only with a slot kept for it
   a_wcb_accept_room :
@@ -458,6 +494,7 @@ bind odr_wcb odr_wcb_checker #(
     .desc_seq(desc_seq_q),
     .data_seq(data_seq_q),
     .slot_room(slot_room),
+    .commit_oldest(commit_oldest),
     .line_open(line_open),
     .desc_push(desc_push),
     .bypass(bypass),
@@ -470,6 +507,8 @@ bind odr_wcb odr_wcb_checker #(
     .barrier_done(barrier_done_q),
     .now(now_q),
     .deadline(line_deadline),
+    .write_open(write_open_q),
+    .write_start(write_start_q),
     .line_addr(line_addr),
     .line_be(line_be),
     .line_live(line_live),

@@ -30,6 +30,7 @@ module odr_wcb
   localparam int LINE_CNT_W = 10;
   localparam int ENTRY_W = SEQ_W + LINE_W;
   localparam bit USE_RAM = WCB_LINES > 8;
+  localparam int COMMIT_AHEAD = 2;
   localparam logic [SEQ_W-1:0] RING_SIZE = SEQ_W'(WCB_LINES);
 
   typedef logic [SEQ_W-1:0] seq_t;
@@ -81,8 +82,9 @@ module odr_wcb
   logic [LINE_BYTES-1:0] beat_be;
   logic beat_merge;
   logic accept;
-  logic ring_room;
   logic [1:0] lines_ahead;
+  seq_t lines_needed;
+  seq_t lines_short;
 
   // Supersede
   seq_t floor_q;
@@ -133,6 +135,8 @@ module odr_wcb
   logic expire_apply;
   logic expire_valid;
   seq_t expire_seq;
+  logic write_open_q;
+  seq_t write_start_q;
 
   // Line state
   logic [LINE_ADDR_W-1:0] line_addr[WCB_LINES];
@@ -211,8 +215,8 @@ module odr_wcb
   // update stage never waits and its deadline, counted from the handshake, keeps its bound. The
   // beat in the check stage is counted as opening a line because it may still do so.
   assign lines_ahead = 2'(line_open) + 2'(check_valid);
-  assign ring_room = (occupancy + SEQ_W'(line_open)) < RING_SIZE;
-  assign slot_room = (occupancy + SEQ_W'(lines_ahead)) < RING_SIZE;
+  assign lines_needed = occupancy + SEQ_W'(lines_ahead) + 1'b1;
+  assign slot_room = lines_needed <= RING_SIZE;
   assign barrier_total = (BARRIER_CNT_W + 1)'(barrier_count) + (BARRIER_CNT_W + 1)'(armed_count) +
       (BARRIER_CNT_W + 1)'(barrier_push) +
       (BARRIER_CNT_W + 1)'(check_valid && check_barrier && check_last);
@@ -347,8 +351,14 @@ module odr_wcb
   end
 
   // Pick the furthest commit point
+  // A beat held for a slot commits the oldest uncommitted line in each cycle until the
+  // committed lines cover the slots it lacks and COMMIT_AHEAD more. The extra lines keep the
+  // transmit side fed while earlier ones are freed, so the ring turns over at the transmit rate
+  // rather than at one commit-to-free round trip per line.
   assign commit_all = beat_valid && beat_last && !beat_combinable;
-  assign commit_oldest = wr.valid && !ring_room && (commit_q == sent_q);
+  assign lines_short = lines_needed + SEQ_W'(COMMIT_AHEAD) - RING_SIZE;
+  assign commit_oldest = wr.valid && ((lines_needed + SEQ_W'(COMMIT_AHEAD)) > RING_SIZE) &&
+      (commit_offset < lines_short) && (commit_q != tail_q);
   assign commit_offset = commit_q - sent_q;
   assign expire_offset = expire_seq - sent_q;
 
@@ -363,7 +373,7 @@ module odr_wcb
     end else if (expire_apply) begin
       commit_next = expire_seq;
     end else if (commit_oldest) begin
-      commit_next = sent_q + 1'b1;
+      commit_next = commit_q + 1'b1;
     end else begin
       commit_next = commit_q;
     end
@@ -451,6 +461,24 @@ module odr_wcb
     end
   end
 
+  // Track the lines of a write whose last beat is still to come
+  // A write enters the buffer with its last beat, so the lines that it opened are kept out of
+  // the deadline scan until then. Otherwise a hold of zero would commit the first line of a
+  // multi-beat write under its later beats and split the write.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_open_q <= 1'b0;
+    end else if (beat_valid) begin
+      write_open_q <= !beat_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid && beat_first) begin
+      write_start_q <= tail_q;
+    end
+  end
+
   // Scan deadlines of uncommitted lines
   odr_wcb_deadline #(
       .LINES (WCB_LINES),
@@ -463,6 +491,8 @@ module odr_wcb
       .deadline    (line_deadline),
       .commit      (commit_q),
       .tail        (tail_q),
+      .write_open  (write_open_q),
+      .write_start (write_start_q),
       .reached     (line_reached),
       .expire_valid(expire_valid),
       .expire_seq  (expire_seq)

@@ -4,6 +4,7 @@ module odr_wcb_deadline #(
     parameter  int LINES  = 8,
     parameter  int SEQ_W  = 5,
     parameter  int TIME_W = 17,
+    parameter  int LEAD   = 3,
     localparam int IDX_W  = $clog2(LINES)
 ) (
     input  logic              clk,
@@ -12,29 +13,38 @@ module odr_wcb_deadline #(
     input  logic [TIME_W-1:0] deadline    [LINES],
     input  logic [ SEQ_W-1:0] commit,
     input  logic [ SEQ_W-1:0] tail,
+    input  logic              write_open,
+    input  logic [ SEQ_W-1:0] write_start,
     output logic [ LINES-1:0] reached,
     output logic              expire_valid,
     output logic [ SEQ_W-1:0] expire_seq
 );
 
-  logic [LINES-1:0] uncommitted;
-  logic [LINES-1:0] expired_q;
-  logic [LINES-1:0] pending;
-  logic [LINES-1:0] ordered;
-  logic [SEQ_W-1:0] uncommitted_count;
-  logic [IDX_W-1:0] commit_slot;
-  logic [IDX_W-1:0] youngest;
-  logic             found;
+  logic [TIME_W-1:0] ahead_q;
+  logic [ LINES-1:0] due;
+  logic [ LINES-1:0] uncommitted;
+  logic [ LINES-1:0] arriving;
+  logic [ SEQ_W-1:0] write_offset;
+  logic [ LINES-1:0] expired_q;
+  logic [ LINES-1:0] pending;
+  logic [ LINES-1:0] ordered;
+  logic [ SEQ_W-1:0] uncommitted_count;
+  logic [ IDX_W-1:0] commit_slot;
+  logic [ IDX_W-1:0] youngest;
+  logic              found;
 
   assign uncommitted_count = tail - commit;
   assign commit_slot = commit[IDX_W-1:0];
+  assign write_offset = write_start - commit;
 
-  // Mark slots holding uncommitted lines
+  // Mark uncommitted lines and those of a write still arriving
+  // A start behind the commit pointer wraps past every offset, so it marks nothing.
   always_comb begin
     for (int slot = 0; slot < LINES; slot++) begin
       logic [IDX_W-1:0] offset;
       offset = IDX_W'(slot) - commit_slot;
       uncommitted[slot] = SEQ_W'(offset) < uncommitted_count;
+      arriving[slot] = write_open && (SEQ_W'(offset) >= write_offset);
     end
   end
 
@@ -49,11 +59,31 @@ module odr_wcb_deadline #(
     end
   end
 
+  // Count cycles ahead of now for the scan
+  // The flags, the commit target and the commit pointer are three registers deep, so the scan
+  // compares each deadline with a count that runs LEAD cycles ahead. The commit pointer then
+  // moves in the cycle in which the line reaches its deadline. The count resets with now.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_q <= TIME_W'(LEAD);
+    end else begin
+      ahead_q <= ahead_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < LINES; slot++) begin
+      logic [TIME_W-1:0] elapsed;
+      elapsed   = ahead_q - deadline[slot];
+      due[slot] = !elapsed[TIME_W-1];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expired_q <= '0;
     end else begin
-      expired_q <= uncommitted & reached;
+      expired_q <= uncommitted & due & ~arriving;
     end
   end
 
