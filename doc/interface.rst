@@ -342,14 +342,19 @@ Event                                   Lines committed
 ======================================  =========================================
 last beat of a non-combinable write     every line, including the write's own
 read or configuration access            every line
-a write beat that finds the ring full   the oldest line, and the beat waits
+a write beat that finds the ring full   the oldest lines, and the beat waits
 an uncommitted line reaches its         that line and every older line
 deadline
 ======================================  =========================================
 
 A line's deadline is ``WCB_HOLD`` cycles after the oldest write in it entered
 the buffer, and the line is committed no later than ``WCB_HOLD + 8`` cycles
-after that, which bounds how long a write is held. A write enters its port's
+after that, which bounds how long a write is held. A write enters the buffer
+with its last beat, so the lines that a multi-beat write opens are held at
+least until that beat arrives. A committed line starts on the transmit stream
+within 16 cycles, not counting cycles in which the stream is busy or stalled
+by ``tx_ready``, and each time the port runs short of posted credits the
+line can start up to 16 cycles after the credits return. A write enters its port's
 buffer within 8 cycles of its W handshake unless it waits for a free line.
 It waits while its port's ring is full, and because the W channel keeps AXI
 order, a write to another port can wait behind it once that port's input
