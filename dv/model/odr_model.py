@@ -17,10 +17,15 @@ LINE_BYTES = 64
 BEAT_BYTES = 32
 CONFIG_WINDOW_BYTES = 1 << 20
 
-# Hold bound from the last W beat, less transmit-busy and credit-wait cycles
+# Hold bound from the last W beat
 ENTRY_LATENCY = 8
 COMMIT_LATENCY = 8
-HOLD_BOUND_MARGIN = ENTRY_LATENCY + COMMIT_LATENCY
+START_LATENCY = 16
+
+# Beats this close to a line's deadline may find the line open or committed, because entry takes 0 to 8 cycles
+DEADLINE_BAND = ENTRY_LATENCY
+
+UNCERTAIN_COUNTS = ("merge", "supersede", "db_tlp")
 
 # Cycles after its AW in which WREADY low on a beat is taken as decode latency rather than a wait for a line.
 # This is a testbench assumption, not a specified latency.
@@ -113,6 +118,7 @@ class HostWrite:
     doorbell_bytes: int = 0
     doorbells_touched: set = field(default_factory=set)
     last_chain: int = 0
+    opened: list = field(default_factory=list)
 
 
 @dataclass
@@ -130,6 +136,26 @@ class ByteWrite:
     received: bool = False
     skipped: bool = False
     start: int = None
+    segment: int = 0
+
+
+@dataclass
+class Chain:
+    opener: int
+    hold: int
+    deadline: int = None
+    inherit_early: int = None
+    inherit_late: int = None
+    doorbell: list = field(default_factory=lambda: [False])
+    splits: set = field(default_factory=set)
+
+    def bounds(self):
+        """Earliest and latest deadline in W-beat cycles, or None while the opening write is incomplete."""
+        if self.deadline is None:
+            return None
+        early = min(value for value in (self.deadline, self.inherit_early) if value is not None)
+        late = min(value for value in (self.deadline, self.inherit_late) if value is not None)
+        return early, late
 
 
 @dataclass
@@ -155,16 +181,17 @@ class PortState:
         self.doorbell_latest = {}
         self.doorbell_chains = set()
         self.doorbell_floor = 0
-        self.chain_opened = 0
-        self.chain_hold = 0
+        self.chains = {}
+        self.floor_segment = 0
 
 
 class OdrModel:
-    def __init__(self, num_ports, log=None, busy=None, wcb_lines=None):
+    def __init__(self, num_ports, log=None, busy=None, wcb_lines=None, stream=None):
         self.num_ports = num_ports
         self.wcb_lines = wcb_lines
         self.log = log or logging.getLogger("cocotb.odr.model")
         self.busy = busy or (lambda port: 0)
+        self.stream = stream
         self.settings = [PortSettings() for _ in range(num_ports)]
         self.err_all_ones = False
         self.check_id_limit = True
@@ -179,6 +206,21 @@ class OdrModel:
     def clear_counts(self, port=None):
         for index in range(self.num_ports) if port is None else [port]:
             self.counts[index] = {"db_write": 0, "merge": 0, "supersede": 0, "mwr_tlp": 0, "db_tlp": 0}
+            for key in UNCERTAIN_COUNTS:
+                self.counts[index][key + "_maybe"] = 0
+
+    def count_range(self, port, key):
+        """Lowest and highest counter value that the deadline uncertainty allows."""
+        counts = self.counts[port]
+        return counts[key], counts[key] + counts.get(key + "_maybe", 0)
+
+    def count_matches(self, port, key, seen):
+        low, high = self.count_range(port, key)
+        return low <= seen <= high
+
+    def count_text(self, port, key):
+        low, high = self.count_range(port, key)
+        return str(low) if low == high else f"{low} to {high}"
 
     def reset(self):
         self.serial = 0
@@ -270,6 +312,8 @@ class OdrModel:
 
         if write.port is not None and write.kind == "memory" and write.burst == BURST_INCR:
             self._memory_beat(write, beat, cycle, data, strobe)
+        if expected_last and write.port is not None:
+            self._set_deadlines(write, cycle)
         if expected_last:
             # Start the hold bound at the last beat, because a line cannot close while its write is still open
             if write.entries and (write.w_waited or write.ring_full):
@@ -281,6 +325,29 @@ class OdrModel:
                 self._start_hold(write, cycle)
             for listener in self.write_listeners:
                 listener(write)
+
+    # Deadlines of the lines a write opened, set once its last beat is in
+    def _set_deadlines(self, write, cycle):
+        hold = self.settings[write.port].hold
+        chains = self.ports[write.port].chains
+        for number in write.opened:
+            if number in chains and chains[number].deadline is None:
+                chains[number].deadline = cycle + hold
+
+    def _deadline_state(self, state, chain, cycle):
+        """Whether a line is open, committed, or either, given its own and every younger line's deadline."""
+        result = "open"
+        for number in range(state.chain, chain - 1, -1):
+            record = state.chains.get(number)
+            bounds = record.bounds() if record else None
+            if bounds is None:
+                continue
+            early, late = bounds
+            if cycle >= late + DEADLINE_BAND:
+                return "committed"
+            if cycle >= early - DEADLINE_BAND:
+                result = "band"
+        return result
 
     # Hold bound start
     def backlog(self, port, before=None):
@@ -356,14 +423,23 @@ class OdrModel:
             and state.open_line == pcie_line
             and (beat > 0 or write.combinable)
         )
-        if merges:
+        deadline = self._deadline_state(state, state.chain, cycle) if merges else "open"
+        if merges and deadline == "open":
             self.counts[port]["merge"] += 1
+        elif merges and deadline == "band":
+            # Merge, but let the device see a split here, because the line may have reached its deadline
+            self.counts[port]["merge_maybe"] += 1
+            chain = state.chains[state.chain]
+            chain.splits.add(len(chain.doorbell))
+            chain.doorbell.append(False)
         else:
             state.chain += 1
             state.open_line = pcie_line
-            state.chain_opened = cycle
-            state.chain_hold = settings.hold
+            state.chains[state.chain] = Chain(write.serial, settings.hold)
+            write.opened.append(state.chain)
         state.commit_pending = False
+        current = state.chains[state.chain]
+        segment = len(current.doorbell) - 1
 
         # Doorbell supersede and floor
         doorbell_lanes = {}
@@ -380,17 +456,23 @@ class OdrModel:
         if doorbell_lanes:
             self.counts[port]["db_write"] += 1
             state.doorbell_chains.add(state.chain)
+            current.doorbell[segment] = True
         if doorbell_lanes and not full_cover:
             # Raise the floor past the open line, so a full-cover write merged after this one stays too
             state.doorbell_floor = state.chain + 1
+            state.floor_segment = segment
             for latest in state.doorbell_latest.values():
                 latest[1] = False
         superseded = None
+        certain = False
         if full_cover:
             number = next(iter(doorbell_lanes))
             latest = state.doorbell_latest.get(number)
             if latest and latest[1] and (latest[0][0].chain >= state.doorbell_floor or latest[2]):
-                superseded = latest[0]
+                committed = self._deadline_state(state, latest[0][0].chain, cycle)
+                if committed != "committed":
+                    superseded = latest[0]
+                    certain = committed == "open" and latest[0][0].chain >= state.doorbell_floor
 
         # Record the bytes
         entries = []
@@ -407,6 +489,7 @@ class OdrModel:
                 self.busy(port),
                 settings.hold,
                 write.serial,
+                segment=segment,
             )
             previous = state.last_in_chain.get((state.chain, pcie_address))
             if previous is not None:
@@ -423,13 +506,23 @@ class OdrModel:
         self.stats["bytes"] += len(entries)
 
         if superseded:
-            self.counts[port]["supersede"] += 1
+            self.counts[port]["supersede" if certain else "supersede_maybe"] += 1
             for entry in superseded:
                 self._release(state, entry)
+
+            # Pass the cancelled line's deadline on, and only as the latest bound when the supersede is certain
+            cancelled = state.chains.get(superseded[0].chain)
+            bounds = cancelled.bounds() if cancelled else None
+            if bounds is not None:
+                early, late = bounds
+                current.inherit_early = early if current.inherit_early is None else min(current.inherit_early, early)
+                if certain:
+                    current.inherit_late = late if current.inherit_late is None else min(current.inherit_late, late)
         if full_cover:
-            # Let a ring placed behind the floor in an old line be superseded, because an unseen deadline
-            # commit may have put it in a line of its own
-            uncertain = state.chain < state.doorbell_floor and cycle - state.chain_opened >= state.chain_hold - 16
+            # Let a ring placed behind the floor be superseded when a deadline split after the floor may have
+            # put it in a line of its own
+            uncertain = state.chain < state.doorbell_floor and any(
+                split > state.floor_segment for split in current.splits)
             state.doorbell_latest[next(iter(doorbell_lanes))] = [entries, True, uncertain]
 
         # Commit every line after the last beat of a non-combinable write
@@ -448,9 +541,9 @@ class OdrModel:
     def device_write(self, port, record, cycle=None):
         state = self.ports[port]
         arrival = record.cycle if cycle is None else cycle
-        busy_now = self.busy(port)
+        start = record.cycle
         late = []
-        chains = set()
+        segments = {}
         hint = None
         for address, value in record.bytes_written:
             self.stats["received"] += 1
@@ -458,26 +551,57 @@ class OdrModel:
             hint = (address >> 2, entry.chain) if entry is not None else None
             if entry is None:
                 continue
-            chains.add(entry.chain)
+            segments.setdefault(entry.chain, set()).add(entry.segment)
             if entry.start is None:
                 continue
-            allowed = entry.hold + HOLD_BOUND_MARGIN + (busy_now - entry.busy)
-            if arrival - entry.start > allowed:
-                late.append((entry, arrival - entry.start, allowed))
+            idle = self._idle_since_commit(port, entry, start)
+            if idle is not None and idle > START_LATENCY:
+                late.append((entry, start - entry.start, idle))
         if late:
-            entry, delay, allowed = late[0]
+            entry, delay, idle = late[0]
             self.error(
-                f"port {port} cycle {arrival}: byte {entry.address:#x} written at cycle {entry.cycle} "
-                f"(last beat of its write at {entry.start}) reached the device after {delay} cycles, "
-                f"bound {allowed} (hold {entry.hold}), "
+                f"port {port} cycle {start}: byte {entry.address:#x} written at cycle {entry.cycle} "
+                f"(last beat of its write at {entry.start}, hold {entry.hold}) started on the stream after "
+                f"{delay} cycles, {idle} idle cycles after its latest commit or credit return, "
                 f"{len(late)} late bytes in this TLP"
             )
         self.counts[port]["mwr_tlp"] += 1
-        if chains & state.doorbell_chains:
+        certain, possible = self._doorbell_tlp(state, segments)
+        if certain:
             self.counts[port]["db_tlp"] += 1
+        elif possible:
+            self.counts[port]["db_tlp_maybe"] += 1
         self._check_barriers(arrival)
         if self.queued_writes:
             self._start_queued(arrival)
+
+    def _idle_since_commit(self, port, entry, start):
+        """Idle cycles before a TLP start, counted from the latest commit or the latest credit return after it."""
+        commit = entry.start + ENTRY_LATENCY + entry.hold + COMMIT_LATENCY
+        if start <= commit + START_LATENCY:
+            return None
+        if self.stream is None:
+            return start - commit - (self.busy(port) - entry.busy)
+        device = self.stream(port)
+        base = max(device.idle_at(commit), device.idle_at_return(commit, start))
+        return device.idle_at(start) - base
+
+    def _doorbell_tlp(self, state, segments):
+        """Whether a TLP carries bytes of a doorbell line, for certain and possibly, under deadline splits."""
+        certain = possible = False
+        for number, seen in segments.items():
+            chain = state.chains.get(number)
+            if chain is None:
+                continue
+            low, high = min(seen), max(seen)
+
+            # Drop split points inside the TLP, because one TLP takes its bytes from one line
+            chain.splits -= set(range(low + 1, high + 1))
+            first = max((split for split in chain.splits if split <= low), default=0)
+            last = min((split for split in chain.splits if split > high), default=len(chain.doorbell)) - 1
+            certain |= any(chain.doorbell[low : high + 1])
+            possible |= any(chain.doorbell[first : last + 1])
+        return certain, possible
 
     def _match(self, state, port, address, value, cycle, hint=None):
         history = state.history.get(address)

@@ -1,5 +1,6 @@
 # Downstream link partner of one port
 
+import bisect
 import logging
 import struct
 from dataclasses import dataclass, field
@@ -135,6 +136,12 @@ class OdrDevice:
         self.pending_returns = []
         self.busy_cycles = 0
         self.short_until = 0
+        self.idle_cycles = 0
+        self.idle_log = []
+        self.idle_first = None
+        self.short = False
+        self.return_cycles = []
+        self.return_idle = []
         self.beats = 0
         self.tlps = 0
         self.nullified = 0
@@ -217,10 +224,31 @@ class OdrDevice:
         data = DATA_RANGE if state.data_infinite else (state.data_limit - state.data_consumed) % DATA_RANGE
         return hdr, data
 
+    # Idle cycles of the transmit stream, neither valid nor short of posted credits
+    def idle_at(self, cycle):
+        if self.idle_first is None or cycle < self.idle_first:
+            return 0
+        index = min(cycle - self.idle_first, len(self.idle_log) - 1)
+        return self.idle_log[index]
+
+    def idle_at_return(self, after, until):
+        """Idle count at the latest posted credit return in (after, until], or 0 if there was none."""
+        index = bisect.bisect_right(self.return_cycles, until) - 1
+        if index < 0 or self.return_cycles[index] <= after:
+            return 0
+        return self.return_idle[index]
+
+    def _log_idle(self, cycle):
+        if self.idle_first is None:
+            self.idle_first = cycle
+        while self.idle_first + len(self.idle_log) <= cycle:
+            self.idle_log.append(self.idle_cycles)
+
     # Per-cycle sample and drive, called right after the clock edge
     def sample(self, cycle, in_reset):
         if in_reset:
             self.reset_stream()
+            self._log_idle(cycle)
             return
 
         valid = bool(self.tx_valid.value)
@@ -229,10 +257,20 @@ class OdrDevice:
         # Count a few cycles past a credit shortage, because the block sees a returned credit only after
         # the update has crossed its input registers
         hdr, data = self.available(POSTED)
-        if self.link and (hdr < 1 or data < self.mps_bytes // 16):
+        short = self.link and (hdr < 1 or data < self.mps_bytes // 16)
+        if short:
             self.short_until = cycle + CREDIT_UPDATE_LAG
         if valid or cycle <= self.short_until:
             self.busy_cycles += 1
+
+        # Mark each credit return and count idle cycles
+        if self.short and not short:
+            self.return_cycles.append(cycle)
+            self.return_idle.append(self.idle_cycles)
+        self.short = short
+        if not valid and not short:
+            self.idle_cycles += 1
+        self._log_idle(cycle)
         if valid and ready:
             self._beat(cycle)
 

@@ -175,7 +175,7 @@ class OdrEnv:
         logging.disable(logging.NOTSET)
 
         self.model = OdrModel(self.num_ports, busy=lambda port: self.devices[port].busy_cycles,
-                              wcb_lines=self.wcb_lines)
+                              wcb_lines=self.wcb_lines, stream=lambda port: self.devices[port])
         self.monitor = HostMonitor(dut)
         self.monitor.aw_listeners.append(self.model.aw)
         self.monitor.w_listeners.append(self.model.w)

@@ -612,12 +612,13 @@ async def credit_stalls(env, port, stop, period=700, length=200):
 
 async def check_counters(env, when, failures):
     for port in (0, 1):
-        counts = env.model.counts[port]
+        model = env.model
         for name, key in (("CNT_DB_WRITE", "db_write"), ("CNT_DB_TLP", "db_tlp")):
             seen = await env.reg_read(name, port)
-            log.info("%s: port %d %-12s %5d, model %5d", when, port, name, seen, counts[key])
-            if seen != counts[key]:
-                failures.append(f"{when}: port {port} {name} {seen}, expected {counts[key]}")
+            expected = model.count_text(port, key)
+            log.info("%s: port %d %-12s %5d, model %s", when, port, name, seen, expected)
+            if not model.count_matches(port, key, seen):
+                failures.append(f"{when}: port {port} {name} {seen}, expected {expected}")
 
 
 @cocotb.test(timeout_time=6 * TIMEOUT_US, timeout_unit="us")
@@ -648,9 +649,9 @@ async def test_random_doorbell_mix(dut):
         for _ in range(160):
             port = rng.randrange(2)
             writes.append(mixed_doorbell_write(rng, port, strides[port], counts[port]))
-        before = sum(env.model.counts[port]["supersede"] for port in (0, 1))
+        before = sum(env.model.count_range(port, "supersede")[1] for port in (0, 1))
         await issue(env, writes)
-        supersedes += sum(env.model.counts[port]["supersede"] for port in (0, 1)) - before
+        supersedes += sum(env.model.count_range(port, "supersede")[1] for port in (0, 1)) - before
         await env.wait_host()
         await env.drain(quiet_cycles=16)
         log.info("phase %d: holds %s, %d writes, %d supersedes allowed so far", phase, holds, len(writes), supersedes)

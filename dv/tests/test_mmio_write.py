@@ -1143,14 +1143,15 @@ async def test_counters(dut):
         sent = sum(1 for record in env.devices[port].received if record.tlp.fmt_type in (TlpType.MEM_WRITE,
                                                                                           TlpType.MEM_WRITE_64))
         nonposted = len(env.devices[port].received) - sent
-        expected = {name: counts[key] for name, key in COUNTERS.items()}
-        expected["CNT_MWR_TLP"] = sent
-        expected["CNT_NP_REQ"] = nonposted
-        for name, value in expected.items():
+        expected = {name: env.model.count_range(port, key) for name, key in COUNTERS.items()}
+        expected["CNT_MWR_TLP"] = (sent, sent)
+        expected["CNT_NP_REQ"] = (nonposted, nonposted)
+        for name, (low, high) in expected.items():
             seen = await env.reg_read(name, port)
-            log.info("port %d %-13s %6d, model %6d", port, name, seen, value)
-            if seen != value:
-                failures.append(f"port {port} {name} {seen}, expected {value}")
+            text = str(low) if low == high else f"{low} to {high}"
+            log.info("port %d %-13s %6d, model %s", port, name, seen, text)
+            if not low <= seen <= high:
+                failures.append(f"port {port} {name} {seen}, expected {text}")
         if counts["mwr_tlp"] != sent:
             failures.append(f"port {port}: model matched {counts['mwr_tlp']} MWr TLPs, device received {sent}")
 
@@ -1184,11 +1185,12 @@ async def test_supersede_counter(dut):
         await env.drain(quiet_cycles=16)
     await finish(env)
 
-    expected = env.model.counts[0]["supersede"]
+    low, high = env.model.count_range(0, "supersede")
+    expected = env.model.count_text(0, "supersede")
     seen = await env.reg_read("CNT_SUPERSEDE", 0)
-    log.info("CNT_SUPERSEDE %d, model %d", seen, expected)
-    assert expected > 0, "the stimulus produced no supersede in the model"
-    assert seen == expected, f"CNT_SUPERSEDE {seen}, expected {expected}"
+    log.info("CNT_SUPERSEDE %d, model %s", seen, expected)
+    assert high > 0, "the stimulus produced no supersede in the model"
+    assert low <= seen <= high, f"CNT_SUPERSEDE {seen}, expected {expected}"
 
 
 # Configuration window

@@ -217,10 +217,11 @@ MMIO_WRITE_LARGE_TESTS = [
 ]
 
 MMIO_WRITE_ISSUES = {
-    "test_random_traffic": "port 0 write W at cycle 5368 held 112 cycles with WCB_HOLD 24, transmit stream idle",
-    "test_long_random": "port 0 write W at cycle 21309 held 210 cycles with WCB_HOLD 100, credits free and tx idle",
+    "test_long_random": "port 1 byte 0x4001003b9a, hold 2, starts 20 idle cycles after its latest commit or credit "
+                        "return, bound 16",
+    "test_eight_ports": "port 1 byte 0x910032ce, hold 4, starts 18 idle cycles after its latest commit or credit "
+                        "return, bound 16",
     "test_one_dw_throughput": "host slave alternates AWREADY and WREADY, 0.5 single-beat writes and MWr per cycle",
-    "test_supersede_counter": "doorbell supersede is not built in this release, CNT_SUPERSEDE stays 0",
     "test_config_write": "configuration window is not built in this release, no CfgWr0 is sent",
 }
 
