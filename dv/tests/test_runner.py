@@ -221,7 +221,8 @@ MMIO_WRITE_ISSUES = {
                         "return, bound 16",
     "test_eight_ports": "port 1 byte 0x910032ce, hold 4, starts 18 idle cycles after its latest commit or credit "
                         "return, bound 16",
-    "test_one_dw_throughput": "host slave alternates AWREADY and WREADY, 0.5 single-beat writes and MWr per cycle",
+    "test_one_dw_throughput": "large build line store: once the data pointer falls behind the open line, every line "
+                              "needs a RAM write and a RAM read in the single-port store, so 0.5 MWr per cycle",
     "test_config_write": "configuration window is not built in this release, no CfgWr0 is sent",
 }
 
