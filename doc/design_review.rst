@@ -127,7 +127,9 @@ or run that covers it. A row whose test has not been written yet says so.
        the staging register straight to the transmit unit. Only waiting lines
        are written to the RAM.
      - ``test_mmio_write`` on the large build: one-DW non-combinable writes at
-       one per cycle sustain one MWr per cycle.
+       one per cycle. The test reaches 0.5 MWr per cycle and is a known
+       issue, because the bypass is lost once the data pointer falls behind
+       the open line (see the README).
    * - 12
      - The 94% inbound figure assumes a receive beat every cycle, while a
        Gen5 x4 link gives about 84% of the W channel for 256-byte writes.
