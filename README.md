@@ -119,6 +119,6 @@ reason, so that CI passes while they remain visible.
 | `test_config_write` | Configuration accesses are not built. |
 | `test_nonposted_and_completions`, `test_both_ports_backpressure`, `test_random_mix` | Inbound DMA reads, completions and UR completions are not built. |
 | `test_*_error_status` (inbound) | Error reporting of received TLPs is not built. Only the software trigger and link down set error status. |
-| Seeds other than the default | With seeds 11 and 12 the skid checker fires at time 0 under random initial state, before reset is applied, because the clock's first edge comes before the testbench drives reset. |
+| Seeds other than the default | With seeds 11 and 12 the skid checker in the transmit unit reports a failure at time 0, before reset takes effect. The cause is not confirmed; the first clock edge may come before the testbench drives reset. |
 | `s_axi_awready` | It is a select of registered per-ID state by `s_axi_awid`, so the block has a short path from an input to an output. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
