@@ -312,11 +312,12 @@ class OdrModel:
 
         if write.port is not None and write.kind == "memory" and write.burst == BURST_INCR:
             self._memory_beat(write, beat, cycle, data, strobe)
-        if expected_last and write.port is not None:
+        queued = write.entries and (write.w_waited or write.ring_full)
+        if expected_last and write.port is not None and not queued:
             self._set_deadlines(write, cycle)
         if expected_last:
             # Start the hold bound at the last beat, because a line cannot close while its write is still open
-            if write.entries and (write.w_waited or write.ring_full):
+            if queued:
                 self.stats["hold_relaxed"] += 1
                 self.stats["ring_full"] += write.ring_full
                 self.queued_writes.append(write)
@@ -375,6 +376,8 @@ class OdrModel:
             if full:
                 waiting.append(write)
             else:
+                # Count the deadline from here, because the write entered the buffer only once its ring had room
+                self._set_deadlines(write, cycle)
                 self._start_hold(write, cycle)
         self.queued_writes = waiting
 

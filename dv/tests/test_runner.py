@@ -224,10 +224,6 @@ MMIO_WRITE_ISSUES = {
     "test_one_dw_throughput": "large build line store: once the data pointer falls behind the open line, every line "
                               "needs a RAM write and a RAM read in the single-port store, so 0.5 MWr per cycle",
     "test_config_write": "configuration window is not built in this release, no CfgWr0 is sent",
-    "test_hold_limits": "port 0 byte 0x90000083 (W at cycle 263) arrives in one line with the older byte 0x90000098 "
-                        "(W at cycle 261) after the model closed that line at its deadline; buffer or model not settled",
-    "test_two_ports": "port 0 byte 0x900001cf (W at cycle 1760) arrives in one line with the older byte 0x900001d1 "
-                      "(W at cycle 1705), 55 cycles later with WCB_HOLD 32; buffer or model not settled",
 }
 
 

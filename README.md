@@ -115,7 +115,6 @@ reason, so that CI passes while they remain visible.
 | `test_one_dw_throughput` (large build) reaches 0.5 MWr per cycle | Once the data pointer falls behind the open line, every line needs a write and a read of the single-port line store. A queue of closed lines in flops ahead of the RAM is the planned fix. |
 | 8-line coalescing is 1.0 against 4 | With 16 queues each ringing once per 16 writes, two rings of one doorbell are about 15 writes apart, more than 8 lines hold, so nearly every value is sent. The target is met on the 32-line buffer. |
 | `test_long_random`, `test_eight_ports` (large build) | After a posted credit return a waiting line can start up to 22 idle cycles later, above the 16 cycles that the specification allows. |
-| `test_hold_limits`, `test_two_ports` | A later write reaches the device in the same line as an older write after the reference model has closed that line at its deadline (for example two writes 55 cycles apart with a hold limit of 32). The buffer may keep a line open past its deadline, or the model may misjudge when a write entered the buffer. Until this is settled, a write can be held longer than the hold bound. |
 | `test_random_doorbell_mix` fails at seeds 1, 3 and 4 (it passes at the default seed that CI runs) | At seed 1 a committed doorbell value is not seen at the device, and at seeds 3 and 4 CNT_DB_TLP is one above the model's range. Whether the buffer or the model is wrong has not been settled, so doorbell supersede may lose a value in a case not yet understood. |
 | `test_config_write` | Configuration accesses are not built. |
 | `test_nonposted_and_completions`, `test_both_ports_backpressure`, `test_random_mix` | Inbound DMA reads, completions and UR completions are not built. |
