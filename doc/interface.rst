@@ -128,8 +128,8 @@ Signal                Dir    Width          Meaning
 ``rx_sop_pos[p]``     in     1              start at DW0 (0) or DW4 (1)
 ``rx_eop[p]``         in     1              a TLP ends in this beat
 ``rx_eop_dw[p]``      in     3              index of the last DW of that TLP
-``rx_np_release[p]``  out    1              pulse per NP request leaving the
-                                            receive queue
+``rx_np_release[p]``  out    1              pulse per accepted NP request
+                                            (see DMA reads)
 ``tx_valid[p]``       out    1              transmit beat valid
 ``tx_ready[p]``       in     1
 ``tx_data[p]``        out    256
@@ -187,7 +187,10 @@ On transmit every TLP starts at DW0 of a beat, and no beat carries more than
 one TLP. ``tx_eop_dw`` gives the last DW of the TLP, and DWs above it are
 zero. No digest is generated. A TLP whose last beat has ``tx_nullify`` set
 must be discarded by the data link layer, and its credits are returned to
-the block's own counters (see containment).
+the block's own counters (see containment). In containment ``tx_eop`` and
+``tx_nullify`` can rise on a beat that is already waiting for ``tx_ready``,
+so the data link layer must sample both at the handshake. Every other
+transmit signal keeps the valid/ready rule.
 
 Transmitted requests carry traffic class 0, attributes 0, no TLP hints and
 address type 0. Memory requests use a 3-DW header when address bits 63:32 are
@@ -489,11 +492,16 @@ never delay later traffic.
 DMA reads and completions
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each MRd waits in a receive queue of ``RX_NP_DEPTH`` entries. When it leaves
-the queue ``rx_np_release`` pulses once. It is split into AXI reads of at most
+Each MRd waits in a receive queue of ``RX_NP_DEPTH`` entries.
+``rx_np_release`` pulses once for every non-posted TLP taken from the receive
+stream: when it leaves the queue, when it is dropped (malformed, or received
+in containment), or when it is discarded from the queue by containment. No
+pulse is given for requests that were received before ``link_up`` fell,
+because the data link layer starts again from its full credit. It is split into AXI reads of at most
 256 bytes that never cross a 256-byte boundary (``ARID`` 0, ``ARSIZE`` 5,
 INCR), each issued after every earlier inbound posted write has its BRESP, with
-up to 64 reads outstanding. The data is returned in CplD TLPs with the port's
+up to 64 reads outstanding. An AXI read is also issued only after every MSI-X
+write received before its MRd has been accepted at the interrupt output. The data is returned in CplD TLPs with the port's
 requester ID as completer ID, split at every multiple of the completion
 boundary (``PORT_LINK.CPL_BOUNDARY``, a power of two from the RCB up to the
 Max Payload Size) and at the request end. Each CplD carries the byte count
@@ -502,11 +510,10 @@ An RRESP error turns the rest of the request into one CA completion. A
 zero-length read is answered with one DW of undefined data, after the fence.
 An unsupported non-posted request gets a UR completion.
 
-Completions are sent only after every line of the port's buffer that was
-committed when the completion reached the head of its queue has been sent.
-They can pass writes that are still held for combining. If software needs a
-held write to reach the device before a later DMA read completion, it issues
-a barrier write first.
+When a completion reaches the head of the port's completion queue, every
+line of the port's buffer is committed, and the completion is sent only after
+all of those lines have been sent. A completion therefore never passes a host
+write that was accepted into the buffer before it, held lines included.
 
 MSI-X
 ~~~~~
@@ -514,7 +521,9 @@ MSI-X
 A 1-DW MWr whose address hits the MSI window (``ODR_CTRL.MSI_EN`` set and
 ``(address ^ MSI_BASE) & MSI_MASK`` zero) is offered on the interrupt-message
 output once every earlier inbound posted write of its port has its BRESP.
-Ports are served round robin.
+Ports are served round robin. MMIO read data whose final completion was
+received after an MSI-X write, and DMA reads received after it, wait until
+that MSI-X write has been accepted at the interrupt output (``msi_ready``).
 
 Errors and containment
 ----------------------
@@ -547,8 +556,13 @@ Code  Error                     Class      Contains
 15    other message dropped     non-fatal  no
 ====  ========================  =========  ========
 
-A transmit stall is work waiting on the port with no TLP granted for
-``STALL_TIMEOUT`` microseconds. The first error logged after the log is
+A transmit stall is raised when one of the port's three transmit sources
+(posted, non-posted, completion) has work waiting and has had no TLP granted
+for ``STALL_TIMEOUT`` microseconds. Each source has its own timer, restarted
+only by a grant to that source, so a port whose non-posted credits stop is
+contained even while posted writes flow. The completion timeout of a request
+counts from its transmission, so a request that never leaves is caught by the
+stall timer of the non-posted source. The first error logged after the log is
 cleared captures its type and, where a TLP caused it, the TLP's four header
 DWs. The log holds until software clears it. ``err_irq`` is high while any
 port has a status bit set whose ``ERR_IRQ_EN`` bit is set.
@@ -558,7 +572,10 @@ Containment
 
 On a trigger the port enters containment. From the fourth cycle after the
 trigger no TLP starts on the port's transmit stream, and a TLP in progress is
-ended by its next beat, which carries ``tx_eop`` and ``tx_nullify``. The
+ended by its next beat, which carries ``tx_eop`` and ``tx_nullify``. A beat
+that is waiting for ``tx_ready`` at that point has ``tx_eop`` and
+``tx_nullify`` raised in place, so no complete TLP leaves after the bound
+however long ``tx_ready`` stays low. The
 port's buffered writes, its NP queue and its completion buffer are
 discarded. Every outstanding tag fails at once and every AXI transaction of
 the port is answered exactly once with the error response. New AXI requests
@@ -688,12 +705,13 @@ expires in the same cycle                       commit; the byte is sent once,
                                                 either in that line or in a new
                                                 one
 B of two ports for one ID                       AW order
-DMA completion against a write held for         completion may pass; a barrier
-combining                                       before the device's read orders
-                                                the write first
+DMA completion against a write held for         the write is sent first
+combining
 completion and its timeout in the same cycle    the completion is applied first
 inbound posted write and a later MSI-X or       the MSI-X or read data waits for
 MMIO read completion                            the write's BRESP
+MSI-X write and a later MMIO read completion    the read data and the DMA read
+or DMA read                                     wait until the MSI-X is accepted
 containment trigger during a TLP                the TLP ends with tx_nullify by
                                                 the fourth cycle
 ==============================================  ================================
@@ -703,6 +721,11 @@ Conditions of use
 
 - The data link layer returns non-posted receive credits only on
   ``rx_np_release`` and advertises infinite completion credits.
+- The fabric behind each DMA master makes writes of one AXI ID visible to
+  every observer in the order in which they were issued (the AXI
+  Ordered_Write_Observation property), because BRESPs alone do not order the
+  visibility of writes to different addresses.
+- The data link layer samples ``tx_eop`` and ``tx_nullify`` at the handshake.
 - Windows of all ports do not overlap, and every base is aligned as stated.
 - Registers of a window are changed only while no request to that window is
   in flight.

@@ -33,7 +33,6 @@ module odr_mmio_checker
     input logic                 bready,
     input logic                 arvalid,
     input logic                 arready,
-    input logic                 rvalid,
 
     // Beats to the port buffers
     input logic     [NUM_PORTS-1:0] wr_valid,
@@ -266,7 +265,7 @@ module odr_mmio_checker
 
   // Read channels stay idle
   a_mmio_read_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !arready && !rvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) !arready)
   else $error("read channel active");
   c_mmio_read_idle :
   cover property (@(posedge clk) disable iff (!rst_n) arvalid);
@@ -297,7 +296,6 @@ bind odr_mmio odr_mmio_checker #(
     .bready  (host.bready),
     .arvalid (host.arvalid),
     .arready (host.arready),
-    .rvalid  (host.rvalid),
     .wr_valid(wr_valid),
     .wr_ready(wr_ready),
     .wr_beat (wr_beat),

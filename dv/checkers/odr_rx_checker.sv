@@ -311,9 +311,9 @@ bind odr_rx odr_rx_checker u_rx_checker (
     .arvalid      (dma.arvalid),
     .rx_np_release(rx_np_release),
     .parse_take   (u_parse.take),
-    .malformed_old(err.malformed_old),
-    .malformed_new(err.malformed_new),
-    .poisoned     (err.poisoned),
+    .malformed_old(rx_err.malformed_old),
+    .malformed_new(rx_err.malformed_new),
+    .poisoned     (rx_err.poisoned),
     .old_go       (u_dma.old_go),
     .write_open   (u_dma.write_open),
     .write_filled (u_dma.write_filled)

@@ -75,4 +75,18 @@ interface odr_axi_if #(
       input rready
   );
 
+  // Host slave without the R channel, which the read return drives
+  modport slave_wa(
+      input awid, awaddr, awlen, awsize, awburst, awcache, awvalid,
+      output awready,
+      input wdata, wstrb, wlast, wvalid,
+      output wready,
+      output bid, bresp, bvalid,
+      input bready,
+      input arid, araddr, arlen, arsize, arburst, arcache, arvalid,
+      output arready
+  );
+
+  modport slave_r(output rid, rdata, rresp, rlast, rvalid, input rready);
+
 endinterface

@@ -17,20 +17,21 @@ interface odr_wr_if;
   logic                   db_full;
   logic [DB_IDX_W-1:0]    db_index;
   logic                   barrier_done;
+  logic                   barrier_fail;
 
   modport src(
       output valid, addr, data, strb, first, last, combine, barrier, db_touch, db_full, db_index,
-      input ready, barrier_done
+      input ready, barrier_done, barrier_fail
   );
 
   modport snk(
       input valid, addr, data, strb, first, last, combine, barrier, db_touch, db_full, db_index,
-      output ready, barrier_done
+      output ready, barrier_done, barrier_fail
   );
 
   modport mon(
       input valid, ready, addr, data, strb, first, last, combine, barrier, db_touch, db_full,
-      input db_index, barrier_done
+      input db_index, barrier_done, barrier_fail
   );
 
 endinterface

@@ -9,8 +9,10 @@ module odr_mmio
 ) (
     input logic            clk,
     input logic            rst_n,
-          odr_axi_if.slave host,
+          odr_axi_if.slave_wa host,
           odr_wr_if.src    wr      [NUM_PORTS],
+          odr_np_if.src    np      [NUM_PORTS],
+          odr_rdord_if.src rdord,
     input port_cfg_t       port_cfg[NUM_PORTS],
     input glb_cfg_t        glb_cfg
 );
@@ -199,16 +201,30 @@ module odr_mmio
     host.arsize,
     host.arburst,
     host.arcache,
-    host.arvalid,
-    host.rready
+    host.arvalid
   };
 
-  // Tie off the read channels
+  // PLACEHOLDER read path
   assign host.arready = 1'b0;
-  assign host.rvalid = 1'b0;
-  assign host.rid = '0;
-  assign host.rdata = '0;
-  assign host.rresp = AXI_OKAY;
-  assign host.rlast = 1'b0;
+  assign rdord.valid = 1'b0;
+  assign rdord.id = '0;
+  assign rdord.local_resp = 1'b0;
+  assign rdord.port = '0;
+  assign rdord.len = '0;
+  assign rdord.resp = '0;
+  assign rdord.ones = 1'b0;
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_np
+    assign np[p].valid = 1'b0;
+    assign np[p].kind = NP_MRD;
+    assign np[p].addr = '0;
+    assign np[p].bdf = '0;
+    assign np[p].len = '0;
+    assign np[p].first_be = '0;
+    assign np[p].last_be = '0;
+    assign np[p].wdata = '0;
+    assign np[p].id = '0;
+    assign np[p].b_slot = '0;
+    assign np[p].shape = '0;
+  end
 
 endmodule

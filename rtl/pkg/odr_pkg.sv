@@ -34,6 +34,40 @@ package odr_pkg;
   localparam int DMA_WR_OUTSTANDING = 16;
   localparam int DMA_RD_OUTSTANDING = 64;
 
+  // Host read and configuration requests
+  localparam int NP_LEN_W = 7;
+  localparam int HOST_B_SLOT_W = 2;
+  localparam int UP_FENCE_W = 16;
+
+  typedef enum logic [1:0] {
+    NP_MRD   = 2'd0,
+    NP_CFGRD = 2'd1,
+    NP_CFGWR = 2'd2
+  } np_kind_e;
+
+  // How one read segment maps onto R beats: the byte address of its first beat within the
+  // 256-byte block, the AXI size, the beat count minus one, and whether it ends the read
+  typedef struct packed {
+    logic [7:0] addr;
+    logic [2:0] size;
+    logic [7:0] beats_m1;
+    logic       rlast;
+  } rd_shape_t;
+
+  // Received completion header fields
+  typedef struct packed {
+    logic [15:0] completer_id;
+    logic [2:0]  status;
+    logic        bcm;
+    logic [11:0] byte_count;
+    logic [15:0] requester_id;
+    logic [7:0]  tag;
+    logic [6:0]  lower_addr;
+    logic [9:0]  length;
+    logic        has_data;
+    logic        poisoned;
+  } cpl_hdr_t;
+
   // Flow-control credit fields
   localparam int FC_HDR_W = 8;
   localparam int FC_DATA_W = 12;
@@ -217,14 +251,41 @@ package odr_pkg;
     logic [FC_DATA_W-1:0] data_used;
   } credit_stat_t;
 
+  // Containment and error controls of one port from the register file, pulses except the
+  // class and trigger masks
+  typedef struct packed {
+    logic                 sw_trigger;
+    logic                 arm;
+    logic                 release_req;
+    logic                 log_clear;
+    logic [ERR_TYPES-1:0] err_clear;
+    logic [ERR_TYPES-1:0] err_class;
+    logic [ERR_TYPES-1:0] err_trigger;
+  } port_ctl_t;
+
+  // First-error log
+  typedef struct packed {
+    logic             valid;
+    logic             has_hdr;
+    err_type_e        code;
+    logic [3:0][31:0] hdr;
+  } err_log_t;
+
   // Status of one port for the register file
   typedef struct packed {
-    wcb_evt_t     wcb_evt;
-    tx_evt_t      tx_evt;
-    credit_stat_t credit_p;
-    credit_stat_t credit_np;
-    credit_stat_t credit_cpl;
-    logic         link_up;
+    wcb_evt_t             wcb_evt;
+    tx_evt_t              tx_evt;
+    credit_stat_t         credit_p;
+    credit_stat_t         credit_np;
+    credit_stat_t         credit_cpl;
+    logic                 link_up;
+    logic [ERR_TYPES-1:0] err_evt;
+    logic [ERR_TYPES-1:0] err_status;
+    err_log_t             err_log;
+    logic                 contained;
+    logic                 drained;
+    logic                 armed;
+    logic [TAG_IDX_W:0]   tags_used;
   } port_stat_t;
 
 endpackage

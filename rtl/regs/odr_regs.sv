@@ -10,6 +10,7 @@ module odr_regs
     input  logic            rst_n,
            odr_apb_if.slave apb,
     output port_cfg_t       port_cfg [NUM_PORTS],
+    output port_ctl_t       port_ctl [NUM_PORTS],
     output glb_cfg_t        glb_cfg,
     input  port_stat_t      port_stat[NUM_PORTS],
     output logic            err_irq
@@ -218,6 +219,9 @@ module odr_regs
         .cfg        (port_cfg[p]),
         .irq_pending(irq_pending[p])
     );
+
+    // PLACEHOLDER containment controls
+    assign port_ctl[p] = '0;
   end
 
   // Register the error interrupt

@@ -12,9 +12,15 @@ module odr_rx
     input  port_cfg_t        cfg,
     input  glb_cfg_t         glb_cfg,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic             link_up,
            odr_tlp_if.snk    rx,
            odr_axi_if.master dma,
-    output logic             rx_np_release
+    output logic             rx_np_release,
+           odr_cplin_if.src  cplin,
+           odr_tlp_if.src    cpl_tlp,
+           odr_msi_if.src    msi,
+           odr_ctl_if.rx     ctl,
+           odr_err_if.src    err
 );
 
   localparam int IN_W = DATA_W + 3 + DW_IDX_W;
@@ -33,7 +39,7 @@ module odr_rx
 
   // Error events have no consumer until the error unit is connected.
   // verilator lint_off UNUSEDSIGNAL
-  rx_err_t                 err;
+  rx_err_t                 rx_err;
   // verilator lint_on UNUSEDSIGNAL
 
   // Receive register
@@ -71,9 +77,9 @@ module odr_rx
       .out_ready        (parsed_ready),
       .out_beat         (parsed_beat),
       .np_release       (rx_np_release),
-      .err_malformed_old(err.malformed_old),
-      .err_malformed_new(err.malformed_new),
-      .err_poisoned     (err.poisoned)
+      .err_malformed_old(rx_err.malformed_old),
+      .err_malformed_new(rx_err.malformed_new),
+      .err_poisoned     (rx_err.poisoned)
   );
 
   // DMA write engine
@@ -84,7 +90,37 @@ module odr_rx
       .in_ready    (parsed_ready),
       .in_beat     (parsed_beat),
       .dma         (dma),
-      .err_axi_resp(err.axi_resp)
+      .err_axi_resp(rx_err.axi_resp)
   );
+
+  // PLACEHOLDER completions, CplD formation, MSI-X, containment and error report
+  logic unused_new;
+  assign unused_new = ^{link_up, cplin.ready, cpl_tlp.ready, msi.ready, ctl.contained,
+                        ctl.release_pulse};
+  assign cplin.valid = 1'b0;
+  assign cplin.sop = 1'b0;
+  assign cplin.eop = 1'b0;
+  assign cplin.hdr = '0;
+  assign cplin.raw = '0;
+  assign cplin.data = '0;
+  assign cplin.dw_en = '0;
+  assign cplin.wr_fence = '0;
+  assign cplin.msi_fence = '0;
+  assign cplin.bresp_count = '0;
+  assign cplin.msi_count = '0;
+  assign cpl_tlp.valid = 1'b0;
+  assign cpl_tlp.data = '0;
+  assign cpl_tlp.sop = 1'b0;
+  assign cpl_tlp.sop_pos = 1'b0;
+  assign cpl_tlp.eop = 1'b0;
+  assign cpl_tlp.eop_dw = '0;
+  assign cpl_tlp.nullify = 1'b0;
+  assign msi.valid = 1'b0;
+  assign msi.addr = '0;
+  assign msi.data = '0;
+  assign ctl.rx_idle = 1'b1;
+  assign err.evt = '0;
+  assign err.hdr_valid = 1'b0;
+  assign err.hdr = '0;
 
 endmodule

@@ -60,10 +60,7 @@ module odr_top
 
     // Interrupts
     output logic              msi_valid,
-    // The interrupt-message arbiter that takes this is not built yet
-    // verilator lint_off UNUSEDSIGNAL
     input  logic              msi_ready,
-    // verilator lint_on UNUSEDSIGNAL
     output logic [PORT_W-1:0] msi_port,
     output logic [ADDR_W-1:0] msi_addr,
     output logic [      31:0] msi_data,
@@ -135,8 +132,10 @@ module odr_top
   localparam int SEQ_W = $clog2(WCB_LINES) + 2;
 
   port_cfg_t  port_cfg [NUM_PORTS];
+  port_ctl_t  port_ctl [NUM_PORTS];
   port_stat_t port_stat[NUM_PORTS];
   glb_cfg_t   glb_cfg;
+  logic       tick_us;
 
   odr_axi_if #(
       .ID_W  (AXI_ID_W),
@@ -146,6 +145,10 @@ module odr_top
 
   odr_apb_if apb_if ();
   odr_wr_if wr_if[NUM_PORTS] ();
+  odr_np_if np_if[NUM_PORTS] ();
+  odr_rd_if rd_if[NUM_PORTS] ();
+  odr_msi_if msi_if[NUM_PORTS] ();
+  odr_rdord_if #(.PORT_W(PORT_W)) rdord_if ();
 
   // Host slave
   assign host_if.awid    = s_axi_awid;
@@ -191,11 +194,13 @@ module odr_top
   assign apb_pready      = apb_if.pready;
   assign apb_pslverr     = apb_if.pslverr;
 
-  // Interrupt messages are not produced by this release
-  assign msi_valid       = 1'b0;
-  assign msi_port        = '0;
-  assign msi_addr        = '0;
-  assign msi_data        = '0;
+  // Microsecond tick for timeouts
+  odr_tick u_tick (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .prescale(glb_cfg.tick_prescale),
+      .tick    (tick_us)
+  );
 
   odr_mmio #(
       .NUM_PORTS(NUM_PORTS)
@@ -204,8 +209,34 @@ module odr_top
       .rst_n   (rst_n),
       .host    (host_if),
       .wr      (wr_if),
+      .np      (np_if),
+      .rdord   (rdord_if),
       .port_cfg(port_cfg),
       .glb_cfg (glb_cfg)
+  );
+
+  odr_rdret #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_rdret (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .glb_cfg(glb_cfg),
+      .host   (host_if),
+      .rdord  (rdord_if),
+      .rd     (rd_if)
+  );
+
+  odr_irq #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_irq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .msi      (msi_if),
+      .msi_valid(msi_valid),
+      .msi_ready(msi_ready),
+      .msi_port (msi_port),
+      .msi_addr (msi_addr),
+      .msi_data (msi_data)
   );
 
   odr_regs #(
@@ -216,6 +247,7 @@ module odr_top
       .rst_n    (rst_n),
       .apb      (apb_if),
       .port_cfg (port_cfg),
+      .port_ctl (port_ctl),
       .glb_cfg  (glb_cfg),
       .port_stat(port_stat),
       .err_irq  (err_irq)
@@ -300,14 +332,19 @@ module odr_top
         .rst_n        (rst_n),
         .cfg          (port_cfg[p]),
         .glb_cfg      (glb_cfg),
+        .ctl          (port_ctl[p]),
         .stat         (port_stat[p]),
+        .tick_us      (tick_us),
         .wr           (wr_if[p]),
+        .np           (np_if[p]),
+        .rd           (rd_if[p]),
         .rx           (rx_if),
         .tx           (tx_if),
         .fc           (fc_if),
         .link_up      (link_up[p]),
         .dma          (dma_if),
-        .rx_np_release(rx_np_release[p])
+        .rx_np_release(rx_np_release[p]),
+        .msi          (msi_if[p])
     );
   end
 

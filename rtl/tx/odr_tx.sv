@@ -3,17 +3,26 @@
 module odr_tx
   import odr_pkg::*;
   import odr_tx_pkg::*;
-(
+#(
+    parameter int SEQ_W = 5
+) (
     input  logic           clk,
     input  logic           rst_n,
     // Only the requester ID and Max Payload Size are read here
     // verilator lint_off UNUSEDSIGNAL
     input  port_cfg_t      cfg,
     // verilator lint_on UNUSEDSIGNAL
+    input  glb_cfg_t       glb_cfg,
+    input  logic           tick_us,
     input  logic           link_up,
            odr_line_if.snk line,
+           odr_seq_if.tx   seq,
+           odr_npreq_if.snk np,
+           odr_tlp_if.snk  cpl,
            odr_fc_if.snk   fc,
            odr_tlp_if.src  tx,
+           odr_ctl_if.tx   ctl,
+           odr_err_if.src  err,
     output tx_evt_t        evt,
     output credit_stat_t   credit_p,
     output credit_stat_t   credit_np,
@@ -203,6 +212,23 @@ module odr_tx
       .done      (line.done),
       .evt       (evt)
   );
+
+  // PLACEHOLDER non-posted and completion sources, containment and stall
+  logic unused_new;
+  assign unused_new = ^{glb_cfg, tick_us, seq.tail, seq.commit, seq.sent, np.valid, np.kind,
+                        np.addr, np.bdf, np.len, np.first_be, np.last_be, np.wdata, np.tag,
+                        np.stamp, cpl.valid, cpl.data, cpl.sop, cpl.sop_pos, cpl.eop,
+                        cpl.eop_dw, cpl.nullify, ctl.contained, ctl.tx_block,
+                        ctl.release_pulse};
+  assign seq.flush_cpl = 1'b0;
+  assign np.ready = 1'b0;
+  assign np.sent_valid = 1'b0;
+  assign np.sent_tag = '0;
+  assign cpl.ready = 1'b0;
+  assign ctl.tx_idle = 1'b1;
+  assign err.evt = '0;
+  assign err.hdr_valid = 1'b0;
+  assign err.hdr = '0;
 
   // Every TLP starts at DW0 and nothing is nullified
   assign tx.sop_pos = 1'b0;

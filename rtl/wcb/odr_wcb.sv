@@ -17,6 +17,7 @@ module odr_wcb
     odr_wr_if.snk    wr,
     odr_line_if.src  line,
     odr_seq_if.src   seq,
+    odr_ctl_if.wcb   ctl,
     output wcb_evt_t evt
 );
 
@@ -705,6 +706,12 @@ module odr_wcb
   assign wr.barrier_done = barrier_done_q;
 
   // Export sequence counters
+  // PLACEHOLDER flush, containment and barrier failure
+  logic unused_new;
+  assign unused_new = ^{seq.flush_np, seq.flush_cpl, ctl.contained, ctl.release_pulse};
+  assign ctl.wcb_idle = 1'b1;
+  assign wr.barrier_fail = 1'b0;
+
   assign seq.tail = tail_q;
   assign seq.commit = commit_q;
   assign seq.sent = sent_q;

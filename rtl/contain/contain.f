@@ -1,0 +1,1 @@
+odr_contain.sv

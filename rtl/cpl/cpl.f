@@ -1,0 +1,2 @@
+odr_cpl.sv
+odr_rdret.sv

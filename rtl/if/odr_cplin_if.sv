@@ -1,0 +1,45 @@
+// Received completions from the inbound path to the completion tracker
+
+interface odr_cplin_if;
+
+  import odr_pkg::*;
+
+  logic                  valid;
+  logic                  ready;
+  logic                  sop;
+  logic                  eop;
+  cpl_hdr_t              hdr;
+  logic [3:0][31:0]      raw;
+  logic [DATA_W-1:0]     data;
+  logic [DW_PER_BEAT-1:0] dw_en;
+  logic [UP_FENCE_W-1:0] wr_fence;
+  logic [UP_FENCE_W-1:0] msi_fence;
+
+  // Upstream fence counters, free running
+  logic [UP_FENCE_W-1:0] bresp_count;
+  logic [UP_FENCE_W-1:0] msi_count;
+
+  // hdr, raw and the two fences are valid on the sop beat. Payload DW n of the completion
+  // is on lane (lower_addr[4:2] + n) mod 8, so beat k covers the 32-byte block at
+  // (lower_addr & ~31) + 32 k, and dw_en marks the lanes that carry payload. A completion
+  // without data is one beat with dw_en clear. The completion may be released to the host
+  // once bresp_count has reached wr_fence and msi_count has reached msi_fence.
+
+  modport src(
+      output valid, sop, eop, hdr, raw, data, dw_en, wr_fence, msi_fence, bresp_count,
+      output msi_count,
+      input ready
+  );
+
+  modport snk(
+      input valid, sop, eop, hdr, raw, data, dw_en, wr_fence, msi_fence, bresp_count,
+      input msi_count,
+      output ready
+  );
+
+  modport mon(
+      input valid, ready, sop, eop, hdr, raw, data, dw_en, wr_fence, msi_fence, bresp_count,
+      input msi_count
+  );
+
+endinterface
