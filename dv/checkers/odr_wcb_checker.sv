@@ -44,6 +44,9 @@ module odr_wcb_checker
     input logic                     slot_room,
     input logic                     commit_oldest,
     input logic                     line_open,
+    input logic                     line_merge,
+    input logic                     beat_opens,
+    input logic                     open_valid,
     input logic                     desc_push,
     input logic                     bypass,
     input logic                     store_read,
@@ -53,6 +56,14 @@ module odr_wcb_checker
     input logic [BARRIER_CNT_W-1:0] armed_count,
     input logic                     desc_more,
     input logic                     barrier_done,
+    input logic                     barrier_fail,
+
+    // Flush and containment
+    input logic flush,
+    input logic seal_hold,
+    input logic contained,
+    input logic release_pulse,
+    input logic wcb_idle,
 
     // Deadlines
     input logic [TIME_W-1:0] now,
@@ -67,6 +78,7 @@ module odr_wcb_checker
 
     // Supersede
     input logic                   beat_valid,
+    input logic                   beat_first,
     input logic [LINE_ADDR_W-1:0] beat_line,
     input logic [ LINE_BYTES-1:0] beat_be,
     input logic                   beat_full,
@@ -82,6 +94,11 @@ module odr_wcb_checker
   localparam int RELEASE_W = $clog2(HOLD_SLACK + 1);
 
   logic [     SEQ_W-1:0] occupancy;
+  logic [     SEQ_W-1:0] held_lines;
+  logic                  flush_wait_q;
+  logic [     SEQ_W-1:0] flush_stamp_q;
+  logic [           2:0] flush_age_q;
+  logic                  flush_covered;
   logic [     SEQ_W-1:0] commit_offset;
   logic [     SEQ_W-1:0] desc_offset;
   logic [     SEQ_W-1:0] data_offset;
@@ -92,6 +109,8 @@ module odr_wcb_checker
   logic [   COUNT_W-1:0] done_behind;
   logic [ WCB_LINES-1:0] overdue;
   logic [ WCB_LINES-1:0] arriving;
+  logic [     SEQ_W-1:0] first_seq_q;
+  logic [     SEQ_W-1:0] last_commit_q;
   logic [ RELEASE_W-1:0] release_q            [WCB_LINES];
   logic [     SEQ_W-1:0] floor_offset;
   logic [     SEQ_W-1:0] target_offset;
@@ -121,7 +140,7 @@ module odr_wcb_checker
 
   // Remember stalled handshakes
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || release_pulse) begin
       wr_stalled_q   <= 1'b0;
       desc_stalled_q <= 1'b0;
       data_stalled_q <= 1'b0;
@@ -137,14 +156,16 @@ module odr_wcb_checker
     data_q         <= data;
   end
 
-  assign occupancy     = tail - sent;
-  assign commit_offset = commit - sent;
-  assign desc_offset   = desc_seq - sent;
-  assign data_offset   = data_seq - sent;
+  // Measure the ring from the data pointer, which frees slots
+  assign occupancy     = tail - data_seq;
+  assign held_lines    = tail - sent;
+  assign commit_offset = commit - data_seq;
+  assign desc_offset   = desc_seq - data_seq;
+  assign data_offset   = '0;
 
-  // Count descriptors copied out and data taken
+  // Count descriptors copied out and data taken, restarting with containment
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || contained || release_pulse) begin
       desc_count_q <= '0;
       data_count_q <= '0;
       done_count_q <= '0;
@@ -158,8 +179,8 @@ module odr_wcb_checker
   assign desc_ahead = desc_count_q - data_count_q;
 
   // Place the floor and the supersede target in the ring
-  assign floor_offset = floor_seq - sent;
-  assign target_offset = target - sent;
+  assign floor_offset = floor_seq - data_seq;
+  assign target_offset = target - data_seq;
   assign target_commit_offset = target - commit;
   assign target_slot = target[IDX_W-1:0];
 
@@ -167,7 +188,7 @@ module odr_wcb_checker
   always_comb begin
     for (int slot = 0; slot < WCB_LINES; slot++) begin
       logic [IDX_W-1:0] offset;
-      offset = IDX_W'(slot) - sent[IDX_W-1:0];
+      offset = IDX_W'(slot) - data_seq[IDX_W-1:0];
       committed[slot] = SEQ_W'(offset) < commit_offset;
       held[slot] = SEQ_W'(offset) < occupancy;
       be_changed[slot] = line_be[slot] != be_q[slot];
@@ -196,7 +217,7 @@ module odr_wcb_checker
   always_comb begin
     for (int entry = 0; entry < DB_MAX; entry++) begin
       logic [SEQ_W-1:0] offset;
-      offset = table_seq[entry] - sent;
+      offset = table_seq[entry] - data_seq;
       table_stale[entry] = table_valid[entry] && (offset >= occupancy);
     end
   end
@@ -211,6 +232,20 @@ module odr_wcb_checker
     end
   end
   assign done_behind = data_count_q - done_count_q;
+
+  // Keep the last commit pointer
+  always_ff @(posedge clk) begin
+    last_commit_q <= commit;
+  end
+
+  // Note the line of each first beat
+  always_ff @(posedge clk) begin
+    if (line_open && beat_first) begin
+      first_seq_q <= tail;
+    end else if (line_merge && beat_first) begin
+      first_seq_q <= tail - 1'b1;
+    end
+  end
 
   // Mark lines held for a write still arriving
   always_comb begin
@@ -255,18 +290,18 @@ module odr_wcb_checker
   c_wcb_wr_stable :
   cover property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready);
 
-  // Hold descriptors until taken
+  // Hold descriptors until taken, except where containment withdraws them
   a_wcb_desc_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_stalled_q |-> desc_valid && (desc_payload == desc_payload_q))
+      desc_stalled_q && !contained |-> desc_valid && (desc_payload == desc_payload_q))
   else $error("odr_wcb: descriptor changed while stalled");
   c_wcb_desc_stable :
   cover property (@(posedge clk) disable iff (!rst_n) desc_valid && !desc_ready);
 
-  // Hold line data until taken
+  // Hold line data until taken, except where containment withdraws it
   a_wcb_data_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      data_stalled_q |-> data_valid && (data == data_q))
+      data_stalled_q && !contained |-> data_valid && (data == data_q))
   else $error("odr_wcb: line data changed while stalled");
   c_wcb_data_stable :
   cover property (@(posedge clk) disable iff (!rst_n) data_valid && !data_ready);
@@ -278,25 +313,25 @@ module odr_wcb_checker
   c_wcb_occupancy :
   cover property (@(posedge clk) disable iff (!rst_n) occupancy == SEQ_W'(WCB_LINES));
 
-  // Keep commit between sent and tail
+  // Keep commit between the data pointer and tail
   a_wcb_commit_range :
   assert property (@(posedge clk) disable iff (!rst_n) commit_offset <= occupancy)
-  else $error("odr_wcb: commit %0d outside sent %0d and tail %0d", commit, sent, tail);
+  else $error("odr_wcb: commit %0d outside data %0d and tail %0d", commit, data_seq, tail);
   c_wcb_commit_range :
   cover property (@(posedge clk) disable iff (!rst_n)
       (commit_offset != '0) && (commit_offset != occupancy));
 
-  // Keep data behind descriptors and descriptors behind commit
+  // Keep sent behind data, data behind descriptors and descriptors behind commit
   a_wcb_pointer_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (data_offset <= desc_offset) && (desc_offset <= commit_offset))
+      (held_lines >= occupancy) && (desc_offset <= commit_offset))
   else
     $error(
         "odr_wcb: data %0d, descriptor %0d and commit %0d out of order", data_seq, desc_seq, commit
     );
   c_wcb_pointer_order :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (data_offset != desc_offset) && (desc_offset != commit_offset));
+      (held_lines != occupancy) && (desc_offset != '0) && (desc_offset != commit_offset));
 
   // Offer descriptors of committed lines only
   a_wcb_desc_committed :
@@ -324,8 +359,8 @@ module odr_wcb_checker
   // Every line whose descriptor was copied out and whose data is not yet taken still holds a
   // slot.
   a_wcb_desc_data_count :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_ahead <= COUNT_W'(occupancy))
-  else $error("odr_wcb: %0d descriptors ahead of data with %0d lines held", desc_ahead, occupancy);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_ahead <= COUNT_W'(held_lines))
+  else $error("odr_wcb: %0d descriptors ahead of data with %0d lines held", desc_ahead, held_lines);
   c_wcb_desc_data_count :
   cover property (@(posedge clk) disable iff (!rst_n) desc_ahead >= COUNT_W'(2));
 
@@ -344,9 +379,10 @@ module odr_wcb_checker
   c_wcb_ring_commit :
   cover property (@(posedge clk) disable iff (!rst_n) commit_oldest && (commit != sent));
 
-  // Accept a beat only with a slot kept for it
+  // Accept a beat only with a slot kept for it or a merge predicted
   a_wcb_accept_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_ready |-> slot_room)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && wr_ready && !contained |-> slot_room)
   else $error("odr_wcb: beat accepted without a free slot");
   c_wcb_accept_room :
   cover property (@(posedge clk) disable iff (!rst_n) wr_valid && !slot_room);
@@ -380,6 +416,24 @@ module odr_wcb_checker
   else $error("odr_wcb: uncommitted lines %b past their deadline", overdue);
   c_wcb_hold_bound :
   cover property (@(posedge clk) disable iff (!rst_n) commit != $past(commit) && !line_open);
+
+  // Hold every line of a write still arriving
+  // The start may follow the commit pointer once a flush has committed the first line.
+  a_wcb_write_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_open |-> ((write_start - commit) <= (tail - commit)) &&
+      ((write_start == first_seq_q) || (write_start == commit)))
+  else $error("odr_wcb: write held from line %0d, first beat in %0d", write_start, first_seq_q);
+  c_wcb_write_start :
+  cover property (@(posedge clk) disable iff (!rst_n) write_open && (first_seq_q != tail));
+
+  // Move commit only towards the tail
+  a_wcb_commit_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (commit - last_commit_q) <= (tail - last_commit_q))
+  else $error("odr_wcb: commit moved from %0d to %0d with tail %0d", last_commit_q, commit, tail);
+  c_wcb_commit_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) (commit - last_commit_q) > SEQ_W'(1));
 
   // Classify full-cover beats consistently
   a_wcb_full_cover :
@@ -460,6 +514,85 @@ module odr_wcb_checker
   c_wcb_table_live :
   cover property (@(posedge clk) disable iff (!rst_n) (table_valid != '0) && (occupancy == '0));
 
+  // Open a line only for a beat counted as opening one at its handshake
+  // A beat counted as opening may still merge, which only leaves its slot unused.
+  a_wcb_merge_predicted :
+  assert property (@(posedge clk) disable iff (!rst_n) line_open |-> beat_opens)
+  else $error("odr_wcb: beat predicted to merge opened a line");
+  c_wcb_merge_predicted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      line_merge && (occupancy == SEQ_W'(WCB_LINES)));
+
+  // Track the oldest flush until commit reaches its stamp
+  assign flush_covered = (tail - commit) <= (tail - flush_stamp_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || contained || release_pulse) begin
+      flush_wait_q <= 1'b0;
+      flush_age_q  <= '0;
+    end else if (flush_wait_q && !flush_covered) begin
+      flush_age_q <= flush_age_q + 1'b1;
+    end else if (flush) begin
+      flush_wait_q  <= 1'b1;
+      flush_stamp_q <= tail;
+      flush_age_q   <= '0;
+    end else begin
+      flush_wait_q <= 1'b0;
+    end
+  end
+
+  // Commit every line opened before a flush, the open line included
+  a_wcb_flush_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_wait_q |-> flush_age_q < 3'd4)
+  else $error("odr_wcb: flush at tail %0d not committed, commit %0d", flush_stamp_q, commit);
+  c_wcb_flush_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) flush && open_valid && (tail != commit));
+
+  // Keep the open line uncommitted while a predicted merge is in flight
+  a_wcb_flush_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) seal_hold |=> commit != tail)
+  else $error("odr_wcb: open line %0d committed under a predicted merge", tail - 1'b1);
+  c_wcb_flush_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) seal_hold ##1 line_merge);
+
+  // Offer nothing while contained
+  a_wcb_contained_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      contained |-> !desc_valid && !data_valid && !desc_more && !line_open && !line_merge)
+  else $error("odr_wcb: line offered or placed while contained");
+  c_wcb_contained_quiet :
+  cover property (@(posedge clk) disable iff (!rst_n) contained && wr_valid);
+
+  // Take every beat while contained
+  a_wcb_contained_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) contained |-> wr_ready)
+  else $error("odr_wcb: write beat held while contained");
+  c_wcb_contained_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) contained && barrier_fail);
+
+  // Fail a barrier only with its done pulse
+  a_wcb_barrier_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) barrier_fail |-> barrier_done)
+  else $error("odr_wcb: barrier_fail without barrier_done");
+  c_wcb_barrier_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) barrier_fail);
+
+  // Restart the counters on release
+  a_wcb_release_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_pulse |=> (tail == '0) && (commit == '0) && (sent == '0) && (data_seq == '0))
+  else $error("odr_wcb: counters not cleared by release");
+  c_wcb_release_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) release_pulse && wcb_idle);
+
+  // Report idle only with nothing held
+  a_wcb_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wcb_idle |-> (tail == sent) && !desc_valid && !data_valid && !line_open && !line_merge)
+  else $error("odr_wcb: idle with lines held");
+  c_wcb_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) wcb_idle && !contained);
+
 endmodule
 
 bind odr_wcb odr_wcb_checker #(
@@ -492,10 +625,13 @@ bind odr_wcb odr_wcb_checker #(
     .commit(commit_q),
     .sent(sent_q),
     .desc_seq(desc_seq_q),
-    .data_seq(data_seq_q),
+    .data_seq(data_seq),
     .slot_room(slot_room),
     .commit_oldest(commit_oldest),
     .line_open(line_open),
+    .line_merge(line_merge),
+    .beat_opens(beat_opens),
+    .open_valid(open_valid),
     .desc_push(desc_push),
     .bypass(bypass),
     .store_read(store_read),
@@ -504,7 +640,13 @@ bind odr_wcb odr_wcb_checker #(
     .barrier_count(barrier_count),
     .armed_count(armed_count),
     .desc_more(line.desc_more),
-    .barrier_done(barrier_done_q),
+    .barrier_done(wr.barrier_done),
+    .barrier_fail(wr.barrier_fail),
+    .flush(flush),
+    .seal_hold(seal_hold),
+    .contained(ctl.contained),
+    .release_pulse(ctl.release_pulse),
+    .wcb_idle(ctl.wcb_idle),
     .now(now_q),
     .deadline(line_deadline),
     .write_open(write_open_q),
@@ -513,6 +655,7 @@ bind odr_wcb odr_wcb_checker #(
     .line_be(line_be),
     .line_live(line_live),
     .beat_valid(beat_valid),
+    .beat_first(beat_first),
     .beat_line(beat_line),
     .beat_be(beat_be),
     .beat_full(beat_full),

@@ -25,18 +25,14 @@ module odr_wcb
   localparam int TIME_W = 17;
   localparam int BARRIER_DEPTH = 4;
   localparam int BARRIER_CNT_W = $clog2(BARRIER_DEPTH + 1);
-  localparam int DATA_DEPTH = 2;
-  localparam int DATA_CNT_W = $clog2(DATA_DEPTH + 1);
   localparam int DESC_W = LINE_ADDR_W + LINE_BYTES + 1;
-  localparam int LINE_CNT_W = 10;
-  localparam int ENTRY_W = SEQ_W + LINE_W;
+  localparam int DESC_DEPTH = 2;
   localparam bit USE_RAM = WCB_LINES > 8;
-  localparam int COMMIT_AHEAD = 2;
+  localparam int COMMIT_AHEAD = 1;
   localparam logic [SEQ_W-1:0] RING_SIZE = SEQ_W'(WCB_LINES);
 
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [IDX_W-1:0] slot_t;
-  typedef logic [LINE_CNT_W-1:0] count_t;
 
   // Cycle count for deadlines
   logic [TIME_W-1:0] now_q;
@@ -50,6 +46,7 @@ module odr_wcb
   logic check_first;
   logic check_last;
   logic check_combinable;
+  logic check_opens;
   logic check_barrier;
   logic check_db;
   logic check_full;
@@ -72,6 +69,9 @@ module odr_wcb
   logic beat_first;
   logic beat_last;
   logic beat_combinable;
+  // verilator lint_off UNUSEDSIGNAL
+  logic beat_opens;
+  // verilator lint_on UNUSEDSIGNAL
   logic beat_barrier;
   logic beat_db;
   logic beat_full;
@@ -83,9 +83,14 @@ module odr_wcb
   logic [LINE_BYTES-1:0] beat_be;
   logic beat_merge;
   logic accept;
+  logic wr_combinable;
+  logic wr_same_line;
+  logic youngest_open;
+  logic accept_merge;
   logic [1:0] lines_ahead;
   seq_t lines_needed;
   seq_t lines_short;
+  logic ring_pressure;
 
   // Supersede
   seq_t floor_q;
@@ -117,7 +122,7 @@ module odr_wcb
   seq_t sent_q;
   seq_t tail_next;
   seq_t commit_next;
-  seq_t sent_next;
+  seq_t data_seq;
   seq_t open_seq;
   seq_t occupancy;
   seq_t commit_offset;
@@ -133,11 +138,20 @@ module odr_wcb
   logic close_valid;
   logic commit_all;
   logic commit_oldest;
+  logic flush;
+  logic merge_inflight;
+  logic seal_q;
+  logic seal_want;
+  logic seal_hold;
+  logic close_committed;
+  logic expire_all;
   logic expire_apply;
   logic expire_valid;
   seq_t expire_seq;
   logic write_open_q;
   seq_t write_start_q;
+  seq_t write_start_next;
+  logic write_passed;
 
   // Line state
   logic [LINE_ADDR_W-1:0] line_addr[WCB_LINES];
@@ -158,85 +172,103 @@ module odr_wcb
   logic desc_in_ready;
   logic desc_push;
   logic desc_more_q;
+  logic desc_out_valid;
   logic [DESC_W-1:0] desc_out;
-  count_t desc_count_q;
-  count_t done_count_q;
+  logic [$clog2(DESC_DEPTH+1)-1:0] desc_count;
 
   // Data side
-  seq_t data_seq_q;
-  seq_t read_seq_q;
-  slot_t data_slot;
-  logic data_pending;
-  logic data_live;
-  logic data_at_open;
-  logic data_room;
-  logic data_skip;
+  logic data_out_valid;
+  logic data_idle;
+  logic data_step;
+
+  // Data steps, read by the checker only
+  // verilator lint_off UNUSEDSIGNAL
   logic bypass;
+  logic near_push;
+  logic near_pop;
   logic store_read;
   logic store_write;
   logic read_pending;
-  logic [LINE_W-1:0] store_data;
-  logic entry_valid;
-  logic entry_in_ready;
-  logic [ENTRY_W-1:0] entry_in;
-  logic [ENTRY_W-1:0] entry_out;
-  logic [DATA_CNT_W-1:0] entry_count;
-  logic data_pop;
-  logic data_idle;
-  seq_t pop_seq;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Barrier tracking
+  // Barriers and containment
   logic barrier_last;
   logic barrier_push;
   logic barrier_room;
   logic [BARRIER_CNT_W-1:0] barrier_count;
   logic [BARRIER_CNT_W-1:0] armed_count;
   logic [BARRIER_CNT_W:0] barrier_total;
-  logic barrier_wait;
-  logic barrier_issued;
-  seq_t barrier_seq;
-  seq_t barrier_distance;
-  logic barrier_armed;
-  logic barrier_pop;
-  count_t barrier_target;
-  count_t done_distance;
-  logic barrier_done_q;
+  logic barrier_idle;
+  logic drop;
+  logic ring_clear;
+  seq_t clear_seq;
+  logic place;
+
+  // Drop the ring in containment and restart it on release
+  // In containment the pointers are held at tail, so nothing is offered and any stamp taken
+  // before is reached at once. Release returns every counter to zero.
+  assign drop = ctl.contained;
+  assign ring_clear = ctl.contained || ctl.release_pulse;
+  assign clear_seq = ctl.release_pulse ? '0 : tail_q;
 
   // Count cycles
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || ctl.release_pulse) begin
       now_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
     end
   end
 
-  // Register the beat and read its doorbell entry
+  // Predict whether the beat merges
+  // The youngest line, once the beats ahead are placed, is the line of the last beat accepted,
+  // so its address is check_line. It stays open unless that beat ends a non-combinable write,
+  // because commits that would close it under a predicted merge are held back below. A beat
+  // predicted to merge always merges and needs no free slot. A beat counted as opening a line
+  // may still merge, which only leaves its slot unused.
+  assign wr_combinable = wr.combine && !wr.barrier && (cfg.hold_limit != '0);
+
+  always_comb begin
+    if (check_valid) begin
+      youngest_open = !(check_last && !check_combinable);
+    end else if (beat_valid) begin
+      youngest_open = !(beat_last && !beat_combinable);
+    end else begin
+      youngest_open = open_live;
+    end
+  end
+
+  assign wr_same_line = wr.addr[BEAT_ADDR_W-1:1] == check_line;
+  assign accept_merge = youngest_open && !seal_q && !drop && wr_same_line &&
+      (!wr.first || wr_combinable);
+
+  // Check for a free slot and barrier room
   // Beats are held at the port while the ring or the barrier queue could fill, so a beat in the
-  // update stage never waits and its deadline, counted from the handshake, keeps its bound. The
-  // beat in the check stage is counted as opening a line because it may still do so.
-  assign lines_ahead = 2'(line_open) + 2'(check_valid);
+  // update stage never waits and its deadline, counted from the handshake, keeps its bound.
+  assign lines_ahead = 2'(line_open) + 2'(check_valid && check_opens);
   assign lines_needed = occupancy + SEQ_W'(lines_ahead) + 1'b1;
-  assign slot_room = lines_needed <= RING_SIZE;
+  assign slot_room = accept_merge || (lines_needed <= RING_SIZE);
   assign barrier_total = (BARRIER_CNT_W + 1)'(barrier_count) + (BARRIER_CNT_W + 1)'(armed_count) +
       (BARRIER_CNT_W + 1)'(barrier_push) +
       (BARRIER_CNT_W + 1)'(check_valid && check_barrier && check_last);
   assign barrier_room = barrier_total < (BARRIER_CNT_W + 1)'(BARRIER_DEPTH);
-  assign wr.ready = slot_room && (barrier_room || !(wr.barrier && wr.last));
+  assign wr.ready = drop || (slot_room && (barrier_room || !(wr.barrier && wr.last)));
   assign accept = wr.valid && wr.ready;
 
+  // Register the beat and read its doorbell entry
   odr_wcb_doorbell #(
       .SEQ_W(SEQ_W)
   ) u_doorbell (
       .clk        (clk),
       .rst_n      (rst_n),
+      .clear      (ring_clear),
       .read_index (wr.db_index),
       .read_valid (table_read_valid),
       .read_seq   (table_read_seq),
       .write_en   (table_write),
       .write_index(beat_index),
       .write_seq  (place_seq),
-      .free_start (sent_q),
+      .free_start (data_seq),
       .free_count (free_count)
   );
 
@@ -258,12 +290,13 @@ module odr_wcb
       check_strb        <= wr.strb;
       check_first       <= wr.first;
       check_last        <= wr.last;
-      check_combinable  <= wr.combine && !wr.barrier && (cfg.hold_limit != '0);
+      check_combinable  <= wr_combinable;
+      check_opens       <= !accept_merge;
       check_barrier     <= wr.barrier;
       check_db          <= wr.db_touch;
       check_full        <= wr.db_full;
       check_index       <= wr.db_index;
-      check_same_line   <= wr.addr[BEAT_ADDR_W-1:1] == check_line;
+      check_same_line   <= wr_same_line;
       check_deadline    <= now_q + TIME_W'(cfg.hold_limit);
       check_entry_valid <= table_read_valid;
       check_entry_seq   <= table_read_seq;
@@ -288,6 +321,7 @@ module odr_wcb
       beat_first      <= check_first;
       beat_last       <= check_last;
       beat_combinable <= check_combinable;
+      beat_opens      <= check_opens;
       beat_barrier    <= check_barrier;
       beat_db         <= check_db;
       beat_full       <= check_full;
@@ -305,14 +339,15 @@ module odr_wcb
   assign open_seq = tail_q - 1'b1;
   assign open_slot = open_seq[IDX_W-1:0];
   assign tail_slot = tail_q[IDX_W-1:0];
-  assign occupancy = tail_q - sent_q;
+  assign occupancy = tail_q - data_seq;
   assign open_committed = open_valid && (commit_q == tail_q);
   assign open_live = open_valid && !open_committed;
   assign beat_merge = open_live && beat_same_line && (!beat_first || beat_combinable);
 
+  assign place = beat_valid && !drop;
   assign barrier_last = beat_barrier && beat_last;
-  assign line_open = beat_valid && !beat_merge;
-  assign line_merge = beat_valid && beat_merge;
+  assign line_open = place && !beat_merge;
+  assign line_merge = place && beat_merge;
   assign close_valid = open_valid && (open_committed || line_open);
   assign tail_next = tail_q + SEQ_W'(line_open);
   assign place_seq = beat_merge ? open_seq : tail_q;
@@ -325,7 +360,7 @@ module odr_wcb
   assign target_offset = beat_target - commit_q;
   assign floor_offset = floor_q - commit_q;
   assign uncommitted_count = tail_q - commit_q;
-  assign supersede = beat_valid && beat_candidate && (target_offset < uncommitted_count) &&
+  assign supersede = place && beat_candidate && (target_offset < uncommitted_count) &&
       (target_offset >= floor_offset) && !line_reached[target_slot];
 
   // Pass on the earlier deadline
@@ -337,8 +372,8 @@ module odr_wcb
   assign place_deadline = inherit ? victim_deadline : base_deadline;
 
   // Record full-cover writes and raise the floor
-  assign table_write = beat_valid && beat_full;
-  assign floor_raise = beat_valid && beat_db && !beat_full;
+  assign table_write = place && beat_full;
+  assign floor_raise = place && beat_db && !beat_full;
   assign floor_passed = (commit_next - commit_q) > floor_offset;
 
   always_comb begin
@@ -351,26 +386,44 @@ module odr_wcb
     end
   end
 
-  // Pick the furthest commit point
+  // Commit ahead for a beat that needs a slot
   // A beat held for a slot commits the oldest uncommitted line in each cycle until the
-  // committed lines cover the slots it lacks and COMMIT_AHEAD more. The extra lines keep the
-  // transmit side fed while earlier ones are freed, so the ring turns over at the transmit rate
-  // rather than at one commit-to-free round trip per line.
-  assign commit_all = beat_valid && beat_last && !beat_combinable;
+  // committed lines cover the slots it lacks and COMMIT_AHEAD more. The open line is left
+  // alone, because lines that are committed leave on their own and every merge into the open
+  // line needs no slot.
+  assign commit_all = place && beat_last && !beat_combinable;
+  assign ring_pressure = wr.valid && !accept_merge && !drop &&
+      ((lines_needed + SEQ_W'(COMMIT_AHEAD)) > RING_SIZE);
   assign lines_short = lines_needed + SEQ_W'(COMMIT_AHEAD) - RING_SIZE;
-  assign commit_oldest = wr.valid && ((lines_needed + SEQ_W'(COMMIT_AHEAD)) > RING_SIZE) &&
-      (commit_offset < lines_short) && (commit_q != tail_q);
-  assign commit_offset = commit_q - sent_q;
-  assign expire_offset = expire_seq - sent_q;
+  assign commit_oldest = ring_pressure && (commit_offset < lines_short) &&
+      ((tail_q - commit_q) > SEQ_W'(1));
+  assign commit_offset = commit_q - data_seq;
+  assign expire_offset = expire_seq - data_seq;
 
-  // A target computed two cycles ago can lie below sent by now, which wraps its offset past the
-  // occupancy, so such a target is dropped.
+  // A target computed two cycles ago can lie below the data pointer by now, which wraps its
+  // offset past the occupancy, so such a target is dropped.
   assign expire_apply = expire_valid && (expire_offset > commit_offset) &&
       (expire_offset <= occupancy);
+  assign expire_all = expire_apply && (expire_offset == occupancy);
+
+  // Hold back a commit of the open line under a predicted merge
+  // A flush or a deadline that reaches the open line while a beat that was predicted to merge
+  // is still in the pipeline commits the older lines at once and the open line once that beat
+  // has merged. No merge is predicted meanwhile, so the delay is at most two cycles. The open
+  // flag stays high for a cycle after its line is committed, and a hold in that cycle would move
+  // the commit pointer back over a line already sent, so only a live open line is held.
+  assign flush = (seq.flush_np || seq.flush_cpl) && !drop;
+  assign merge_inflight = (check_valid && !check_opens) || (accept && accept_merge);
+  assign seal_want = flush || seal_q || expire_all;
+  assign seal_hold = seal_want && merge_inflight && !line_open && open_live;
 
   always_comb begin
     if (commit_all) begin
       commit_next = tail_next;
+    end else if (seal_want && !seal_hold) begin
+      commit_next = tail_q;
+    end else if (seal_hold) begin
+      commit_next = open_seq;
     end else if (expire_apply) begin
       commit_next = expire_seq;
     end else if (commit_oldest) begin
@@ -385,14 +438,20 @@ module odr_wcb
     if (!rst_n) begin
       tail_q     <= '0;
       commit_q   <= '0;
-      sent_q     <= '0;
       floor_q    <= '0;
+      seal_q     <= 1'b0;
+      open_valid <= 1'b0;
+    end else if (ring_clear) begin
+      tail_q     <= clear_seq;
+      commit_q   <= clear_seq;
+      floor_q    <= clear_seq;
+      seal_q     <= 1'b0;
       open_valid <= 1'b0;
     end else begin
       tail_q   <= tail_next;
       commit_q <= commit_next;
-      sent_q   <= sent_next;
       floor_q  <= floor_next;
+      seal_q   <= seal_hold;
       if (line_open) begin
         open_valid <= 1'b1;
       end else if (close_valid) begin
@@ -463,20 +522,33 @@ module odr_wcb
   end
 
   // Track the lines of a write whose last beat is still to come
-  // A write enters the buffer with its last beat, so the lines that it opened are kept out of
+  // A write enters the buffer with its last beat, so the lines that it fills are kept out of
   // the deadline scan until then. Otherwise a hold of zero would commit the first line of a
   // multi-beat write under its later beats and split the write.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || ring_clear) begin
       write_open_q <= 1'b0;
-    end else if (beat_valid) begin
+    end else if (place) begin
       write_open_q <= !beat_last;
     end
   end
 
+  // Start from the line of the first beat
+  // A first beat that merges lands in the open line below the tail, which must be held as well,
+  // or its deadline can commit it under the later beats of the write. A flush can commit the
+  // start, so the start then follows the commit pointer to keep its ring offset valid.
+  assign write_start_next = (place && beat_first) ? place_seq : write_start_q;
+  assign write_passed = (commit_next - commit_q) > (write_start_next - commit_q);
+
   always_ff @(posedge clk) begin
-    if (beat_valid && beat_first) begin
-      write_start_q <= tail_q;
+    if (!rst_n) begin
+      write_start_q <= '0;
+    end else if (ring_clear) begin
+      write_start_q <= clear_seq;
+    end else if (write_passed) begin
+      write_start_q <= commit_next;
+    end else begin
+      write_start_q <= write_start_next;
     end
   end
 
@@ -488,6 +560,7 @@ module odr_wcb
   ) u_deadline (
       .clk         (clk),
       .rst_n       (rst_n),
+      .clear       (ctl.release_pulse),
       .now         (now_q),
       .deadline    (line_deadline),
       .commit      (commit_q),
@@ -509,219 +582,128 @@ module odr_wcb
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       desc_seq_q <= '0;
+    end else if (ring_clear) begin
+      desc_seq_q <= clear_seq;
     end else begin
       desc_seq_q <= desc_seq_q + SEQ_W'(desc_step);
     end
   end
 
-  odr_skid #(
-      .WIDTH(DESC_W)
-  ) u_desc_skid (
+  odr_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (ring_clear),
       .in_valid (desc_offer),
       .in_ready (desc_in_ready),
       .in_data  ({line_addr[desc_slot], line_be[desc_slot], line_db[desc_slot]}),
-      .out_valid(line.desc_valid),
+      .out_valid(desc_out_valid),
       .out_ready(line.desc_ready),
-      .out_data (desc_out)
+      .out_data (desc_out),
+      .count    (desc_count)
   );
 
+  // Withdraw lines at once in containment
+  // The transmit unit drops its posted state in the same cycle, so valid may fall here without
+  // a handshake.
+  assign line.desc_valid = desc_out_valid && !drop;
   assign {line.desc_addr, line.desc_be, line.desc_db} = desc_out;
 
   // Flag committed lines on their way to the transmit side
   // The flag is registered to keep the planner's wait off the pointer compare. It can stay high
   // for a cycle after its line was taken, which the transmit side covers with its own pipeline.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || ring_clear) begin
       desc_more_q <= 1'b0;
     end else begin
-      desc_more_q <= desc_offer || line.desc_valid;
+      desc_more_q <= desc_offer || desc_out_valid;
     end
   end
 
-  assign line.desc_more = desc_more_q;
+  assign line.desc_more  = desc_more_q && !drop;
 
   // Fetch line data behind the descriptors
-  // Data never passes the descriptor pointer, so a slot is freed only after its descriptor has
-  // been copied out.
-  assign data_slot = data_seq_q[IDX_W-1:0];
-  assign data_live = line_live[data_slot];
-  assign data_pending = (data_seq_q != commit_q) && ((data_seq_q != desc_seq_q) || desc_step);
-  assign data_at_open = open_valid && (data_seq_q == open_seq);
-  assign data_room = (entry_count + DATA_CNT_W'(read_pending)) < DATA_CNT_W'(DATA_DEPTH);
-  assign data_skip = data_pending && !data_live;
+  // A closing line is committed when the commit pointer already covers it or moves over it in
+  // this cycle.
+  assign close_committed = open_committed || ((open_seq - commit_q) < (commit_next - commit_q));
 
-  // Send a closing line straight from staging
-  assign bypass = data_pending && data_live && data_at_open && close_valid && !read_pending &&
-      entry_in_ready;
-
-  // Read the store when the close write leaves the port free
-  assign store_read = data_pending && data_live && !data_at_open && data_room &&
-      !(USE_RAM && close_valid);
-  assign store_write = close_valid && !bypass;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      data_seq_q   <= '0;
-      read_pending <= 1'b0;
-    end else begin
-      data_seq_q   <= data_seq_q + SEQ_W'(data_skip || bypass || store_read);
-      read_pending <= store_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (store_read) begin
-      read_seq_q <= data_seq_q;
-    end
-  end
-
-  odr_wcb_store #(
+  odr_wcb_data #(
       .LINES  (WCB_LINES),
+      .SEQ_W  (SEQ_W),
       .USE_RAM(USE_RAM)
-  ) u_store (
-      .clk       (clk),
-      .write_en  (store_write),
-      .write_slot(open_slot),
-      .write_data(staging),
-      .read_en   (store_read),
-      .read_slot (data_slot),
-      .read_data (store_data)
+  ) u_data (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (ring_clear),
+      .clear_seq      (clear_seq),
+      .commit         (commit_q),
+      .desc_seq       (desc_seq_q),
+      .desc_step      (desc_step),
+      .live           (line_live),
+      .open_valid     (open_valid),
+      .open_seq       (open_seq),
+      .close_valid    (close_valid),
+      .close_committed(close_committed),
+      .close_data     (staging),
+      .data_seq       (data_seq),
+      .data_step      (data_step),
+      .sent           (sent_q),
+      .idle           (data_idle),
+      .out_valid      (data_out_valid),
+      .out_ready      (line.data_ready),
+      .out_data       (line.data),
+      .bypass         (bypass),
+      .near_push      (near_push),
+      .near_pop       (near_pop),
+      .store_read     (store_read),
+      .store_write    (store_write),
+      .read_pending   (read_pending)
   );
 
-  // Queue line data for the transmit side
-  assign entry_valid = read_pending || bypass;
-  assign entry_in = read_pending ? {read_seq_q, store_data} : {open_seq, staging};
+  assign line.data_valid = data_out_valid && !drop;
 
-  odr_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(DATA_DEPTH)
-  ) u_data_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (entry_valid),
-      .in_ready (entry_in_ready),
-      .in_data  (entry_in),
-      .out_valid(line.data_valid),
-      .out_ready(line.data_ready),
-      .out_data (entry_out),
-      .count    (entry_count)
-  );
+  // Free doorbell entries as the data pointer passes their lines
+  assign free_count = SEQ_W'(data_step);
 
-  assign {pop_seq, line.data} = entry_out;
-
-  // Free lines whose data was taken
-  // With nothing queued or in flight, every line below the data pointer has been taken or was
-  // dead, so sent catches up in one step.
-  assign data_pop = line.data_valid && line.data_ready;
-  assign data_idle = (entry_count == '0) && !read_pending;
-
-  always_comb begin
-    if (data_pop) begin
-      sent_next = pop_seq + 1'b1;
-    end else if (data_idle) begin
-      sent_next = data_seq_q;
-    end else begin
-      sent_next = sent_q;
-    end
-  end
-
-  assign free_count = sent_next - sent_q;
-
-  // Count descriptors issued and lines transmitted
-  // The two counts differ by at most a ring plus the lines held in the transmit unit, far
-  // inside the half range that the compare below needs.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      desc_count_q <= '0;
-      done_count_q <= '0;
-    end else begin
-      desc_count_q <= desc_count_q + LINE_CNT_W'(desc_push);
-      done_count_q <= done_count_q + LINE_CNT_W'(line.done);
-    end
-  end
-
-  // Queue barrier targets in sequence space
+  // Track barriers
   assign barrier_push = beat_valid && barrier_last;
 
-  odr_fifo #(
-      .WIDTH(SEQ_W),
+  odr_wcb_barrier #(
+      .SEQ_W(SEQ_W),
       .DEPTH(BARRIER_DEPTH)
-  ) u_barrier_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (barrier_push),
-      // Room is checked from the counts a beat ahead, so the queue's own ready is not used.
-      // verilator lint_off PINCONNECTEMPTY
-      .in_ready (),
-      // verilator lint_on PINCONNECTEMPTY
-      .in_data  (tail_next),
-      .out_valid(barrier_wait),
-      .out_ready(barrier_issued),
-      .out_data (barrier_seq),
-      .count    (barrier_count)
+  ) u_barrier (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .contained    (drop),
+      .clear        (ctl.release_pulse),
+      .push         (barrier_push),
+      .target       (tail_next),
+      .desc_seq     (desc_seq_q),
+      .desc_push    (desc_push),
+      .done         (line.done),
+      .waiting_count(barrier_count),
+      .armed_count  (armed_count),
+      .idle         (barrier_idle),
+      .barrier_done (wr.barrier_done),
+      .barrier_fail (wr.barrier_fail)
   );
-
-  // Turn a target into a descriptor count once the descriptor pointer has passed it
-  // Sequence space is four rings deep, so the pointer is past a target when it is less than
-  // two rings ahead of it. A pointer already beyond the target also counts the lines issued
-  // since, which only delays the response by those lines.
-  assign barrier_distance = desc_seq_q - barrier_seq;
-  assign barrier_issued   = barrier_wait && !barrier_distance[SEQ_W-1];
-
-  odr_fifo #(
-      .WIDTH(LINE_CNT_W),
-      .DEPTH(BARRIER_DEPTH)
-  ) u_armed_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (barrier_issued),
-      // Both queues share the room check above.
-      // verilator lint_off PINCONNECTEMPTY
-      .in_ready (),
-      // verilator lint_on PINCONNECTEMPTY
-      .in_data  (desc_count_q),
-      .out_valid(barrier_armed),
-      .out_ready(barrier_pop),
-      .out_data (barrier_target),
-      .count    (armed_count)
-  );
-
-  // Answer once the transmit side has reported that many lines
-  assign done_distance = done_count_q - barrier_target;
-  assign barrier_pop   = barrier_armed && !done_distance[LINE_CNT_W-1];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      barrier_done_q <= 1'b0;
-    end else begin
-      barrier_done_q <= barrier_pop;
-    end
-  end
-
-  assign wr.barrier_done = barrier_done_q;
 
   // Export sequence counters
-  // PLACEHOLDER flush, containment and barrier failure
-  logic unused_new;
-  assign unused_new = ^{seq.flush_np, seq.flush_cpl, ctl.contained, ctl.release_pulse};
-  assign ctl.wcb_idle = 1'b1;
-  assign wr.barrier_fail = 1'b0;
-
   assign seq.tail = tail_q;
   assign seq.commit = commit_q;
   assign seq.sent = sent_q;
+
+  assign ctl.wcb_idle = !check_valid && !beat_valid && (sent_q == tail_q) && data_idle &&
+      (desc_count == '0) && barrier_idle;
 
   // Count events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evt <= '0;
     end else begin
-      evt.db_write  <= beat_valid && beat_db;
+      evt.db_write  <= place && beat_db;
       evt.merge     <= line_merge;
       evt.supersede <= supersede;
     end

@@ -9,6 +9,7 @@ module odr_wcb_deadline #(
 ) (
     input  logic              clk,
     input  logic              rst_n,
+    input  logic              clear,
     input  logic [TIME_W-1:0] now,
     input  logic [TIME_W-1:0] deadline    [LINES],
     input  logic [ SEQ_W-1:0] commit,
@@ -38,7 +39,6 @@ module odr_wcb_deadline #(
   assign write_offset = write_start - commit;
 
   // Mark uncommitted lines and those of a write still arriving
-  // A start behind the commit pointer wraps past every offset, so it marks nothing.
   always_comb begin
     for (int slot = 0; slot < LINES; slot++) begin
       logic [IDX_W-1:0] offset;
@@ -64,7 +64,7 @@ module odr_wcb_deadline #(
   // compares each deadline with a count that runs LEAD cycles ahead. The commit pointer then
   // moves in the cycle in which the line reaches its deadline. The count resets with now.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       ahead_q <= TIME_W'(LEAD);
     end else begin
       ahead_q <= ahead_q + 1'b1;
@@ -80,7 +80,7 @@ module odr_wcb_deadline #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       expired_q <= '0;
     end else begin
       expired_q <= uncommitted & due & ~arriving;
@@ -111,7 +111,7 @@ module odr_wcb_deadline #(
 
   // Register the commit target
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       expire_valid <= 1'b0;
       expire_seq   <= '0;
     end else begin

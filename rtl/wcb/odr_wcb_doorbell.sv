@@ -7,6 +7,7 @@ module odr_wcb_doorbell
 ) (
     input logic clk,
     input logic rst_n,
+    input logic clear,
 
     // Lookup of the beat being accepted
     input  logic [DB_IDX_W-1:0] read_index,
@@ -51,7 +52,7 @@ module odr_wcb_doorbell
   // A placed line is never the one being freed, so the write and the invalidation never meet on
   // one entry with the same sequence.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       entry_valid_q <= '0;
     end else begin
       for (int entry = 0; entry < DB_MAX; entry++) begin

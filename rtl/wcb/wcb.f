@@ -1,4 +1,6 @@
 odr_wcb_store.sv
+odr_wcb_data.sv
 odr_wcb_deadline.sv
 odr_wcb_doorbell.sv
+odr_wcb_barrier.sv
 odr_wcb.sv

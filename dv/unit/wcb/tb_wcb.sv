@@ -22,6 +22,7 @@ module tb_wcb
     input  logic                   wr_db_full,
     input  logic [   DB_IDX_W-1:0] wr_db_index,
     output logic                   wr_barrier_done,
+    output logic                   wr_barrier_fail,
     output logic                   desc_valid,
     input  logic                   desc_ready,
     output logic [LINE_ADDR_W-1:0] desc_addr,
@@ -35,6 +36,11 @@ module tb_wcb
     output logic [      SEQ_W-1:0] seq_tail,
     output logic [      SEQ_W-1:0] seq_commit,
     output logic [      SEQ_W-1:0] seq_sent,
+    input  logic                   flush_np,
+    input  logic                   flush_cpl,
+    input  logic                   contained,
+    input  logic                   release_pulse,
+    output logic                   wcb_idle,
     output logic                   evt_db_write,
     output logic                   evt_merge,
     output logic                   evt_supersede
@@ -46,6 +52,7 @@ module tb_wcb
   odr_wr_if wr ();
   odr_line_if line ();
   odr_seq_if #(.SEQ_W(SEQ_W)) seq ();
+  odr_ctl_if ctl ();
 
   // Drive the configuration
   always_comb begin
@@ -69,6 +76,7 @@ module tb_wcb
   assign wr.db_index = wr_db_index;
   assign wr_ready = wr.ready;
   assign wr_barrier_done = wr.barrier_done;
+  assign wr_barrier_fail = wr.barrier_fail;
 
   // Connect the line port
   assign desc_valid = line.desc_valid;
@@ -86,6 +94,14 @@ module tb_wcb
   assign seq_commit = seq.commit;
   assign seq_sent = seq.sent;
 
+  // Connect flush and containment
+  assign seq.flush_np = flush_np;
+  assign seq.flush_cpl = flush_cpl;
+  assign ctl.contained = contained;
+  assign ctl.release_pulse = release_pulse;
+  assign ctl.tx_block = 1'b0;
+  assign wcb_idle = ctl.wcb_idle;
+
   assign evt_db_write = evt.db_write;
   assign evt_merge = evt.merge;
   assign evt_supersede = evt.supersede;
@@ -100,6 +116,7 @@ module tb_wcb
       .wr   (wr),
       .line (line),
       .seq  (seq),
+      .ctl  (ctl),
       .evt  (evt)
   );
 

@@ -1,5 +1,6 @@
 # Write-combining buffer test runner
 
+import fcntl
 import os
 import sys
 from pathlib import Path
@@ -33,6 +34,8 @@ TESTS = [
     "test_db_dead_line",
     "test_db_deadline_inherit",
     "test_db_random",
+    "test_flush_open_line",
+    "test_contained_discard",
 ]
 
 SOURCES = [
@@ -40,11 +43,14 @@ SOURCES = [
     "rtl/if/odr_wr_if.sv",
     "rtl/if/odr_line_if.sv",
     "rtl/if/odr_seq_if.sv",
+    "rtl/if/odr_ctl_if.sv",
     "rtl/lib/odr_fifo.sv",
     "rtl/lib/odr_skid.sv",
     "rtl/lib/odr_spram.sv",
     "rtl/lib/odr_credit.sv",
     "rtl/wcb/odr_wcb_store.sv",
+    "rtl/wcb/odr_wcb_data.sv",
+    "rtl/wcb/odr_wcb_barrier.sv",
     "rtl/wcb/odr_wcb_deadline.sv",
     "rtl/wcb/odr_wcb_doorbell.sv",
     "rtl/wcb/odr_wcb.sv",
@@ -62,13 +68,18 @@ def build(config):
     if config not in _runners:
         print(f"wcb: building the {config} configuration in {directory}", flush=True)
         runner = get_runner("verilator")
-        runner.build(
-            sources=[ROOT / source for source in SOURCES],
-            hdl_toplevel="tb_wcb",
-            parameters={"WCB_LINES": BUILDS[config]},
-            build_args=["--assert", "-Wno-fatal", "-CFLAGS", "-O2"],
-            build_dir=directory,
-        )
+
+        # Build under a file lock, so that parallel workers share one build
+        BUILD_ROOT.mkdir(parents=True, exist_ok=True)
+        with open(BUILD_ROOT / f"{config}.lock", "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            runner.build(
+                sources=[ROOT / source for source in SOURCES],
+                hdl_toplevel="tb_wcb",
+                parameters={"WCB_LINES": BUILDS[config]},
+                build_args=["--assert", "-Wno-fatal", "-CFLAGS", "-O2"],
+                build_dir=directory,
+            )
         _runners[config] = runner
     return directory, _runners[config]
 

@@ -33,6 +33,7 @@ class WcbBench:
         self.descs = []
         self.datas = []
         self.barrier_cycles = []
+        self.fail_cycles = []
         self.done_due = deque()
         self.done_cycles = []
         self.last_due = 0
@@ -58,17 +59,22 @@ class WcbBench:
         self.desc_ready = False
         self.data_ready = False
 
-    async def start(self, clock=True):
+    async def start(self, clock=True, reset=True):
         dut = self.dut
         if clock:
             cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
-        dut.rst_n.value = 0
         dut.hold_limit.value = self.hold
         self.idle_write()
         dut.desc_ready.value = 0
         dut.data_ready.value = 0
         dut.line_done.value = 0
-        await ClockCycles(dut.clk, 5)
+        if reset:
+            dut.rst_n.value = 0
+            dut.flush_np.value = 0
+            dut.flush_cpl.value = 0
+            dut.contained.value = 0
+            dut.release_pulse.value = 0
+            await ClockCycles(dut.clk, 5)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         self.task = cocotb.start_soon(self.run())
@@ -128,6 +134,8 @@ class WcbBench:
                           int(dut.data_valid.value))
         if int(dut.wr_barrier_done.value):
             self.barrier_cycles.append(self.cycle)
+        if int(dut.wr_barrier_fail.value):
+            self.fail_cycles.append(self.cycle)
 
         # Remember how many descriptors had been taken when desc_more promised another
         if int(dut.desc_more.value):
@@ -398,7 +406,11 @@ async def test_ring_full(dut):
     await ClockCycles(dut.clk, 60)
     dut._log.info("Accepted %d of %d beats with the transmit side held", len(bench.accepted),
                   total)
-    assert len(bench.accepted) == bench.lines_total, "ring did not stop at its size"
+
+    # Count the two lines already copied into the descriptor and data queues as free
+    expected = bench.lines_total + 2
+    assert len(bench.accepted) == expected, (
+        f"ring stopped after {len(bench.accepted)} lines, expected {expected}")
     assert int(dut.seq_commit.value) != int(dut.seq_sent.value), "oldest line not committed"
     bench.hold_desc = False
     bench.hold_data = False
@@ -758,3 +770,109 @@ async def test_db_random(dut):
         bench.stop()
     dut._log.info("%d supersedes over every run", total)
     assert total > 100, f"only {total} supersedes"
+
+
+# Flush and containment
+async def pulse_flushes(bench, count, longest_gap, seed=7):
+    """Pulse flush_np or flush_cpl at random cycles and return the tail stamp and cycle of each."""
+    dut = bench.dut
+    rng = random.Random(seed)
+    stamps = []
+    for _ in range(count):
+        await ClockCycles(dut.clk, rng.randint(1, longest_gap))
+        await FallingEdge(dut.clk)
+        signal = dut.flush_np if rng.random() < 0.5 else dut.flush_cpl
+        signal.value = 1
+        await ReadOnly()
+        stamps.append((int(dut.seq_tail.value), bench.cycle))
+        await FallingEdge(dut.clk)
+        signal.value = 0
+    return stamps
+
+
+@cocotb.test()
+async def test_flush_open_line(dut):
+    """A flush commits every line opened before it, the open line included, within four cycles."""
+    bench = WcbBench(dut, seed=50, hold=5000, gap=0.2, data_pause=0.2)
+    await bench.start()
+    rng = bench.rng
+
+    # Keep merges into the open line in flight when the flushes arrive
+    for _ in range(400):
+        bench.write(make_write(rng, 0x7700 + rng.randrange(3), rng.choice((1, 1, 2)),
+                               combine=rng.random() < 0.9))
+    stamps = await pulse_flushes(bench, 60, 12)
+    await bench.drain()
+    bench.check()
+
+    late = []
+    for stamp, cycle in stamps:
+        reached = [offset for offset in range(1, 6)
+                   if (bench.commits.get(cycle + offset, stamp) - stamp) % bench.seq_mod
+                   < bench.seq_mod // 2]
+        if not reached or reached[0] > 4:
+            late.append((stamp, cycle))
+    dut._log.info("%d flushes, %d committed late", len(stamps), len(late))
+    assert not late, f"flushes not committed within four cycles: {late[:4]}"
+
+
+@cocotb.test()
+async def test_contained_discard(dut):
+    """Containment discards lines and beats and fails barriers, and release restarts the ring."""
+    bench = WcbBench(dut, seed=60, hold=5000)
+    await bench.start()
+    rng = bench.rng
+    bench.hold_desc = True
+    bench.hold_data = True
+
+    # Fill part of the ring, with two barriers waiting for their lines
+    for index in range(4):
+        bench.write(make_write(rng, 0x5500 + 2 * index, 1, strb=FULL_STRB))
+    bench.write(make_write(rng, 0x5600, 1, combine=False, barrier=True, strb=FULL_STRB))
+    bench.write(make_write(rng, 0x5602, 2, combine=False, barrier=True, strb=FULL_STRB))
+    await ClockCycles(dut.clk, 30)
+    held = len(bench.accepted)
+    dut._log.info("Accepted %d beats with the transmit side held", held)
+    assert not bench.barrier_cycles, "barrier answered before its lines were sent"
+
+    # Contain, then offer more beats, one of them a barrier
+    await FallingEdge(dut.clk)
+    dut.contained.value = 1
+    for index in range(6):
+        bench.write(make_write(rng, 0x5800 + index, 1, combine=index % 2 == 0, strb=FULL_STRB))
+    bench.write(make_write(rng, 0x5900, 1, combine=False, barrier=True, strb=FULL_STRB))
+    stalled = 0
+    for _ in range(40):
+        await ReadOnly()
+        if int(dut.wr_valid.value) and not int(dut.wr_ready.value):
+            stalled += 1
+        await FallingEdge(dut.clk)
+    await ReadOnly()
+    idle = int(dut.wcb_idle.value)
+    dut._log.info("Contained for 40 cycles: %d barriers failed, %d stalled cycles, idle %d",
+                  len(bench.fail_cycles), stalled, idle)
+    assert stalled == 0, f"write port stalled {stalled} cycles while contained"
+    assert len(bench.pending) == 0 and bench.current is None, "beats left at the port"
+    assert bench.fail_cycles == bench.barrier_cycles, "barrier_fail without barrier_done"
+    assert len(bench.fail_cycles) == 3, f"{len(bench.fail_cycles)} barriers failed, expected 3"
+    assert idle == 1, "buffer not idle after containment"
+
+    # Release and check that the counters restart
+    await FallingEdge(dut.clk)
+    dut.release_pulse.value = 1
+    await FallingEdge(dut.clk)
+    dut.release_pulse.value = 0
+    dut.contained.value = 0
+    await ReadOnly()
+    counters = [int(dut.seq_tail.value), int(dut.seq_commit.value), int(dut.seq_sent.value)]
+    assert counters == [0, 0, 0], f"tail, commit and sent {counters} after release"
+    await FallingEdge(dut.clk)
+    bench.stop()
+
+    # Run ordinary traffic after release
+    after = WcbBench(dut, seed=61, hold=40, gap=0.2, desc_pause=0.2, data_pause=0.2)
+    await after.start(clock=False, reset=False)
+    for write in random_writes(after.rng, 200):
+        after.write(write)
+    await after.drain()
+    after.check()
