@@ -30,6 +30,11 @@ interface odr_np_if;
   // one configuration access. addr is the PCIe DW address of an MRd and carries the
   // register number in bits 11:2 for a configuration access, whose bus, device and function
   // are in bdf. shape tells the read return how the segment maps onto R beats.
+  //
+  // Every NP_CFGWR gets one wdone with its id and b_slot, and wdone_resp is the B response as
+  // issued, so the tracker applies ERR_ALL_ONES to a failed write. Requests that were queued
+  // before contained rose are still presented. The tracker must take them and answer each one
+  // with the error response, because the target has already sent their read order entry.
 
   modport src(
       output valid, kind, addr, bdf, len, first_be, last_be, wdata, id, b_slot, shape,

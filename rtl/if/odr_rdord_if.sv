@@ -19,6 +19,12 @@ interface odr_rdord_if #(
   // segments for this ID are then returned in order up to the one marked rlast. A read
   // answered here (decode miss, bad shape, contained port) gives len + 1 beats of resp,
   // with all-ones data when ones is set.
+  //
+  // The target keeps no count of reads per ID. The read return lowers ready while it cannot
+  // hold another entry, and AR then stalls for every ID. Segments of a forwarded read can
+  // reach the port before its entry is taken, but not before the entry is first offered.
+  // The read return holds 8 reads per ID, local or forwarded, until their last R beat, and
+  // ready is low while the offered entry's ID holds 8, so ready depends on id.
 
   modport src(output valid, id, local_resp, port, len, resp, ones, input ready);
   modport snk(input valid, id, local_resp, port, len, resp, ones, output ready);

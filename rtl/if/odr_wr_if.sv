@@ -19,6 +19,10 @@ interface odr_wr_if;
   logic                   barrier_done;
   logic                   barrier_fail;
 
+  // barrier_done pulses once for every barrier whose last beat the buffer took, in the order
+  // of those beats. A barrier that the buffer discarded in containment pulses it together with
+  // barrier_fail.
+
   modport src(
       output valid, addr, data, strb, first, last, combine, barrier, db_touch, db_full, db_index,
       input ready, barrier_done, barrier_fail

@@ -7,62 +7,115 @@ module odr_mmio
     parameter int NUM_PORTS = 2,
     localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
-    input logic            clk,
-    input logic            rst_n,
+    input logic               clk,
+    input logic               rst_n,
           odr_axi_if.slave_wa host,
-          odr_wr_if.src    wr      [NUM_PORTS],
-          odr_np_if.src    np      [NUM_PORTS],
-          odr_rdord_if.src rdord,
-    input port_cfg_t       port_cfg[NUM_PORTS],
-    input glb_cfg_t        glb_cfg
+          odr_wr_if.src       wr      [NUM_PORTS],
+          odr_np_if.src       np      [NUM_PORTS],
+          odr_rdord_if.src    rdord,
+    input port_cfg_t          port_cfg[NUM_PORTS],
+    input glb_cfg_t           glb_cfg
 );
 
+  localparam int NPQ_COUNT_W = $clog2(NPQ_DEPTH + 1);
+
+  // Port state
+  logic     [   NUM_PORTS-1:0]                  contained;
+  logic     [             1:0]                  err_resp;
+
   // Response slot allocation
-  logic                                      alloc_valid;
-  logic     [    AXI_ID_W-1:0]               alloc_id;
-  logic     [     AXI_IDS-1:0]               alloc_full;
-  logic     [     AXI_IDS-1:0][B_SLOT_W-1:0] alloc_slot;
+  logic                                         alloc_valid;
+  logic     [    AXI_ID_W-1:0]                  alloc_id;
+  logic     [     AXI_IDS-1:0]                  alloc_full;
+  logic     [     AXI_IDS-1:0][   B_SLOT_W-1:0] alloc_slot;
 
   // Decoded response
-  logic                                      resp_valid;
-  logic     [    AXI_ID_W-1:0]               resp_id;
-  logic     [    B_SLOT_W-1:0]               resp_slot;
-  logic     [             1:0]               resp_code;
-  logic                                      resp_barrier;
-  logic     [      PORT_W-1:0]               resp_port;
+  logic                                         resp_valid;
+  logic     [    AXI_ID_W-1:0]                  resp_id;
+  logic     [    B_SLOT_W-1:0]                  resp_slot;
+  logic     [             1:0]                  resp_code;
+  logic                                         resp_barrier;
+  logic     [      PORT_W-1:0]                  resp_port;
 
   // Command queue head
-  logic                                      cmd_valid;
-  logic                                      cmd_ready;
-  logic                                      cmd_forward;
-  logic     [      PORT_W-1:0]               cmd_port;
-  logic     [      PAGE_W-1:0]               cmd_page;
-  logic     [  PAGE_OFF_W-1:0]               cmd_offset;
-  logic     [             2:0]               cmd_size;
-  logic     [   AXI_LEN_W-1:0]               cmd_len;
-  logic                                      cmd_combine;
-  logic                                      cmd_barrier;
-  logic     [    AXI_ID_W-1:0]               cmd_id;
-  logic     [    B_SLOT_W-1:0]               cmd_slot;
-  logic                                      cmd_db_hit;
-  logic     [   DB_PAGE_W-1:0]               cmd_db_page;
-  logic     [  DB_LIMIT_W-1:0]               cmd_db_limit;
-  logic     [DB_SHIFT_MAX-1:0]               cmd_db_align;
-  logic     [  DB_SHIFT_W-1:0]               cmd_db_shift;
+  logic                                         cmd_valid;
+  logic                                         cmd_ready;
+  logic                                         cmd_forward;
+  logic                                         cmd_cfg;
+  logic     [            15:0]                  cmd_bdf;
+  logic     [      PORT_W-1:0]                  cmd_port;
+  logic     [      PAGE_W-1:0]                  cmd_page;
+  logic     [  PAGE_OFF_W-1:0]                  cmd_offset;
+  logic     [             2:0]                  cmd_size;
+  logic     [   AXI_LEN_W-1:0]                  cmd_len;
+  logic                                         cmd_combine;
+  logic                                         cmd_barrier;
+  logic     [    AXI_ID_W-1:0]                  cmd_id;
+  logic     [    B_SLOT_W-1:0]                  cmd_slot;
+  logic                                         cmd_db_hit;
+  logic     [   DB_PAGE_W-1:0]                  cmd_db_page;
+  logic     [  DB_LIMIT_W-1:0]                  cmd_db_limit;
+  logic     [DB_SHIFT_MAX-1:0]                  cmd_db_align;
+  logic     [  DB_SHIFT_W-1:0]                  cmd_db_shift;
 
   // Beats to the port buffers
-  logic     [   NUM_PORTS-1:0]               wr_valid;
-  logic     [   NUM_PORTS-1:0]               wr_ready;
-  wr_beat_t [   NUM_PORTS-1:0]               wr_beat;
-  logic     [   NUM_PORTS-1:0]               wr_barrier_done;
+  logic     [   NUM_PORTS-1:0]                  wr_valid;
+  logic     [   NUM_PORTS-1:0]                  wr_ready;
+  wr_beat_t [   NUM_PORTS-1:0]                  wr_beat;
+  logic     [   NUM_PORTS-1:0]                  wr_barrier_done;
+  logic     [   NUM_PORTS-1:0]                  wr_barrier_fail;
 
   // Write completion
-  logic     [   NUM_PORTS-1:0]               fwd_done_valid;
-  logic     [   NUM_PORTS-1:0][AXI_ID_W-1:0] fwd_done_id;
-  logic     [   NUM_PORTS-1:0][B_SLOT_W-1:0] fwd_done_slot;
-  logic                                      drop_done_valid;
-  logic     [    AXI_ID_W-1:0]               drop_done_id;
-  logic     [    B_SLOT_W-1:0]               drop_done_slot;
+  logic     [   NUM_PORTS-1:0]                  fwd_done_valid;
+  logic     [   NUM_PORTS-1:0]                  fwd_done_fail;
+  logic     [   NUM_PORTS-1:0][   AXI_ID_W-1:0] fwd_done_id;
+  logic     [   NUM_PORTS-1:0][   B_SLOT_W-1:0] fwd_done_slot;
+  logic                                         drop_done_valid;
+  logic     [    AXI_ID_W-1:0]                  drop_done_id;
+  logic     [    B_SLOT_W-1:0]                  drop_done_slot;
+
+  // Configuration writes
+  logic                                         cw_valid;
+  logic                                         cw_ready;
+  logic     [      PORT_W-1:0]                  cw_port;
+  np_req_t                                      cw_req;
+  logic                                         cfg_drop_valid;
+  logic     [    AXI_ID_W-1:0]                  cfg_drop_id;
+  logic     [    B_SLOT_W-1:0]                  cfg_drop_slot;
+  logic     [   NUM_PORTS-1:0]                  cfg_done_valid;
+  logic     [   NUM_PORTS-1:0][   AXI_ID_W-1:0] cfg_done_id;
+  logic     [   NUM_PORTS-1:0][   B_SLOT_W-1:0] cfg_done_slot;
+  logic     [   NUM_PORTS-1:0][            1:0] cfg_done_resp;
+
+  // Forwarded reads
+  logic                                         rd_valid;
+  logic                                         rd_ready;
+  np_kind_e                                     rd_kind;
+  logic     [      PORT_W-1:0]                  rd_port;
+  logic     [      PAGE_W-1:0]                  rd_page;
+  logic     [  PAGE_OFF_W-1:0]                  rd_start;
+  logic     [  PAGE_OFF_W-1:0]                  rd_end;
+  logic     [             2:0]                  rd_size;
+  logic     [    AXI_ID_W-1:0]                  rd_id;
+  logic     [            15:0]                  rd_bdf;
+  logic     [             3:0]                  rd_first_be;
+
+  // Requests to the ports
+  logic     [   NUM_PORTS-1:0]                  np_valid;
+  logic     [   NUM_PORTS-1:0]                  np_ready;
+  np_req_t  [   NUM_PORTS-1:0]                  np_req;
+
+  // Occupancy of the request queues, read by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic     [   NUM_PORTS-1:0][NPQ_COUNT_W-1:0] npq_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Collect port state
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_state
+    assign contained[p] = np[p].contained;
+  end
+
+  assign err_resp = glb_cfg.err_all_ones ? AXI_OKAY : AXI_SLVERR;
 
   odr_mmio_decode #(
       .NUM_PORTS(NUM_PORTS)
@@ -71,6 +124,7 @@ module odr_mmio
       .rst_n       (rst_n),
       .port_cfg    (port_cfg),
       .glb_cfg     (glb_cfg),
+      .contained   (contained),
       .aw_id       (host.awid),
       .aw_addr     (host.awaddr),
       .aw_len      (host.awlen),
@@ -92,6 +146,8 @@ module odr_mmio
       .cmd_valid   (cmd_valid),
       .cmd_ready   (cmd_ready),
       .cmd_forward (cmd_forward),
+      .cmd_cfg     (cmd_cfg),
+      .cmd_bdf     (cmd_bdf),
       .cmd_port    (cmd_port),
       .cmd_page    (cmd_page),
       .cmd_offset  (cmd_offset),
@@ -116,6 +172,8 @@ module odr_mmio
       .cmd_valid      (cmd_valid),
       .cmd_ready      (cmd_ready),
       .cmd_forward    (cmd_forward),
+      .cmd_cfg        (cmd_cfg),
+      .cmd_bdf        (cmd_bdf),
       .cmd_port       (cmd_port),
       .cmd_page       (cmd_page),
       .cmd_offset     (cmd_offset),
@@ -134,15 +192,24 @@ module odr_mmio
       .w_strb         (host.wstrb),
       .w_valid        (host.wvalid),
       .w_ready        (host.wready),
+      .contained      (contained),
       .out_valid      (wr_valid),
       .out_ready      (wr_ready),
       .out_beat       (wr_beat),
       .fwd_done_valid (fwd_done_valid),
+      .fwd_done_fail  (fwd_done_fail),
       .fwd_done_id    (fwd_done_id),
       .fwd_done_slot  (fwd_done_slot),
       .drop_done_valid(drop_done_valid),
       .drop_done_id   (drop_done_id),
-      .drop_done_slot (drop_done_slot)
+      .drop_done_slot (drop_done_slot),
+      .cw_valid       (cw_valid),
+      .cw_ready       (cw_ready),
+      .cw_port        (cw_port),
+      .cw_req         (cw_req),
+      .cfg_drop_valid (cfg_drop_valid),
+      .cfg_drop_id    (cfg_drop_id),
+      .cfg_drop_slot  (cfg_drop_slot)
   );
 
   odr_mmio_bresp #(
@@ -161,16 +228,88 @@ module odr_mmio
       .resp_barrier   (resp_barrier),
       .resp_port      (resp_port),
       .fwd_done_valid (fwd_done_valid),
+      .fwd_done_fail  (fwd_done_fail),
       .fwd_done_id    (fwd_done_id),
       .fwd_done_slot  (fwd_done_slot),
       .drop_done_valid(drop_done_valid),
       .drop_done_id   (drop_done_id),
       .drop_done_slot (drop_done_slot),
+      .cfg_drop_valid (cfg_drop_valid),
+      .cfg_drop_id    (cfg_drop_id),
+      .cfg_drop_slot  (cfg_drop_slot),
       .barrier_done   (wr_barrier_done),
+      .barrier_fail   (wr_barrier_fail),
+      .cfg_done_valid (cfg_done_valid),
+      .cfg_done_id    (cfg_done_id),
+      .cfg_done_slot  (cfg_done_slot),
+      .cfg_done_resp  (cfg_done_resp),
+      .err_resp       (err_resp),
       .b_valid        (host.bvalid),
       .b_ready        (host.bready),
       .b_id           (host.bid),
       .b_resp         (host.bresp)
+  );
+
+  odr_mmio_rdec #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_rdec (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port_cfg   (port_cfg),
+      .glb_cfg    (glb_cfg),
+      .contained  (contained),
+      .ar_id      (host.arid),
+      .ar_addr    (host.araddr),
+      .ar_len     (host.arlen),
+      .ar_size    (host.arsize),
+      .ar_burst   (host.arburst),
+      .ar_valid   (host.arvalid),
+      .ar_ready   (host.arready),
+      .ord_valid  (rdord.valid),
+      .ord_ready  (rdord.ready),
+      .ord_id     (rdord.id),
+      .ord_local  (rdord.local_resp),
+      .ord_port   (rdord.port),
+      .ord_len    (rdord.len),
+      .ord_resp   (rdord.resp),
+      .ord_ones   (rdord.ones),
+      .rd_valid   (rd_valid),
+      .rd_ready   (rd_ready),
+      .rd_kind    (rd_kind),
+      .rd_port    (rd_port),
+      .rd_page    (rd_page),
+      .rd_start   (rd_start),
+      .rd_end     (rd_end),
+      .rd_size    (rd_size),
+      .rd_id      (rd_id),
+      .rd_bdf     (rd_bdf),
+      .rd_first_be(rd_first_be)
+  );
+
+  odr_mmio_rseg #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_rseg (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rd_valid   (rd_valid),
+      .rd_ready   (rd_ready),
+      .rd_kind    (rd_kind),
+      .rd_port    (rd_port),
+      .rd_page    (rd_page),
+      .rd_start   (rd_start),
+      .rd_end     (rd_end),
+      .rd_size    (rd_size),
+      .rd_id      (rd_id),
+      .rd_bdf     (rd_bdf),
+      .rd_first_be(rd_first_be),
+      .cw_valid   (cw_valid),
+      .cw_ready   (cw_ready),
+      .cw_port    (cw_port),
+      .cw_req     (cw_req),
+      .np_valid   (np_valid),
+      .np_ready   (np_ready),
+      .np_req     (np_req),
+      .queue_count(npq_count)
   );
 
   // Connect the port buffers
@@ -188,43 +327,32 @@ module odr_mmio
     assign wr[p].db_index     = wr_beat[p].db_index;
     assign wr_ready[p]        = wr[p].ready;
     assign wr_barrier_done[p] = wr[p].barrier_done;
+    assign wr_barrier_fail[p] = wr[p].barrier_fail;
   end
 
-  // Sink the read request and WLAST
-  // Reads are not built yet, and the beat count of the AW marks the last beat.
-  logic unused_host;
-  assign unused_host = ^{
-    host.wlast,
-    host.arid,
-    host.araddr,
-    host.arlen,
-    host.arsize,
-    host.arburst,
-    host.arcache,
-    host.arvalid
-  };
-
-  // PLACEHOLDER read path
-  assign host.arready = 1'b0;
-  assign rdord.valid = 1'b0;
-  assign rdord.id = '0;
-  assign rdord.local_resp = 1'b0;
-  assign rdord.port = '0;
-  assign rdord.len = '0;
-  assign rdord.resp = '0;
-  assign rdord.ones = 1'b0;
+  // Connect the completion trackers
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_np
-    assign np[p].valid = 1'b0;
-    assign np[p].kind = NP_MRD;
-    assign np[p].addr = '0;
-    assign np[p].bdf = '0;
-    assign np[p].len = '0;
-    assign np[p].first_be = '0;
-    assign np[p].last_be = '0;
-    assign np[p].wdata = '0;
-    assign np[p].id = '0;
-    assign np[p].b_slot = '0;
-    assign np[p].shape = '0;
+    assign np[p].valid       = np_valid[p];
+    assign np[p].kind        = np_req[p].kind;
+    assign np[p].addr        = np_req[p].addr;
+    assign np[p].bdf         = np_req[p].bdf;
+    assign np[p].len         = np_req[p].len;
+    assign np[p].first_be    = np_req[p].first_be;
+    assign np[p].last_be     = np_req[p].last_be;
+    assign np[p].wdata       = np_req[p].wdata;
+    assign np[p].id          = np_req[p].id;
+    assign np[p].b_slot      = np_req[p].b_slot;
+    assign np[p].shape       = np_req[p].shape;
+    assign np_ready[p]       = np[p].ready;
+    assign cfg_done_valid[p] = np[p].wdone_valid;
+    assign cfg_done_id[p]    = np[p].wdone_id;
+    assign cfg_done_slot[p]  = np[p].wdone_slot;
+    assign cfg_done_resp[p]  = np[p].wdone_resp;
   end
+
+  // Sink WLAST and the AR cache attributes
+  // The beat count of the AW marks the last beat, and AxCACHE does not change a read.
+  logic unused_host;
+  assign unused_host = ^{host.wlast, host.arcache};
 
 endmodule

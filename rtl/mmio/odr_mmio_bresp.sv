@@ -26,12 +26,26 @@ module odr_mmio_bresp
 
     // Write completion, one forwarded write per port and one dropped write per cycle
     input logic [NUM_PORTS-1:0]               fwd_done_valid,
+    input logic [NUM_PORTS-1:0]               fwd_done_fail,
     input logic [NUM_PORTS-1:0][AXI_ID_W-1:0] fwd_done_id,
     input logic [NUM_PORTS-1:0][B_SLOT_W-1:0] fwd_done_slot,
     input logic                               drop_done_valid,
     input logic [ AXI_ID_W-1:0]               drop_done_id,
     input logic [ B_SLOT_W-1:0]               drop_done_slot,
+    input logic                               cfg_drop_valid,
+    input logic [ AXI_ID_W-1:0]               cfg_drop_id,
+    input logic [ B_SLOT_W-1:0]               cfg_drop_slot,
     input logic [NUM_PORTS-1:0]               barrier_done,
+    input logic [NUM_PORTS-1:0]               barrier_fail,
+
+    // Configuration write completions from the ports
+    input logic [NUM_PORTS-1:0]               cfg_done_valid,
+    input logic [NUM_PORTS-1:0][AXI_ID_W-1:0] cfg_done_id,
+    input logic [NUM_PORTS-1:0][B_SLOT_W-1:0] cfg_done_slot,
+    input logic [NUM_PORTS-1:0][         1:0] cfg_done_resp,
+
+    // Response of a failed write in the current error mode
+    input logic [1:0] err_resp,
 
     // Host write response
     output logic                b_valid,
@@ -57,6 +71,7 @@ module odr_mmio_bresp
 
   // Barrier order per port
   logic [  NUM_PORTS-1:0]                  fence_pulse;
+  logic [  NUM_PORTS-1:0]                  fence_fail;
   logic [  NUM_PORTS-1:0][FENCE_SEQ_W-1:0] fence_issue;
   logic [  NUM_PORTS-1:0][FENCE_SEQ_W-1:0] fence_done;
 
@@ -71,6 +86,9 @@ module odr_mmio_bresp
   logic [    AXI_IDS-1:0]                  pop_hit;
   logic [    AXI_IDS-1:0]                  retire_hit;
   logic [    AXI_IDS-1:0][    B_DEPTH-1:0] done_hit;
+  logic [    AXI_IDS-1:0][    B_DEPTH-1:0] fail_hit;
+  logic [    AXI_IDS-1:0][    B_DEPTH-1:0] cfg_hit;
+  logic [            1:0]                  cfg_code        [AXI_IDS][B_DEPTH];
 
   // Decode handshakes per ID
   always_comb begin
@@ -81,15 +99,10 @@ module odr_mmio_bresp
     end
   end
 
-  // Count a write until its B is taken, so the output register holds one of the four
-  // The full flags are flops because AWREADY selects one of them by AWID in the same cycle.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_full <= '0;
-    end else begin
-      for (int i = 0; i < AXI_IDS; i++) begin
-        held_full[i] <= held_next[i] == B_COUNT_W'(B_DEPTH);
-      end
+  // Flag every ID that will hold four writes in the next cycle
+  always_comb begin
+    for (int i = 0; i < AXI_IDS; i++) begin
+      held_full[i] = held_next[i] == B_COUNT_W'(B_DEPTH);
     end
   end
 
@@ -100,13 +113,29 @@ module odr_mmio_bresp
   // Decode completed entries
   always_comb begin
     done_hit = '0;
+    fail_hit = '0;
+    cfg_hit  = '0;
+    for (int i = 0; i < AXI_IDS; i++) begin
+      for (int s = 0; s < B_DEPTH; s++) begin
+        cfg_code[i][s] = AXI_OKAY;
+      end
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (fwd_done_valid[p]) begin
         done_hit[fwd_done_id[p]][fwd_done_slot[p]] = 1'b1;
+        fail_hit[fwd_done_id[p]][fwd_done_slot[p]] = fwd_done_fail[p];
+      end
+      if (cfg_done_valid[p]) begin
+        done_hit[cfg_done_id[p]][cfg_done_slot[p]] = 1'b1;
+        cfg_hit[cfg_done_id[p]][cfg_done_slot[p]]  = 1'b1;
+        cfg_code[cfg_done_id[p]][cfg_done_slot[p]] = cfg_done_resp[p];
       end
     end
     if (drop_done_valid) begin
       done_hit[drop_done_id][drop_done_slot] = 1'b1;
+    end
+    if (cfg_drop_valid) begin
+      done_hit[cfg_drop_id][cfg_drop_slot] = 1'b1;
     end
   end
 
@@ -146,10 +175,12 @@ module odr_mmio_bresp
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fence_pulse <= '0;
+      fence_fail  <= '0;
       fence_issue <= '0;
       fence_done  <= '0;
     end else begin
       fence_pulse <= barrier_done;
+      fence_fail  <= barrier_done & barrier_fail;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (resp_valid && resp_barrier && (resp_port == PORT_W'(p))) begin
           fence_issue[p] <= fence_issue[p] + 1'b1;
@@ -196,13 +227,26 @@ module odr_mmio_bresp
   end
 
   // Record the response code and barrier position at decode
+  // A later failure replaces the code: a last beat taken by a contained port, a failed barrier,
+  // or the completion of a configuration write. Each of these comes after the decode.
   always_ff @(posedge clk) begin
     for (int i = 0; i < AXI_IDS; i++) begin
       for (int s = 0; s < B_DEPTH; s++) begin
+        logic [PORT_W-1:0] port;
+
+        port = entry_port[i][s];
+
         if (resp_valid && (resp_id == AXI_ID_W'(i)) && (resp_slot == B_SLOT_W'(s))) begin
           entry_code[i][s] <= resp_code;
           entry_port[i][s] <= resp_port;
           entry_seq[i][s]  <= fence_issue[resp_port];
+        end else if (cfg_hit[i][s]) begin
+          entry_code[i][s] <= cfg_code[i][s];
+        end else if (fail_hit[i][s]) begin
+          entry_code[i][s] <= err_resp;
+        end else if (entry_fence_wait[i][s] && fence_fail[port] &&
+                     (entry_seq[i][s] == fence_done[port])) begin
+          entry_code[i][s] <= err_resp;
         end
       end
     end

@@ -10,11 +10,12 @@ module odr_mmio_decode
     input logic clk,
     input logic rst_n,
 
-    // Only the window fields and the error mode matter to the write path.
+    // Only the window fields, the secondary bus and the error mode matter to writes.
     // verilator lint_off UNUSEDSIGNAL
     input port_cfg_t port_cfg[NUM_PORTS],
-    input glb_cfg_t  glb_cfg,
+    input glb_cfg_t glb_cfg,
     // verilator lint_on UNUSEDSIGNAL
+    input logic [NUM_PORTS-1:0] contained,
 
     // Host write address
     input  logic [ AXI_ID_W-1:0] aw_id,
@@ -47,6 +48,8 @@ module odr_mmio_decode
     output logic                    cmd_valid,
     input  logic                    cmd_ready,
     output logic                    cmd_forward,
+    output logic                    cmd_cfg,
+    output logic [            15:0] cmd_bdf,
     output logic [      PORT_W-1:0] cmd_port,
     output logic [      PAGE_W-1:0] cmd_page,
     output logic [  PAGE_OFF_W-1:0] cmd_offset,
@@ -69,6 +72,8 @@ module odr_mmio_decode
 
   typedef struct packed {
     logic                    forward;
+    logic                    cfg;
+    logic [15:0]             bdf;
     logic [PORT_W-1:0]       port;
     logic [PAGE_W-1:0]       page;
     logic [PAGE_OFF_W-1:0]   offset;
@@ -131,6 +136,8 @@ module odr_mmio_decode
   logic [  NUM_PORTS-1:0]                   port_hit;
   logic [  NUM_PORTS-1:0]                   port_sel;
   logic                                     sel_mem;
+  logic                                     sel_contained;
+  logic [            7:0]                   sel_bus;
   logic [     PORT_W-1:0]                   sel_port;
   logic [     PAGE_W-1:0]                   sel_mask;
   logic [     PAGE_W-1:0]                   sel_pcie;
@@ -177,10 +184,19 @@ module odr_mmio_decode
   end
 
   // Take an AW only while its ID has a free response slot
-  // AWREADY is combinational from AWID through a 16:1 select of the full flops, ANDed with the
-  // skid flop, so the limit of 4 writes per ID holds at the handshake. No other input reaches
-  // it, but the path must be budgeted as an input-to-output path at the block boundary.
-  assign aw_open = !alloc_full[aw_id];
+  // AWREADY is a flop, so it is decided a cycle ahead. An AW that is waiting stays stable, so
+  // its own ID is checked. Otherwise the next AW is unknown, and AWREADY stays low while any
+  // ID will hold four writes.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_open <= 1'b0;
+    end else if (aw_valid && !aw_ready) begin
+      aw_open <= !alloc_full[aw_id];
+    end else begin
+      aw_open <= alloc_full == '0;
+    end
+  end
+
   assign aw_ready = aw_space && aw_open;
   assign alloc_valid = aw_valid && aw_ready;
   assign alloc_id = aw_id;
@@ -254,18 +270,21 @@ module odr_mmio_decode
   // Pick the lowest port, memory before configuration
   assign port_hit = a1_hit_mem | a1_hit_cfg;
   assign port_sel = port_hit & ~(port_hit - 1'b1);
-  assign sel_mem  = |(port_sel & a1_hit_mem);
+  assign sel_mem = |(port_sel & a1_hit_mem);
+  assign sel_contained = |(port_sel & contained);
 
   always_comb begin
     sel_port = '0;
     sel_mask = '0;
     sel_pcie = '0;
+    sel_bus  = '0;
     cmd_in   = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_sel[p]) begin
         sel_port = PORT_W'(p);
         sel_mask = mem_mask[p];
         sel_pcie = mem_pcie_masked[p];
+        sel_bus  = port_cfg[p].sec_bus;
       end
       cmd_in.combine |= port_sel[p] && port_cfg[p].mem_combine;
       cmd_in.db_hit |= port_sel[p] && a1_hit_db[p];
@@ -275,15 +294,19 @@ module odr_mmio_decode
       cmd_in.db_shift |= port_sel[p] ? db_shift[p] : '0;
     end
 
-    cmd_in.forward = sel_mem && a1_burst_ok;
-    cmd_in.port    = sel_port;
-    cmd_in.page    = sel_pcie | (a1_addr[ADDR_W-1:PAGE_OFF_W] & ~sel_mask);
-    cmd_in.offset  = a1_addr[PAGE_OFF_W-1:0];
-    cmd_in.size    = a1_size;
-    cmd_in.len     = a1_len;
+    // Send nothing to a contained port, and configuration writes only to device 0
+    cmd_in.forward = sel_mem && a1_burst_ok && !sel_contained;
+    cmd_in.cfg = (port_hit != '0) && !sel_mem && a1_burst_ok && !sel_contained &&
+        (a1_len == '0) && (a1_addr[19:15] == '0);
+    cmd_in.bdf = {sel_bus, a1_addr[19:12]};
+    cmd_in.port = sel_port;
+    cmd_in.page = sel_pcie | (a1_addr[ADDR_W-1:PAGE_OFF_W] & ~sel_mask);
+    cmd_in.offset = a1_addr[PAGE_OFF_W-1:0];
+    cmd_in.size = a1_size;
+    cmd_in.len = a1_len;
     cmd_in.barrier = cmd_in.forward && a1_barrier;
-    cmd_in.id      = a1_id;
-    cmd_in.slot    = a1_slot;
+    cmd_in.id = a1_id;
+    cmd_in.slot = a1_slot;
   end
 
   // Response code, fixed at decode
@@ -324,6 +347,8 @@ module odr_mmio_decode
   );
 
   assign cmd_forward  = cmd_out.forward;
+  assign cmd_cfg      = cmd_out.cfg;
+  assign cmd_bdf      = cmd_out.bdf;
   assign cmd_port     = cmd_out.port;
   assign cmd_page     = cmd_out.page;
   assign cmd_offset   = cmd_out.offset;

@@ -19,6 +19,12 @@ package odr_mmio_pkg;
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
+  // Non-posted requests waiting per port
+  localparam int NPQ_DEPTH = 4;
+
+  // Read segments of 256 bytes
+  localparam int SEG_OFF_W = 8;
+
   // Doorbell region, counted in DWs from DB_BASE
   localparam int DB_STRIDE_MIN = 2;
   localparam int DB_STRIDE_MAX = 12;
@@ -41,5 +47,19 @@ package odr_mmio_pkg;
     logic                   db_full;
     logic [DB_IDX_W-1:0]    db_index;
   } wr_beat_t;
+
+  // Request to one port's completion tracker
+  typedef struct packed {
+    np_kind_e                 kind;
+    logic [ADDR_W-1:2]        addr;
+    logic [15:0]              bdf;
+    logic [NP_LEN_W-1:0]      len;
+    logic [3:0]               first_be;
+    logic [3:0]               last_be;
+    logic [31:0]              wdata;
+    logic [AXI_ID_W-1:0]      id;
+    logic [HOST_B_SLOT_W-1:0] b_slot;
+    rd_shape_t                shape;
+  } np_req_t;
 
 endpackage

@@ -14,6 +14,8 @@ module odr_mmio_wpath
     input  logic                    cmd_valid,
     output logic                    cmd_ready,
     input  logic                    cmd_forward,
+    input  logic                    cmd_cfg,
+    input  logic [            15:0] cmd_bdf,
     input  logic [      PORT_W-1:0] cmd_port,
     input  logic [      PAGE_W-1:0] cmd_page,
     input  logic [  PAGE_OFF_W-1:0] cmd_offset,
@@ -35,6 +37,9 @@ module odr_mmio_wpath
     input  logic              w_valid,
     output logic              w_ready,
 
+    // Ports that take no new requests
+    input logic [NUM_PORTS-1:0] contained,
+
     // Beats to the port buffers
     output logic     [NUM_PORTS-1:0] out_valid,
     input  logic     [NUM_PORTS-1:0] out_ready,
@@ -42,11 +47,21 @@ module odr_mmio_wpath
 
     // Last beat in a port buffer, or consumed for a dropped write
     output logic [NUM_PORTS-1:0]               fwd_done_valid,
+    output logic [NUM_PORTS-1:0]               fwd_done_fail,
     output logic [NUM_PORTS-1:0][AXI_ID_W-1:0] fwd_done_id,
     output logic [NUM_PORTS-1:0][B_SLOT_W-1:0] fwd_done_slot,
     output logic                               drop_done_valid,
     output logic [ AXI_ID_W-1:0]               drop_done_id,
-    output logic [ B_SLOT_W-1:0]               drop_done_slot
+    output logic [ B_SLOT_W-1:0]               drop_done_slot,
+
+    // Configuration write to the request queues, or its drop for bad strobes
+    output logic                   cw_valid,
+    input  logic                   cw_ready,
+    output logic    [  PORT_W-1:0] cw_port,
+    output np_req_t                cw_req,
+    output logic                   cfg_drop_valid,
+    output logic    [AXI_ID_W-1:0] cfg_drop_id,
+    output logic    [B_SLOT_W-1:0] cfg_drop_slot
 );
 
   localparam int LANE_W = BEAT_OFF_W;
@@ -58,81 +73,94 @@ module odr_mmio_wpath
   } entry_t;
 
   // Burst position
-  logic                                       w_fire;
-  logic                                       w_forward;
-  logic                                       beat_first;
-  logic                                       beat_last;
-  logic   [   AXI_LEN_W-1:0]                  beat_count;
-  logic   [  PAGE_OFF_W-1:0]                  beat_offset;
-  logic   [  PAGE_OFF_W-1:0]                  next_offset;
-  logic   [  PAGE_OFF_W-1:0]                  size_mask;
+  logic                                        w_fire;
+  logic                                        w_forward;
+  logic                                        w_cfg;
+  logic                                        cfg_busy;
+  logic                                        beat_first;
+  logic                                        beat_last;
+  logic    [   AXI_LEN_W-1:0]                  beat_count;
+  logic    [  PAGE_OFF_W-1:0]                  beat_offset;
+  logic    [  PAGE_OFF_W-1:0]                  next_offset;
+  logic    [  PAGE_OFF_W-1:0]                  size_mask;
 
   // Stage 1, lanes and doorbell compares
-  logic                                       s1_valid;
-  logic   [      PORT_W-1:0]                  s1_port;
-  logic   [      PAGE_W-1:0]                  s1_page;
-  logic   [  PAGE_OFF_W-1:0]                  s1_offset;
-  logic   [      LANE_W-1:0]                  s1_size_mask;
-  logic   [      DATA_W-1:0]                  s1_data;
-  logic   [      STRB_W-1:0]                  s1_strb;
-  logic                                       s1_first;
-  logic                                       s1_last;
-  logic                                       s1_single;
-  logic                                       s1_combine;
-  logic                                       s1_barrier;
-  logic   [    AXI_ID_W-1:0]                  s1_id;
-  logic   [    B_SLOT_W-1:0]                  s1_slot;
-  logic                                       s1_db_hit;
-  logic   [   DB_PAGE_W-1:0]                  s1_db_page;
-  logic   [  DB_LIMIT_W-1:0]                  s1_db_limit;
-  logic   [DB_SHIFT_MAX-1:0]                  s1_db_align;
-  logic   [  DB_SHIFT_W-1:0]                  s1_db_shift;
-  logic   [      STRB_W-1:0]                  lane_ok;
-  logic   [ DW_PER_BEAT-1:0]                  dw_hit;
-  logic   [ DW_PER_BEAT-1:0][   DB_IDX_W-1:0] dw_index;
+  logic                                        s1_valid;
+  logic                                        s1_cfg;
+  logic    [            15:0]                  s1_bdf;
+  logic    [      PORT_W-1:0]                  s1_port;
+  logic    [      PAGE_W-1:0]                  s1_page;
+  logic    [  PAGE_OFF_W-1:0]                  s1_offset;
+  logic    [      LANE_W-1:0]                  s1_size_mask;
+  logic    [      DATA_W-1:0]                  s1_data;
+  logic    [      STRB_W-1:0]                  s1_strb;
+  logic                                        s1_first;
+  logic                                        s1_last;
+  logic                                        s1_single;
+  logic                                        s1_combine;
+  logic                                        s1_barrier;
+  logic    [    AXI_ID_W-1:0]                  s1_id;
+  logic    [    B_SLOT_W-1:0]                  s1_slot;
+  logic                                        s1_db_hit;
+  logic    [   DB_PAGE_W-1:0]                  s1_db_page;
+  logic    [  DB_LIMIT_W-1:0]                  s1_db_limit;
+  logic    [DB_SHIFT_MAX-1:0]                  s1_db_align;
+  logic    [  DB_SHIFT_W-1:0]                  s1_db_shift;
+  logic    [      STRB_W-1:0]                  lane_ok;
+  logic    [ DW_PER_BEAT-1:0]                  dw_hit;
+  logic    [ DW_PER_BEAT-1:0][   DB_IDX_W-1:0] dw_index;
 
   // Stage 2, doorbell classification
-  logic                                       s2_valid;
-  logic   [      PORT_W-1:0]                  s2_port;
-  logic   [ BEAT_ADDR_W-1:0]                  s2_addr;
-  logic   [      DATA_W-1:0]                  s2_data;
-  logic   [      STRB_W-1:0]                  s2_strb;
-  logic                                       s2_first;
-  logic                                       s2_last;
-  logic                                       s2_single;
-  logic                                       s2_combine;
-  logic                                       s2_barrier;
-  logic   [    AXI_ID_W-1:0]                  s2_id;
-  logic   [    B_SLOT_W-1:0]                  s2_slot;
-  logic   [ DW_PER_BEAT-1:0]                  s2_dw_hit;
-  logic   [ DW_PER_BEAT-1:0][   DB_IDX_W-1:0] s2_dw_index;
-  logic   [ DW_PER_BEAT-1:0]                  dw_any;
-  logic   [ DW_PER_BEAT-1:0]                  dw_full;
-  entry_t                                     entry_in;
+  logic                                        s2_valid;
+  logic                                        s2_cfg;
+  logic    [            15:0]                  s2_bdf;
+  logic    [    DW_IDX_W-1:0]                  s2_dw;
+  logic    [      PORT_W-1:0]                  s2_port;
+  logic    [ BEAT_ADDR_W-1:0]                  s2_addr;
+  logic    [      DATA_W-1:0]                  s2_data;
+  logic    [      STRB_W-1:0]                  s2_strb;
+  logic                                        s2_first;
+  logic                                        s2_last;
+  logic                                        s2_single;
+  logic                                        s2_combine;
+  logic                                        s2_barrier;
+  logic    [    AXI_ID_W-1:0]                  s2_id;
+  logic    [    B_SLOT_W-1:0]                  s2_slot;
+  logic    [ DW_PER_BEAT-1:0]                  s2_dw_hit;
+  logic    [ DW_PER_BEAT-1:0][   DB_IDX_W-1:0] s2_dw_index;
+  logic    [ DW_PER_BEAT-1:0]                  dw_any;
+  logic    [ DW_PER_BEAT-1:0]                  dw_full;
+  entry_t                                      entry_in;
+
+  // Configuration write DW
+  logic                                        cfg_one_dw;
+  logic    [    DW_IDX_W-1:0]                  cfg_dw;
+  np_req_t                                     cfg_req;
 
   // Port queues
-  logic   [   NUM_PORTS-1:0]                  queue_room;
-  logic   [   NUM_PORTS-1:0][OUT_COUNT_W-1:0] queue_count;
-  entry_t [   NUM_PORTS-1:0]                  queue_head;
-  logic   [   NUM_PORTS-1:0]                  queue_pop;
+  logic    [   NUM_PORTS-1:0]                  queue_room;
+  logic    [   NUM_PORTS-1:0][OUT_COUNT_W-1:0] queue_count;
+  entry_t  [   NUM_PORTS-1:0]                  queue_head;
+  logic    [   NUM_PORTS-1:0]                  queue_pop;
 
   // Reserve queue space for every beat of a port still in the pipe
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic [OUT_COUNT_W-1:0] pending;
 
-      pending = queue_count[p] + OUT_COUNT_W'(s1_valid && (s1_port == PORT_W'(p))) +
-          OUT_COUNT_W'(s2_valid && (s2_port == PORT_W'(p)));
+      pending = queue_count[p] + OUT_COUNT_W'(s1_valid && !s1_cfg && (s1_port == PORT_W'(p))) +
+          OUT_COUNT_W'(s2_valid && !s2_cfg && (s2_port == PORT_W'(p)));
       queue_room[p] = pending < OUT_COUNT_W'(OUT_DEPTH);
     end
   end
 
   // Accept W while the target port has room
-  // WREADY is a select of registered state by the registered command port, so WVALID never
-  // reaches it.
-  assign w_ready = cmd_valid && (!cmd_forward || queue_room[cmd_port]);
+  // A configuration write waits until the one before it has left for its request queue.
+  assign cfg_busy = cw_valid || (s1_valid && s1_cfg) || (s2_valid && s2_cfg);
+  assign w_ready = cmd_valid && (cmd_forward ? queue_room[cmd_port] : !(cmd_cfg && cfg_busy));
   assign w_fire = w_valid && w_ready;
   assign w_forward = w_fire && cmd_forward;
+  assign w_cfg = w_fire && cmd_cfg;
   assign beat_last = (beat_count == cmd_len);
   assign cmd_ready = w_fire && beat_last;
 
@@ -157,7 +185,7 @@ module odr_mmio_wpath
     if (!rst_n) begin
       drop_done_valid <= 1'b0;
     end else begin
-      drop_done_valid <= w_fire && !cmd_forward && beat_last;
+      drop_done_valid <= w_fire && !cmd_forward && !cmd_cfg && beat_last;
     end
   end
 
@@ -173,12 +201,14 @@ module odr_mmio_wpath
     if (!rst_n) begin
       s1_valid <= 1'b0;
     end else begin
-      s1_valid <= w_forward;
+      s1_valid <= w_forward || w_cfg;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (w_forward) begin
+    if (w_forward || w_cfg) begin
+      s1_cfg       <= cmd_cfg;
+      s1_bdf       <= cmd_bdf;
       s1_port      <= cmd_port;
       s1_page      <= cmd_page;
       s1_offset    <= beat_offset;
@@ -231,6 +261,9 @@ module odr_mmio_wpath
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
+      s2_cfg      <= s1_cfg;
+      s2_bdf      <= s1_bdf;
+      s2_dw       <= s1_offset[LANE_W-1:2];
       s2_port     <= s1_port;
       s2_addr     <= {s1_page, s1_offset[PAGE_OFF_W-1:LANE_W]};
       s2_data     <= s1_data;
@@ -282,7 +315,7 @@ module odr_mmio_wpath
         .clk      (clk),
         .rst_n    (rst_n),
         .flush    (1'b0),
-        .in_valid (s2_valid && (s2_port == PORT_W'(p))),
+        .in_valid (s2_valid && !s2_cfg && (s2_port == PORT_W'(p))),
         // Space is reserved at the W handshake, so in_ready is never low on a push.
         // verilator lint_off PINCONNECTEMPTY
         .in_ready (),
@@ -298,6 +331,8 @@ module odr_mmio_wpath
     assign queue_pop[p] = out_valid[p] && out_ready[p];
 
     // Report the last beat taken by the port buffer
+    // A contained port takes queued beats and discards them, so the write is answered with the
+    // error response.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         fwd_done_valid[p] <= 1'b0;
@@ -308,9 +343,64 @@ module odr_mmio_wpath
 
     always_ff @(posedge clk) begin
       if (queue_pop[p]) begin
+        fwd_done_fail[p] <= contained[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (queue_pop[p]) begin
         fwd_done_id[p]   <= queue_head[p].id;
         fwd_done_slot[p] <= queue_head[p].slot;
       end
+    end
+  end
+
+  // Find the one DW that a configuration write enables
+  // A beat with no strobes is still sent, with First BE 0000, to the DW of its address.
+  always_comb begin
+    cfg_dw = s2_dw;
+    for (int k = 0; k < DW_PER_BEAT; k++) begin
+      if (dw_any[k]) begin
+        cfg_dw = DW_IDX_W'(k);
+      end
+    end
+  end
+
+  assign cfg_one_dw = (dw_any & (dw_any - 1'b1)) == '0;
+
+  always_comb begin
+    cfg_req          = '0;
+    cfg_req.kind     = NP_CFGWR;
+    cfg_req.addr     = (ADDR_W - 2)'({s2_addr[PAGE_OFF_W-LANE_W-1:0], cfg_dw});
+    cfg_req.bdf      = s2_bdf;
+    cfg_req.len      = NP_LEN_W'(1);
+    cfg_req.first_be = s2_strb[4*cfg_dw+:4];
+    cfg_req.wdata    = s2_data[32*cfg_dw+:32];
+    cfg_req.id       = s2_id;
+    cfg_req.b_slot   = s2_slot;
+  end
+
+  // Hold the configuration write until its port queue takes it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cw_valid       <= 1'b0;
+      cfg_drop_valid <= 1'b0;
+    end else begin
+      if (s2_valid && s2_cfg && cfg_one_dw) begin
+        cw_valid <= 1'b1;
+      end else if (cw_ready) begin
+        cw_valid <= 1'b0;
+      end
+      cfg_drop_valid <= s2_valid && s2_cfg && !cfg_one_dw;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid && s2_cfg) begin
+      cw_port       <= s2_port;
+      cw_req        <= cfg_req;
+      cfg_drop_id   <= s2_id;
+      cfg_drop_slot <= s2_slot;
     end
   end
 

@@ -1,0 +1,258 @@
+// MMIO read address decode
+
+module odr_mmio_rdec
+  import odr_pkg::*;
+  import odr_mmio_pkg::*;
+#(
+    parameter int NUM_PORTS = 2,
+    localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Only the window fields, the secondary bus and the error mode matter to reads.
+    // verilator lint_off UNUSEDSIGNAL
+    input port_cfg_t port_cfg[NUM_PORTS],
+    input glb_cfg_t glb_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [NUM_PORTS-1:0] contained,
+
+    // Host read address
+    input  logic [ AXI_ID_W-1:0] ar_id,
+    input  logic [   ADDR_W-1:0] ar_addr,
+    input  logic [AXI_LEN_W-1:0] ar_len,
+    input  logic [          2:0] ar_size,
+    input  logic [          1:0] ar_burst,
+    input  logic                 ar_valid,
+    output logic                 ar_ready,
+
+    // Read order entry
+    output logic                 ord_valid,
+    input  logic                 ord_ready,
+    output logic [ AXI_ID_W-1:0] ord_id,
+    output logic                 ord_local,
+    output logic [   PORT_W-1:0] ord_port,
+    output logic [AXI_LEN_W-1:0] ord_len,
+    output logic [          1:0] ord_resp,
+    output logic                 ord_ones,
+
+    // Forwarded read to the segmenter
+    output logic                      rd_valid,
+    input  logic                      rd_ready,
+    output np_kind_e                  rd_kind,
+    output logic     [    PORT_W-1:0] rd_port,
+    output logic     [    PAGE_W-1:0] rd_page,
+    output logic     [PAGE_OFF_W-1:0] rd_start,
+    output logic     [PAGE_OFF_W-1:0] rd_end,
+    output logic     [           2:0] rd_size,
+    output logic     [  AXI_ID_W-1:0] rd_id,
+    output logic     [          15:0] rd_bdf,
+    output logic     [           3:0] rd_first_be
+);
+
+  localparam int AR_W = AXI_ID_W + ADDR_W + AXI_LEN_W + 3 + 2;
+  localparam int END_W = PAGE_OFF_W + 2;
+
+  // Settings derived from the window registers
+  logic [ NUM_PORTS-1:0][PAGE_W-1:0] mem_mask;
+  logic [ NUM_PORTS-1:0][PAGE_W-1:0] mem_pcie_masked;
+
+  // Slice output
+  logic                              a0_valid;
+  logic                              a0_go;
+  logic [  AXI_ID_W-1:0]             a0_id;
+  logic [    ADDR_W-1:0]             a0_addr;
+  logic [ AXI_LEN_W-1:0]             a0_len;
+  logic [           2:0]             a0_size;
+  logic [           1:0]             a0_burst;
+
+  // Stage 1 compares
+  logic [ NUM_PORTS-1:0]             hit_mem;
+  logic [ NUM_PORTS-1:0]             hit_cfg;
+  logic [PAGE_OFF_W-1:0]             size_mask;
+  logic [     END_W-1:0]             end_sum;
+  logic [PAGE_OFF_W-1:0]             end_offset;
+  logic [PAGE_OFF_W-1:0]             last_byte;
+  logic [           3:0]             dw_be;
+
+  // Stage 1 registers
+  logic                              a1_valid;
+  logic                              a1_go;
+  logic [  AXI_ID_W-1:0]             a1_id;
+  logic [    ADDR_W-1:0]             a1_addr;
+  logic [ AXI_LEN_W-1:0]             a1_len;
+  logic [           2:0]             a1_size;
+  logic [PAGE_OFF_W-1:0]             a1_end;
+  logic                              a1_burst_ok;
+  logic                              a1_cfg_shape;
+  logic [           3:0]             a1_dw_be;
+  logic [ NUM_PORTS-1:0]             a1_hit_mem;
+  logic [ NUM_PORTS-1:0]             a1_hit_cfg;
+
+  // Stage 2 select
+  logic [ NUM_PORTS-1:0]             port_hit;
+  logic [ NUM_PORTS-1:0]             port_sel;
+  logic                              sel_mem;
+  logic                              sel_contained;
+  logic [    PORT_W-1:0]             sel_port;
+  logic [    PAGE_W-1:0]             sel_mask;
+  logic [    PAGE_W-1:0]             sel_pcie;
+  logic [           7:0]             sel_bus;
+  logic                              forward;
+  logic [           1:0]             err_resp;
+
+  // Derive window masks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_mask        <= '0;
+      mem_pcie_masked <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        logic [PAGE_W-1:0] mask;
+
+        for (int i = 0; i < PAGE_W; i++) begin
+          mask[i] = (i + PAGE_OFF_W >= int'(port_cfg[p].mem_size_log2));
+        end
+        mem_mask[p]        <= mask;
+        mem_pcie_masked[p] <= port_cfg[p].mem_pcie_base & mask;
+      end
+    end
+  end
+
+  // Register the address channel
+  odr_skid #(
+      .WIDTH(AR_W)
+  ) u_ar_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_valid),
+      .in_ready (ar_ready),
+      .in_data  ({ar_id, ar_addr, ar_len, ar_size, ar_burst}),
+      .out_valid(a0_valid),
+      .out_ready(a0_go),
+      .out_data ({a0_id, a0_addr, a0_len, a0_size, a0_burst})
+  );
+
+  assign a0_go = a0_valid && (!a1_valid || a1_go);
+
+  // Compare against every window
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      hit_mem[p] = port_cfg[p].mem_en &&
+          (((a0_addr[ADDR_W-1:PAGE_OFF_W] ^ port_cfg[p].mem_axi_base) & mem_mask[p]) == '0);
+      hit_cfg[p] = port_cfg[p].cfg_en && (a0_addr[ADDR_W-1:20] == port_cfg[p].cfg_axi_base);
+    end
+  end
+
+  // Find the last byte of the burst and of the first beat
+  // A burst that would run past its 4 KB page is illegal AXI, so the end is clamped to keep the
+  // segmenter inside the page.
+  assign size_mask = (PAGE_OFF_W'(1) << a0_size) - 1'b1;
+  assign end_sum = END_W'(a0_addr[PAGE_OFF_W-1:0] | size_mask) + (END_W'(a0_len) << a0_size);
+  assign end_offset = (end_sum[END_W-1:PAGE_OFF_W] != '0) ? '1 : end_sum[PAGE_OFF_W-1:0];
+  assign last_byte = a0_addr[PAGE_OFF_W-1:0] | size_mask;
+
+  // Enable the bytes of a one-DW access
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      dw_be[b] = (2'(b) >= a0_addr[1:0]) && (2'(b) <= last_byte[1:0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a1_valid <= 1'b0;
+    end else if (a0_go) begin
+      a1_valid <= 1'b1;
+    end else if (a1_go) begin
+      a1_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a0_go) begin
+      a1_id        <= a0_id;
+      a1_addr      <= a0_addr;
+      a1_len       <= a0_len;
+      a1_size      <= a0_size;
+      a1_end       <= end_offset;
+      a1_burst_ok  <= (a0_burst == AXI_BURST_INCR) && (a0_size <= 3'(BEAT_OFF_W));
+      a1_cfg_shape <= (a0_len == '0) && (last_byte[PAGE_OFF_W-1:2] == a0_addr[PAGE_OFF_W-1:2]);
+      a1_dw_be     <= dw_be;
+      a1_hit_mem   <= hit_mem;
+      a1_hit_cfg   <= hit_cfg;
+    end
+  end
+
+  // Pick the lowest port, memory before configuration
+  assign port_hit = a1_hit_mem | a1_hit_cfg;
+  assign port_sel = port_hit & ~(port_hit - 1'b1);
+  assign sel_mem = |(port_sel & a1_hit_mem);
+  assign sel_contained = |(port_sel & contained);
+
+  always_comb begin
+    sel_port = '0;
+    sel_mask = '0;
+    sel_pcie = '0;
+    sel_bus  = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_sel[p]) begin
+        sel_port = PORT_W'(p);
+        sel_mask = mem_mask[p];
+        sel_pcie = mem_pcie_masked[p];
+        sel_bus  = port_cfg[p].sec_bus;
+      end
+    end
+  end
+
+  // Forward a legal read to a port that is not contained
+  // Configuration reads go only to device 0, the one device below a root port.
+  assign forward = (port_hit != '0) && a1_burst_ok && !sel_contained &&
+      (sel_mem || (a1_cfg_shape && (a1_addr[19:15] == '0)));
+  assign err_resp = glb_cfg.err_all_ones ? AXI_OKAY : AXI_SLVERR;
+
+  // Hand over the read once both the order entry and the segmenter have room
+  assign a1_go = a1_valid && (!ord_valid || ord_ready) && (!forward || rd_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ord_valid <= 1'b0;
+    end else if (a1_go) begin
+      ord_valid <= 1'b1;
+    end else if (ord_ready) begin
+      ord_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a1_go) begin
+      ord_id    <= a1_id;
+      ord_local <= !forward;
+      ord_port  <= sel_port;
+      ord_len   <= a1_len;
+      if (port_hit == '0) begin
+        ord_resp <= AXI_DECERR;
+        ord_ones <= 1'b0;
+      end else if (forward) begin
+        ord_resp <= AXI_OKAY;
+        ord_ones <= 1'b0;
+      end else begin
+        ord_resp <= err_resp;
+        ord_ones <= glb_cfg.err_all_ones;
+      end
+    end
+  end
+
+  // Read to the segmenter
+  assign rd_valid    = a1_valid && forward && (!ord_valid || ord_ready);
+  assign rd_kind     = sel_mem ? NP_MRD : NP_CFGRD;
+  assign rd_port     = sel_port;
+  assign rd_page     = sel_pcie | (a1_addr[ADDR_W-1:PAGE_OFF_W] & ~sel_mask);
+  assign rd_start    = a1_addr[PAGE_OFF_W-1:0];
+  assign rd_end      = a1_end;
+  assign rd_size     = a1_size;
+  assign rd_id       = a1_id;
+  assign rd_bdf      = {sel_bus, a1_addr[19:12]};
+  assign rd_first_be = a1_dw_be;
+
+endmodule
