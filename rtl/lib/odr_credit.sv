@@ -12,7 +12,7 @@ module odr_credit
     input  logic         [FC_DATA_W-1:0] need_data,
     output logic                         ok,
     input  logic                         consume,
-    input  logic                         refund,
+    input  logic         [ FC_HDR_W-1:0] refund_hdr,
     input  logic         [FC_DATA_W-1:0] refund_data,
     output credit_stat_t                 stat
 );
@@ -65,8 +65,8 @@ module odr_credit
   end
 
   // Net change of the consumed credits
-  assign hdr_delta  = FC_HDR_W'(consume) - FC_HDR_W'(refund);
-  assign data_delta = (consume ? need_data : '0) - (refund ? refund_data : '0);
+  assign hdr_delta  = FC_HDR_W'(consume) - refund_hdr;
+  assign data_delta = (consume ? need_data : '0) - refund_data;
 
   // Consumed credits
   always_ff @(posedge clk) begin

@@ -4,26 +4,24 @@ module odr_tx_form
   import odr_pkg::*;
   import odr_tx_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   flag_valid,
-    output logic                   flag_ready,
-    input  logic                   flag_used,
-    input  logic                   data_valid,
-    output logic                   data_ready,
-    input  logic    [  LINE_W-1:0] data,
-    input  logic                   req_valid,
-    output logic                   req_ready,
-    input  tx_req_t                req,
-    output logic                   tx_valid,
-    input  logic                   tx_ready,
-    output logic    [  DATA_W-1:0] tx_data,
-    output logic                   tx_sop,
-    output logic                   tx_eop,
-    output logic    [DW_IDX_W-1:0] tx_eop_dw,
-    output logic                   busy,
-    output logic                   done,
-    output tx_evt_t                evt
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  flush,
+    input  logic                  flag_valid,
+    output logic                  flag_ready,
+    input  logic                  flag_used,
+    input  logic                  data_valid,
+    output logic                  data_ready,
+    input  logic     [LINE_W-1:0] data,
+    input  logic                  req_valid,
+    output logic                  req_ready,
+    input  tx_req_t               req,
+    output logic                  out_valid,
+    input  logic                  out_ready,
+    output tx_beat_t              out_beat,
+    output logic                  busy,
+    output logic                  taken,
+    output logic                  idle
 );
 
   // Let descriptors run ahead by a full ring of the large build, so that a run can chain every
@@ -32,10 +30,6 @@ module odr_tx_form
   localparam int FLAG_DEPTH = 32;
   localparam int FLAG_CNT_W = $clog2(FLAG_DEPTH + 1);
   localparam int HALF_W = LINE_W / 2;
-  localparam int BEAT_W = DATA_W + 2 + DW_IDX_W + RUN_LINES_W + $bits(tx_evt_t);
-  // A TLP finishes at most 64 lines and the buffer supplies at most one line per cycle, so the
-  // count of lines waiting to be reported stays far below 256.
-  localparam int BACKLOG_W = 8;
   localparam int END_W = POS_W + 1;
 
   // Line flags, one per descriptor, in data order
@@ -91,17 +85,11 @@ module odr_tx_form
   logic                                  beat_hdr4;
   logic    [    HDR_DWS-1:0][      31:0] beat_hdr;
   logic    [RUN_LINES_W-1:0]             beat_lines;
+  logic    [  FC_DATA_W-1:0]             beat_need;
   tx_evt_t                               beat_evt;
 
   logic    [     DATA_W-1:0]             rotated;
   logic    [     DATA_W-1:0]             beat_data;
-  logic                                  out_ready;
-  logic    [RUN_LINES_W-1:0]             out_lines;
-  tx_evt_t                               out_evt;
-
-  // Lines finished by TLPs that have left
-  logic    [  BACKLOG_W-1:0]             done_backlog;
-  logic    [RUN_LINES_W-1:0]             done_arrive;
 
   odr_fifo #(
       .WIDTH(1),
@@ -109,7 +97,7 @@ module odr_tx_form
   ) u_flag_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
+      .flush    (flush),
       .in_valid (flag_valid),
       .in_ready (flag_ready),
       .in_data  (flag_used),
@@ -120,7 +108,7 @@ module odr_tx_form
   );
 
   // Take line data, dropping lines without bytes
-  assign data_ready = head_valid && (!head_used || !win_valid[1]);
+  assign data_ready = head_valid && (!head_used || !win_valid[1]) && !flush;
   assign head_pop   = data_valid && data_ready;
   assign take       = head_pop && head_used;
 
@@ -158,7 +146,7 @@ module odr_tx_form
   assign data_ok      = win_valid[0] && (!need_next || win_valid[1]);
   assign beat_advance = beat_valid && out_ready;
   assign beat_load    = !beat_valid || beat_advance;
-  assign go           = req_valid && data_ok && beat_load;
+  assign go           = req_valid && data_ok && beat_load && !flush;
   assign req_ready    = go && last;
 
   // Report a TLP with more beats left than the request pipeline takes to refill
@@ -166,7 +154,7 @@ module odr_tx_form
 
   // Sequencer state
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       first <= 1'b1;
       pos   <= '0;
       rem   <= '0;
@@ -190,7 +178,7 @@ module odr_tx_form
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       win_valid <= '0;
     end else begin
       win_valid <= win_keep | {fill_high, fill_low};
@@ -210,7 +198,7 @@ module odr_tx_form
 
   // Beat register
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       beat_valid <= 1'b0;
     end else if (beat_load) begin
       beat_valid <= go;
@@ -226,6 +214,7 @@ module odr_tx_form
       beat_eop_dw <= (first ? hdr_dws : 3'd0) + 3'(count) - 3'd1;
       beat_hdr4   <= req.hdr4;
       beat_lines  <= last ? req.lines : '0;
+      beat_need   <= req.need;
       beat_evt    <= req.evt;
       if (first) begin
         beat_hdr <= req.hdr;
@@ -259,40 +248,20 @@ module odr_tx_form
     end
   end
 
-  // Output register
-  odr_skid #(
-      .WIDTH(BEAT_W)
-  ) u_out_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (beat_valid),
-      .in_ready (out_ready),
-      .in_data  ({beat_data, beat_sop, beat_eop, beat_eop_dw, beat_lines, beat_evt}),
-      .out_valid(tx_valid),
-      .out_ready(tx_ready),
-      .out_data ({tx_data, tx_sop, tx_eop, tx_eop_dw, out_lines, out_evt})
-  );
-
-  // Report finished lines one per cycle
-  // Only the eop beat carries a line count, so the count is taken on every handshake.
-  assign done_arrive = (tx_valid && tx_ready) ? out_lines : '0;
-  assign done = done_backlog != '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      done_backlog <= '0;
-    end else begin
-      done_backlog <= done_backlog + BACKLOG_W'(done_arrive) - BACKLOG_W'(done);
-    end
+  always_comb begin
+    out_beat        = '0;
+    out_beat.data   = beat_data;
+    out_beat.sop    = beat_sop;
+    out_beat.eop    = beat_eop;
+    out_beat.eop_dw = beat_eop_dw;
+    out_beat.src    = SRC_P;
+    out_beat.need   = beat_need;
+    out_beat.lines  = beat_lines;
+    out_beat.evt    = beat_evt;
   end
 
-  // Count each TLP as its first beat is taken
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      evt <= '0;
-    end else begin
-      evt <= (tx_valid && tx_ready && tx_sop) ? out_evt : '0;
-    end
-  end
+  assign out_valid = beat_valid;
+  assign taken     = take;
+  assign idle      = first && !beat_valid && (win_valid == '0) && !head_valid;
 
 endmodule

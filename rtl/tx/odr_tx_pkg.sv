@@ -10,6 +10,15 @@ package odr_tx_pkg;
   localparam int HDR_DWS = 4;
   localparam int MPS_CODE_MAX = 5;
   localparam int RUN_LINES_W = 7;
+  localparam int SOURCES = 3;
+  localparam int DRAIN_W = 8;
+
+  // Transmit sources, also the arbiter request order
+  typedef enum logic [1:0] {
+    SRC_P   = 2'd0,
+    SRC_NP  = 2'd1,
+    SRC_CPL = 2'd2
+  } tx_src_e;
 
   // One committed line after scanning its byte enables
   typedef struct packed {
@@ -47,7 +56,21 @@ package odr_tx_pkg;
     logic [LEN_W-1:0]         len;
     logic                     line_last;
     logic [RUN_LINES_W-1:0]   lines;
+    logic [FC_DATA_W-1:0]     need;
     tx_evt_t                  evt;
   } tx_req_t;
+
+  // One beat on its way to the transmit stream, with what the stream end needs to account for it
+  typedef struct packed {
+    logic [DATA_W-1:0]      data;
+    logic                   sop;
+    logic                   eop;
+    logic [DW_IDX_W-1:0]    eop_dw;
+    tx_src_e                src;
+    logic [FC_DATA_W-1:0]   need;
+    logic [RUN_LINES_W-1:0] lines;
+    logic [7:0]             tag;
+    tx_evt_t                evt;
+  } tx_beat_t;
 
 endpackage

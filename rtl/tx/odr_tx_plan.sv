@@ -6,6 +6,7 @@ module odr_tx_plan
 (
     input  logic           clk,
     input  logic           rst_n,
+    input  logic           flush,
     input  logic     [2:0] mps,
     input  logic           busy,
     input  logic           coming,
@@ -14,7 +15,8 @@ module odr_tx_plan
     input  tx_line_t       line,
     output logic           rec_valid,
     input  logic           rec_ready,
-    output tx_prec_t       rec
+    output tx_prec_t       rec,
+    output logic           idle
 );
 
   logic     [      LEN_W-1:0] mps_dws;
@@ -122,9 +124,11 @@ module odr_tx_plan
   assign fire       = cur_valid && !wait_next && (extend || rec_ready);
   assign line_ready = !cur_valid || (fire && (extend || line_done));
 
+  assign idle       = !cur_valid;
+
   // Walk the runs of the current line
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       cur_valid <= 1'b0;
       pos       <= '0;
       open_tlp  <= 1'b0;

@@ -6,6 +6,7 @@ module odr_tx_scan
 (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  logic                       flush,
     input  logic                       desc_valid,
     output logic                       desc_ready,
     input  logic     [LINE_ADDR_W-1:0] desc_addr,
@@ -34,6 +35,10 @@ module odr_tx_scan
     logic [LINE_DWS-1:0]            run_open;
   } scan_t;
 
+  logic                       desc_fifo_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  logic     [            1:0] desc_count;
+  // verilator lint_on UNUSEDSIGNAL
   logic                       in_valid;
   logic                       in_ready;
   logic     [LINE_ADDR_W-1:0] in_addr;
@@ -55,25 +60,30 @@ module odr_tx_scan
   tx_line_t                   line_next;
 
   // Register the descriptor stream
-  odr_skid #(
-      .WIDTH(DESC_W)
-  ) u_desc_skid (
+  odr_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(2)
+  ) u_desc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (desc_valid),
-      .in_ready (desc_ready),
+      .flush    (flush),
+      .in_valid (desc_valid && !flush),
+      .in_ready (desc_fifo_ready),
       .in_data  ({desc_addr, desc_be, desc_db}),
       .out_valid(in_valid),
       .out_ready(in_ready),
-      .out_data ({in_addr, in_be, in_db})
+      .out_data ({in_addr, in_be, in_db}),
+      .count    (desc_count)
   );
+
+  assign desc_ready = desc_fifo_ready && !flush;
 
   // Drop lines without bytes here, but still tell the data side
   assign in_used    = |in_be;
-  assign flag_valid = in_valid && (scan_ready || !in_used);
+  assign flag_valid = in_valid && (scan_ready || !in_used) && !flush;
   assign flag_used  = in_used;
   assign in_ready   = flag_ready && (scan_ready || !in_used);
-  assign in_take    = in_valid && in_ready && in_used;
+  assign in_take    = in_valid && in_ready && in_used && !flush;
 
   // Classify each DW by its byte enables
   always_comb begin
@@ -122,7 +132,7 @@ module odr_tx_scan
   assign scan_ready = !scan_valid || out_ready || !out_valid;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       scan_valid <= 1'b0;
     end else if (scan_ready) begin
       scan_valid <= in_take;
@@ -170,7 +180,7 @@ module odr_tx_scan
 
   // Stage two
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       out_valid <= 1'b0;
     end else if (out_ready || !out_valid) begin
       out_valid <= scan_valid;

@@ -2,6 +2,10 @@ odr_tx_pkg.sv
 odr_tx_scan.sv
 odr_tx_plan.sv
 odr_tx_pgate.sv
-odr_tx_sel.sv
+odr_tx_pstage.sv
 odr_tx_form.sv
+odr_tx_npq.sv
+odr_tx_cplq.sv
+odr_tx_stall.sv
+odr_tx_out.sv
 odr_tx.sv

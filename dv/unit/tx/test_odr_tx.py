@@ -87,7 +87,11 @@ class Bench:
         for sig in ("desc_valid", "data_valid", "fc_p_valid", "fc_np_valid", "fc_cpl_valid",
                     "tx_ready", "link_up", "desc_addr", "desc_be", "desc_db", "desc_more", "data",
                     "fc_p_hdr", "fc_p_data", "fc_np_hdr", "fc_np_data", "fc_cpl_hdr",
-                    "fc_cpl_data"):
+                    "fc_cpl_data", "stall_timeout_us", "tick_us", "seq_tail", "seq_sent",
+                    "np_valid", "np_kind", "np_addr", "np_bdf", "np_len", "np_first_be",
+                    "np_last_be", "np_wdata", "np_tag", "np_stamp", "cpl_valid", "cpl_data",
+                    "cpl_sop", "cpl_eop", "cpl_eop_dw", "contained", "tx_block",
+                    "release_pulse"):
             getattr(dut, sig).value = 0
         dut.requester_id.value = self.requester_id
         dut.mps.value = self.mps

@@ -1,5 +1,6 @@
 # Transmit unit testbench runner
 
+import fcntl
 import functools
 import os
 from pathlib import Path
@@ -13,14 +14,30 @@ UNIT = Path(__file__).resolve().parent
 BUILD_DIR = Path(os.environ.get("ODR_BUILD_DIR", REPO / "build" / "sim")).resolve() / "unit_tx"
 SEED = int(os.environ.get("ODR_SEED", "1"))
 
+# Tests with random stimulus run once per seed in this list, as <name>-seed<n>
+RANDOM_SEEDS = (1, 2, 3)
+
 TESTS = [
-    "test_random_mix",
-    "test_long_runs",
-    "test_one_dw_rate",
-    "test_multi_beat_rate",
-    "test_credit_wait",
-    "test_chain_wait",
+    ("test_odr_tx", "test_random_mix", 0),
+    ("test_odr_tx", "test_long_runs", 0),
+    ("test_odr_tx", "test_one_dw_rate", 0),
+    ("test_odr_tx", "test_multi_beat_rate", 0),
+    ("test_odr_tx", "test_credit_wait", 0),
+    ("test_odr_tx", "test_chain_wait", 0),
+    ("test_odr_tx_sources", "test_p_pass_np", 0),
+    ("test_odr_tx_sources", "test_stall_timer", 0),
+    ("test_odr_tx_sources", "test_nullify_waiting", 0),
+    ("test_odr_tx_sources", "test_np_after_posted", 0),
 ]
+TESTS += [("test_odr_tx_sources", name, seed)
+          for name in ("test_np_encode", "test_np_stamp", "test_np_credit", "test_cpl_stamp",
+                       "test_cpl_pass_np", "test_cpl_credit", "test_contain_in_progress")
+          for seed in RANDOM_SEEDS]
+
+
+def case_id(entry):
+    _, name, seed = entry
+    return f"{name}-seed{seed}" if seed else name
 
 
 def sources():
@@ -39,28 +56,35 @@ def sources():
 def build():
     runner = get_runner("verilator")
     print(f"building the transmit unit testbench in {BUILD_DIR}", flush=True)
-    runner.build(
-        sources=sources(),
-        hdl_toplevel="odr_tx_tb",
-        build_dir=BUILD_DIR,
-        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-                    "--x-initial", "unique", "-CFLAGS", "-O2"],
-    )
+
+    # Build under a file lock, so that parallel workers share one build
+    BUILD_DIR.parent.mkdir(parents=True, exist_ok=True)
+    with open(BUILD_DIR.parent / f"{BUILD_DIR.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=sources(),
+            hdl_toplevel="odr_tx_tb",
+            build_dir=BUILD_DIR,
+            build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+                        "--x-initial", "unique", "-CFLAGS", "-O2"],
+        )
     return runner
 
 
-@pytest.mark.parametrize("testcase", TESTS)
-def test_unit_tx(testcase):
+@pytest.mark.parametrize("module,testcase,stimulus", TESTS, ids=[case_id(entry) for entry in TESTS])
+def test_unit_tx(module, testcase, stimulus):
     runner = build()
+    print(f"running {module}.{testcase}, stimulus seed {stimulus}, simulator seed {SEED}", flush=True)
     results = runner.test(
         hdl_toplevel="odr_tx_tb",
-        test_module="test_odr_tx",
+        test_module=module,
         test_dir=UNIT,
         build_dir=BUILD_DIR,
         testcase=testcase,
         seed=SEED,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
-        results_xml=str(BUILD_DIR / f"{testcase}.xml"),
+        extra_env={"ODR_TX_STIMULUS": str(stimulus)},
+        results_xml=str(BUILD_DIR / f"{testcase}-{stimulus}.xml"),
     )
 
     # Fail a run that executed no test, e.g. after a renamed testcase

@@ -1,0 +1,293 @@
+// Transmit arbiter and output stage
+
+module odr_tx_out
+  import odr_pkg::*;
+  import odr_tx_pkg::*;
+(
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   contained,
+    input  logic                                   p_valid,
+    output logic                                   p_ready,
+    input  tx_beat_t                               p_beat,
+    output logic                                   p_waiting,
+    input  logic                                   np_valid,
+    output logic                                   np_take,
+    input  tx_beat_t                               np_beat,
+    input  logic                                   cpl_req,
+    output logic                                   cpl_take,
+    input  logic                                   cpl_valid,
+    output logic                                   cpl_ready,
+    input  tx_beat_t                               cpl_beat,
+    input  logic     [ SOURCES-1:0]                consume,
+    input  logic     [ SOURCES-1:0][FC_DATA_W-1:0] consume_data,
+    output logic     [ SOURCES-1:0][ FC_HDR_W-1:0] refund_hdr,
+    output logic     [ SOURCES-1:0][FC_DATA_W-1:0] refund_data,
+    output logic                                   tx_valid,
+    input  logic                                   tx_ready,
+    output logic     [  DATA_W-1:0]                tx_data,
+    output logic                                   tx_sop,
+    output logic                                   tx_eop,
+    output logic     [DW_IDX_W-1:0]                tx_eop_dw,
+    output logic                                   tx_nullify,
+    output logic                                   done,
+    output tx_evt_t                                evt,
+    output logic                                   np_sent_valid,
+    output logic     [         7:0]                np_sent_tag,
+    output logic                                   idle
+);
+
+  // A TLP finishes at most 64 lines and the buffer supplies at most one line per cycle, so the
+  // count of lines waiting to be reported stays far below 256.
+  localparam int BACKLOG_W = 8;
+  localparam int SRC_W = $bits(tx_src_e);
+
+  logic                                      head_valid;
+  logic                                      head_ready;
+  tx_beat_t                                  head;
+
+  logic     [    SOURCES-1:0]                start_req;
+  logic     [    SOURCES-1:0]                start_grant;
+  logic     [      SRC_W-1:0]                start_idx;
+  logic                                      lock;
+  tx_src_e                                   lock_src;
+  tx_src_e                                   sel;
+  logic                                      in_valid;
+  logic                                      in_ready;
+  logic                                      accept;
+  tx_beat_t                                  in_beat;
+
+  logic                                      out_valid;
+  tx_beat_t                                  out;
+  logic                                      out_nullify;
+  logic                                      skid_valid;
+  tx_beat_t                                  skid;
+  tx_beat_t                                  end_beat;
+  logic                                      taken;
+
+  logic                                      on_tlp;
+  tx_src_e                                   tlp_src;
+  logic     [  FC_DATA_W-1:0]                tlp_need;
+  tx_src_e                                   end_src;
+  logic     [  FC_DATA_W-1:0]                end_need;
+  logic                                      end_ok;
+  logic                                      end_null;
+  logic                                      keep;
+
+  logic     [    SOURCES-1:0][ FC_HDR_W-1:0] held_hdr;
+  logic     [    SOURCES-1:0][FC_DATA_W-1:0] held_data;
+  logic     [    SOURCES-1:0][ FC_HDR_W-1:0] held_hdr_next;
+  logic     [    SOURCES-1:0][FC_DATA_W-1:0] held_data_next;
+  logic     [    SOURCES-1:0][ FC_HDR_W-1:0] return_hdr;
+  logic     [    SOURCES-1:0][FC_DATA_W-1:0] return_data;
+
+  logic     [  BACKLOG_W-1:0]                done_backlog;
+  logic     [RUN_LINES_W-1:0]                done_arrive;
+
+  // Posted TLPs have their credits by now
+  assign head_valid = p_valid;
+  assign head = p_beat;
+  assign p_ready = head_ready;
+  assign p_waiting = head_valid;
+
+  // Pick the source of the next TLP round robin among those ready to start
+  assign start_req = lock ? '0 :
+      {cpl_req && cpl_valid && cpl_beat.sop, np_valid, head_valid && head.sop};
+
+  odr_rr_arb #(
+      .N(SOURCES)
+  ) u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (start_req),
+      .advance  (accept && !lock),
+      .grant    (start_grant),
+      .grant_idx(start_idx)
+  );
+
+  // Keep the source until its TLP has passed
+  assign sel = lock ? lock_src : tx_src_e'(start_idx);
+
+  always_comb begin
+    case (sel)
+      SRC_NP: begin
+        in_valid = !lock && start_grant[SRC_NP];
+        in_beat  = np_beat;
+      end
+      SRC_CPL: begin
+        in_valid = lock ? cpl_valid : start_grant[SRC_CPL];
+        in_beat  = cpl_beat;
+      end
+      default: begin
+        in_valid = lock ? head_valid : start_grant[SRC_P];
+        in_beat  = head;
+      end
+    endcase
+  end
+
+  assign in_ready   = !skid_valid && !contained;
+  assign accept     = in_valid && in_ready;
+  assign head_ready = in_ready && (sel == SRC_P) && (lock || start_grant[SRC_P]);
+  assign np_take    = in_ready && !lock && start_grant[SRC_NP];
+  assign cpl_ready  = in_ready && (sel == SRC_CPL) && (lock || start_grant[SRC_CPL]);
+  assign cpl_take   = cpl_ready && !lock;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || contained) begin
+      lock     <= 1'b0;
+      lock_src <= SRC_P;
+    end else if (accept) begin
+      lock     <= !in_beat.eop;
+      lock_src <= sel;
+    end
+  end
+
+  // End beat for a TLP cut short by containment
+  always_comb begin
+    end_beat        = '0;
+    end_beat.eop    = 1'b1;
+    end_beat.eop_dw = '0;
+    end_beat.src    = tlp_src;
+  end
+
+  // Output register and overflow slot. In containment the slot is dropped, a waiting beat gets
+  // eop and nullify in place, and a TLP already on the stream is ended by an empty beat.
+  assign taken = out_valid && tx_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid   <= 1'b0;
+      out_nullify <= 1'b0;
+      skid_valid  <= 1'b0;
+    end else if (contained) begin
+      skid_valid <= 1'b0;
+      if (out_valid && !tx_ready) begin
+        out_nullify <= 1'b1;
+      end else begin
+        out_valid   <= (taken && !out.eop) || (!out_valid && on_tlp);
+        out_nullify <= 1'b1;
+      end
+    end else if (!out_valid || tx_ready) begin
+      out_valid   <= skid_valid || accept;
+      out_nullify <= 1'b0;
+      skid_valid  <= 1'b0;
+    end else if (accept) begin
+      skid_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (contained) begin
+      if (out_valid && !tx_ready) begin
+        out.eop <= 1'b1;
+      end else begin
+        out <= end_beat;
+      end
+    end else if (!out_valid || tx_ready) begin
+      out <= skid_valid ? skid : in_beat;
+    end
+    if (!contained && accept && out_valid && !tx_ready) begin
+      skid <= in_beat;
+    end
+  end
+
+  assign tx_valid   = out_valid;
+  assign tx_data    = out.data;
+  assign tx_sop     = out.sop;
+  assign tx_eop     = out.eop;
+  assign tx_eop_dw  = out.eop_dw;
+  assign tx_nullify = out_nullify;
+
+  // Follow the TLP on the stream
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      on_tlp <= 1'b0;
+    end else if (taken) begin
+      on_tlp <= !out.eop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (taken && out.sop) begin
+      tlp_src  <= out.src;
+      tlp_need <= out.need;
+    end
+  end
+
+  assign end_src  = out.sop ? out.src : tlp_src;
+  assign end_need = out.sop ? out.need : tlp_need;
+  assign end_ok   = taken && out.eop && !out_nullify;
+  assign end_null = taken && out.eop && out_nullify;
+
+  // Credits of granted TLPs that have not started on the stream. A beat that waits with sop is
+  // kept, because it still starts and then returns its credits as a nullified TLP.
+  assign keep     = out_valid && out.sop && !tx_ready;
+
+  always_comb begin
+    for (int t = 0; t < SOURCES; t++) begin
+      logic started;
+      logic kept;
+      started = taken && out.sop && (out.src == tx_src_e'(t));
+      kept = keep && (out.src == tx_src_e'(t));
+      held_hdr_next[t] = held_hdr[t] + FC_HDR_W'(consume[t]) - FC_HDR_W'(started);
+      held_data_next[t] = held_data[t] + (consume[t] ? consume_data[t] : '0) -
+          (started ? out.need : '0);
+      return_hdr[t] = '0;
+      return_data[t] = '0;
+      if (contained) begin
+        return_hdr[t]     = held_hdr_next[t] - FC_HDR_W'(kept);
+        return_data[t]    = held_data_next[t] - (kept ? out.need : '0);
+        held_hdr_next[t]  = FC_HDR_W'(kept);
+        held_data_next[t] = kept ? out.need : '0;
+      end
+      if (end_null && (end_src == tx_src_e'(t))) begin
+        return_hdr[t]  = return_hdr[t] + 1'b1;
+        return_data[t] = return_data[t] + end_need;
+      end
+    end
+  end
+
+  // Register the returns, a cycle late is harmless and keeps the adders off the credit path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_hdr    <= '0;
+      held_data   <= '0;
+      refund_hdr  <= '0;
+      refund_data <= '0;
+    end else begin
+      held_hdr    <= held_hdr_next;
+      held_data   <= held_data_next;
+      refund_hdr  <= return_hdr;
+      refund_data <= return_data;
+    end
+  end
+
+  // Report finished lines one per cycle
+  assign done_arrive = end_ok ? out.lines : '0;
+  assign done        = (done_backlog != '0) && !contained;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || contained) begin
+      done_backlog <= '0;
+    end else begin
+      done_backlog <= done_backlog + BACKLOG_W'(done_arrive) - BACKLOG_W'(done);
+    end
+  end
+
+  // Count TLPs and release tags as the end beat leaves without nullify
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt           <= '0;
+      np_sent_valid <= 1'b0;
+      np_sent_tag   <= '0;
+    end else begin
+      evt           <= end_ok ? out.evt : '0;
+      np_sent_valid <= end_ok && (out.src == SRC_NP);
+      np_sent_tag   <= out.tag;
+    end
+  end
+
+  assign idle = !head_valid && !out_valid && !skid_valid && !on_tlp && !lock &&
+      (done_backlog == '0);
+
+endmodule
