@@ -2,54 +2,603 @@
 
 module odr_cpl
   import odr_pkg::*;
+  import odr_cpl_pkg::*;
 #(
     parameter int SEQ_W = 5
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  port_cfg_t          cfg,
-    input  glb_cfg_t           glb_cfg,
-    input  logic               tick_us,
-           odr_np_if.snk       np,
-           odr_seq_if.np       seq,
-           odr_npreq_if.src    npreq,
-           odr_cplin_if.snk    cplin,
-           odr_rd_if.src       rd,
-           odr_ctl_if.cpl      ctl,
-           odr_err_if.src      err,
-    output logic [TAG_IDX_W:0] tags_used
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  port_cfg_t                     cfg,
+    // Only the error response mode and the timeout are read here
+    // verilator lint_off UNUSEDSIGNAL
+    input  glb_cfg_t                      glb_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                          tick_us,
+           odr_np_if.snk                  np,
+           odr_seq_if.np                  seq,
+           odr_npreq_if.src               npreq,
+           odr_cplin_if.snk               cplin,
+           odr_rd_if.src                  rd,
+           odr_ctl_if.cpl                 ctl,
+           odr_err_if.src                 err,
+    output logic            [TAG_IDX_W:0] tags_used
 );
 
-  // PLACEHOLDER until the tracker lands
-  assign np.ready = 1'b0;
-  assign np.wdone_valid = 1'b0;
-  assign np.wdone_id = '0;
-  assign np.wdone_slot = '0;
-  assign np.wdone_resp = '0;
-  assign seq.flush_np = 1'b0;
-  assign npreq.valid = 1'b0;
-  assign npreq.kind = NP_MRD;
-  assign npreq.addr = '0;
-  assign npreq.bdf = '0;
-  assign npreq.len = '0;
-  assign npreq.first_be = '0;
-  assign npreq.last_be = '0;
-  assign npreq.wdata = '0;
-  assign npreq.tag = '0;
-  assign npreq.stamp = '0;
-  assign cplin.ready = 1'b1;
-  assign rd.head_valid = '0;
-  assign rd.head_ready = '0;
-  assign rd.sel_ready = 1'b0;
-  assign rd.beat_valid = 1'b0;
-  assign rd.beat_data = '0;
-  assign rd.beat_resp = '0;
-  assign rd.beat_last = 1'b0;
-  assign rd.beat_rlast = 1'b0;
-  assign ctl.cpl_idle = 1'b1;
-  assign err.evt = '0;
-  assign err.hdr_valid = 1'b0;
-  assign err.hdr = '0;
-  assign tags_used = '0;
+  // The free list and the fence queue are sized to the tag count, so their room and
+  // occupancy are left open
+  // verilator lint_off PINCONNECTEMPTY
+
+  localparam int US_W = 21;
+  localparam int FWD_DEPTH = 2;
+  localparam int FWD_W = 2 + (ADDR_W - 2) + 16 + NP_LEN_W + 4 + 4 + 32 + 8 + SEQ_W;
+  localparam int FENCE_W = TAG_IDX_W + 2 * UP_FENCE_W;
+
+  // Tag table, control part
+  tag_state_e                           state_q         [NP_TAGS];
+  logic       [      NP_TAGS-1:0]       failed_q;
+  logic       [      NP_TAGS-1:0]       armed_q;
+  logic       [    TAG_GEN_W-1:0]       gen_q           [NP_TAGS];
+
+  // Tag table, request part
+  np_kind_e                             kind_q          [NP_TAGS];
+  logic       [     AXI_ID_W-1:0]       id_q            [NP_TAGS];
+  logic       [HOST_B_SLOT_W-1:0]       b_slot_q        [NP_TAGS];
+  rd_shape_t                            shape_q         [NP_TAGS];
+  logic       [              7:0]       next_q          [NP_TAGS];
+  logic       [              8:0]       end_q           [NP_TAGS];
+  logic       [              6:0]       end_dw_q        [NP_TAGS];
+  logic       [         US_W-1:0]       sent_us_q       [NP_TAGS];
+  logic       [    TAG_IDX_W-1:0]       link_q          [NP_TAGS];
+
+  // Per-ID segment lists
+  logic       [      AXI_IDS-1:0]       list_valid_q;
+  logic       [    TAG_IDX_W-1:0]       list_head_q     [AXI_IDS];
+  logic       [    TAG_IDX_W-1:0]       list_tail_q     [AXI_IDS];
+  logic       [      AXI_IDS-1:0]       list_append;
+  logic       [      AXI_IDS-1:0]       list_pop;
+  logic       [      AXI_IDS-1:0]       list_last;
+
+  // Allocation
+  logic       [      TAG_IDX_W:0]       fresh_q;
+  logic                                 fresh_left;
+  logic                                 free_valid;
+  logic       [    TAG_IDX_W-1:0]       free_head;
+  logic                                 free_push;
+  logic       [    TAG_IDX_W-1:0]       free_push_idx;
+  logic                                 tag_avail;
+  logic                                 alloc;
+  logic       [    TAG_IDX_W-1:0]       alloc_idx;
+  logic                                 alloc_listed;
+  logic       [              7:0]       alloc_start;
+  logic       [              8:0]       alloc_end;
+  logic       [              6:0]       alloc_end_dw;
+  logic                                 release_q;
+
+  // Forwarding
+  logic                                 fwd_in_ready;
+  logic                                 fwd_out_valid;
+  logic       [        FWD_W-1:0]       fwd_in_data;
+  logic       [        FWD_W-1:0]       fwd_out_data;
+
+  // Completion checks
+  logic       [    TAG_IDX_W-1:0]       look_idx;
+  logic       [    TAG_IDX_W-1:0]       live_idx;
+  logic                                 apply_valid;
+  logic       [    TAG_IDX_W-1:0]       apply_idx;
+  logic       [              7:0]       apply_next;
+  logic                                 apply_end;
+  logic                                 apply_failed;
+  logic                                 wq_word;
+  logic                                 wq_done;
+  logic       [    TAG_IDX_W-1:0]       wq_done_idx;
+  logic       [   UP_FENCE_W-1:0]       wq_wr_fence;
+  logic       [   UP_FENCE_W-1:0]       wq_msi_fence;
+  logic                                 wq_valid;
+  logic                                 wq_ready;
+  logic                                 wq_urgent;
+  logic       [              7:0]       wq_addr;
+  logic       [       LINE_W-1:0]       wq_data;
+  logic       [    ERR_TYPES-1:0]       check_evt;
+  logic                                 check_hdr_valid;
+  logic       [              3:0][31:0] check_hdr;
+
+  // Upstream fence queue
+  logic                                 fence_valid;
+  logic       [      FENCE_W-1:0]       fence_head;
+  logic       [    TAG_IDX_W-1:0]       fence_idx;
+  logic       [   UP_FENCE_W-1:0]       fence_wr;
+  logic       [   UP_FENCE_W-1:0]       fence_msi;
+  logic       [   UP_FENCE_W-1:0]       fence_wr_gap;
+  logic       [   UP_FENCE_W-1:0]       fence_msi_gap;
+
+  logic                                 fence_pop;
+
+  // Timeout scan
+  logic       [         US_W-1:0]       now_us_q;
+  logic       [    TAG_IDX_W-1:0]       scan_q;
+  logic                                 scan1_valid_q;
+  logic       [    TAG_IDX_W-1:0]       scan1_idx_q;
+  logic       [         US_W-1:0]       scan1_sent_q;
+  logic                                 scan2_valid_q;
+  logic       [    TAG_IDX_W-1:0]       scan2_idx_q;
+  logic       [         US_W-1:0]       scan2_elapsed_q;
+  logic                                 timeout_valid;
+  logic                                 timeout_fire;
+  logic                                 sent_hit;
+  logic       [    TAG_IDX_W-1:0]       sent_idx;
+
+  // Read-out
+  logic                                 sel_fire;
+  logic       [    TAG_IDX_W-1:0]       sel_tag;
+  logic                                 sel_room;
+  logic       [    TAG_IDX_W-1:0]       out_look_tag;
+  logic                                 rd_free_valid;
+  logic       [    TAG_IDX_W-1:0]       rd_free_idx;
+
+  // Configuration write responses
+  logic       [      NP_TAGS-1:0]       wd_pend;
+  logic                                 wd_any;
+  logic       [    TAG_IDX_W-1:0]       wd_pick;
+  logic                                 wd_valid_q;
+  logic       [    TAG_IDX_W-1:0]       wd_idx_q;
+  logic                                 wd_go;
+  logic       [              1:0]       err_resp;
+
+  assign err_resp = glb_cfg.err_all_ones ? AXI_OKAY : AXI_SLVERR;
+
+  // Release, registered for fanout
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= ctl.release_pulse;
+    end
+  end
+
+  // Pick a tag, never-used indices first, then the one freed longest ago
+  assign fresh_left = !fresh_q[TAG_IDX_W];
+  assign tag_avail = fresh_left || free_valid;
+  assign alloc_idx = fresh_left ? fresh_q[TAG_IDX_W-1:0] : free_head;
+
+  assign np.ready = tag_avail && (ctl.contained || fwd_in_ready) && !release_q;
+
+  // Tell the MMIO target to answer new requests itself
+  assign np.contained = ctl.contained;
+  assign alloc = np.valid && np.ready;
+  assign alloc_listed = (np.kind != NP_CFGWR);
+  assign seq.flush_np = alloc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_q) begin
+      fresh_q <= '0;
+    end else if (alloc && fresh_left) begin
+      fresh_q <= fresh_q + 1'b1;
+    end
+  end
+
+  // Return freed tags. A write response waits a cycle when the read-out frees one.
+  assign wd_go = wd_valid_q && !rd_free_valid;
+  assign free_push = rd_free_valid || wd_go;
+  assign free_push_idx = rd_free_valid ? rd_free_idx : wd_idx_q;
+
+  odr_fifo #(
+      .WIDTH(TAG_IDX_W),
+      .DEPTH(NP_TAGS)
+  ) u_free (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (release_q),
+      .in_valid (free_push),
+      .in_ready (),
+      .in_data  (free_push_idx),
+      .out_valid(free_valid),
+      .out_ready(alloc && !fresh_left),
+      .out_data (free_head),
+      .count    ()
+  );
+
+  // Find the bytes of a segment within its slot
+  function automatic logic [1:0] first_byte(input logic [3:0] be);
+    casez (be)
+      4'b???1: return 2'd0;
+      4'b??10: return 2'd1;
+      4'b?100: return 2'd2;
+      4'b1000: return 2'd3;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] last_byte(input logic [3:0] be);
+    casez (be)
+      4'b1???: return 2'd3;
+      4'b01??: return 2'd2;
+      4'b001?: return 2'd1;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  always_comb begin
+    logic [3:0] end_be;
+    end_be = (np.len == NP_LEN_W'(1)) ? np.first_be : np.last_be;
+    alloc_start = {np.addr[7:2], (np.kind == NP_MRD) ? first_byte(np.first_be) : 2'd0};
+    alloc_end = {1'b0, np.addr[7:2], 2'b00} + {np.len - 1'b1, 2'b00} + 9'(last_byte(end_be)) + 9'd1;
+    alloc_end_dw = 7'(np.addr[7:2]) + np.len;
+  end
+
+  // Queue tagged requests for the transmit unit
+  assign fwd_in_data = {
+    np.kind,
+    np.addr,
+    np.bdf,
+    np.len,
+    np.first_be,
+    np.last_be,
+    np.wdata,
+    gen_q[alloc_idx],
+    alloc_idx,
+    seq.tail
+  };
+
+  odr_fifo #(
+      .WIDTH(FWD_W),
+      .DEPTH(FWD_DEPTH)
+  ) u_fwd (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (ctl.contained || release_q),
+      .in_valid (alloc && !ctl.contained),
+      .in_ready (fwd_in_ready),
+      .in_data  (fwd_in_data),
+      .out_valid(fwd_out_valid),
+      .out_ready(npreq.ready),
+      .out_data (fwd_out_data),
+      .count    ()
+  );
+
+  assign npreq.valid = fwd_out_valid;
+  assign {npreq.kind, npreq.addr, npreq.bdf, npreq.len, npreq.first_be, npreq.last_be,
+          npreq.wdata, npreq.tag, npreq.stamp} = fwd_out_data;
+
+  // Check completions against the table
+  odr_cpl_check u_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (release_q),
+      .cfg         (cfg),
+      .contained   (ctl.contained),
+      .cplin       (cplin),
+      .look_idx    (look_idx),
+      .look_kind   (kind_q[look_idx]),
+      .look_next   (next_q[look_idx]),
+      .look_end    (end_q[look_idx]),
+      .look_end_dw (end_dw_q[look_idx]),
+      .live_idx    (live_idx),
+      .live_wait   (state_q[live_idx] == TAG_WAIT),
+      .live_gen    (gen_q[live_idx]),
+      .apply_valid (apply_valid),
+      .apply_idx   (apply_idx),
+      .apply_next  (apply_next),
+      .apply_end   (apply_end),
+      .apply_failed(apply_failed),
+      .wq_valid    (wq_valid),
+      .wq_ready    (wq_ready),
+      .wq_urgent   (wq_urgent),
+      .wq_word     (wq_word),
+      .wq_addr     (wq_addr),
+      .wq_data     (wq_data),
+      .wq_done     (wq_done),
+      .wq_done_idx (wq_done_idx),
+      .wq_wr_fence (wq_wr_fence),
+      .wq_msi_fence(wq_msi_fence),
+      .evt         (check_evt),
+      .hdr_valid   (check_hdr_valid),
+      .hdr         (check_hdr)
+  );
+
+  // Hold ended requests until their upstream writes and MSI-X writes are through
+  odr_fifo #(
+      .WIDTH(FENCE_W),
+      .DEPTH(NP_TAGS)
+  ) u_fence (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (ctl.contained || release_q),
+      .in_valid (wq_valid && wq_ready && wq_done && !ctl.contained),
+      .in_ready (),
+      .in_data  ({wq_done_idx, wq_wr_fence, wq_msi_fence}),
+      .out_valid(fence_valid),
+      .out_ready(fence_pop),
+      .out_data (fence_head),
+      .count    ()
+  );
+
+  assign {fence_idx, fence_wr, fence_msi} = fence_head;
+  assign fence_wr_gap = cplin.bresp_count - fence_wr;
+  assign fence_msi_gap = cplin.msi_count - fence_msi;
+  assign fence_pop = fence_valid && !ctl.contained && !fence_wr_gap[UP_FENCE_W-1] &&
+      !fence_msi_gap[UP_FENCE_W-1];
+
+  // Count microseconds
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now_us_q <= '0;
+    end else if (tick_us) begin
+      now_us_q <= now_us_q + 1'b1;
+    end
+  end
+
+  // Note the send time of a request
+  assign sent_idx = npreq.sent_tag[TAG_IDX_W-1:0];
+  assign sent_hit = npreq.sent_valid && (state_q[sent_idx] == TAG_WAIT) &&
+      (gen_q[sent_idx] == npreq.sent_tag[7:6]);
+
+  // Visit one tag per cycle, so each deadline is seen within 64 cycles of its microsecond.
+  // A send to the visited tag while its age is in flight cancels the visit.
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_q) begin
+      scan_q        <= '0;
+      scan1_valid_q <= 1'b0;
+      scan2_valid_q <= 1'b0;
+    end else begin
+      scan_q <= scan_q + 1'b1;
+      scan1_valid_q <= (state_q[scan_q] == TAG_WAIT) && armed_q[scan_q] &&
+          !(sent_hit && (sent_idx == scan_q));
+      scan2_valid_q <= scan1_valid_q && !(sent_hit && (sent_idx == scan1_idx_q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scan1_idx_q     <= scan_q;
+    scan1_sent_q    <= sent_us_q[scan_q];
+    scan2_idx_q     <= scan1_idx_q;
+    scan2_elapsed_q <= now_us_q - scan1_sent_q;
+  end
+
+  assign timeout_valid = scan2_valid_q && (scan2_elapsed_q > US_W'(glb_cfg.cpl_timeout_us)) &&
+      !(sent_hit && (sent_idx == scan2_idx_q)) && !ctl.contained;
+
+  // A final completion in the same cycle wins over the timeout
+  assign timeout_fire = timeout_valid && (state_q[scan2_idx_q] == TAG_WAIT) &&
+      armed_q[scan2_idx_q] && !(apply_valid && apply_end && (apply_idx == scan2_idx_q));
+
+  // Update the state of every tag
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NP_TAGS; t++) begin
+        state_q[t] <= TAG_FREE;
+        gen_q[t]   <= '0;
+      end
+      failed_q <= '0;
+      armed_q  <= '0;
+    end else if (release_q) begin
+      for (int t = 0; t < NP_TAGS; t++) begin
+        state_q[t] <= TAG_FREE;
+      end
+      failed_q <= '0;
+      armed_q  <= '0;
+    end else begin
+      for (int t = 0; t < NP_TAGS; t++) begin
+        case (state_q[t])
+          TAG_FREE: begin
+            if (alloc && (alloc_idx == TAG_IDX_W'(t))) begin
+              state_q[t]  <= ctl.contained ? TAG_READY : TAG_WAIT;
+              failed_q[t] <= ctl.contained;
+              armed_q[t]  <= 1'b0;
+            end
+          end
+          TAG_WAIT: begin
+            if (ctl.contained) begin
+              state_q[t]  <= TAG_READY;
+              failed_q[t] <= 1'b1;
+              gen_q[t]    <= gen_q[t] + 1'b1;
+            end else if (apply_valid && (apply_idx == TAG_IDX_W'(t)) && apply_end) begin
+              state_q[t]  <= TAG_FENCE;
+              failed_q[t] <= failed_q[t] || apply_failed;
+            end else if (timeout_fire && (scan2_idx_q == TAG_IDX_W'(t))) begin
+              state_q[t]  <= TAG_READY;
+              failed_q[t] <= 1'b1;
+              gen_q[t]    <= gen_q[t] + 1'b1;
+            end else if (apply_valid && (apply_idx == TAG_IDX_W'(t))) begin
+              failed_q[t] <= failed_q[t] || apply_failed;
+            end
+            if (sent_hit && (sent_idx == TAG_IDX_W'(t))) begin
+              armed_q[t] <= 1'b1;
+            end
+          end
+          TAG_FENCE: begin
+            if (ctl.contained) begin
+              state_q[t]  <= TAG_READY;
+              failed_q[t] <= 1'b1;
+              gen_q[t]    <= gen_q[t] + 1'b1;
+            end else if (fence_pop && (fence_idx == TAG_IDX_W'(t))) begin
+              state_q[t] <= TAG_READY;
+            end
+          end
+          default: begin
+            if ((rd_free_valid && (rd_free_idx == TAG_IDX_W'(t))) ||
+                (wd_go && (wd_idx_q == TAG_IDX_W'(t)))) begin
+              state_q[t] <= TAG_FREE;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // Record the request with its tag
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      kind_q[alloc_idx]   <= np.kind;
+      id_q[alloc_idx]     <= np.id;
+      b_slot_q[alloc_idx] <= np.b_slot;
+      shape_q[alloc_idx]  <= np.shape;
+      end_q[alloc_idx]    <= alloc_end;
+      end_dw_q[alloc_idx] <= alloc_end_dw;
+    end
+    if (apply_valid) begin
+      next_q[apply_idx] <= apply_next;
+    end
+    if (alloc) begin
+      next_q[alloc_idx] <= alloc_start;
+    end
+    if (sent_hit) begin
+      sent_us_q[sent_idx] <= now_us_q;
+    end
+  end
+
+  // Keep per ID the segments of the port in request order
+  assign sel_fire = rd.sel_valid && rd.sel_ready;
+  assign sel_tag  = list_head_q[rd.sel_id];
+
+  always_comb begin
+    for (int i = 0; i < AXI_IDS; i++) begin
+      list_append[i] = alloc && alloc_listed && (np.id == AXI_ID_W'(i));
+      list_pop[i]    = sel_fire && (rd.sel_id == AXI_ID_W'(i));
+      list_last[i]   = list_head_q[i] == list_tail_q[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_q) begin
+      list_valid_q <= '0;
+    end else begin
+      for (int i = 0; i < AXI_IDS; i++) begin
+        if (list_pop[i] && list_last[i] && !list_append[i]) begin
+          list_valid_q[i] <= 1'b0;
+        end else if (list_append[i]) begin
+          list_valid_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < AXI_IDS; i++) begin
+      if (list_append[i] && (!list_valid_q[i] || (list_pop[i] && list_last[i]))) begin
+        list_head_q[i] <= alloc_idx;
+      end else if (list_pop[i]) begin
+        list_head_q[i] <= link_q[list_head_q[i]];
+      end
+      if (list_append[i]) begin
+        list_tail_q[i] <= alloc_idx;
+      end
+    end
+    if (alloc && alloc_listed && list_valid_q[np.id]) begin
+      link_q[list_tail_q[np.id]] <= alloc_idx;
+    end
+  end
+
+  // Show the head of every list to the read return
+  always_comb begin
+    for (int i = 0; i < AXI_IDS; i++) begin
+      rd.head_valid[i] = list_valid_q[i];
+      rd.head_ready[i] = list_valid_q[i] && (state_q[list_head_q[i]] == TAG_READY);
+      rd.head_rlast[i] = shape_q[list_head_q[i]].rlast;
+    end
+  end
+
+  // Stream the selected segments
+  odr_cpl_rdout u_rdout (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (release_q),
+      .err_all_ones(glb_cfg.err_all_ones),
+      .sel_valid   (sel_fire),
+      .sel_tag     (sel_tag),
+      .sel_ready   (sel_room),
+      .look_tag    (out_look_tag),
+      .look_shape  (shape_q[out_look_tag]),
+      .look_failed (failed_q[out_look_tag]),
+      .wq_valid    (wq_valid),
+      .wq_urgent   (wq_urgent),
+      .wq_word     (wq_word),
+      .wq_addr     (wq_addr),
+      .wq_data     (wq_data),
+      .wq_ready    (wq_ready),
+      .beat_valid  (rd.beat_valid),
+      .beat_ready  (rd.beat_ready),
+      .beat_data   (rd.beat_data),
+      .beat_resp   (rd.beat_resp),
+      .beat_last   (rd.beat_last),
+      .beat_rlast  (rd.beat_rlast),
+      .free_valid  (rd_free_valid),
+      .free_idx    (rd_free_idx)
+  );
+
+  assign rd.sel_ready = sel_room && !release_q;
+
+  // Pick one finished configuration write per cycle
+  always_comb begin
+    for (int t = 0; t < NP_TAGS; t++) begin
+      wd_pend[t] = (state_q[t] == TAG_READY) && (kind_q[t] == NP_CFGWR) &&
+          !(wd_valid_q && (wd_idx_q == TAG_IDX_W'(t)));
+    end
+    wd_any  = |wd_pend;
+    wd_pick = '0;
+    for (int t = NP_TAGS - 1; t >= 0; t--) begin
+      if (wd_pend[t]) begin
+        wd_pick = TAG_IDX_W'(t);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_q) begin
+      wd_valid_q     <= 1'b0;
+      np.wdone_valid <= 1'b0;
+    end else begin
+      if (!wd_valid_q || wd_go) begin
+        wd_valid_q <= wd_any;
+      end
+      np.wdone_valid <= wd_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!wd_valid_q || wd_go) begin
+      wd_idx_q <= wd_pick;
+    end
+    if (wd_go) begin
+      np.wdone_id   <= id_q[wd_idx_q];
+      np.wdone_slot <= b_slot_q[wd_idx_q];
+      np.wdone_resp <= failed_q[wd_idx_q] ? err_resp : AXI_OKAY;
+    end
+  end
+
+  // Count tags in use
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_q) begin
+      tags_used <= '0;
+    end else begin
+      tags_used <= tags_used + (TAG_IDX_W + 1)'(alloc) - (TAG_IDX_W + 1)'(rd_free_valid) -
+          (TAG_IDX_W + 1)'(wd_go);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctl.cpl_idle <= 1'b1;
+    end else begin
+      ctl.cpl_idle <= (tags_used == '0) && !alloc;
+    end
+  end
+
+  // Report errors
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err.evt       <= '0;
+      err.hdr_valid <= 1'b0;
+    end else begin
+      err.evt <= check_evt;
+      err.evt[ERR_CPL_TIMEOUT] <= timeout_fire;
+      err.hdr_valid <= check_hdr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err.hdr <= check_hdr;
+  end
+
+  // verilator lint_on PINCONNECTEMPTY
 
 endmodule

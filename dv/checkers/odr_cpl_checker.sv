@@ -1,0 +1,215 @@
+// Completion tracker checker
+
+module odr_cpl_checker
+  import odr_pkg::*;
+  import odr_cpl_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       contained,
+    input logic                       release_pulse,
+    input logic                       cpl_idle,
+    input logic       [  TAG_IDX_W:0] tags_used,
+    input tag_state_e                 tag_state    [NP_TAGS],
+    input logic       [TAG_GEN_W-1:0] tag_gen      [NP_TAGS],
+    input logic                       alloc,
+    input logic       [TAG_IDX_W-1:0] alloc_idx,
+    input logic                       rd_free_valid,
+    input logic       [TAG_IDX_W-1:0] rd_free_idx,
+    input logic                       wd_go,
+    input logic       [TAG_IDX_W-1:0] wd_idx,
+    input logic                       timeout_fire,
+    input logic       [TAG_IDX_W-1:0] timeout_idx,
+    input logic                       timeout_race,
+    input logic                       wq_push,
+    input logic       [          7:0] wq_push_addr,
+    input logic                       sel_valid,
+    input logic                       sel_ready,
+    input logic       [ AXI_ID_W-1:0] sel_id,
+    input logic       [  AXI_IDS-1:0] head_ready,
+    input logic                       npreq_valid,
+    input logic                       npreq_ready,
+    input logic       [          7:0] npreq_tag,
+    input logic       [          8:0] end_byte     [NP_TAGS]
+);
+
+  logic [  TAG_IDX_W:0] busy_count;
+  logic [  NP_TAGS-1:0] gen_step;
+  logic [  NP_TAGS-1:0] fail_now;
+  logic [TAG_GEN_W-1:0] gen_q      [NP_TAGS];
+  logic [  NP_TAGS-1:0] gen_ok;
+  logic                 settled_q;
+  logic [TAG_IDX_W-1:0] wq_tag;
+  logic [          1:0] wq_word;
+
+  // Unpack the tag table
+  always_comb begin
+    busy_count = '0;
+    for (int t = 0; t < NP_TAGS; t++) begin
+      busy_count += (TAG_IDX_W + 1)'(tag_state[t] != TAG_FREE);
+      fail_now[t] = (contained && ((tag_state[t] == TAG_WAIT) || (tag_state[t] == TAG_FENCE))) ||
+          (timeout_fire && (timeout_idx == TAG_IDX_W'(t)));
+    end
+  end
+
+  // Compare every generation with its value a cycle earlier
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gen_step  <= '0;
+      settled_q <= 1'b0;
+    end else begin
+      gen_step  <= fail_now;
+      settled_q <= 1'b1;
+    end
+    for (int t = 0; t < NP_TAGS; t++) begin
+      gen_q[t] <= tag_gen[t];
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NP_TAGS; t++) begin
+      gen_ok[t] = gen_step[t] ? (tag_gen[t] == gen_q[t] + 1'b1) : (tag_gen[t] == gen_q[t]);
+    end
+  end
+
+  // Allocate only a free tag
+  a_cpl_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> (tag_state[alloc_idx] == TAG_FREE))
+  else $error("odr_cpl: tag %0d allocated while in use", alloc_idx);
+  c_cpl_alloc_free :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc && (tags_used == (TAG_IDX_W + 1)'(NP_TAGS - 1)));
+
+  // Free a tag once, from its ready state, by one path at a time
+  a_cpl_free_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_free_valid |-> (tag_state[rd_free_idx] == TAG_READY))
+  else $error("odr_cpl: tag %0d freed by the read return while not ready", rd_free_idx);
+  c_cpl_free_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_free_valid && alloc);
+
+  a_cpl_free_wdone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wd_go |-> ((tag_state[wd_idx] == TAG_READY) && !(rd_free_valid && (rd_free_idx == wd_idx))))
+  else $error("odr_cpl: tag %0d freed by a write response while not ready", wd_idx);
+  c_cpl_free_wdone :
+  cover property (@(posedge clk) disable iff (!rst_n) wd_go);
+
+  a_cpl_free_gone :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_free_valid |=> (tag_state[$past(
+      rd_free_idx
+  )] == TAG_FREE) || $past(
+      release_pulse
+  ))
+  else $error("odr_cpl: tag %0d still held after its last beat", $past(rd_free_idx));
+  c_cpl_free_gone :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_free_valid && (rd_free_idx == '1));
+
+  // Count the tags in use
+  a_cpl_tags_used :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_used == busy_count)
+  else $error("odr_cpl: tags_used %0d with %0d tags held", tags_used, busy_count);
+  c_cpl_tags_used :
+  cover property (@(posedge clk) disable iff (!rst_n) tags_used == (TAG_IDX_W + 1)'(NP_TAGS));
+
+  // Advance a generation exactly when its request fails by timeout or containment
+  a_cpl_gen_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) (settled_q && !$past(
+      release_pulse
+  )) |-> (gen_ok == '1))
+  else $error("odr_cpl: generation change %b does not follow failures", ~gen_ok);
+  c_cpl_gen_advance :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout_fire);
+
+  // Let a final completion win over the timeout of its cycle
+  a_cpl_timeout_race :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_race |-> !timeout_fire)
+  else
+    $error("odr_cpl: tag %0d timed out with its final completion in the same cycle", timeout_idx);
+  c_cpl_timeout_race :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout_race);
+
+  c_cpl_gen_contain :
+  cover property (@(posedge clk) disable iff (!rst_n) (gen_step != '0) && contained);
+
+  // Write completion data only inside the slot of a request in flight
+  assign wq_tag  = wq_push_addr[7:2];
+  assign wq_word = wq_push_addr[1:0];
+
+  a_cpl_slot_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wq_push |-> ((tag_state[wq_tag] == TAG_WAIT) || (tag_state[wq_tag] == TAG_FENCE)))
+  else $error("odr_cpl: completion data for tag %0d, which waits for none", wq_tag);
+  c_cpl_slot_owner :
+  cover property (@(posedge clk) disable iff (!rst_n) wq_push && (tag_state[wq_tag] == TAG_FENCE));
+
+  a_cpl_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wq_push |-> ({1'b0, wq_word, 6'd0} < end_byte[wq_tag]))
+  else $error("odr_cpl: word %0d of tag %0d lies past the request", wq_word, wq_tag);
+  c_cpl_slot_range :
+  cover property (@(posedge clk) disable iff (!rst_n) wq_push && (wq_word == 2'd3));
+
+  // Select only a ready head
+  a_cpl_sel_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sel_valid && sel_ready) |-> head_ready[sel_id])
+  else $error("odr_cpl: ID %0d selected with no ready segment", sel_id);
+  c_cpl_sel_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) sel_valid && !sel_ready);
+
+  // Hold a request until the transmit unit takes it
+  a_cpl_npreq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (npreq_valid && !npreq_ready && !contained) |=>
+      (npreq_valid && $stable(
+      npreq_tag
+  )) || contained)
+  else $error("odr_cpl: request with tag %02x withdrawn", $past(npreq_tag));
+  c_cpl_npreq_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) npreq_valid && !npreq_ready);
+
+  // Report idle only with no tag in use
+  a_cpl_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_idle |-> $past(tags_used) == '0)
+  else $error("odr_cpl: idle with tags in use");
+  c_cpl_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) !cpl_idle ##1 cpl_idle);
+
+  // Release only a drained tracker
+  a_cpl_release_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) release_pulse |-> (tags_used == '0))
+  else $error("odr_cpl: release with %0d tags in use", tags_used);
+  c_cpl_release_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) release_pulse);
+
+endmodule
+
+bind odr_cpl odr_cpl_checker u_cpl_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .contained    (ctl.contained),
+    .release_pulse(release_q),
+    .cpl_idle     (ctl.cpl_idle),
+    .tags_used    (tags_used),
+    .tag_state    (state_q),
+    .tag_gen      (gen_q),
+    .alloc        (alloc),
+    .alloc_idx    (alloc_idx),
+    .rd_free_valid(rd_free_valid),
+    .rd_free_idx  (rd_free_idx),
+    .wd_go        (wd_go),
+    .wd_idx       (wd_idx_q),
+    .timeout_fire (timeout_fire),
+    .timeout_idx  (scan2_idx_q),
+    .timeout_race (timeout_valid && apply_valid && apply_end && (apply_idx == scan2_idx_q)),
+    .wq_push      (u_check.wq_push_word),
+    .wq_push_addr (u_check.wq_push_addr),
+    .sel_valid    (rd.sel_valid),
+    .sel_ready    (rd.sel_ready),
+    .sel_id       (rd.sel_id),
+    .head_ready   (rd.head_ready),
+    .npreq_valid  (npreq.valid),
+    .npreq_ready  (npreq.ready),
+    .npreq_tag    (npreq.tag),
+    .end_byte     (end_q)
+);

@@ -1,0 +1,708 @@
+"""Unit tests for the completion tracker and the read return."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from cpl_model import (CA, CRS, KIND_CFGRD, KIND_CFGWR, KIND_MRD, OKAY, REQUESTER_ID, SLVERR,
+                       UR, CfgRead, Completion, Read, cfgrd_completion, cfgwr_completion,
+                       mrd_completions, random_read)
+
+ERR_CPL_TIMEOUT = 6
+ERR_CPL_UNEXP = 7
+ERR_POISONED = 8
+ERR_CPL_UR = 9
+ERR_CPL_CA = 10
+ERR_CPL_CRS = 11
+US_CYCLES = 16
+
+
+class Tracker:
+    """Drives every input of tb_cpl once per cycle and records what comes out."""
+
+    def __init__(self, dut, seed=1, rcb=64, rready_rate=1.0, npreq_rate=1.0, sent_delay=(1, 6),
+                 cpl_delay=(2, 20), splits=2, auto_complete=True):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.rcb = rcb
+        self.rready_rate = rready_rate
+        self.npreq_rate = npreq_rate
+        self.sent_delay = sent_delay
+        self.cpl_delay = cpl_delay
+        self.splits = splits
+        self.auto_complete = auto_complete
+        self.cycle = 0
+        self.np_queue = []
+        self.ord_queue = []
+        self.sent_queue = []
+        self.cpl_pending = {}
+        self.cpl_ready_at = {}
+        self.cpl_stream = None
+        self.cpl_queue = []
+        self.requests = {}
+        self.forwarded = []
+        self.r_beats = []
+        self.wdones = []
+        self.errors = []
+        self.err_headers = []
+        self.flushes = 0
+        self.bresp_count = 0
+        self.msi_count = 0
+        self.contained = 0
+        self.release = 0
+        self.rready = 1
+        self.np_cur = None
+        self.ord_cur = None
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        settings = {
+            "requester_id": REQUESTER_ID, "rcb128": int(self.rcb == 128), "err_all_ones": 0,
+            "cpl_timeout_us": 1000, "tick_us": 0, "contained": 0, "release_pulse": 0,
+            "np_valid": 0, "np_kind": 0, "np_addr": 0, "np_bdf": 0, "np_len": 0,
+            "np_first_be": 0, "np_last_be": 0, "np_wdata": 0, "np_id": 0, "np_b_slot": 0,
+            "np_shape_addr": 0, "np_shape_size": 0, "np_shape_beats_m1": 0,
+            "np_shape_rlast": 0, "seq_tail": 0, "npreq_ready": 0, "sent_valid": 0,
+            "sent_tag": 0, "cpl_valid": 0, "cpl_sop": 0, "cpl_eop": 0, "cpl_status": 0,
+            "cpl_byte_count": 0, "cpl_requester_id": 0, "cpl_tag": 0, "cpl_lower_addr": 0,
+            "cpl_length": 0, "cpl_has_data": 0, "cpl_poisoned": 0, "cpl_data": 0,
+            "cpl_wr_fence": 0, "cpl_msi_fence": 0, "bresp_count": 0, "msi_count": 0,
+            "ord_valid": 0, "ord_id": 0, "ord_local": 0, "ord_len": 0, "ord_resp": 0,
+            "ord_ones": 0, "rready": 1,
+        }
+        for name, value in settings.items():
+            getattr(dut, name).value = value
+        dut.rst_n.value = 0
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.run())
+        await RisingEdge(dut.clk)
+
+    # Host side
+    def read(self, read, forwarded=True):
+        """Queue a host read: its order entry and its segments."""
+        self.ord_queue.append(dict(id=read.rid, local=0, len=read.length, resp=0, ones=0))
+        if isinstance(read, CfgRead):
+            self.np_queue.append(dict(kind=KIND_CFGRD, addr=read.reg, len=1,
+                                      first_be=read.first_be, last_be=0, id=read.rid,
+                                      slot=0, shape=(read.addr & 0xFF, read.size, 0, 1),
+                                      read=read))
+            return
+        for seg in read.segments:
+            self.np_queue.append(dict(kind=KIND_MRD, addr=seg.dw_addr, len=seg.len,
+                                      first_be=seg.first_be, last_be=seg.last_be, id=read.rid,
+                                      slot=0, shape=(seg.start & 0xFF, seg.size,
+                                                     len(seg.beats) - 1, int(seg.rlast)),
+                                      read=read))
+
+    def local_read(self, rid, length, resp, ones):
+        self.ord_queue.append(dict(id=rid, local=1, len=length, resp=resp, ones=ones))
+
+    def cfg_write(self, rid, slot, reg, value):
+        self.np_queue.append(dict(kind=KIND_CFGWR, addr=reg, len=1, first_be=0xF, last_be=0,
+                                  id=rid, slot=slot, shape=(0, 2, 0, 1), wdata=value,
+                                  read=None))
+
+    # Device side
+    def completions_for(self, req):
+        if req["kind"] == KIND_CFGRD:
+            return [cfgrd_completion(req["tag"], req["addr"] & 0x3FF)]
+        if req["kind"] == KIND_CFGWR:
+            return [cfgwr_completion(req["tag"])]
+        return mrd_completions(self.rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                               req["last_be"], self.rcb, self.rng.randrange(self.splits + 1))
+
+    def send_completion(self, cpl):
+        self.cpl_queue.append(cpl)
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.sample()
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            self.drive()
+
+    def sample(self):
+        dut = self.dut
+        self.np_fire = self.np_cur is not None and int(dut.np_ready.value)
+        self.ord_fire = self.ord_cur is not None and int(dut.ord_ready.value)
+        self.npreq_fire = int(dut.npreq_valid.value) and int(dut.npreq_ready.value)
+        self.cpl_fire = int(dut.cpl_valid.value) and int(dut.cpl_ready.value)
+        if self.np_fire and int(dut.flush_np.value):
+            self.flushes += 1
+        if self.npreq_fire:
+            tag = int(dut.npreq_tag.value)
+            req = dict(tag=tag, kind=int(dut.npreq_kind.value),
+                       addr=int(dut.npreq_addr.value), len=int(dut.npreq_len.value),
+                       first_be=int(dut.npreq_first_be.value),
+                       last_be=int(dut.npreq_last_be.value))
+            self.forwarded.append(req)
+            self.requests[tag] = req
+            self.sent_queue.append((self.cycle + self.rng.randint(*self.sent_delay), tag))
+        if int(dut.rvalid.value) and int(dut.rready.value):
+            self.r_beats.append(dict(cycle=self.cycle, id=int(dut.rid.value),
+                                     data=int(dut.rdata.value), resp=int(dut.rresp.value),
+                                     last=int(dut.rlast.value)))
+        if int(dut.wdone_valid.value):
+            self.wdones.append((int(dut.wdone_id.value), int(dut.wdone_slot.value),
+                                int(dut.wdone_resp.value)))
+        evt = int(dut.err_evt.value)
+        for code in range(16):
+            if evt >> code & 1:
+                self.errors.append((self.cycle, code))
+        if int(dut.err_hdr_valid.value):
+            self.err_headers.append(int(dut.err_hdr2.value))
+
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+        # Host requests
+        if self.np_fire:
+            self.np_cur = None
+        if self.np_cur is None and self.np_queue:
+            self.np_cur = self.np_queue.pop(0)
+        if self.np_cur is not None:
+            r = self.np_cur
+            dut.np_valid.value = 1
+            dut.np_kind.value = r["kind"]
+            dut.np_addr.value = r["addr"]
+            dut.np_len.value = r["len"]
+            dut.np_first_be.value = r["first_be"]
+            dut.np_last_be.value = r["last_be"]
+            dut.np_wdata.value = r.get("wdata", 0)
+            dut.np_id.value = r["id"]
+            dut.np_b_slot.value = r["slot"]
+            addr, size, beats_m1, rlast = r["shape"]
+            dut.np_shape_addr.value = addr
+            dut.np_shape_size.value = size
+            dut.np_shape_beats_m1.value = beats_m1
+            dut.np_shape_rlast.value = rlast
+        else:
+            dut.np_valid.value = 0
+        if self.ord_fire:
+            self.ord_cur = None
+        if self.ord_cur is None and self.ord_queue:
+            self.ord_cur = self.ord_queue.pop(0)
+        if self.ord_cur is not None:
+            o = self.ord_cur
+            dut.ord_valid.value = 1
+            dut.ord_id.value = o["id"]
+            dut.ord_local.value = o["local"]
+            dut.ord_len.value = o["len"]
+            dut.ord_resp.value = o["resp"]
+            dut.ord_ones.value = o["ones"]
+        else:
+            dut.ord_valid.value = 0
+        # Transmit unit
+        dut.npreq_ready.value = int(rng.random() < self.npreq_rate)
+        dut.sent_valid.value = 0
+        due = [item for item in self.sent_queue if item[0] <= self.cycle]
+        if due and not self.contained:
+            item = due[0]
+            self.sent_queue.remove(item)
+            dut.sent_valid.value = 1
+            dut.sent_tag.value = item[1]
+            if self.auto_complete:
+                req = self.requests[item[1]]
+                self.cpl_pending[item[1]] = self.completions_for(req)
+                self.cpl_ready_at[item[1]] = self.cycle + rng.randint(*self.cpl_delay)
+        # Device completions, one tag's completions in order, tags interleaved
+        if self.cpl_fire:
+            self.cpl_stream[1] += 1
+            if self.cpl_stream[1] == len(self.cpl_stream[0].beats):
+                self.cpl_stream = None
+        if self.cpl_stream is None:
+            if self.cpl_queue:
+                self.cpl_stream = [self.cpl_queue.pop(0), 0]
+            else:
+                ready = [t for t, c in self.cpl_pending.items()
+                         if c and self.cpl_ready_at[t] <= self.cycle]
+                if ready:
+                    tag = rng.choice(ready)
+                    self.cpl_stream = [self.cpl_pending[tag].pop(0), 0]
+                    if not self.cpl_pending[tag]:
+                        del self.cpl_pending[tag]
+        if self.cpl_stream is not None:
+            cpl, beat = self.cpl_stream
+            dut.cpl_valid.value = 1
+            dut.cpl_sop.value = int(beat == 0)
+            dut.cpl_eop.value = int(beat == len(cpl.beats) - 1)
+            dut.cpl_status.value = cpl.status
+            dut.cpl_byte_count.value = cpl.byte_count
+            dut.cpl_requester_id.value = cpl.requester_id
+            dut.cpl_tag.value = cpl.tag
+            dut.cpl_lower_addr.value = cpl.lower_addr
+            dut.cpl_length.value = cpl.length
+            dut.cpl_has_data.value = int(cpl.has_data)
+            dut.cpl_poisoned.value = int(cpl.poisoned)
+            dut.cpl_data.value = cpl.beats[beat]
+            dut.cpl_wr_fence.value = cpl.wr_fence
+            dut.cpl_msi_fence.value = cpl.msi_fence
+        else:
+            dut.cpl_valid.value = 0
+        dut.bresp_count.value = self.bresp_count
+        dut.msi_count.value = self.msi_count
+        dut.tick_us.value = int(self.cycle % US_CYCLES == 0)
+        dut.contained.value = self.contained
+        dut.release_pulse.value = self.release
+        self.release = 0
+        dut.rready.value = int(rng.random() < self.rready_rate)
+
+    async def cycles(self, n):
+        for _ in range(n):
+            await RisingEdge(self.dut.clk)
+
+    async def wait_for(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await RisingEdge(self.dut.clk)
+        assert condition(), f"timed out waiting for {what}"
+
+
+def check_reads(env, reads, failed=(), err_resp=SLVERR, ones=False):
+    """Match R beats per ID against the reads in issue order."""
+    by_id = {}
+    for beat in env.r_beats:
+        by_id.setdefault(beat["id"], []).append(beat)
+    for rid in sorted({r.rid for r in reads}):
+        beats = by_id.get(rid, [])
+        expect = [r for r in reads if r.rid == rid]
+        total = sum(r.length + 1 for r in expect)
+        assert len(beats) == total, f"ID {rid}: {len(beats)} R beats, expected {total}"
+        pos = 0
+        for read in expect:
+            for i in range(read.length + 1):
+                beat = beats[pos]
+                pos += 1
+                assert beat["last"] == int(i == read.length), \
+                    f"ID {rid} read at {read.addr:#x}: RLAST {beat['last']} on beat {i}"
+                if read in failed:
+                    assert beat["resp"] == err_resp, \
+                        f"ID {rid} read at {read.addr:#x}: RRESP {beat['resp']} on beat {i}"
+                    if ones:
+                        assert beat["data"] == (1 << 256) - 1, "error data is not all ones"
+                    continue
+                assert beat["resp"] == OKAY, \
+                    f"ID {rid} read at {read.addr:#x}: RRESP {beat['resp']} on beat {i}"
+                for lane, value in read.expect(i).items():
+                    got = (beat["data"] >> (8 * lane)) & 0xFF
+                    assert got == value, (f"ID {rid} read at {read.addr:#x} beat {i} lane "
+                                          f"{lane}: {got:#04x}, expected {value:#04x}")
+    unknown = set(by_id) - {r.rid for r in reads}
+    assert not unknown, f"R beats for IDs {sorted(unknown)} that were never read"
+
+
+async def finish(env, reads, limit=20000):
+    total = sum(r.length + 1 for r in reads)
+    await env.wait_for(lambda: len(env.r_beats) >= total, limit, f"{total} R beats")
+    await env.wait_for(lambda: int(env.dut.tags_used.value) == 0, 200, "tags to return")
+    await env.cycles(4)
+    assert int(env.dut.cpl_idle.value) == 1, "tracker not idle with no tags in use"
+
+
+def seed():
+    return int(os.environ.get("CPL_SEED", "1"))
+
+
+@cocotb.test()
+async def test_single_reads(dut):
+    """Full-width reads of one to sixteen beats on every ID."""
+    env = Tracker(dut, seed=seed())
+    await env.start()
+    reads = []
+    for n in range(32):
+        rid = n % 16
+        reads.append(Read(rid, 0x10000 + 0x200 * n + 32 * (n % 5), 5, n % 16))
+    for read in reads:
+        env.read(read)
+    dut._log.info("cpl: %d reads queued", len(reads))
+    await finish(env, reads)
+    check_reads(env, reads)
+    assert env.errors == [], f"unexpected errors {env.errors}"
+    assert env.flushes == sum(len(r.segments) for r in reads), "flush_np not pulsed per request"
+    dut._log.info("cpl: %d R beats checked", len(env.r_beats))
+
+
+@cocotb.test()
+async def test_narrow_reads(dut):
+    """Narrow and unaligned reads, RCB 128, stalls on R and on the transmit side."""
+    env = Tracker(dut, seed=seed(), rcb=128, rready_rate=0.6, npreq_rate=0.5, splits=3)
+    await env.start()
+    reads = []
+    for n in range(40):
+        size = [0, 1, 2, 3, 4, 5][n % 6]
+        reads.append(Read(n % 4, 0x20000 + 0x1000 * (n % 3) + 0x100 * n + 7 * n % 64, size,
+                          (n * 7) % 12))
+    for read in reads:
+        env.read(read)
+    await finish(env, reads)
+    check_reads(env, reads)
+    assert env.errors == [], f"unexpected errors {env.errors}"
+    dut._log.info("cpl: %d narrow reads checked", len(reads))
+
+
+@cocotb.test()
+async def test_config(dut):
+    """Configuration reads of 1, 2 and 4 bytes at non-zero offsets, and configuration writes."""
+    env = Tracker(dut, seed=seed())
+    await env.start()
+    reads = [CfgRead(1, 0x10, 2), CfgRead(2, 0x0, 1), CfgRead(2, 0x2, 1), CfgRead(3, 0x3d, 0),
+             CfgRead(4, 0x104, 2), CfgRead(1, 0xFFC, 2)]
+    for read in reads:
+        env.read(read)
+    env.cfg_write(5, 2, 0x44, 0x12345678)
+    env.cfg_write(6, 1, 0x10, 0xCAFEF00D)
+    await finish(env, reads)
+    await env.wait_for(lambda: len(env.wdones) == 2, 500, "configuration write responses")
+    check_reads(env, reads)
+    assert sorted(env.wdones) == [(5, 2, OKAY), (6, 1, OKAY)], f"write responses {env.wdones}"
+    kinds = sorted(r["kind"] for r in env.forwarded)
+    assert kinds == [KIND_CFGRD] * 6 + [KIND_CFGWR] * 2, f"forwarded kinds {kinds}"
+    assert env.errors == [], f"unexpected errors {env.errors}"
+
+
+@cocotb.test()
+async def test_unexpected(dut):
+    """Completions that fail a check are dropped and reported, and the request still completes."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    read = Read(2, 0x30040, 5, 3)
+    env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) == 1, 200, "the request")
+    req = env.forwarded[0]
+    tag = req["tag"]
+    good = mrd_completions(env.rng, tag, req["addr"], req["len"], req["first_be"],
+                           req["last_be"], 64, 1)
+    assert len(good) == 2, "the read should split in two"
+    bad = [
+        Completion(tag ^ 0x40, 0, byte_count=128, lower_addr=0x40, length=16, has_data=True,
+                   data_start=0x40, data_end=0x80),
+        Completion(tag ^ 0x01, 0, byte_count=128, lower_addr=0x40, length=16, has_data=True,
+                   data_start=0x40, data_end=0x80),
+        Completion(tag, 0, byte_count=120, lower_addr=0x40, length=16, has_data=True,
+                   data_start=0x40, data_end=0x80),
+        Completion(tag, 0, byte_count=128, lower_addr=0x44, length=15, has_data=True,
+                   data_start=0x44, data_end=0x80),
+        Completion(tag, 0, byte_count=128, lower_addr=0x40, length=8, has_data=True,
+                   data_start=0x40, data_end=0x60),
+        Completion(tag, 0, byte_count=128, lower_addr=0x40, length=16, has_data=True,
+                   data_start=0x40, data_end=0x80, requester_id=0x0209),
+        Completion(tag, 5, byte_count=128, lower_addr=0x40, length=0, has_data=False),
+    ]
+    await env.cycles(20)
+    for cpl in bad:
+        env.send_completion(cpl)
+    env.send_completion(good[0])
+    env.send_completion(Completion(tag, 0, byte_count=128, lower_addr=0x40, length=16,
+                                   has_data=True, data_start=0x40, data_end=0x80))
+    env.send_completion(good[1])
+    await finish(env, [read])
+    check_reads(env, [read])
+    unexpected = [code for _, code in env.errors if code == ERR_CPL_UNEXP]
+    assert len(unexpected) == len(bad) + 1, f"{len(unexpected)} unexpected completions reported"
+    assert all(code == ERR_CPL_UNEXP for _, code in env.errors), f"errors {env.errors}"
+    assert len(env.err_headers) == len(bad) + 1, "headers not logged with the reports"
+    await env.cycles(10)
+    env.send_completion(good[1])
+    await env.cycles(20)
+    assert len(env.errors) == len(bad) + 2, "a completion after the end was not reported"
+
+
+@cocotb.test()
+async def test_status(dut):
+    """UR, CA, CRS and poisoned completions fail their reads with SLVERR."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    reads = [Read(1, 0x40000, 5, 7), Read(2, 0x40100, 5, 7), Read(3, 0x40200, 5, 1),
+             Read(4, 0x40300, 5, 7), Read(5, 0x40400, 5, 3)]
+    for read in reads:
+        env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) == 5, 300, "the requests")
+    await env.cycles(20)
+    reqs = env.forwarded
+    parts = [mrd_completions(env.rng, r["tag"], r["addr"], r["len"], r["first_be"],
+                             r["last_be"], 64, 3) for r in reqs]
+    env.send_completion(Completion(reqs[0]["tag"], UR, byte_count=256, lower_addr=0))
+    env.send_completion(parts[1][0])
+    env.send_completion(Completion(reqs[1]["tag"], CA, byte_count=192, lower_addr=0x40))
+    env.send_completion(Completion(reqs[2]["tag"], CRS, byte_count=64, lower_addr=0))
+    poisoned = parts[3]
+    poisoned[1].poisoned = True
+    for cpl in poisoned:
+        env.send_completion(cpl)
+    for cpl in parts[4]:
+        env.send_completion(cpl)
+    await finish(env, reads)
+    check_reads(env, reads, failed=reads[:4])
+    codes = sorted(code for _, code in env.errors)
+    assert codes == sorted([ERR_CPL_UR, ERR_CPL_CA, ERR_CPL_CRS, ERR_POISONED]), \
+        f"errors {env.errors}"
+
+
+@cocotb.test()
+async def test_error_all_ones(dut):
+    """With all-ones errors a failed read returns OKAY and all-ones data, and local reads go out."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    dut.err_all_ones.value = 1
+    failed = Read(7, 0x50000, 5, 2)
+    good = Read(7, 0x50100, 5, 1)
+    env.read(failed)
+    env.local_read(7, 3, SLVERR, 0)
+    env.local_read(8, 1, OKAY, 1)
+    env.read(good)
+    await env.wait_for(lambda: len(env.forwarded) == 2, 300, "the requests")
+    env.send_completion(Completion(env.forwarded[0]["tag"], UR, byte_count=96, lower_addr=0))
+    r = env.forwarded[1]
+    for cpl in mrd_completions(env.rng, r["tag"], r["addr"], r["len"], r["first_be"],
+                               r["last_be"], 64, 0):
+        env.send_completion(cpl)
+    await env.wait_for(lambda: len(env.r_beats) == 3 + 4 + 2 + 2, 2000, "R beats")
+    beats7 = [b for b in env.r_beats if b["id"] == 7]
+    beats8 = [b for b in env.r_beats if b["id"] == 8]
+    assert [b["resp"] for b in beats7[:3]] == [OKAY] * 3, "failed read not OKAY"
+    assert all(b["data"] == (1 << 256) - 1 for b in beats7[:3]), "failed read not all ones"
+    assert [b["resp"] for b in beats7[3:7]] == [SLVERR] * 4, "local read response"
+    assert [b["last"] for b in beats7[3:7]] == [0, 0, 0, 1], "local read RLAST"
+    assert [b["data"] for b in beats8] == [(1 << 256) - 1] * 2, "local all-ones data"
+    for i, beat in enumerate(beats7[7:]):
+        for lane, value in good.expect(i).items():
+            assert (beat["data"] >> (8 * lane)) & 0xFF == value, "good read data after errors"
+
+
+@cocotb.test()
+async def test_fence(dut):
+    """Read data waits until the BRESP and MSI-X counts reach the completion's fences."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    env.bresp_count = 0xFFFE
+    env.msi_count = 0x0005
+    read = Read(3, 0x60000, 5, 1)
+    env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) == 1, 300, "the request")
+    r = env.forwarded[0]
+    cpls = mrd_completions(env.rng, r["tag"], r["addr"], r["len"], r["first_be"],
+                           r["last_be"], 64, 0)
+    cpls[-1].wr_fence = 0x0001
+    cpls[-1].msi_fence = 0x0006
+    for cpl in cpls:
+        env.send_completion(cpl)
+    await env.cycles(60)
+    assert env.r_beats == [], "read data left before its write fence"
+    env.bresp_count = 0x0001
+    await env.cycles(60)
+    assert env.r_beats == [], "read data left before its MSI-X fence"
+    env.msi_count = 0x0006
+    await finish(env, [read], limit=200)
+    check_reads(env, [read])
+
+
+@cocotb.test()
+async def test_timeout(dut):
+    """A read with no completion times out, and its late completion is unexpected."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    dut.cpl_timeout_us.value = 5
+    lost = Read(4, 0x70000, 5, 0)
+    env.read(lost)
+    await env.wait_for(lambda: len(env.forwarded) == 1, 300, "the request")
+    req = env.forwarded[0]
+    sent = env.cycle
+    await finish(env, [lost], limit=400)
+    check_reads(env, [lost], failed=[lost])
+    timeouts = [cycle for cycle, code in env.errors if code == ERR_CPL_TIMEOUT]
+    assert len(timeouts) == 1, f"errors {env.errors}"
+    waited = (timeouts[0] - sent) / US_CYCLES
+    dut._log.info("cpl: timeout reported %.1f us after the request left", waited)
+    assert 5 <= waited <= 5 + 1 + (64 + 16) / US_CYCLES, f"timeout after {waited} us"
+    late = mrd_completions(env.rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                           req["last_be"], 64, 0)
+    for cpl in late:
+        env.send_completion(cpl)
+    await env.cycles(20)
+    assert [code for _, code in env.errors] == [ERR_CPL_TIMEOUT, ERR_CPL_UNEXP], \
+        f"errors {env.errors}"
+    # Reach the same index again; it must carry the next generation
+    env.auto_complete = True
+    dut.cpl_timeout_us.value = 1000
+    reads = [Read(n % 16, 0x71000 + 0x100 * n, 5, 0) for n in range(64)]
+    for read in reads:
+        env.read(read)
+    await finish(env, reads)
+    again = [r["tag"] for r in env.forwarded[1:] if (r["tag"] & 0x3F) == (req["tag"] & 0x3F)]
+    assert again and again[0] == ((req["tag"] + 0x40) & 0xFF), \
+        f"index reused with tag {again} after {req['tag']:#x} failed"
+
+
+@cocotb.test()
+async def test_tag_exhaustion(dut):
+    """With every tag in use further requests wait, then all complete."""
+    env = Tracker(dut, seed=seed(), cpl_delay=(400, 500))
+    await env.start()
+    reads = [Read(n % 16, 0x80000 + 0x100 * n, 5, 1) for n in range(80)]
+    for read in reads:
+        env.read(read)
+    await env.wait_for(lambda: int(dut.tags_used.value) == 64, 400, "all tags in use")
+    await env.cycles(50)
+    assert len(env.forwarded) == 64, f"{len(env.forwarded)} requests with 64 tags"
+    assert int(dut.np_ready.value) == 0, "a request accepted with no free tag"
+    await finish(env, reads)
+    check_reads(env, reads)
+    indices = [r["tag"] & 0x3F for r in env.forwarded]
+    assert indices[:64] == list(range(64)), "fresh tags not taken in order"
+    dut._log.info("cpl: %d reads through 64 tags", len(reads))
+
+
+@cocotb.test()
+async def test_contain_latency(dut):
+    """Sixteen single-beat reads, one per ID, are answered within 64 cycles of containment."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    reads = [Read(n, 0x90000 + 0x100 * n, 5, 0) for n in range(16)]
+    for read in reads:
+        env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) == 16, 400, "the requests")
+    await env.cycles(20)
+    trigger = env.cycle
+    env.contained = 1
+    await env.wait_for(lambda: len(env.r_beats) == 16, 200, "the answers")
+    last = max(b["cycle"] for b in env.r_beats) - trigger
+    dut._log.info("cpl: 16 reads answered %d cycles after containment", last)
+    assert last <= 64, f"last answer {last} cycles after containment"
+    check_reads(env, reads, failed=reads)
+    # All 64 tags with single-beat reads
+    env.contained = 0
+    env.release = 1
+    await env.cycles(4)
+    env.r_beats.clear()
+    env.forwarded.clear()
+    reads = [Read(n % 16, 0x91000 + 0x100 * n, 5, 0) for n in range(64)]
+    for read in reads:
+        env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) == 64, 800, "the requests")
+    await env.cycles(20)
+    trigger = env.cycle
+    env.contained = 1
+    await env.wait_for(lambda: len(env.r_beats) == 64, 400, "the answers")
+    last = max(b["cycle"] for b in env.r_beats) - trigger
+    dut._log.info("cpl: 64 reads answered %d cycles after containment", last)
+    check_reads(env, reads, failed=reads)
+
+
+@cocotb.test()
+async def test_contain_release(dut):
+    """Requests in containment are answered unsent, and release keeps generations."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    first = Read(1, 0xA0000, 5, 3)
+    env.read(first)
+    env.cfg_write(2, 3, 0x10, 0x1)
+    await env.wait_for(lambda: len(env.forwarded) == 2, 300, "the requests")
+    old = env.forwarded[0]
+    await env.cycles(10)
+    env.contained = 1
+    await env.cycles(3)
+    during = Read(1, 0xA0100, 5, 1)
+    env.read(during)
+    env.cfg_write(3, 0, 0x20, 0x2)
+    late = mrd_completions(env.rng, old["tag"], old["addr"], old["len"], old["first_be"],
+                           old["last_be"], 64, 0)
+    for cpl in late:
+        env.send_completion(cpl)
+    await finish(env, [first, during])
+    await env.wait_for(lambda: len(env.wdones) == 2, 200, "write responses")
+    check_reads(env, [first, during], failed=[first, during])
+    assert sorted(env.wdones) == [(2, 3, SLVERR), (3, 0, SLVERR)], f"responses {env.wdones}"
+    assert len(env.forwarded) == 2, "a request was forwarded during containment"
+    assert env.errors == [], f"errors in containment {env.errors}"
+    env.contained = 0
+    env.release = 1
+    await env.cycles(4)
+    env.r_beats.clear()
+    env.auto_complete = True
+    after = Read(1, 0xA0200, 5, 3)
+    env.read(after)
+    await env.wait_for(lambda: len(env.forwarded) == 3, 300, "the request after release")
+    new = env.forwarded[2]
+    assert new["tag"] & 0x3F == old["tag"] & 0x3F, "release did not restart allocation"
+    assert new["tag"] == (old["tag"] + 0x40) & 0xFF, "generation lost in release"
+    env.auto_complete = False
+    for cpl in late:
+        env.send_completion(cpl)
+    await env.cycles(30)
+    assert [code for _, code in env.errors] == [ERR_CPL_UNEXP] * len(late), \
+        f"errors {env.errors}"
+    env.auto_complete = True
+    env.cpl_pending[new["tag"]] = env.completions_for(new)
+    env.cpl_ready_at[new["tag"]] = env.cycle
+    await finish(env, [after])
+    check_reads(env, [after])
+
+
+@cocotb.test()
+async def test_random_reads(dut):
+    """Random reads of every shape with random stalls, checked per ID."""
+    s = seed()
+    rng = random.Random(s * 7919)
+    env = Tracker(dut, seed=s, rcb=rng.choice([64, 128]), rready_rate=rng.choice([1.0, 0.7]),
+                  npreq_rate=rng.choice([1.0, 0.6]), splits=3, cpl_delay=(2, 60))
+    await env.start()
+    reads = []
+    for n in range(200):
+        rid = rng.randrange(16)
+        if rng.random() < 0.1:
+            read = CfgRead(rid, rng.randrange(0, 1024) * 4 + rng.choice([0, 0, 2, 3]), 0)
+        else:
+            read = random_read(rng, rid, 0x100000 * rng.randrange(1, 4))
+        reads.append(read)
+        env.read(read)
+    dut._log.info("cpl: %d random reads queued, rcb %d", len(reads), env.rcb)
+    await finish(env, reads, limit=60000)
+    check_reads(env, reads)
+    assert env.errors == [], f"unexpected errors {env.errors}"
+    dut._log.info("cpl: %d R beats checked", len(env.r_beats))
+
+
+@cocotb.test()
+async def test_timeout_sweep(dut):
+    """Completions swept across the timeout either complete the read or fail it, never both."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    dut.cpl_timeout_us.value = 2
+    outcomes = set()
+    for step, delay in enumerate(range(16, 160, 3)):
+        read = Read(step % 16, 0xB0000 + 0x100 * step, 5, 3)
+        env.r_beats.clear()
+        env.errors.clear()
+        start = len(env.forwarded)
+        env.read(read)
+        await env.wait_for(lambda: len(env.forwarded) == start + 1, 200, "the request")
+        req = env.forwarded[-1]
+        cpls = mrd_completions(env.rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                               req["last_be"], 64, 1)
+        await env.cycles(delay)
+        for cpl in cpls:
+            env.send_completion(cpl)
+        await finish(env, [read], limit=400)
+        await env.cycles(10)
+        codes = [code for _, code in env.errors]
+        resp = {beat["resp"] for beat in env.r_beats}
+        timed_out = ERR_CPL_TIMEOUT in codes
+        outcomes.add(timed_out)
+        if timed_out:
+            assert resp == {SLVERR}, f"delay {delay}: timed out but answered {resp}"
+            assert codes.count(ERR_CPL_TIMEOUT) == 1, f"delay {delay}: errors {codes}"
+            assert set(codes) <= {ERR_CPL_TIMEOUT, ERR_CPL_UNEXP}, f"delay {delay}: {codes}"
+        else:
+            assert resp == {OKAY} and codes == [], f"delay {delay}: {resp} with errors {codes}"
+            check_reads(env, [read])
+    dut._log.info("cpl: timeout sweep saw outcomes %s", sorted(outcomes))
+    assert outcomes == {False, True}, f"the sweep saw only {outcomes}"
