@@ -4,76 +4,123 @@ module odr_rx_checker
   import odr_pkg::*;
   import odr_rx_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
+    input logic                  clk,
+    input logic                  rst_n,
     // Receive stream
-    input logic                 rx_valid,
-    input logic                 rx_ready,
-    input logic [   DATA_W-1:0] rx_data,
-    input logic                 rx_sop,
-    input logic                 rx_sop_pos,
-    input logic                 rx_eop,
-    input logic [ DW_IDX_W-1:0] rx_eop_dw,
+    input logic                  rx_valid,
+    input logic                  rx_ready,
+    input logic [    DATA_W-1:0] rx_data,
+    input logic                  rx_sop,
+    input logic                  rx_sop_pos,
+    input logic                  rx_eop,
+    input logic [  DW_IDX_W-1:0] rx_eop_dw,
     // DMA master
-    input logic [ AXI_ID_W-1:0] awid,
-    input logic [   ADDR_W-1:0] awaddr,
-    input logic [AXI_LEN_W-1:0] awlen,
-    input logic [          2:0] awsize,
-    input logic [          1:0] awburst,
-    input logic                 awvalid,
-    input logic                 awready,
-    input logic [   DATA_W-1:0] wdata,
-    input logic [   STRB_W-1:0] wstrb,
-    input logic                 wlast,
-    input logic                 wvalid,
-    input logic                 wready,
-    input logic [ AXI_ID_W-1:0] bid,
-    input logic [          1:0] bresp,
-    input logic                 bvalid,
-    input logic                 bready,
-    input logic                 arvalid,
+    input logic [  AXI_ID_W-1:0] awid,
+    input logic [    ADDR_W-1:0] awaddr,
+    input logic [ AXI_LEN_W-1:0] awlen,
+    input logic [           2:0] awsize,
+    input logic [           1:0] awburst,
+    input logic                  awvalid,
+    input logic                  awready,
+    input logic [    DATA_W-1:0] wdata,
+    input logic [    STRB_W-1:0] wstrb,
+    input logic                  wlast,
+    input logic                  wvalid,
+    input logic                  wready,
+    input logic [  AXI_ID_W-1:0] bid,
+    input logic [           1:0] bresp,
+    input logic                  bvalid,
+    input logic                  bready,
+    input logic [  AXI_ID_W-1:0] arid,
+    input logic [    ADDR_W-1:0] araddr,
+    input logic [ AXI_LEN_W-1:0] arlen,
+    input logic [           2:0] arsize,
+    input logic [           1:0] arburst,
+    input logic                  arvalid,
+    input logic                  arready,
+    input logic                  rvalid,
+    input logic                  rready,
+    input logic                  rlast,
     // Credit release and error pulses
-    input logic                 rx_np_release,
-    input logic                 parse_take,
-    input logic                 malformed_old,
-    input logic                 malformed_new,
-    input logic                 poisoned,
+    input logic                  link_up,
+    input logic                  rx_np_release,
+    input logic                  parse_take,
+    input logic [ ERR_TYPES-1:0] parse_evt,
+    input logic                  parse_hdr_valid,
     // Write engine
-    input logic                 old_go,
-    input logic                 write_open,
-    input logic [BEAT_DW_W-1:0] write_filled
+    input logic                  old_go,
+    input logic                  write_open,
+    input logic [ BEAT_DW_W-1:0] write_filled,
+    // Receive NP queue
+    input logic [           1:0] np_push,
+    input logic [           1:0] np_room,
+    input logic [  NP_CNT_W-1:0] np_count,
+    // Read engine and completion buffer
+    input logic                  ar_issue,
+    input logic [UP_FENCE_W-1:0] ar_wr_fence,
+    input logic [UP_FENCE_W-1:0] ar_msi_fence,
+    input logic [CBUF_CNT_W-1:0] free_words,
+    input logic [           2:0] seg_words,
+    // Interrupt and completion outputs
+    input logic                  msi_valid,
+    input logic                  msi_ready,
+    input logic [    ADDR_W-1:0] msi_addr,
+    input logic [          31:0] msi_data,
+    input logic                  cpl_valid,
+    input logic                  cpl_ready,
+    input logic [    DATA_W-1:0] cpl_data,
+    input logic                  cpl_sop,
+    input logic                  cpl_eop,
+    input logic [  DW_IDX_W-1:0] cpl_eop_dw,
+    input logic                  cplin_valid,
+    input logic                  cplin_ready,
+    input logic                  cplin_sop,
+    input logic                  cplin_eop,
+    input logic [    DATA_W-1:0] cplin_data,
+    // Containment
+    input logic                  contained
 );
 
   localparam int TRACK = 256;
   localparam int TRACK_W = $clog2(TRACK);
 
-  // Beats held in the receive register, plus one taken by the parser
-  localparam int NP_IN_FLIGHT = 3;
+  // Requests held in the receive register, the parser and the NP queue
+  localparam int NP_IN_FLIGHT = RX_NP_DEPTH + 4;
 
-  logic                 aw_fire;
-  logic                 w_fire;
-  logic                 b_fire;
-  logic [         31:0] aw_total;
-  logic [         31:0] b_total;
-  logic [         31:0] outstanding;
+  logic                  aw_fire;
+  logic                  w_fire;
+  logic                  b_fire;
+  logic [          31:0] aw_total;
+  logic [          31:0] b_total;
+  logic [          31:0] outstanding;
 
   // Burst lengths, in AW order and in W order
-  logic [AXI_LEN_W-1:0] aw_len      [TRACK];
-  logic [AXI_LEN_W-1:0] w_len       [TRACK];
-  logic [  TRACK_W-1:0] aw_index;
-  logic [  TRACK_W-1:0] w_index;
-  logic [         31:0] w_bursts;
-  logic [AXI_LEN_W-1:0] w_beat;
-  logic                 count_check;
-  logic                 count_match;
+  logic [ AXI_LEN_W-1:0] aw_len      [TRACK];
+  logic [ AXI_LEN_W-1:0] w_len       [TRACK];
+  logic [   TRACK_W-1:0] aw_index;
+  logic [   TRACK_W-1:0] w_index;
+  logic [          31:0] w_bursts;
+  logic [ AXI_LEN_W-1:0] w_beat;
+  logic                  count_check;
+  logic                  count_match;
+  logic                  w_held;
 
   // Non-posted requests taken and released
-  logic                 start_data;
-  logic [          4:0] start_typ;
-  logic                 np_start;
-  logic [         31:0] np_started;
-  logic [         31:0] np_released;
-  logic [         31:0] np_pending;
+  logic                  start_data;
+  logic [           4:0] start_typ;
+  logic                  np_start;
+  logic [          31:0] np_started;
+  logic [          31:0] np_released;
+  logic [          31:0] np_pending;
+
+  // Upstream fence as seen on the handshakes
+  logic [UP_FENCE_W-1:0] b_seen;
+  logic [UP_FENCE_W-1:0] msi_seen;
+  logic [UP_FENCE_W-1:0] ar_wr_gap;
+  logic [UP_FENCE_W-1:0] ar_msi_gap;
+  logic [          31:0] reads_out;
+  logic [          11:0] ar_first;
+  logic [          11:0] ar_last;
 
   assign aw_fire = awvalid && awready;
   assign w_fire = wvalid && wready;
@@ -96,8 +143,9 @@ module odr_rx_checker
 
   assign np_pending = np_started - np_released;
 
+  // Restart the count while the link is down, because those requests give no pulse
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !link_up) begin
       np_started  <= '0;
       np_released <= '0;
     end else begin
@@ -105,6 +153,24 @@ module odr_rx_checker
       np_released <= np_released + 32'(rx_np_release);
     end
   end
+
+  // Count fence handshakes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_seen    <= '0;
+      msi_seen  <= '0;
+      reads_out <= '0;
+    end else begin
+      b_seen    <= b_seen + UP_FENCE_W'(b_fire);
+      msi_seen  <= msi_seen + UP_FENCE_W'(msi_valid && msi_ready);
+      reads_out <= reads_out + 32'(arvalid && arready) - 32'(rvalid && rready && rlast);
+    end
+  end
+
+  assign ar_wr_gap = b_seen - ar_wr_fence;
+  assign ar_msi_gap = msi_seen - ar_msi_fence;
+  assign ar_first = araddr[11:0];
+  assign ar_last = araddr[11:0] + {arlen, 5'b11111};
 
   // Count handshakes
   always_ff @(posedge clk) begin
@@ -120,6 +186,15 @@ module odr_rx_checker
         w_beat   <= wlast ? '0 : w_beat + 1'b1;
         w_bursts <= w_bursts + 32'(wlast);
       end
+    end
+  end
+
+  // Track a W beat left waiting for WREADY
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_held <= 1'b0;
+    end else begin
+      w_held <= wvalid && !wready;
     end
   end
 
@@ -196,6 +271,14 @@ module odr_rx_checker
   c_rx_w_stable :
   cover property (@(posedge clk) disable iff (!rst_n) wvalid && !wready ##1 wvalid);
 
+  // No host memory written from a beat first offered in containment
+  a_rx_w_contained :
+  assert property (@(posedge clk) disable iff (!rst_n) contained && wvalid && !w_held |->
+      (wstrb == '0))
+  else $error("odr_rx: W beat first offered in containment with strobes %0h", wstrb);
+  c_rx_w_contained :
+  cover property (@(posedge clk) disable iff (!rst_n) contained && wvalid && !w_held);
+
   // B handshake, driven by the slave
   a_rx_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid)
@@ -237,12 +320,107 @@ module odr_rx_checker
   c_rx_b_after_aw :
   cover property (@(posedge clk) disable iff (!rst_n) b_fire && (outstanding > 32'd1));
 
-  // Read channels idle
-  a_rx_ar_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !arvalid)
-  else $error("odr_rx: arvalid raised");
-  c_rx_ar_idle :
-  cover property (@(posedge clk) disable iff (!rst_n) !arvalid);
+  // AR handshake and shape
+  a_rx_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid)
+  else $error("odr_rx: arvalid withdrawn before arready");
+  c_rx_ar_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) arvalid && !arready);
+
+  a_rx_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> $stable(
+      {arid, araddr, arlen, arsize, arburst}
+  ))
+  else $error("odr_rx: AR payload changed while stalled");
+  c_rx_ar_stable :
+  cover property (@(posedge clk) disable iff (!rst_n) arvalid && !arready ##1 arvalid);
+
+  a_rx_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> (arid == '0) && (arsize == DMA_SIZE) && (arburst == AXI_BURST_INCR) &&
+      (araddr[4:0] == '0) && (ar_first[11:8] == ar_last[11:8]))
+  else $error("odr_rx: AR addr %0h len %0d crosses 256 bytes or has a wrong shape", araddr, arlen);
+  c_rx_ar_shape :
+  cover property (@(posedge clk) disable iff (!rst_n) arvalid && arready && (arlen == 8'd7));
+
+  a_rx_reads_out :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_out <= DMA_RD_OUTSTANDING)
+  else $error("odr_rx: %0d reads outstanding", reads_out);
+  c_rx_reads_out :
+  cover property (@(posedge clk) disable iff (!rst_n) reads_out > 32'd8);
+
+  // No AR before every earlier BRESP and accepted MSI-X write
+  a_rx_ar_fence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_issue |-> !ar_wr_gap[UP_FENCE_W-1] && !ar_msi_gap[UP_FENCE_W-1])
+  else $error("odr_rx: AR issued %0d BRESPs and %0d MSI-X writes early", -ar_wr_gap, -ar_msi_gap);
+  c_rx_ar_fence :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_issue && (ar_wr_fence == b_seen) &&
+      (ar_wr_fence != '0));
+
+  // R handshake, driven by the slave
+  a_rx_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid)
+  else $error("odr_rx: rvalid withdrawn before rready");
+  c_rx_r_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) rvalid && !rready);
+
+  // Completion buffer reservation never above 16 KiB
+  a_rx_cbuf_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) free_words <= CBUF_CNT_W'(CBUF_WORDS))
+  else $error("odr_rx: completion buffer reports %0d free words", free_words);
+  c_rx_cbuf_bound :
+  cover property (@(posedge clk) disable iff (!rst_n) free_words < CBUF_CNT_W'(8));
+
+  a_rx_cbuf_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_issue |-> (CBUF_CNT_W'(seg_words) <= free_words))
+  else $error("odr_rx: %0d words reserved with %0d free", seg_words, free_words);
+  c_rx_cbuf_reserve :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ar_issue && (CBUF_CNT_W'(seg_words) == free_words));
+
+  // Receive NP queue
+  a_rx_np_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (np_push != '0) |-> np_room[0] && ((np_push != 2'b11) || np_room[1]))
+  else $error("odr_rx: NP request pushed into a full queue");
+  c_rx_np_room :
+  cover property (@(posedge clk) disable iff (!rst_n) np_push == 2'b11);
+
+  a_rx_np_count :
+  assert property (@(posedge clk) disable iff (!rst_n) np_count <= NP_CNT_W'(RX_NP_DEPTH))
+  else $error("odr_rx: %0d NP requests queued", np_count);
+  c_rx_np_count :
+  cover property (@(posedge clk) disable iff (!rst_n) np_count >= NP_CNT_W'(8));
+
+  // Interrupt and completion handshakes
+  a_rx_msi_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) msi_valid && !msi_ready |=> msi_valid &&
+      $stable(
+      {msi_addr, msi_data}
+  ))
+  else $error("odr_rx: MSI-X write withdrawn or changed before msi_ready");
+  c_rx_msi_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) msi_valid && !msi_ready);
+
+  a_rx_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && !cpl_ready |=> cpl_valid &&
+      $stable(
+      {cpl_data, cpl_sop, cpl_eop, cpl_eop_dw}
+  ))
+  else $error("odr_rx: CplD beat withdrawn or changed before ready");
+  c_rx_cpl_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && !cpl_ready);
+
+  a_rx_cplin_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) cplin_valid && !cplin_ready |=>
+      cplin_valid && $stable(
+      {cplin_sop, cplin_eop, cplin_data}
+  ))
+  else $error("odr_rx: completion beat to the tracker withdrawn or changed before ready");
+  c_rx_cplin_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) cplin_valid && cplin_sop && !cplin_eop);
 
   // One NP release per received NP request
   a_rx_np_release :
@@ -255,17 +433,17 @@ module odr_rx_checker
   assert property (@(posedge clk) disable iff (!rst_n) np_pending <= NP_IN_FLIGHT)
   else $error("odr_rx: %0d NP requests received without rx_np_release", np_pending);
   c_rx_np_pending :
-  cover property (@(posedge clk) disable iff (!rst_n) np_pending == NP_IN_FLIGHT);
+  cover property (@(posedge clk) disable iff (!rst_n) np_pending > 32'd8);
 
-  // Error pulses follow a parsed beat
+  // Error pulses follow a parsed beat and carry its header
   a_rx_err_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (malformed_old || malformed_new || poisoned) |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) (parse_evt != '0) |-> $past(
       parse_take
-  ))
-  else $error("odr_rx: receive error pulse with no beat parsed");
+  ) && parse_hdr_valid)
+  else $error("odr_rx: receive error pulse %0h with no beat parsed", parse_evt);
   c_rx_err_take :
-  cover property (@(posedge clk) disable iff (!rst_n) malformed_old && malformed_new);
+  cover property (@(posedge clk) disable iff (!rst_n) parse_evt[ERR_MALFORMED] &&
+      (parse_evt != (ERR_TYPES'(1) << ERR_MALFORMED)));
 
   // Write engine state
   a_rx_old_open :
@@ -283,38 +461,71 @@ module odr_rx_checker
 endmodule
 
 bind odr_rx odr_rx_checker u_rx_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .rx_valid     (rx.valid),
-    .rx_ready     (rx.ready),
-    .rx_data      (rx.data),
-    .rx_sop       (rx.sop),
-    .rx_sop_pos   (rx.sop_pos),
-    .rx_eop       (rx.eop),
-    .rx_eop_dw    (rx.eop_dw),
-    .awid         (dma.awid),
-    .awaddr       (dma.awaddr),
-    .awlen        (dma.awlen),
-    .awsize       (dma.awsize),
-    .awburst      (dma.awburst),
-    .awvalid      (dma.awvalid),
-    .awready      (dma.awready),
-    .wdata        (dma.wdata),
-    .wstrb        (dma.wstrb),
-    .wlast        (dma.wlast),
-    .wvalid       (dma.wvalid),
-    .wready       (dma.wready),
-    .bid          (dma.bid),
-    .bresp        (dma.bresp),
-    .bvalid       (dma.bvalid),
-    .bready       (dma.bready),
-    .arvalid      (dma.arvalid),
-    .rx_np_release(rx_np_release),
-    .parse_take   (u_parse.take),
-    .malformed_old(rx_err.malformed_old),
-    .malformed_new(rx_err.malformed_new),
-    .poisoned     (rx_err.poisoned),
-    .old_go       (u_dma.old_go),
-    .write_open   (u_dma.write_open),
-    .write_filled (u_dma.write_filled)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rx_valid       (rx.valid),
+    .rx_ready       (rx.ready),
+    .rx_data        (rx.data),
+    .rx_sop         (rx.sop),
+    .rx_sop_pos     (rx.sop_pos),
+    .rx_eop         (rx.eop),
+    .rx_eop_dw      (rx.eop_dw),
+    .awid           (dma.awid),
+    .awaddr         (dma.awaddr),
+    .awlen          (dma.awlen),
+    .awsize         (dma.awsize),
+    .awburst        (dma.awburst),
+    .awvalid        (dma.awvalid),
+    .awready        (dma.awready),
+    .wdata          (dma.wdata),
+    .wstrb          (dma.wstrb),
+    .wlast          (dma.wlast),
+    .wvalid         (dma.wvalid),
+    .wready         (dma.wready),
+    .bid            (dma.bid),
+    .bresp          (dma.bresp),
+    .bvalid         (dma.bvalid),
+    .bready         (dma.bready),
+    .arid           (dma.arid),
+    .araddr         (dma.araddr),
+    .arlen          (dma.arlen),
+    .arsize         (dma.arsize),
+    .arburst        (dma.arburst),
+    .arvalid        (dma.arvalid),
+    .arready        (dma.arready),
+    .rvalid         (dma.rvalid),
+    .rready         (dma.rready),
+    .rlast          (dma.rlast),
+    .link_up        (link_up),
+    .rx_np_release  (rx_np_release),
+    .parse_take     (u_parse.take),
+    .parse_evt      (u_parse.err_evt),
+    .parse_hdr_valid(u_parse.err_hdr_valid),
+    .old_go         (u_dma.old_go),
+    .write_open     (u_dma.write_open),
+    .write_filled   (u_dma.write_filled),
+    .np_push        (u_rd.np_push),
+    .np_room        (u_rd.np_room),
+    .np_count       (u_rd.np_count),
+    .ar_issue       (u_rd.issue),
+    .ar_wr_fence    (u_rd.req_wr_fence),
+    .ar_msi_fence   (u_rd.req_msi_fence),
+    .free_words     (u_rd.free_words),
+    .seg_words      (u_rd.seg_words),
+    .msi_valid      (msi.valid),
+    .msi_ready      (msi.ready),
+    .msi_addr       (msi.addr),
+    .msi_data       (msi.data),
+    .cpl_valid      (cpl_tlp.valid),
+    .cpl_ready      (cpl_tlp.ready),
+    .cpl_data       (cpl_tlp.data),
+    .cpl_sop        (cpl_tlp.sop),
+    .cpl_eop        (cpl_tlp.eop),
+    .cpl_eop_dw     (cpl_tlp.eop_dw),
+    .cplin_valid    (cplin.valid),
+    .cplin_ready    (cplin.ready),
+    .cplin_sop      (cplin.sop),
+    .cplin_eop      (cplin.eop),
+    .cplin_data     (cplin.data),
+    .contained      (ctl.contained)
 );

@@ -11,7 +11,10 @@ interface odr_cplin_if;
   cpl_hdr_t              hdr;
   logic [3:0][31:0]      raw;
   logic [DATA_W-1:0]     data;
+  // A tracker can place payload from lower_addr and length alone and leave dw_en unread.
+  // verilator lint_off UNUSEDSIGNAL
   logic [DW_PER_BEAT-1:0] dw_en;
+  // verilator lint_on UNUSEDSIGNAL
   logic [UP_FENCE_W-1:0] wr_fence;
   logic [UP_FENCE_W-1:0] msi_fence;
 

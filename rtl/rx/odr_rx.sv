@@ -6,8 +6,7 @@ module odr_rx
 (
     input  logic             clk,
     input  logic             rst_n,
-    // Only the Max Payload Size and the MSI window are read until completions and MSI-X
-    // are built.
+    // The window and combining settings belong to the host path.
     // verilator lint_off UNUSEDSIGNAL
     input  port_cfg_t        cfg,
     input  glb_cfg_t         glb_cfg,
@@ -25,21 +24,66 @@ module odr_rx
 
   localparam int IN_W = DATA_W + 3 + DW_IDX_W;
 
-  logic                    in_valid;
-  logic                    in_ready;
-  logic     [    IN_W-1:0] in_data;
-  logic     [  DATA_W-1:0] beat_data;
-  logic                    beat_sop;
-  logic                    beat_sop_pos;
-  logic                    beat_eop;
-  logic     [DW_IDX_W-1:0] beat_eop_dw;
-  logic                    parsed_valid;
-  logic                    parsed_ready;
-  rx_beat_t                parsed_beat;
+  logic                              in_valid;
+  logic                              in_ready;
+  logic      [       IN_W-1:0]       in_data;
+  logic      [     DATA_W-1:0]       beat_data;
+  logic                              beat_sop;
+  logic                              beat_sop_pos;
+  logic                              beat_eop;
+  logic      [   DW_IDX_W-1:0]       beat_eop_dw;
+  logic                              parsed_valid;
+  logic                              parsed_ready;
+  rx_beat_t                          parsed_beat;
 
-  // Error events have no consumer until the error unit is connected.
+  // Parser outputs
+  logic      [            1:0]       np_push;
+  rx_np_t    [            1:0]       np_entry;
+  logic      [            1:0]       np_room;
+  logic      [            1:0]       np_drop;
+  logic      [            1:0]       msi_push;
+  rx_msi_t   [            1:0]       msi_entry;
+  logic      [            1:0]       msi_room;
+  logic                              cplin_push;
+  rx_cplin_t                         cplin_entry;
+  logic                              cplin_hdr_ready;
+  logic      [  ERR_TYPES-1:0]       parse_evt;
+  logic                              parse_hdr_valid;
+  logic      [            3:0][31:0] parse_hdr;
+  // The sequence numbers run ahead of the counts and are only stamped into fences.
   // verilator lint_off UNUSEDSIGNAL
-  rx_err_t                 rx_err;
+  logic      [ UP_FENCE_W-1:0]       wr_seq;
+  logic      [ UP_FENCE_W-1:0]       msi_seq;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Write engine
+  logic                              cpl_data_push;
+  logic                              cpl_data_ready;
+  logic                              cpl_data_final;
+  logic      [     DATA_W-1:0]       cpl_data;
+  logic      [DW_PER_BEAT-1:0]       cpl_dw_en;
+  logic      [ UP_FENCE_W-1:0]       bresp_count;
+  logic      [ UP_FENCE_W-1:0]       msi_count;
+  logic                              write_idle;
+  logic                              read_idle;
+  logic                              err_b_resp;
+  logic                              err_r_resp;
+
+  // Read engine and CplD formation
+  logic                              job_push;
+  rx_job_t                           job;
+  logic                              job_ready;
+  logic                              done_valid;
+  rx_done_t                          done;
+  logic                              done_ready;
+  logic                              buf_read;
+  logic      [ CBUF_PTR_W-1:0]       buf_read_word;
+  logic                              buf_read_slot;
+  logic      [     LINE_W-1:0]       buf_rdata;
+  logic      [            6:0]       buf_free;
+  // MSI-X idle is not part of the AXI drain condition.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                              msi_idle;
   // verilator lint_on UNUSEDSIGNAL
 
   // Receive register
@@ -60,67 +104,183 @@ module odr_rx
 
   // Parser
   odr_rx_parse u_parse (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .mps              (cfg.mps),
-      .msi_en           (glb_cfg.msi_en),
-      .msi_base         (glb_cfg.msi_base),
-      .msi_mask         (glb_cfg.msi_mask),
-      .in_valid         (in_valid),
-      .in_ready         (in_ready),
-      .in_data          (beat_data),
-      .in_sop           (beat_sop),
-      .in_sop_pos       (beat_sop_pos),
-      .in_eop           (beat_eop),
-      .in_eop_dw        (beat_eop_dw),
-      .out_valid        (parsed_valid),
-      .out_ready        (parsed_ready),
-      .out_beat         (parsed_beat),
-      .np_release       (rx_np_release),
-      .err_malformed_old(rx_err.malformed_old),
-      .err_malformed_new(rx_err.malformed_new),
-      .err_poisoned     (rx_err.poisoned)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mps          (cfg.mps),
+      .msi_en       (glb_cfg.msi_en),
+      .msi_base     (glb_cfg.msi_base),
+      .msi_mask     (glb_cfg.msi_mask),
+      .contained    (ctl.contained),
+      .in_valid     (in_valid),
+      .in_ready     (in_ready),
+      .in_data      (beat_data),
+      .in_sop       (beat_sop),
+      .in_sop_pos   (beat_sop_pos),
+      .in_eop       (beat_eop),
+      .in_eop_dw    (beat_eop_dw),
+      .out_valid    (parsed_valid),
+      .out_ready    (parsed_ready),
+      .out_beat     (parsed_beat),
+      .np_push      (np_push),
+      .np_entry     (np_entry),
+      .np_room      (np_room),
+      .msi_push     (msi_push),
+      .msi_entry    (msi_entry),
+      .msi_room     (msi_room),
+      .cplin_push   (cplin_push),
+      .cplin_entry  (cplin_entry),
+      .cplin_ready  (cplin_hdr_ready),
+      .np_drop      (np_drop),
+      .err_evt      (parse_evt),
+      .err_hdr_valid(parse_hdr_valid),
+      .err_hdr      (parse_hdr),
+      .wr_seq       (wr_seq),
+      .msi_seq      (msi_seq)
   );
 
-  // DMA write engine
+  // DMA write engine, also placing completion data on address lanes
   odr_rx_dma u_dma (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (parsed_valid),
-      .in_ready    (parsed_ready),
-      .in_beat     (parsed_beat),
-      .dma         (dma),
-      .err_axi_resp(rx_err.axi_resp)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (parsed_valid),
+      .in_ready     (parsed_ready),
+      .in_beat      (parsed_beat),
+      .contained    (ctl.contained),
+      .cpl_push     (cpl_data_push),
+      .cpl_ready    (cpl_data_ready),
+      .cpl_final    (cpl_data_final),
+      .cpl_data     (cpl_data),
+      .cpl_dw_en    (cpl_dw_en),
+      .m_axi_awid   (dma.awid),
+      .m_axi_awaddr (dma.awaddr),
+      .m_axi_awlen  (dma.awlen),
+      .m_axi_awsize (dma.awsize),
+      .m_axi_awburst(dma.awburst),
+      .m_axi_awcache(dma.awcache),
+      .m_axi_awvalid(dma.awvalid),
+      .m_axi_awready(dma.awready),
+      .m_axi_wdata  (dma.wdata),
+      .m_axi_wstrb  (dma.wstrb),
+      .m_axi_wlast  (dma.wlast),
+      .m_axi_wvalid (dma.wvalid),
+      .m_axi_wready (dma.wready),
+      .m_axi_bresp  (dma.bresp),
+      .m_axi_bvalid (dma.bvalid),
+      .m_axi_bready (dma.bready),
+      .b_count      (bresp_count),
+      .idle         (write_idle),
+      .err_axi_resp (err_b_resp)
   );
 
-  // PLACEHOLDER completions, CplD formation, MSI-X, containment and error report
-  logic unused_new;
-  assign unused_new = ^{link_up, cplin.ready, cpl_tlp.ready, msi.ready, ctl.contained,
-                        ctl.release_pulse};
-  assign cplin.valid = 1'b0;
-  assign cplin.sop = 1'b0;
-  assign cplin.eop = 1'b0;
-  assign cplin.hdr = '0;
-  assign cplin.raw = '0;
-  assign cplin.data = '0;
-  assign cplin.dw_en = '0;
-  assign cplin.wr_fence = '0;
-  assign cplin.msi_fence = '0;
-  assign cplin.bresp_count = '0;
-  assign cplin.msi_count = '0;
-  assign cpl_tlp.valid = 1'b0;
-  assign cpl_tlp.data = '0;
-  assign cpl_tlp.sop = 1'b0;
-  assign cpl_tlp.sop_pos = 1'b0;
-  assign cpl_tlp.eop = 1'b0;
-  assign cpl_tlp.eop_dw = '0;
-  assign cpl_tlp.nullify = 1'b0;
-  assign msi.valid = 1'b0;
-  assign msi.addr = '0;
-  assign msi.data = '0;
-  assign ctl.rx_idle = 1'b1;
-  assign err.evt = '0;
-  assign err.hdr_valid = 1'b0;
-  assign err.hdr = '0;
+  // Completions to the tracker
+  odr_rx_cplin u_cplin (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (ctl.release_pulse),
+      .hdr_push   (cplin_push),
+      .hdr_entry  (cplin_entry),
+      .hdr_ready  (cplin_hdr_ready),
+      .data_push  (cpl_data_push),
+      .data_final (cpl_data_final),
+      .data       (cpl_data),
+      .dw_en      (cpl_dw_en),
+      .data_ready (cpl_data_ready),
+      .bresp_count(bresp_count),
+      .msi_count  (msi_count),
+      .cplin      (cplin)
+  );
+
+  // MSI-X queue
+  odr_rx_msi u_msi (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .contained    (ctl.contained),
+      .release_pulse(ctl.release_pulse),
+      .push         (msi_push),
+      .entry        (msi_entry),
+      .room         (msi_room),
+      .bresp_count  (bresp_count),
+      .msi_count    (msi_count),
+      .idle         (msi_idle),
+      .msi          (msi)
+  );
+
+  // DMA read engine
+  odr_rx_rd u_rd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_up      (link_up),
+      .contained    (ctl.contained),
+      .release_pulse(ctl.release_pulse),
+      .np_push      (np_push),
+      .np_entry     (np_entry),
+      .np_room      (np_room),
+      .np_drop      (np_drop),
+      .np_release   (rx_np_release),
+      .bresp_count  (bresp_count),
+      .msi_count    (msi_count),
+      .ar_valid     (dma.arvalid),
+      .ar_ready     (dma.arready),
+      .ar_addr      (dma.araddr),
+      .ar_len       (dma.arlen),
+      .r_valid      (dma.rvalid),
+      .r_ready      (dma.rready),
+      .r_data       (dma.rdata),
+      .r_resp       (dma.rresp),
+      .r_last       (dma.rlast),
+      .job_push     (job_push),
+      .job          (job),
+      .job_ready    (job_ready),
+      .done_valid   (done_valid),
+      .done         (done),
+      .done_ready   (done_ready),
+      .buf_read     (buf_read),
+      .buf_read_word(buf_read_word),
+      .buf_read_slot(buf_read_slot),
+      .buf_rdata    (buf_rdata),
+      .buf_free     (buf_free),
+      .idle         (read_idle),
+      .err_axi_resp (err_r_resp)
+  );
+
+  assign dma.arid = '0;
+  assign dma.arsize = DMA_SIZE;
+  assign dma.arburst = AXI_BURST_INCR;
+  assign dma.arcache = DMA_CACHE;
+
+  // CplD formation
+  odr_rx_cpld u_cpld (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .completer_id (cfg.requester_id),
+      .mps          (cfg.mps),
+      .rcb128       (cfg.rcb128),
+      .cpl_boundary (cfg.cpl_boundary),
+      .contained    (ctl.contained),
+      .release_pulse(ctl.release_pulse),
+      .job_push     (job_push),
+      .job_in       (job),
+      .job_ready    (job_ready),
+      .done_valid   (done_valid),
+      .done         (done),
+      .done_ready   (done_ready),
+      .buf_read     (buf_read),
+      .buf_read_word(buf_read_word),
+      .buf_read_slot(buf_read_slot),
+      .buf_rdata    (buf_rdata),
+      .buf_free     (buf_free),
+      .cpl_tlp      (cpl_tlp)
+  );
+
+  assign ctl.rx_idle = write_idle && read_idle;
+
+  // Error report
+  always_comb begin
+    err.evt = parse_evt;
+    err.evt[ERR_AXI_RESP] = err_b_resp || err_r_resp;
+  end
+
+  assign err.hdr_valid = parse_hdr_valid;
+  assign err.hdr = parse_hdr;
 
 endmodule

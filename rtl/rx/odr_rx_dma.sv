@@ -4,13 +4,36 @@ module odr_rx_dma
   import odr_pkg::*;
   import odr_rx_pkg::*;
 (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             in_valid,
-    output logic             in_ready,
-    input  rx_beat_t         in_beat,
-           odr_axi_if.master dma,
-    output logic             err_axi_resp
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       in_valid,
+    output logic                       in_ready,
+    input  rx_beat_t                   in_beat,
+    input  logic                       contained,
+    output logic                       cpl_push,
+    input  logic                       cpl_ready,
+    output logic                       cpl_final,
+    output logic     [     DATA_W-1:0] cpl_data,
+    output logic     [DW_PER_BEAT-1:0] cpl_dw_en,
+    output logic     [   AXI_ID_W-1:0] m_axi_awid,
+    output logic     [     ADDR_W-1:0] m_axi_awaddr,
+    output logic     [  AXI_LEN_W-1:0] m_axi_awlen,
+    output logic     [            2:0] m_axi_awsize,
+    output logic     [            1:0] m_axi_awburst,
+    output logic     [            3:0] m_axi_awcache,
+    output logic                       m_axi_awvalid,
+    input  logic                       m_axi_awready,
+    output logic     [     DATA_W-1:0] m_axi_wdata,
+    output logic     [     STRB_W-1:0] m_axi_wstrb,
+    output logic                       m_axi_wlast,
+    output logic                       m_axi_wvalid,
+    input  logic                       m_axi_wready,
+    input  logic     [            1:0] m_axi_bresp,
+    input  logic                       m_axi_bvalid,
+    output logic                       m_axi_bready,
+    output logic     [    FENCE_W-1:0] b_count,
+    output logic                       idle,
+    output logic                       err_axi_resp
 );
 
   localparam int W_ENTRY_W = 1 + STRB_W + DATA_W;
@@ -25,6 +48,7 @@ module odr_rx_dma
   logic [              3:0] write_last_be;
   logic                     write_first;
   logic                     write_open;
+  logic                     write_cpl;
   logic [    AXI_LEN_W-1:0] write_beats;
   logic [    BEAT_DW_W-1:0] write_filled;
   logic                     old_done;
@@ -71,7 +95,17 @@ module odr_rx_dma
   logic                     aw_fire;
   logic                     b_fire;
   logic [OUTSTANDING_W-1:0] outstanding;
-  logic [      FENCE_W-1:0] b_count;
+  logic [OUTSTANDING_W-1:0] outstanding_next;
+  logic                     beat_cpl;
+  logic                     out_ready;
+  logic                     new_room;
+  logic                     open_push;
+
+  // Offered W beat
+  logic [       STRB_W-1:0] w_out_strb;
+  logic                     w_held;
+  logic                     w_held_masked;
+  logic                     w_mask;
 
   function automatic logic [BEAT_DW_W-1:0] less_beat(input logic [BEAT_DW_W-1:0] filled);
     return (filled > BEAT_DWS) ? filled - BEAT_DWS : '0;
@@ -79,7 +113,7 @@ module odr_rx_dma
 
   // Choose the step for this cycle
   assign tail = (write_beats != '0) && !write_open;
-  assign old_go = in_valid && in_beat.old_wr && !old_done;
+  assign old_go = in_valid && in_beat.old_wr && !old_done && !contained;
   assign new_go = in_valid && in_beat.new_wr;
   assign old_emit = old_go && (write_beats != '0);
   assign old_tail = old_go && in_beat.old_end && ((write_beats - AXI_LEN_W'(old_emit)) != '0);
@@ -93,19 +127,26 @@ module odr_rx_dma
   assign from_new = !tail && !split && new_emit;
   assign tail_take_ok = !new_go || ((write_beats == AXI_LEN_W'(1)) && !new_emit);
 
+  // Completion data goes to the tracker instead of the W channel
+  assign beat_cpl = from_new ? in_beat.new_cpl : write_cpl;
+  assign out_ready = beat_cpl ? cpl_ready : w_in_ready;
+  assign new_room = in_beat.new_cpl || aw_in_ready;
+
   always_comb begin
     if (tail || split) begin
-      advance = w_in_ready;
-      take = tail && in_valid && w_in_ready && tail_take_ok && (!new_go || aw_in_ready);
+      advance = out_ready;
+      take = tail && in_valid && out_ready && tail_take_ok && (!new_go || new_room);
     end else begin
-      advance = in_valid && (!emit || w_in_ready) && (!new_go || aw_in_ready);
+      advance = in_valid && (!emit || out_ready) && (!new_go || new_room);
       take = advance;
     end
   end
 
   assign in_ready = take;
-  assign w_push = emit && advance;
-  assign aw_push = new_go && take;
+  assign w_push = emit && advance && !beat_cpl;
+  assign cpl_push = emit && advance && beat_cpl;
+  assign open_push = new_go && take;
+  assign aw_push = open_push && !in_beat.new_cpl;
   assign carry_step = take || (split && advance);
 
   // Lanes filled so far in the beat being built
@@ -161,9 +202,17 @@ module odr_rx_dma
           (beat_first && (DW_IDX_W'(lane) < beat_first_lane))) begin
         lane_be = 4'h0;
       end
+      // Finish writes in containment with nothing enabled
+      if (contained) begin
+        lane_be = 4'h0;
+      end
       beat_strb[4*lane+:4] = lane_be;
+      cpl_dw_en[lane] = |lane_be;
     end
   end
+
+  assign cpl_final = beat_final;
+  assign cpl_data  = beat_data;
 
   // Update the write in progress
   always_ff @(posedge clk) begin
@@ -175,6 +224,7 @@ module odr_rx_dma
       write_last_be    <= '0;
       write_first      <= 1'b0;
       write_open       <= 1'b0;
+      write_cpl        <= 1'b0;
       write_beats      <= '0;
       write_filled     <= '0;
       old_done         <= 1'b0;
@@ -192,7 +242,8 @@ module odr_rx_dma
         write_open   <= !in_beat.old_end;
       end
 
-      if (aw_push) begin
+      if (open_push) begin
+        write_cpl        <= in_beat.new_cpl;
         write_shift      <= in_beat.wr.shift;
         write_first_lane <= in_beat.wr.first_lane;
         write_last_lane  <= in_beat.wr.last_lane;
@@ -209,6 +260,11 @@ module odr_rx_dma
       end else if (split && advance) begin
         old_done <= 1'b1;
       end
+
+      // Close the open write in containment so its last beats go out as a tail
+      if (contained) begin
+        write_open <= 1'b0;
+      end
     end
   end
 
@@ -224,7 +280,7 @@ module odr_rx_dma
       .in_ready (w_in_ready),
       .in_data  ({beat_final, beat_strb, beat_data}),
       .out_valid(w_out_valid),
-      .out_ready(dma.wready),
+      .out_ready(m_axi_wready),
       .out_data (w_out_data),
       // The occupancy is not needed because in_ready gives the room.
       // verilator lint_off PINCONNECTEMPTY
@@ -233,8 +289,24 @@ module odr_rx_dma
   );
 
   // W is not held back for its AW. A slave may wait for WVALID before it raises AWREADY.
-  assign dma.wvalid = w_out_valid;
-  assign {dma.wlast, dma.wstrb, dma.wdata} = w_out_data;
+  assign m_axi_wvalid = w_out_valid;
+  assign {m_axi_wlast, w_out_strb, m_axi_wdata} = w_out_data;
+
+  // Zero the strobes of beats first offered in containment
+  // Beats buffered before the trigger are masked here on their way out, while a beat already
+  // offered keeps its strobes until WREADY, as AXI requires.
+  assign w_mask = w_held ? w_held_masked : contained;
+  assign m_axi_wstrb = w_mask ? '0 : w_out_strb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_held        <= 1'b0;
+      w_held_masked <= 1'b0;
+    end else begin
+      w_held        <= m_axi_wvalid && !m_axi_wready;
+      w_held_masked <= w_mask;
+    end
+  end
 
   // AW queue, issued up to the outstanding limit
   odr_fifo #(
@@ -248,7 +320,7 @@ module odr_rx_dma
       .in_ready (aw_in_ready),
       .in_data  ({in_beat.wr.addr, in_beat.wr.awlen}),
       .out_valid(aw_out_valid),
-      .out_ready(dma.awready && aw_room),
+      .out_ready(m_axi_awready && aw_room),
       .out_data (aw_out_data),
       // The occupancy is not needed because in_ready gives the room.
       // verilator lint_off PINCONNECTEMPTY
@@ -257,40 +329,35 @@ module odr_rx_dma
   );
 
   assign aw_room = (outstanding < OUTSTANDING_W'(DMA_WR_OUTSTANDING));
-  assign dma.awvalid = aw_out_valid && aw_room;
-  assign dma.awaddr = {aw_out_data[AW_ENTRY_W-1:AXI_LEN_W], 2'b00};
-  assign dma.awlen = aw_out_data[AXI_LEN_W-1:0];
-  assign dma.awid = '0;
-  assign dma.awsize = DMA_SIZE;
-  assign dma.awburst = AXI_BURST_INCR;
-  assign dma.awcache = DMA_CACHE;
+  assign m_axi_awvalid = aw_out_valid && aw_room;
+  assign m_axi_awaddr = {aw_out_data[AW_ENTRY_W-1:AXI_LEN_W], 2'b00};
+  assign m_axi_awlen = aw_out_data[AXI_LEN_W-1:0];
+  assign m_axi_awid = '0;
+  assign m_axi_awsize = DMA_SIZE;
+  assign m_axi_awburst = AXI_BURST_INCR;
+  assign m_axi_awcache = DMA_CACHE;
 
   // Outstanding writes and the BRESP fence
-  assign aw_fire = dma.awvalid && dma.awready;
-  assign b_fire = dma.bvalid && dma.bready;
-  // Take a BRESP only while a write is outstanding, to keep the fence count behind the AWs.
-  assign dma.bready = (outstanding != '0);
+  assign aw_fire = m_axi_awvalid && m_axi_awready;
+  assign b_fire = m_axi_bvalid && m_axi_bready;
+  assign outstanding_next = outstanding + OUTSTANDING_W'(aw_fire) - OUTSTANDING_W'(b_fire);
 
+  // Take a BRESP only while a write is outstanding, to keep the fence count behind the AWs.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding  <= '0;
       b_count      <= '0;
+      m_axi_bready <= 1'b0;
       err_axi_resp <= 1'b0;
     end else begin
-      outstanding  <= outstanding + OUTSTANDING_W'(aw_fire) - OUTSTANDING_W'(b_fire);
+      outstanding  <= outstanding_next;
       b_count      <= b_count + FENCE_W'(b_fire);
-      err_axi_resp <= b_fire && (dma.bresp != AXI_OKAY);
+      m_axi_bready <= (outstanding_next != '0);
+      err_axi_resp <= b_fire && (m_axi_bresp != AXI_OKAY);
     end
   end
 
-  // Read channels stay idle
-  assign dma.arvalid = 1'b0;
-  assign dma.arid = '0;
-  assign dma.araddr = '0;
-  assign dma.arlen = '0;
-  assign dma.arsize = DMA_SIZE;
-  assign dma.arburst = AXI_BURST_INCR;
-  assign dma.arcache = DMA_CACHE;
-  assign dma.rready = 1'b1;
+  assign idle = !write_open && (write_beats == '0) && !w_out_valid && !aw_out_valid &&
+      (outstanding == '0);
 
 endmodule

@@ -22,6 +22,7 @@ module odr_rx_hdr
   // verilator lint_on UNUSEDSIGNAL
   logic                        hdr_4dw;
   logic                        has_data;
+  logic         [  ADDR_W-1:2] req_addr;
   logic         [  ADDR_W-1:2] addr;
   logic         [TLP_DW_W-1:0] length_dws;
   logic         [TLP_DW_W-1:0] payload_dws;
@@ -40,7 +41,10 @@ module odr_rx_hdr
   assign dw1 = hdr[63:32];
   assign hdr_4dw = dw0.fmt[0];
   assign has_data = dw0.fmt[1];
-  assign addr = hdr_4dw ? {hdr[95:64], hdr[127:98]} : {32'h0, hdr[95:66]};
+  assign req_addr = hdr_4dw ? {hdr[95:64], hdr[127:98]} : {32'h0, hdr[95:66]};
+
+  // Place completion data by its lower address
+  assign addr = (kind == RX_KIND_CPL) ? {{(ADDR_W - 7) {1'b0}}, hdr[70:66]} : req_addr;
   assign length_dws = (dw0.length == '0) ? TLP_DW_W'(MAX_PAYLOAD_DWS) : {1'b0, dw0.length};
   assign payload_dws = has_data ? length_dws : '0;
 
@@ -118,13 +122,15 @@ module odr_rx_hdr
 
   assign decoded = '{
           kind: kind,
+          mrd: (dw0.typ == TYPE_MEM) && !has_data && !dw0.fmt[2],
+          msg_code: hdr[39:32],
           np_type: np_type,
           malformed: (kind == RX_KIND_BAD) || over_mps || cross_4k || be_bad,
           poisoned: dw0.ep,
           msi_hit:
           msi_en
           && (
-          ((addr ^ msi_base) & msi_mask) == '0
+          ((req_addr ^ msi_base) & msi_mask) == '0
           ) && (
           length_dws == TLP_DW_W'(1)
           ),

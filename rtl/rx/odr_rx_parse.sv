@@ -4,66 +4,129 @@ module odr_rx_parse
   import odr_pkg::*;
   import odr_rx_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic     [         2:0] mps,
-    input  logic                    msi_en,
-    input  logic     [  ADDR_W-1:2] msi_base,
-    input  logic     [  ADDR_W-1:2] msi_mask,
-    input  logic                    in_valid,
-    output logic                    in_ready,
-    input  logic     [  DATA_W-1:0] in_data,
-    input  logic                    in_sop,
-    input  logic                    in_sop_pos,
-    input  logic                    in_eop,
-    input  logic     [DW_IDX_W-1:0] in_eop_dw,
-    output logic                    out_valid,
-    input  logic                    out_ready,
-    output rx_beat_t                out_beat,
-    output logic                    np_release,
-    output logic                    err_malformed_old,
-    output logic                    err_malformed_new,
-    output logic                    err_poisoned
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic      [           2:0]       mps,
+    input  logic                             msi_en,
+    input  logic      [    ADDR_W-1:2]       msi_base,
+    input  logic      [    ADDR_W-1:2]       msi_mask,
+    input  logic                             contained,
+    input  logic                             in_valid,
+    output logic                             in_ready,
+    input  logic      [    DATA_W-1:0]       in_data,
+    input  logic                             in_sop,
+    input  logic                             in_sop_pos,
+    input  logic                             in_eop,
+    input  logic      [  DW_IDX_W-1:0]       in_eop_dw,
+    output logic                             out_valid,
+    input  logic                             out_ready,
+    output rx_beat_t                         out_beat,
+    output logic      [           1:0]       np_push,
+    output rx_np_t    [           1:0]       np_entry,
+    input  logic      [           1:0]       np_room,
+    output logic      [           1:0]       msi_push,
+    output rx_msi_t   [           1:0]       msi_entry,
+    input  logic      [           1:0]       msi_room,
+    output logic                             cplin_push,
+    output rx_cplin_t                        cplin_entry,
+    input  logic                             cplin_ready,
+    output logic      [           1:0]       np_drop,
+    output logic      [ ERR_TYPES-1:0]       err_evt,
+    output logic                             err_hdr_valid,
+    output logic      [           3:0][31:0] err_hdr,
+    output logic      [UP_FENCE_W-1:0]       wr_seq,
+    output logic      [UP_FENCE_W-1:0]       msi_seq
 );
 
   localparam logic [BEAT_DW_W-1:0] BEAT_DWS = BEAT_DW_W'(DW_PER_BEAT);
 
-  logic                    take;
+  logic                         take;
+  logic                         room;
 
   // Open TLP
-  logic                    in_tlp;
-  logic                    open_wr;
-  logic                    open_td;
-  logic                    open_bad;
-  logic    [ TLP_DW_W-1:0] payload_left;
-  logic    [ TLP_DW_W-1:0] dws_left;
+  logic                         in_tlp;
+  logic                         open_wr;
+  logic                         open_td;
+  rx_cls_e                      open_cls;
+  logic         [     4*32-1:0] open_hdr;
+  rx_np_t                       open_np;
+  logic         [   ADDR_W-1:2] open_msi_addr;
+  logic         [         31:0] open_msi_data;
+  logic                         open_msi_next;
+  logic         [ TLP_DW_W-1:0] payload_left;
+  logic         [ TLP_DW_W-1:0] dws_left;
 
   // Beat framing
-  logic                    eop_new;
-  logic                    eop_old;
-  logic                    old_end;
-  logic    [BEAT_DW_W-1:0] old_dws;
-  logic    [BEAT_DW_W-1:0] old_kept;
-  logic    [BEAT_DW_W-1:0] old_count;
-  logic                    old_length_bad;
+  logic                         eop_new;
+  logic                         eop_old;
+  logic                         old_end;
+  logic         [BEAT_DW_W-1:0] old_dws;
+  logic         [BEAT_DW_W-1:0] old_kept;
+  logic         [BEAT_DW_W-1:0] old_count;
+  logic                         old_length_bad;
 
   // TLP starting in this beat
-  logic    [     4*32-1:0] hdr;
-  rx_hdr_t                 decoded;
-  logic    [BEAT_DW_W-1:0] start_dw;
-  logic    [BEAT_DW_W-1:0] hdr_dws;
-  logic    [BEAT_DW_W-1:0] new_dws;
-  logic    [BEAT_DW_W-1:0] new_kept;
-  logic    [BEAT_DW_W-1:0] new_payload;
-  logic    [BEAT_DW_W-1:0] new_count;
-  logic                    new_bad;
-  logic                    new_wr;
-  logic    [BEAT_DW_W-1:0] first_dw;
-  logic    [ TLP_DW_W-1:0] end_lane;
-  rx_wr_t                  wr;
+  logic         [     4*32-1:0] hdr;
+  // Only the fields that go into the NP queue and the completion header are read.
+  // verilator lint_off UNUSEDSIGNAL
+  tlp_dw0_t                     dw0;
+  tlp_req_dw1_t                 dw1;
+  tlp_cpl_dw1_t                 cpl_dw1;
+  tlp_cpl_dw2_t                 cpl_dw2;
+  // verilator lint_on UNUSEDSIGNAL
+  rx_hdr_t                      decoded;
+  rx_cls_e                      new_cls;
+  logic         [BEAT_DW_W-1:0] start_dw;
+  logic         [BEAT_DW_W-1:0] hdr_dws;
+  logic         [BEAT_DW_W-1:0] new_dws;
+  logic         [BEAT_DW_W-1:0] new_kept;
+  logic         [BEAT_DW_W-1:0] new_payload;
+  logic         [BEAT_DW_W-1:0] new_count;
+  logic                         new_length_bad;
+  logic                         new_wr;
+  logic                         new_cpl_data;
+  logic         [BEAT_DW_W-1:0] first_dw;
+  logic         [         31:0] payload_dw0;
+  logic         [ TLP_DW_W-1:0] end_lane;
+  rx_wr_t                       wr;
+  rx_np_t                       new_np;
 
-  assign in_ready = !out_valid || out_ready;
-  assign take = in_valid && in_ready;
+  // Outcomes of the old and the new TLP in this beat
+  logic                         old_settle;
+  logic                         new_settle;
+  rx_cls_e                      old_cls;
+  logic                         old_np;
+  logic                         new_np_type;
+  logic                         old_msi_push;
+  logic                         new_msi_push;
+  logic                         old_np_push;
+  logic                         new_np_push;
+  logic                         old_np_drop;
+  logic                         new_np_drop;
+  logic                         old_malformed;
+  logic                         new_malformed;
+  logic         [ERR_TYPES-1:0] old_evt;
+  logic         [ERR_TYPES-1:0] new_evt;
+  logic         [         31:0] old_msi_data;
+
+  function automatic logic [ERR_TYPES-1:0] cls_events(input rx_cls_e cls);
+    logic [ERR_TYPES-1:0] evt;
+    evt = '0;
+    case (cls)
+      RX_CLS_POISONED:     evt[ERR_POISONED] = 1'b1;
+      RX_CLS_UNSUP:        evt[ERR_UNSUP_REQ] = 1'b1;
+      RX_CLS_MSG_COR:      evt[ERR_MSG_COR] = 1'b1;
+      RX_CLS_MSG_NONFATAL: evt[ERR_MSG_NONFATAL] = 1'b1;
+      RX_CLS_MSG_FATAL:    evt[ERR_MSG_FATAL] = 1'b1;
+      RX_CLS_MSG_OTHER:    evt[ERR_MSG_DROPPED] = 1'b1;
+      default:             evt = '0;
+    endcase
+    return evt;
+  endfunction
+
+  function automatic logic is_np_cls(input rx_cls_e cls);
+    return (cls == RX_CLS_MRD) || (cls == RX_CLS_UNSUP);
+  endfunction
 
   // Assign the end of beat to the old or the new TLP
   assign eop_new = in_sop && in_eop && (!in_sop_pos || (in_eop_dw >= DW_IDX_W'(HALF_BEAT_DWS)));
@@ -90,6 +153,10 @@ module odr_rx_parse
 
   // Decode the header at the start position
   assign hdr = in_sop_pos ? in_data[DATA_W-1-:4*32] : in_data[4*32-1:0];
+  assign dw0 = hdr[31:0];
+  assign dw1 = hdr[63:32];
+  assign cpl_dw1 = hdr[63:32];
+  assign cpl_dw2 = hdr[95:64];
 
   odr_rx_hdr u_hdr (
       .hdr     (hdr),
@@ -100,6 +167,39 @@ module odr_rx_parse
       .decoded (decoded)
   );
 
+  // Classify the new TLP
+  always_comb begin
+    new_cls = RX_CLS_BAD;
+    if (contained) begin
+      new_cls = RX_CLS_DROP;
+    end else if (!decoded.malformed) begin
+      case (decoded.kind)
+        RX_KIND_MWR: begin
+          if (decoded.poisoned) begin
+            new_cls = RX_CLS_POISONED;
+          end else if (decoded.zero_length) begin
+            new_cls = RX_CLS_ZERO;
+          end else if (decoded.msi_hit) begin
+            new_cls = RX_CLS_MSI;
+          end else begin
+            new_cls = RX_CLS_WRITE;
+          end
+        end
+        RX_KIND_NP:  new_cls = decoded.mrd ? RX_CLS_MRD : RX_CLS_UNSUP;
+        RX_KIND_CPL: new_cls = RX_CLS_CPL;
+        RX_KIND_MSG: begin
+          case (decoded.msg_code)
+            MSG_ERR_COR:      new_cls = RX_CLS_MSG_COR;
+            MSG_ERR_NONFATAL: new_cls = RX_CLS_MSG_NONFATAL;
+            MSG_ERR_FATAL:    new_cls = RX_CLS_MSG_FATAL;
+            default:          new_cls = RX_CLS_MSG_OTHER;
+          endcase
+        end
+        default:     new_cls = RX_CLS_BAD;
+      endcase
+    end
+  end
+
   // Count the new TLP's payload in this beat
   assign start_dw = in_sop_pos ? BEAT_DW_W'(HALF_BEAT_DWS) : '0;
   assign hdr_dws = decoded.hdr_4dw ? BEAT_DW_W'(4) : BEAT_DW_W'(3);
@@ -109,14 +209,15 @@ module odr_rx_parse
   assign new_count = (decoded.payload_dws < TLP_DW_W'(new_payload)) ? BEAT_DW_W'(decoded.payload_dws) :
       new_payload;
 
-  // Check the DW count of a TLP that ends in its start beat, to drop it before it is written
-  assign new_bad = decoded.malformed || (eop_new && (TLP_DW_W'(new_dws) != decoded.tlp_dws));
-  assign new_wr = (decoded.kind == RX_KIND_MWR) && !new_bad && !decoded.poisoned && !decoded.msi_hit &&
-      !decoded.zero_length;
+  // Check the DW count of a TLP that ends in its start beat, to drop it before it is forwarded
+  assign new_length_bad = eop_new && (TLP_DW_W'(new_dws) != decoded.tlp_dws);
+  assign new_cpl_data = (new_cls == RX_CLS_CPL) && (decoded.payload_dws != '0);
+  assign new_wr = ((new_cls == RX_CLS_WRITE) || new_cpl_data) && !new_length_bad;
 
   // Place the payload on the AXI lanes
   assign first_dw = start_dw + hdr_dws;
   assign end_lane = TLP_DW_W'(decoded.addr[4:2]) + decoded.payload_dws - 1'b1;
+  assign payload_dw0 = in_data[32*first_dw[DW_IDX_W-1:0]+:32];
 
   assign wr = '{
           addr: decoded.addr,
@@ -125,33 +226,166 @@ module odr_rx_parse
           first_lane: decoded.addr[4:2],
           last_lane: end_lane[DW_IDX_W-1:0],
           late_start: first_dw > BEAT_DW_W'(decoded.addr[4:2]),
-          first_be: decoded.first_be,
-          last_be: (decoded.length_dws == TLP_DW_W'(1)) ? 4'hF : decoded.last_be
+          first_be: (new_cls == RX_CLS_CPL) ? 4'hF : decoded.first_be,
+          last_be:
+          (
+          (new_cls == RX_CLS_CPL) || (decoded.length_dws == TLP_DW_W'(1))
+          ) ?
+          4'hF
+          :
+          decoded.last_be
       };
+
+  assign new_np = '{
+          unsup: (new_cls == RX_CLS_UNSUP),
+          addr: decoded.addr,
+          length: dw0.length,
+          first_be: dw1.first_be,
+          last_be: dw1.last_be,
+          requester_id: dw1.requester_id,
+          tag: dw1.tag,
+          tc: dw0.tc,
+          attr: {dw0.attr2, dw0.attr},
+          wr_fence: '0,
+          msi_fence: '0
+      };
+
+  // Settle the old TLP at its end
+  assign old_settle = in_tlp && old_end;
+  assign old_cls = contained ? RX_CLS_DROP : open_cls;
+  assign old_np = is_np_cls(open_cls);
+  assign old_np_push = old_settle && !old_length_bad && is_np_cls(old_cls);
+  assign old_np_drop = old_settle && old_np && (old_length_bad || contained);
+  assign old_msi_push = old_settle && !old_length_bad && (old_cls == RX_CLS_MSI);
+  assign old_malformed = old_settle && old_length_bad && (old_cls != RX_CLS_DROP) &&
+      (old_cls != RX_CLS_BAD);
+  assign old_evt = (old_settle && !old_length_bad) ? cls_events(old_cls) : '0;
+  assign old_msi_data = open_msi_next ? in_data[31:0] : open_msi_data;
+
+  // Settle the new TLP in its start beat, or record it
+  assign new_settle = in_sop && eop_new;
+  assign new_np_type = decoded.np_type;
+  assign new_np_push = new_settle && !new_length_bad && is_np_cls(new_cls);
+  assign new_np_drop = in_sop && ((new_np_type && ((new_cls == RX_CLS_DROP) ||
+      (new_cls == RX_CLS_BAD))) || (new_settle && new_length_bad && is_np_cls(
+      new_cls
+  )));
+  assign new_msi_push = new_settle && !new_length_bad && (new_cls == RX_CLS_MSI);
+  assign new_malformed = in_sop && ((new_cls == RX_CLS_BAD) || (new_length_bad &&
+      (new_cls != RX_CLS_DROP)));
+  assign new_evt = (new_settle && !new_length_bad) ? cls_events(new_cls) : '0;
+
+  // Hand over to the queues, oldest first
+  assign np_push = {new_np_push && take, old_np_push && take};
+  assign msi_push = {new_msi_push && take, old_msi_push && take};
+  assign cplin_push = take && in_sop && (new_cls == RX_CLS_CPL) && !new_length_bad;
+
+  always_comb begin
+    np_entry[0] = open_np;
+    np_entry[0].wr_fence = wr_seq;
+    np_entry[0].msi_fence = msi_seq;
+    np_entry[1] = new_np;
+    np_entry[1].wr_fence = wr_seq;
+    np_entry[1].msi_fence = msi_seq + UP_FENCE_W'(old_msi_push);
+  end
+
+  assign msi_entry[0] = '{addr: open_msi_addr, data: old_msi_data, wr_fence: wr_seq};
+  assign msi_entry[1] = '{addr: decoded.addr, data: payload_dw0, wr_fence: wr_seq};
+
+  assign cplin_entry = '{
+          no_data: !new_cpl_data,
+          hdr: '{
+              completer_id: cpl_dw1.completer_id,
+              status: cpl_dw1.status,
+              bcm: cpl_dw1.bcm,
+              byte_count: cpl_dw1.byte_count,
+              requester_id: cpl_dw2.requester_id,
+              tag: cpl_dw2.tag,
+              lower_addr: cpl_dw2.lower_addr,
+              length: dw0.length,
+              has_data: dw0.fmt[1],
+              poisoned: dw0.ep
+          },
+          raw: hdr,
+          wr_fence: wr_seq,
+          msi_fence: msi_seq + UP_FENCE_W'(old_msi_push)
+      };
+
+  // Take a beat only when every queue it feeds has room
+  always_comb begin
+    room = 1'b1;
+    if (old_np_push && new_np_push) begin
+      room = np_room[1];
+    end else if (old_np_push || new_np_push) begin
+      room = np_room[0];
+    end
+    if (old_msi_push && new_msi_push) begin
+      room = room && msi_room[1];
+    end else if (old_msi_push || new_msi_push) begin
+      room = room && msi_room[0];
+    end
+    if (in_sop && (new_cls == RX_CLS_CPL) && !new_length_bad) begin
+      room = room && cplin_ready;
+    end
+  end
+
+  assign in_ready = (!out_valid || out_ready) && room;
+  assign take = in_valid && in_ready;
 
   // Track the open TLP
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_tlp       <= 1'b0;
-      open_wr      <= 1'b0;
-      open_td      <= 1'b0;
-      open_bad     <= 1'b0;
-      payload_left <= '0;
-      dws_left     <= '0;
+      in_tlp        <= 1'b0;
+      open_wr       <= 1'b0;
+      open_td       <= 1'b0;
+      open_cls      <= RX_CLS_DROP;
+      open_msi_next <= 1'b0;
+      payload_left  <= '0;
+      dws_left      <= '0;
     end else if (take) begin
       if (in_sop) begin
         in_tlp <= !eop_new;
-        open_wr <= new_wr;
+        open_wr <= new_wr && !contained;
         open_td <= decoded.td;
-        open_bad <= new_bad;
+        open_cls <= new_cls;
+        open_msi_next <= first_dw >= BEAT_DWS;
         payload_left <= decoded.payload_dws - TLP_DW_W'(new_count);
-        dws_left     <= (decoded.tlp_dws > TLP_DW_W'(new_dws)) ? decoded.tlp_dws - TLP_DW_W'(new_dws) : '0;
+        dws_left      <= (decoded.tlp_dws > TLP_DW_W'(new_dws)) ? decoded.tlp_dws - TLP_DW_W'(new_dws) : '0;
       end else if (old_end) begin
         in_tlp <= 1'b0;
       end else if (in_tlp) begin
-        payload_left <= payload_left - TLP_DW_W'(old_count);
-        dws_left     <= (dws_left > TLP_DW_W'(BEAT_DWS)) ? dws_left - TLP_DW_W'(BEAT_DWS) : '0;
+        open_msi_next <= 1'b0;
+        payload_left  <= payload_left - TLP_DW_W'(old_count);
+        dws_left      <= (dws_left > TLP_DW_W'(BEAT_DWS)) ? dws_left - TLP_DW_W'(BEAT_DWS) : '0;
       end
+      if (contained) begin
+        open_wr <= 1'b0;
+      end
+    end else if (contained) begin
+      open_wr <= 1'b0;
+    end
+  end
+
+  // Header fields of the open TLP
+  always_ff @(posedge clk) begin
+    if (take && in_sop) begin
+      open_hdr      <= hdr;
+      open_np       <= new_np;
+      open_msi_addr <= decoded.addr;
+      open_msi_data <= payload_dw0;
+    end else if (take && in_tlp && open_msi_next) begin
+      open_msi_data <= in_data[31:0];
+    end
+  end
+
+  // Upstream sequence numbers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_seq  <= '0;
+      msi_seq <= '0;
+    end else if (take) begin
+      wr_seq  <= wr_seq + UP_FENCE_W'(in_sop && new_wr && (new_cls == RX_CLS_WRITE));
+      msi_seq <= msi_seq + UP_FENCE_W'(old_msi_push) + UP_FENCE_W'(new_msi_push);
     end
   end
 
@@ -176,6 +410,7 @@ module odr_rx_parse
           new_wr: in_sop && new_wr,
           new_count: new_count,
           new_end: eop_new,
+          new_cpl: new_cls == RX_CLS_CPL,
           wr: wr
       };
     end
@@ -184,16 +419,25 @@ module odr_rx_parse
   // Release and error pulses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      np_release        <= 1'b0;
-      err_malformed_old <= 1'b0;
-      err_malformed_new <= 1'b0;
-      err_poisoned      <= 1'b0;
+      np_drop       <= '0;
+      err_evt       <= '0;
+      err_hdr_valid <= 1'b0;
     end else begin
-      // Release the credit of every NP type, malformed or not
-      np_release        <= take && in_sop && decoded.np_type;
-      err_malformed_old <= take && old_length_bad && !open_bad;
-      err_malformed_new <= take && in_sop && new_bad;
-      err_poisoned      <= take && in_sop && !new_bad && decoded.poisoned;
+      np_drop <= {1'b0, take && old_np_drop} + {1'b0, take && new_np_drop};
+      err_evt <= '0;
+      err_hdr_valid <= 1'b0;
+      if (take) begin
+        err_evt <= old_evt | new_evt;
+        err_evt[ERR_MALFORMED] <= old_malformed || new_malformed;
+        err_hdr_valid <= old_malformed || new_malformed || (old_evt != '0) || (new_evt != '0);
+      end
+    end
+  end
+
+  // Report the older TLP's header when both raise an error
+  always_ff @(posedge clk) begin
+    if (take) begin
+      err_hdr <= (old_malformed || (old_evt != '0)) ? open_hdr : hdr;
     end
   end
 

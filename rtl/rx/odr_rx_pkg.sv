@@ -20,6 +20,20 @@ package odr_rx_pkg;
   localparam logic [2:0] DMA_SIZE = 3'd5;
   localparam logic [3:0] DMA_CACHE = 4'b0011;
 
+  // Read engine and completion buffer
+  localparam int NP_CNT_W = $clog2(RX_NP_DEPTH + 1);
+  localparam int CBUF_WORDS = 256;
+  localparam int CBUF_PTR_W = $clog2(CBUF_WORDS);
+  localparam int CBUF_CNT_W = CBUF_PTR_W + 1;
+  localparam int RD_OUT_W = $clog2(DMA_RD_OUTSTANDING + 1);
+  localparam int JOB_DEPTH = 32;
+  localparam int MSI_DEPTH = 4;
+  localparam int CPLIN_HDR_DEPTH = 4;
+  localparam int CPLIN_DATA_DEPTH = 4;
+  localparam int PAGE_W = 12;
+  localparam int BYTES_W = PAGE_W + 1;
+  localparam int READ_BLOCK_W = 8;
+
   // AtomicOp request types
   localparam logic [4:0] TYPE_FETCH_ADD = 5'b01100;
   localparam logic [4:0] TYPE_SWAP = 5'b01101;
@@ -33,9 +47,28 @@ package odr_rx_pkg;
     RX_KIND_BAD
   } rx_kind_e;
 
+  // Outcome of a received TLP, settled when the TLP ends
+  typedef enum logic [3:0] {
+    RX_CLS_DROP,
+    RX_CLS_WRITE,
+    RX_CLS_CPL,
+    RX_CLS_MSI,
+    RX_CLS_POISONED,
+    RX_CLS_ZERO,
+    RX_CLS_MRD,
+    RX_CLS_UNSUP,
+    RX_CLS_MSG_COR,
+    RX_CLS_MSG_NONFATAL,
+    RX_CLS_MSG_FATAL,
+    RX_CLS_MSG_OTHER,
+    RX_CLS_BAD
+  } rx_cls_e;
+
   // Decoded header
   typedef struct packed {
     rx_kind_e            kind;
+    logic                mrd;
+    logic [7:0]          msg_code;
     logic                np_type;
     logic                malformed;
     logic                poisoned;
@@ -72,16 +105,60 @@ package odr_rx_pkg;
     logic                 new_wr;
     logic [BEAT_DW_W-1:0] new_count;
     logic                 new_end;
+    logic                 new_cpl;
     rx_wr_t               wr;
   } rx_beat_t;
 
-  // Error events, one-cycle pulses
+  // Non-posted request in the receive queue
   typedef struct packed {
-    // One beat can end a malformed TLP and start another
-    logic malformed_old;
-    logic malformed_new;
-    logic poisoned;
-    logic axi_resp;
-  } rx_err_t;
+    logic                  unsup;
+    logic [ADDR_W-1:2]     addr;
+    logic [9:0]            length;
+    logic [3:0]            first_be;
+    logic [3:0]            last_be;
+    logic [15:0]           requester_id;
+    logic [7:0]            tag;
+    logic [2:0]            tc;
+    logic [2:0]            attr;
+    logic [UP_FENCE_W-1:0] wr_fence;
+    logic [UP_FENCE_W-1:0] msi_fence;
+  } rx_np_t;
+
+  // MSI-X write waiting for its fence
+  typedef struct packed {
+    logic [ADDR_W-1:2]     addr;
+    logic [31:0]           data;
+    logic [UP_FENCE_W-1:0] wr_fence;
+  } rx_msi_t;
+
+  // Completion header for the tracker
+  typedef struct packed {
+    logic                  no_data;
+    cpl_hdr_t              hdr;
+    logic [3:0][31:0]      raw;
+    logic [UP_FENCE_W-1:0] wr_fence;
+    logic [UP_FENCE_W-1:0] msi_fence;
+  } rx_cplin_t;
+
+  // Request handed from the read engine to CplD formation
+  typedef struct packed {
+    logic                  unsup;
+    logic                  zero;
+    logic [PAGE_W-1:0]     start;
+    logic [BYTES_W-1:0]    bytes;
+    logic [CBUF_PTR_W-1:0] first_word;
+    logic [15:0]           requester_id;
+    logic [7:0]            tag;
+    logic [2:0]            tc;
+    logic [2:0]            attr;
+  } rx_job_t;
+
+  // Read data of one request fully in the buffer
+  typedef struct packed {
+    logic              err;
+    logic [PAGE_W-1:0] err_addr;
+  } rx_done_t;
+
+
 
 endpackage

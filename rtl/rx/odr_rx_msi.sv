@@ -1,0 +1,77 @@
+// MSI-X queue
+
+module odr_rx_msi
+  import odr_pkg::*;
+  import odr_rx_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           contained,
+    input  logic                           release_pulse,
+    input  logic          [           1:0] push,
+    input  rx_msi_t       [           1:0] entry,
+    output logic          [           1:0] room,
+    input  logic          [UP_FENCE_W-1:0] bresp_count,
+    output logic          [UP_FENCE_W-1:0] msi_count,
+    output logic                           idle,
+           odr_msi_if.src                  msi
+);
+
+  localparam int CNT_W = $clog2(MSI_DEPTH + 1);
+
+  logic                     head_valid;
+  logic                     head_ready;
+  rx_msi_t                  head;
+  logic    [UP_FENCE_W-1:0] fence_gap;
+  logic                     reached;
+  logic    [     CNT_W-1:0] count;
+
+  odr_rx_fifo2 #(
+      .WIDTH($bits(rx_msi_t)),
+      .DEPTH(MSI_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (contained || release_pulse),
+      .in_valid (push),
+      .in_data  (entry),
+      .in_room  (room),
+      .out_valid(head_valid),
+      .out_ready(head_ready),
+      .out_data (head),
+      .count    (count)
+  );
+
+  // Wait until every earlier DMA write has its BRESP
+  assign fence_gap = bresp_count - head.wr_fence;
+  assign reached = !fence_gap[UP_FENCE_W-1];
+  assign head_ready = head_valid && reached && !contained && (!msi.valid || msi.ready);
+
+  // Output register, kept until accepted
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      msi.valid <= 1'b0;
+      msi_count <= '0;
+    end else begin
+      if (head_ready) begin
+        msi.valid <= 1'b1;
+      end else if (msi.ready) begin
+        msi.valid <= 1'b0;
+      end
+      msi_count <= msi_count + UP_FENCE_W'(msi.valid && msi.ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      msi.addr <= '0;
+      msi.data <= '0;
+    end else if (head_ready) begin
+      msi.addr <= {head.addr, 2'b00};
+      msi.data <= head.data;
+    end
+  end
+
+  assign idle = (count == '0) && !msi.valid;
+
+endmodule
