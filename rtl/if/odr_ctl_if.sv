@@ -16,7 +16,9 @@ interface odr_ctl_if;
   // contained rises in the cycle after the trigger and stays high until release_pulse.
   // tx_block is high from the fourth cycle after the trigger, when the transmit stream must
   // start no TLP. release_pulse returns the unit's queues, buffers and tags to their reset
-  // state. cpl_idle means no host read or configuration access of the port is outstanding,
+  // state. contained is still high in the cycle of release_pulse and falls in the next one,
+  // together with tx_block, unless a new trigger arrives in the release_pulse cycle.
+  // cpl_idle means no host read or configuration access of the port is outstanding,
   // rx_idle that no DMA transaction is outstanding on the port's AXI master.
 
   modport ctl(

@@ -195,6 +195,9 @@ package odr_pkg;
   localparam logic [ERR_TYPES-1:0] ERR_CLASS_RESET = 16'h6033;
   localparam logic [ERR_TYPES-1:0] ERR_TRIGGER_RESET = 16'h6033;
 
+  // Software trigger and link down contain whatever ERR_TRIGGER holds
+  localparam logic [ERR_TYPES-1:0] ERR_TRIGGER_ALWAYS = 16'h6000;
+
   // Window and port settings
   typedef struct packed {
     logic                   mem_en;
@@ -251,15 +254,14 @@ package odr_pkg;
     logic [FC_DATA_W-1:0] data_used;
   } credit_stat_t;
 
-  // Containment and error controls of one port from the register file, pulses except the
-  // class and trigger masks
+  // Containment and error controls of one port from the register file, one-cycle pulses
+  // except the trigger mask
   typedef struct packed {
     logic                 sw_trigger;
     logic                 arm;
     logic                 release_req;
     logic                 log_clear;
     logic [ERR_TYPES-1:0] err_clear;
-    logic [ERR_TYPES-1:0] err_class;
     logic [ERR_TYPES-1:0] err_trigger;
   } port_ctl_t;
 

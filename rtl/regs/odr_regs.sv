@@ -84,12 +84,14 @@ module odr_regs
   logic                               glb_wr_q;
   logic [        NUM_PORTS-1:0]       port_wr_q;
   logic                               slverr_q;
+  logic                               pready_q;
+  logic [                 31:0]       prdata_q;
   logic [(1 << GLB_WORD_W)-1:0]       glb_wr_select;
   logic [                 31:0]       byte_mask;
   logic [          RW_REGS-1:0][31:0] rw_q;
   logic [                 31:0]       glb_rd_value;
-  logic [                 31:0]       glb_rd_data;
-  logic [        NUM_PORTS-1:0][31:0] port_rd_data;
+  logic [        NUM_PORTS-1:0][31:0] port_rd_value;
+  logic [                 31:0]       rd_value;
   logic [        NUM_PORTS-1:0]       irq_pending;
   logic [        NUM_PORTS-1:0]       irq_status;
 
@@ -130,16 +132,28 @@ module odr_regs
     end
   end
 
-  // Respond in the access phase
-  assign apb.pready  = 1'b1;
-  assign apb.pslverr = slverr_q;
-
+  // Select the read data of the whole map
   always_comb begin
-    apb.prdata = glb_rd_data;
+    rd_value = glb_sel ? glb_rd_value : '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      apb.prdata = apb.prdata | port_rd_data[p];
+      rd_value = rd_value | (port_sel[p] ? port_rd_value[p] : '0);
     end
   end
+
+  // Register the response in the setup phase
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prdata_q <= '0;
+      pready_q <= 1'b1;
+    end else begin
+      prdata_q <= (setup && !apb.pwrite) ? rd_value : '0;
+      pready_q <= 1'b1;
+    end
+  end
+
+  assign apb.prdata  = prdata_q;
+  assign apb.pready  = pready_q;
+  assign apb.pslverr = slverr_q;
 
   // Decode the global write
   always_comb begin
@@ -194,34 +208,24 @@ module odr_regs
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      glb_rd_data <= '0;
-    end else begin
-      glb_rd_data <= (setup && !apb.pwrite && glb_sel) ? glb_rd_value : '0;
-    end
-  end
-
   // Instantiate the port blocks
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     odr_regs_port u_port (
         .clk        (clk),
         .rst_n      (rst_n),
-        .rd_word    (apb.paddr[PORT_OFS_W-1:2]),
-        .rd_en      (setup && !apb.pwrite && port_sel[p]),
-        .rd_hit     (port_hit[p]),
-        .rd_data    (port_rd_data[p]),
+        .setup_word (apb.paddr[PORT_OFS_W-1:2]),
+        .setup_write(setup && apb.pwrite && port_sel[p]),
+        .hit        (port_hit[p]),
+        .rd_value   (port_rd_value[p]),
         .wr_en      (access && port_wr_q[p]),
         .wr_word    (word_q[PORT_WORD_W-1:0]),
         .wr_data    (apb.pwdata),
         .wr_strb    (apb.pstrb),
         .stat       (port_stat[p]),
         .cfg        (port_cfg[p]),
+        .ctl        (port_ctl[p]),
         .irq_pending(irq_pending[p])
     );
-
-    // PLACEHOLDER containment controls
-    assign port_ctl[p] = '0;
   end
 
   // Register the error interrupt

@@ -8,16 +8,17 @@ module odr_regs_port
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
-    input  logic       [WORD_W-1:0] rd_word,
-    input  logic                    rd_en,
-    output logic                    rd_hit,
-    output logic       [      31:0] rd_data,
+    input  logic       [WORD_W-1:0] setup_word,
+    input  logic                    setup_write,
+    output logic                    hit,
+    output logic       [      31:0] rd_value,
     input  logic                    wr_en,
     input  logic       [WORD_W-1:0] wr_word,
     input  logic       [      31:0] wr_data,
     input  logic       [       3:0] wr_strb,
     input  port_stat_t              stat,
     output port_cfg_t               cfg,
+    output port_ctl_t               ctl,
     output logic                    irq_pending
 );
 
@@ -84,7 +85,7 @@ module odr_regs_port
   } rw_reg_t;
 
   // Software trigger and link down always contain, so their trigger bits are not stored
-  localparam logic [31:0] TRIGGER_ALWAYS = 32'h0000_6000;
+  localparam logic [31:0] TRIGGER_ALWAYS = 32'(ERR_TRIGGER_ALWAYS);
 
   localparam rw_reg_t RW_MAP[RW_REGS] = '{
       '{offset: REG_PORT_CFG, writable: 32'h00FF_FFFF, reset_value: 32'd0},
@@ -113,39 +114,33 @@ module odr_regs_port
   // Counter layout
   localparam int EVENT_COUNTERS = 6;
   localparam int COUNT_W = 32;
-  localparam int ERR_CODE_W = $clog2(ERR_TYPES);
   localparam int ERR_COUNT_WORD = int'(REG_ERR_COUNT[OFS_W-1:2]);
   localparam int EVENT_COUNT_WORD = int'(REG_EVENT_COUNT[OFS_W-1:2]);
   localparam int CREDIT_TYPES = 3;
 
+  localparam logic [WORD_W-1:0] WORD_CONTAIN_CTRL = REG_CONTAIN_CTRL[OFS_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_ERR_STATUS = REG_ERR_STATUS[OFS_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_ERR_LOG = REG_ERR_LOG[OFS_W-1:2];
+
   logic         [         OFS_W-1:0]              rd_offset;
-  logic         [              31:0]              rd_value;
   logic         [ (1 << WORD_W)-1:0]              wr_select;
   logic         [              31:0]              byte_mask;
   logic         [       RW_REGS-1:0][       31:0] rw_q;
-  port_stat_t                                     stat_q;
-  logic                                           link_up_q;
-  logic                                           sw_trigger;
 
-  logic         [     ERR_TYPES-1:0]              err_event;
-  logic         [               3:0][       31:0] err_event_header;
-  logic                                           err_event_has_header;
-  logic         [     ERR_TYPES-1:0]              err_status;
-  logic         [     ERR_TYPES-1:0]              err_status_clear;
-  logic         [    ERR_CODE_W-1:0]              err_first_code;
+  logic                                           ctl_sw_trigger_q;
+  logic                                           ctl_arm_q;
+  logic                                           ctl_release_q;
+  logic                                           ctl_log_clear_q;
+  logic         [     ERR_TYPES-1:0]              ctl_err_clear_q;
 
-  logic                                           log_valid;
-  logic         [    ERR_CODE_W-1:0]              log_code;
-  logic                                           log_has_header;
-  logic         [               3:0][       31:0] log_header;
-  logic                                           log_clear;
-  logic                                           log_capture;
+  wcb_evt_t                                       wcb_evt_q;
+  tx_evt_t                                        tx_evt_q;
+  credit_stat_t [  CREDIT_TYPES-1:0]              credit_q;
+  logic         [       TAG_IDX_W:0]              tags_used_q;
 
   logic         [     ERR_TYPES-1:0][COUNT_W-1:0] err_count;
   logic         [EVENT_COUNTERS-1:0]              event_pulse;
   logic         [EVENT_COUNTERS-1:0][COUNT_W-1:0] event_count;
-
-  credit_stat_t [  CREDIT_TYPES-1:0]              credit;
   logic         [  CREDIT_TYPES-1:0][       31:0] credit_limit;
   logic         [  CREDIT_TYPES-1:0][       31:0] credit_used;
 
@@ -191,88 +186,65 @@ module odr_regs_port
           cpl_boundary: rw_q[RW_PORT_LINK][10:8]
       };
 
-  // Register the port status
+  // Raise the containment and error controls
+  // The pulses are decoded in the setup phase and registered, so that they leave as flop outputs
+  // in the access phase and their effect is visible to the next access.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stat_q    <= '0;
-      link_up_q <= 1'b0;
+      ctl_sw_trigger_q <= 1'b0;
+      ctl_arm_q        <= 1'b0;
+      ctl_release_q    <= 1'b0;
+      ctl_log_clear_q  <= 1'b0;
+      ctl_err_clear_q  <= '0;
     end else begin
-      stat_q    <= stat;
-      link_up_q <= stat_q.link_up;
+      ctl_sw_trigger_q <= setup_write && (setup_word == WORD_CONTAIN_CTRL) && wr_strb[0]
+          && wr_data[0];
+      ctl_arm_q <= setup_write && (setup_word == WORD_CONTAIN_CTRL) && wr_strb[0] && wr_data[1];
+      ctl_release_q <= setup_write && (setup_word == WORD_CONTAIN_CTRL) && wr_strb[0] && wr_data[2];
+      ctl_log_clear_q <= setup_write && (setup_word == WORD_ERR_LOG) && wr_strb[3] && wr_data[31];
+      ctl_err_clear_q <= (setup_write && (setup_word == WORD_ERR_STATUS))
+          ? (wr_data[ERR_TYPES-1:0] & byte_mask[ERR_TYPES-1:0]) : '0;
     end
   end
 
-  // Raise local errors
-  assign sw_trigger = wr_select[REG_CONTAIN_CTRL[OFS_W-1:2]] && wr_strb[0] && wr_data[0];
+  assign ctl = '{
+          sw_trigger: ctl_sw_trigger_q,
+          arm: ctl_arm_q,
+          release_req: ctl_release_q,
+          log_clear: ctl_log_clear_q,
+          err_clear: ctl_err_clear_q,
+          err_trigger: rw_q[RW_ERR_TRIGGER][ERR_TYPES-1:0] | ERR_TRIGGER_ALWAYS
+      };
 
-  always_comb begin
-    err_event                 = '0;
-    err_event[ERR_SW_TRIGGER] = sw_trigger;
-    err_event[ERR_LINK_DOWN]  = link_up_q && !stat_q.link_up;
-  end
+  // Raise the interrupt while an enabled status bit is set
+  assign irq_pending = |(stat.err_status & rw_q[RW_ERR_IRQ_EN][ERR_TYPES-1:0]);
 
-  // Only the software trigger and link down are raised here, and neither carries a TLP header
-  assign err_event_header     = '0;
-  assign err_event_has_header = 1'b0;
-
-  // Pick the lowest error code for the log
-  always_comb begin
-    err_first_code = '0;
-    for (int i = ERR_TYPES - 1; i >= 0; i--) begin
-      if (err_event[i]) begin
-        err_first_code = ERR_CODE_W'(i);
-      end
-    end
-  end
-
-  // Update the error status
-  assign err_status_clear = wr_select[REG_ERR_STATUS[OFS_W-1:2]]
-      ? (wr_data[ERR_TYPES-1:0] & byte_mask[ERR_TYPES-1:0]) : '0;
-
-  // A new error wins over a clear of the same bit in the same cycle.
+  // Register the traffic status of the other units
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_status <= '0;
+      wcb_evt_q   <= '0;
+      tx_evt_q    <= '0;
+      credit_q    <= '0;
+      tags_used_q <= '0;
     end else begin
-      err_status <= (err_status & ~err_status_clear) | err_event;
-    end
-  end
-
-  assign irq_pending = |(err_status & rw_q[RW_ERR_IRQ_EN][ERR_TYPES-1:0]);
-
-  // Capture the first error until software clears the log
-  assign log_clear   = wr_select[REG_ERR_LOG[OFS_W-1:2]] && wr_strb[3] && wr_data[31];
-  assign log_capture = (|err_event) && (!log_valid || log_clear);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      log_valid      <= 1'b0;
-      log_code       <= '0;
-      log_has_header <= 1'b0;
-      log_header     <= '0;
-    end else if (log_capture) begin
-      log_valid      <= 1'b1;
-      log_code       <= err_first_code;
-      log_has_header <= err_event_has_header;
-      log_header     <= err_event_header;
-    end else if (log_clear) begin
-      log_valid      <= 1'b0;
-      log_code       <= '0;
-      log_has_header <= 1'b0;
-      log_header     <= '0;
+      wcb_evt_q   <= stat.wcb_evt;
+      tx_evt_q    <= stat.tx_evt;
+      credit_q    <= {stat.credit_cpl, stat.credit_np, stat.credit_p};
+      tags_used_q <= stat.tags_used;
     end
   end
 
   // Count errors
+  // An event that arrives with the clearing write is counted, so that none is lost.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_count <= '0;
     end else begin
       for (int i = 0; i < ERR_TYPES; i++) begin
         if (wr_select[ERR_COUNT_WORD+i]) begin
-          err_count[i] <= COUNT_W'(err_event[i]);
+          err_count[i] <= COUNT_W'(stat.err_evt[i]);
         end else begin
-          err_count[i] <= err_count[i] + COUNT_W'(err_event[i]);
+          err_count[i] <= err_count[i] + COUNT_W'(stat.err_evt[i]);
         end
       end
     end
@@ -280,15 +252,15 @@ module odr_regs_port
 
   // Gather traffic events in register order
   assign event_pulse = {
-    stat_q.tx_evt.np_req,
-    stat_q.wcb_evt.merge,
-    stat_q.tx_evt.mwr_tlp,
-    stat_q.tx_evt.db_tlp,
-    stat_q.wcb_evt.supersede,
-    stat_q.wcb_evt.db_write
+    tx_evt_q.np_req,
+    wcb_evt_q.merge,
+    tx_evt_q.mwr_tlp,
+    tx_evt_q.db_tlp,
+    wcb_evt_q.supersede,
+    wcb_evt_q.db_write
   };
 
-  // Count an event that arrives with the clearing write, so that none is lost
+  // Count traffic events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       event_count <= '0;
@@ -304,80 +276,70 @@ module odr_regs_port
   end
 
   // Format the credit registers
-  assign credit = {stat_q.credit_cpl, stat_q.credit_np, stat_q.credit_p};
-
   always_comb begin
     for (int t = 0; t < CREDIT_TYPES; t++) begin
       credit_limit[t] = {
-        credit[t].init,
-        credit[t].data_inf,
-        credit[t].hdr_inf,
+        credit_q[t].init,
+        credit_q[t].data_inf,
+        credit_q[t].hdr_inf,
         9'd0,
-        credit[t].data_limit,
-        credit[t].hdr_limit
+        credit_q[t].data_limit,
+        credit_q[t].hdr_limit
       };
-      credit_used[t] = {12'd0, credit[t].data_used, credit[t].hdr_used};
+      credit_used[t] = {12'd0, credit_q[t].data_used, credit_q[t].hdr_used};
     end
   end
 
   // Select the read data
-  assign rd_offset = {rd_word, 2'b00};
+  assign rd_offset = {setup_word, 2'b00};
 
   always_comb begin
     rd_value = '0;
-    rd_hit   = 1'b1;
+    hit      = 1'b1;
     if (rd_offset[OFS_W-1:6] == REG_ERR_COUNT[OFS_W-1:6]) begin
       rd_value = err_count[rd_offset[5:2]];
     end else if (rd_offset[OFS_W-1:5] == REG_EVENT_COUNT[OFS_W-1:5]) begin
-      rd_hit   = (rd_offset[4:2] < 3'(EVENT_COUNTERS));
-      rd_value = rd_hit ? event_count[rd_offset[4:2]] : '0;
+      hit      = (rd_offset[4:2] < 3'(EVENT_COUNTERS));
+      rd_value = hit ? event_count[rd_offset[4:2]] : '0;
     end else begin
       case (rd_offset)
-        REG_PORT_CFG:         rd_value = rw_q[RW_PORT_CFG];
-        REG_PORT_LINK:        rd_value = rw_q[RW_PORT_LINK];
-        REG_MEM_AXI_LO:       rd_value = rw_q[RW_MEM_AXI_LO];
-        REG_MEM_AXI_HI:       rd_value = rw_q[RW_MEM_AXI_HI];
-        REG_MEM_PCIE_LO:      rd_value = rw_q[RW_MEM_PCIE_LO];
-        REG_MEM_PCIE_HI:      rd_value = rw_q[RW_MEM_PCIE_HI];
-        REG_MEM_CTRL:         rd_value = rw_q[RW_MEM_CTRL];
-        REG_CFG_AXI_LO:       rd_value = rw_q[RW_CFG_AXI_LO];
-        REG_CFG_AXI_HI:       rd_value = rw_q[RW_CFG_AXI_HI];
-        REG_CFG_CTRL:         rd_value = rw_q[RW_CFG_CTRL];
-        REG_DB_BASE_LO:       rd_value = rw_q[RW_DB_BASE_LO];
-        REG_DB_BASE_HI:       rd_value = rw_q[RW_DB_BASE_HI];
-        REG_DB_CTRL:          rd_value = rw_q[RW_DB_CTRL];
-        REG_WCB_HOLD:         rd_value = rw_q[RW_WCB_HOLD];
-        REG_CONTAIN_CTRL:     rd_value = '0;
-        // No containment source is connected, so CONTAINED, DRAINED and ARMED read zero
-        REG_CONTAIN_STATUS:   rd_value = {28'd0, stat_q.link_up, 3'b000};
-        REG_ERR_STATUS:       rd_value = 32'(err_status);
-        REG_ERR_CLASS:        rd_value = rw_q[RW_ERR_CLASS];
-        REG_ERR_TRIGGER:      rd_value = rw_q[RW_ERR_TRIGGER] | TRIGGER_ALWAYS;
-        REG_ERR_IRQ_EN:       rd_value = rw_q[RW_ERR_IRQ_EN];
-        REG_ERR_LOG:          rd_value = {log_valid, 22'd0, log_has_header, 4'd0, log_code};
-        REG_ERR_LOG_HDR0:     rd_value = log_header[0];
-        REG_ERR_LOG_HDR1:     rd_value = log_header[1];
-        REG_ERR_LOG_HDR2:     rd_value = log_header[2];
-        REG_ERR_LOG_HDR3:     rd_value = log_header[3];
-        REG_CREDIT_P_LIMIT:   rd_value = credit_limit[0];
-        REG_CREDIT_P_USED:    rd_value = credit_used[0];
-        REG_CREDIT_NP_LIMIT:  rd_value = credit_limit[1];
-        REG_CREDIT_NP_USED:   rd_value = credit_used[1];
+        REG_PORT_CFG: rd_value = rw_q[RW_PORT_CFG];
+        REG_PORT_LINK: rd_value = rw_q[RW_PORT_LINK];
+        REG_MEM_AXI_LO: rd_value = rw_q[RW_MEM_AXI_LO];
+        REG_MEM_AXI_HI: rd_value = rw_q[RW_MEM_AXI_HI];
+        REG_MEM_PCIE_LO: rd_value = rw_q[RW_MEM_PCIE_LO];
+        REG_MEM_PCIE_HI: rd_value = rw_q[RW_MEM_PCIE_HI];
+        REG_MEM_CTRL: rd_value = rw_q[RW_MEM_CTRL];
+        REG_CFG_AXI_LO: rd_value = rw_q[RW_CFG_AXI_LO];
+        REG_CFG_AXI_HI: rd_value = rw_q[RW_CFG_AXI_HI];
+        REG_CFG_CTRL: rd_value = rw_q[RW_CFG_CTRL];
+        REG_DB_BASE_LO: rd_value = rw_q[RW_DB_BASE_LO];
+        REG_DB_BASE_HI: rd_value = rw_q[RW_DB_BASE_HI];
+        REG_DB_CTRL: rd_value = rw_q[RW_DB_CTRL];
+        REG_WCB_HOLD: rd_value = rw_q[RW_WCB_HOLD];
+        REG_CONTAIN_CTRL: rd_value = '0;
+        REG_CONTAIN_STATUS:
+        rd_value = {28'd0, stat.link_up, stat.armed, stat.drained, stat.contained};
+        REG_ERR_STATUS: rd_value = 32'(stat.err_status);
+        REG_ERR_CLASS: rd_value = rw_q[RW_ERR_CLASS];
+        REG_ERR_TRIGGER: rd_value = rw_q[RW_ERR_TRIGGER] | TRIGGER_ALWAYS;
+        REG_ERR_IRQ_EN: rd_value = rw_q[RW_ERR_IRQ_EN];
+        REG_ERR_LOG: begin
+          rd_value = {stat.err_log.valid, 22'd0, stat.err_log.has_hdr, 4'd0, stat.err_log.code};
+        end
+        REG_ERR_LOG_HDR0: rd_value = stat.err_log.hdr[0];
+        REG_ERR_LOG_HDR1: rd_value = stat.err_log.hdr[1];
+        REG_ERR_LOG_HDR2: rd_value = stat.err_log.hdr[2];
+        REG_ERR_LOG_HDR3: rd_value = stat.err_log.hdr[3];
+        REG_CREDIT_P_LIMIT: rd_value = credit_limit[0];
+        REG_CREDIT_P_USED: rd_value = credit_used[0];
+        REG_CREDIT_NP_LIMIT: rd_value = credit_limit[1];
+        REG_CREDIT_NP_USED: rd_value = credit_used[1];
         REG_CREDIT_CPL_LIMIT: rd_value = credit_limit[2];
-        REG_CREDIT_CPL_USED:  rd_value = credit_used[2];
-        // Tag tracking does not report its occupancy yet
-        REG_TAG_STATUS:       rd_value = '0;
-        default:              rd_hit = 1'b0;
+        REG_CREDIT_CPL_USED: rd_value = credit_used[2];
+        REG_TAG_STATUS: rd_value = 32'(tags_used_q);
+        default: hit = 1'b0;
       endcase
-    end
-  end
-
-  // Register the read data, zero when not selected
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_data <= '0;
-    end else begin
-      rd_data <= rd_en ? rd_value : '0;
     end
   end
 

@@ -136,8 +136,6 @@ module odr_port
       .armed     (armed)
   );
 
-  assign np.contained = contained;
-
   assign stat = '{
           wcb_evt: wcb_evt,
           tx_evt: tx_evt,

@@ -1,0 +1,308 @@
+// Containment checker
+
+// The file holds the checkers of the containment unit and of the port's transmit gate
+// verilator lint_off DECLFILENAME
+module odr_contain_checker
+  import odr_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      link_up,
+    input port_ctl_t                 ctl_in,
+    input logic      [ERR_TYPES-1:0] evt_tx,
+    input logic      [ERR_TYPES-1:0] evt_cpl,
+    input logic      [ERR_TYPES-1:0] evt_rx,
+    input logic                      wcb_idle,
+    input logic                      tx_idle,
+    input logic                      cpl_idle,
+    input logic                      rx_idle,
+    input logic                      contained,
+    input logic                      tx_block,
+    input logic                      release_pulse,
+    input logic                      drained,
+    input logic                      armed,
+    input logic      [ERR_TYPES-1:0] err_evt,
+    input logic      [ERR_TYPES-1:0] err_status,
+    input err_log_t                  err_log
+);
+
+  localparam logic [ERR_TYPES-1:0] LOCAL_CODES = (1 << ERR_SW_TRIGGER) | (1 << ERR_LINK_DOWN);
+  localparam int COUNT_LAG_MAX = 8;
+
+  logic                      link_up_q;
+  logic                      link_fall;
+  logic [ERR_TYPES-1:0]      events;
+  logic                      trigger;
+  logic                      idle;
+  logic                      release_allowed;
+  logic                      armed_model;
+  logic [ERR_TYPES-1:0]      status_model;
+  logic                      log_valid_model;
+  logic [          3:0]      log_code_model;
+  logic [          3:0]      first_code;
+  logic [ERR_TYPES-1:0][3:0] events_per_code;
+  int                        count_lag       [ERR_TYPES];
+  int                        count_lag_next  [ERR_TYPES];
+  logic                      count_ok;
+
+  // Follow the link and the events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_up_q <= 1'b0;
+    end else begin
+      link_up_q <= link_up;
+    end
+  end
+
+  assign link_fall = link_up_q && !link_up;
+
+  always_comb begin
+    events = (evt_tx | evt_cpl | evt_rx) & ~LOCAL_CODES;
+    events[ERR_SW_TRIGGER] = ctl_in.sw_trigger;
+    events[ERR_LINK_DOWN] = link_fall;
+  end
+
+  assign trigger = |(events & (ctl_in.err_trigger | LOCAL_CODES));
+  assign idle = wcb_idle && tx_idle && cpl_idle && rx_idle;
+  assign release_allowed = ctl_in.release_req && armed_model && contained && idle && link_up
+      && !trigger;
+
+  // Model ARM, status and the first-error log
+  always_comb begin
+    first_code = '0;
+    for (int i = ERR_TYPES - 1; i >= 0; i--) begin
+      if (events[i]) begin
+        first_code = 4'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed_model     <= 1'b0;
+      status_model    <= '0;
+      log_valid_model <= 1'b0;
+      log_code_model  <= '0;
+    end else begin
+      if (ctl_in.release_req || release_pulse) begin
+        armed_model <= 1'b0;
+      end else if (ctl_in.arm && contained) begin
+        armed_model <= 1'b1;
+      end
+      status_model <= (status_model & ~ctl_in.err_clear) | events;
+      if ((events != '0) && (!log_valid_model || ctl_in.log_clear)) begin
+        log_valid_model <= 1'b1;
+        log_code_model  <= first_code;
+      end else if (ctl_in.log_clear) begin
+        log_valid_model <= 1'b0;
+        log_code_model  <= '0;
+      end
+    end
+  end
+
+  // Track the counter pulses still owed for each code
+  always_comb begin
+    count_ok = 1'b1;
+    for (int c = 0; c < ERR_TYPES; c++) begin
+      events_per_code[c] = 4'(evt_tx[c]) + 4'(evt_cpl[c]) + 4'(evt_rx[c]);
+      if (LOCAL_CODES[c]) begin
+        events_per_code[c] = 4'(events[c]);
+      end
+      count_lag_next[c] = count_lag[c] + int'(events_per_code[c]) - int'(err_evt[c]);
+      if ((count_lag_next[c] < 0) || (count_lag_next[c] > COUNT_LAG_MAX)) begin
+        count_ok = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < ERR_TYPES; c++) begin
+      count_lag[c] <= rst_n ? count_lag_next[c] : 0;
+    end
+  end
+
+  // Enter on every trigger, and only on a trigger
+  a_contain_enter :
+  assert property (@(posedge clk) disable iff (!rst_n) trigger |=> contained)
+  else $error("odr_contain: trigger not followed by contained");
+  c_contain_enter :
+  cover property (@(posedge clk) disable iff (!rst_n) !contained && trigger);
+
+  a_contain_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) !contained && !trigger |=> !contained)
+  else $error("odr_contain: contained rose without a trigger");
+  c_contain_rise :
+  cover property (@(posedge clk) disable iff (!rst_n) !contained ##1 !contained);
+
+  // Stay contained until release_pulse
+  a_contain_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) contained && !release_pulse |=> contained)
+  else $error("odr_contain: contained fell without release_pulse");
+  c_contain_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) contained && trigger);
+
+  a_contain_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_pulse && !trigger |=> !contained && !release_pulse)
+  else $error("odr_contain: still contained after release_pulse");
+  c_contain_leave :
+  cover property (@(posedge clk) disable iff (!rst_n) release_pulse);
+
+  // Release only when armed, drained and with the link up
+  a_contain_release :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (release_pulse == $past(
+      release_allowed
+  )))
+  else
+    $error(
+        "odr_contain: release_pulse %0b, release allowed %0b", release_pulse, $past(release_allowed)
+    );
+  c_contain_release :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ctl_in.release_req && contained && !release_allowed);
+
+  a_contain_pulse_contained :
+  assert property (@(posedge clk) disable iff (!rst_n) release_pulse |-> contained)
+  else $error("odr_contain: release_pulse outside containment");
+  c_contain_pulse_contained :
+  cover property (@(posedge clk) disable iff (!rst_n) release_pulse && trigger);
+
+  a_contain_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) armed == armed_model)
+  else $error("odr_contain: ARMED %0b, expected %0b", armed, armed_model);
+  c_contain_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) armed && ctl_in.release_req && !idle);
+
+  a_contain_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) drained == (contained && idle))
+  else $error("odr_contain: DRAINED %0b with contained %0b and idle %0b", drained, contained, idle);
+  c_contain_drained :
+  cover property (@(posedge clk) disable iff (!rst_n) contained && !drained ##1 drained);
+
+  // Block TLP starts by the fourth cycle and until release
+  a_contain_block_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) contained && $past(
+      contained
+  ) && $past(
+      contained, 2
+  ) && $past(
+      contained, 3
+  ) |-> tx_block)
+  else $error("odr_contain: tx_block low four cycles into containment");
+  c_contain_block_bound :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(tx_block));
+
+  a_contain_block_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_block |-> contained)
+  else $error("odr_contain: tx_block outside containment");
+  c_contain_block_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_block && release_pulse);
+
+  a_contain_block_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_block && !release_pulse |=> tx_block)
+  else $error("odr_contain: tx_block fell before release");
+  c_contain_block_keep :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_block && trigger);
+
+  // Record status, log and counts
+  a_contain_status :
+  assert property (@(posedge clk) disable iff (!rst_n) err_status == status_model)
+  else $error("odr_contain: ERR_STATUS %04x, expected %04x", err_status, status_model);
+  c_contain_status :
+  cover property (@(posedge clk) disable iff (!rst_n) (ctl_in.err_clear & events) != '0);
+
+  a_contain_log :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (err_log.valid == log_valid_model) && (!log_valid_model || (err_log.code == log_code_model)))
+  else
+    $error(
+        "odr_contain: log valid %0b code %0d, expected valid %0b code %0d",
+        err_log.valid,
+        err_log.code,
+        log_valid_model,
+        log_code_model
+    );
+  c_contain_log :
+  cover property (@(posedge clk) disable iff (!rst_n) err_log.valid && (events != '0));
+
+  a_contain_log_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_log.valid && !ctl_in.log_clear |=> $stable(
+      err_log
+  ))
+  else $error("odr_contain: logged error changed before a clear");
+  c_contain_log_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) err_log.valid && err_log.has_hdr);
+
+  a_contain_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count_ok)
+  else $error("odr_contain: error counter pulses out of step with the events");
+  c_contain_count :
+  cover property (@(posedge clk) disable iff (!rst_n) (events_per_code[ERR_POISONED] > 4'd1));
+
+endmodule
+
+module odr_contain_tx_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic tx_block,
+    input logic tx_valid,
+    input logic tx_ready,
+    input logic tx_sop,
+    input logic tx_eop,
+    input logic tx_nullify
+);
+
+  // No TLP starts while blocked, except a start beat already waiting for ready
+  a_contain_tx_start :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_block && tx_valid && tx_sop |-> $past(
+      tx_valid && !tx_ready && tx_sop
+  ))
+  else $error("odr_contain: TLP started with tx_block high");
+  c_contain_tx_start :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(tx_block) && tx_valid && !tx_ready);
+
+  // Every beat that leaves while blocked ends its TLP nullified
+  a_contain_tx_nullify :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_block && tx_valid && tx_ready |-> tx_eop && tx_nullify)
+  else $error("odr_contain: beat without tx_eop and tx_nullify left with tx_block high");
+  c_contain_tx_nullify :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_block && tx_valid && tx_ready);
+
+endmodule
+
+bind odr_contain odr_contain_checker u_contain_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .link_up      (link_up),
+    .ctl_in       (ctl_in),
+    .evt_tx       (err_tx.evt),
+    .evt_cpl      (err_cpl.evt),
+    .evt_rx       (err_rx.evt),
+    .wcb_idle     (ctl.wcb_idle),
+    .tx_idle      (ctl.tx_idle),
+    .cpl_idle     (ctl.cpl_idle),
+    .rx_idle      (ctl.rx_idle),
+    .contained    (ctl.contained),
+    .tx_block     (ctl.tx_block),
+    .release_pulse(ctl.release_pulse),
+    .drained      (drained),
+    .armed        (armed),
+    .err_evt      (err_evt),
+    .err_status   (err_status),
+    .err_log      (err_log)
+);
+
+bind odr_port odr_contain_tx_checker u_contain_tx_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .tx_block  (ctl_if.tx_block),
+    .tx_valid  (tx.valid),
+    .tx_ready  (tx.ready),
+    .tx_sop    (tx.sop),
+    .tx_eop    (tx.eop),
+    .tx_nullify(tx.nullify)
+);
+
+// verilator lint_on DECLFILENAME
