@@ -231,3 +231,64 @@ class InboundModel:
 
     def read_bytes(self, address, length):
         return bytes(self.memory.get(address + index, 0) for index in range(length))
+
+
+# Completions of inbound DMA reads
+RCB_BYTES = (64, 128)
+
+
+@dataclass
+class ExpectedCompletion:
+    address: int
+    size: int
+    byte_count: int
+    lower_address: int
+    length: int
+    data: bytes
+
+
+def completion_boundary(code, rcb128, mps_code):
+    """Effective completion boundary in bytes, clamped between the RCB and the Max Payload Size."""
+    boundary = 64 << code
+    return min(max(boundary, RCB_BYTES[int(bool(rcb128))]), mps_bytes(mps_code))
+
+
+def zero_length_read(tlp):
+    return tlp.length == 1 and tlp.first_be == 0
+
+
+def dma_completions(tlp, boundary, memory):
+    """The CplD TLPs that answer one MRd, split at every multiple of the boundary and at the end.
+
+    memory(address, length) returns host bytes. A zero-length read gets one DW whose data is
+    undefined, so its data is None.
+    """
+    if zero_length_read(tlp):
+        return [ExpectedCompletion(tlp.address, 0, 1, tlp.address & 0x7F, 1, None)]
+    start = tlp.address + tlp.get_first_be_offset()
+    count = tlp.get_be_byte_count()
+    end = start + count
+    completions = []
+    address = start
+    while address < end:
+        stop = min(end, (address // boundary + 1) * boundary)
+        first_dw = address & ~3
+        length = ((stop + 3) & ~3) - first_dw
+        completions.append(ExpectedCompletion(address, stop - address, end - address, address & 0x7F, length // 4,
+                                              memory(address, stop - address)))
+        address = stop
+    return completions
+
+
+def axi_reads(tlp):
+    """Byte ranges of the AXI reads of one MRd, at most 256 bytes and never across 256 bytes."""
+    if zero_length_read(tlp):
+        return []
+    start = tlp.address
+    end = tlp.address + 4 * tlp.length
+    ranges = []
+    while start < end:
+        stop = min(end, (start // AXI_READ_SEGMENT + 1) * AXI_READ_SEGMENT)
+        ranges.append((start, stop))
+        start = stop
+    return ranges

@@ -119,6 +119,7 @@ class HostWrite:
     doorbells_touched: set = field(default_factory=set)
     last_chain: int = 0
     opened: list = field(default_factory=list)
+    filled: set = field(default_factory=set)
 
 
 @dataclass
@@ -143,19 +144,39 @@ class ByteWrite:
 class Chain:
     opener: int
     hold: int
+    opened: int = 0
     deadline: int = None
     inherit_early: int = None
     inherit_late: int = None
     doorbell: list = field(default_factory=lambda: [False])
     splits: set = field(default_factory=set)
+    split_cycles: dict = field(default_factory=dict)
+    known_splits: set = field(default_factory=set)
+    fills: list = field(default_factory=list)
 
-    def bounds(self):
-        """Earliest and latest deadline in W-beat cycles, or None while the opening write is incomplete."""
+    def bounds(self, segment=0):
+        """Earliest and latest deadline in W-beat cycles of the line that holds a segment, or None while the
+        opening write is incomplete."""
         if self.deadline is None:
             return None
         early = min(value for value in (self.deadline, self.inherit_early) if value is not None)
         late = min(value for value in (self.deadline, self.inherit_late) if value is not None)
+
+        # Take the later deadline of a line that a possible split opened for this segment
+        opening = max((split for split in self.splits | self.known_splits if split <= segment), default=0)
+        if opening:
+            late = max(late, self.split_cycles[opening] + self.hold)
+
+        # Hold the line until the last beat of a multi-beat write that was filling it
+        for last in self.fills:
+            late = max(late, last)
         return early, late
+
+    def line_segments(self, low, high):
+        """Segments that may share one line with the segments low to high, bounded by splits that happened."""
+        first = max((split for split in self.known_splits if split <= low), default=0)
+        last = min((split for split in self.known_splits if split > high), default=len(self.doorbell)) - 1
+        return first, last
 
 
 @dataclass
@@ -314,7 +335,7 @@ class OdrModel:
             self._memory_beat(write, beat, cycle, data, strobe)
         queued = write.entries and (write.w_waited or write.ring_full)
         if expected_last and write.port is not None and not queued:
-            self._set_deadlines(write, cycle)
+            self._set_deadlines(write, cycle, queued=False)
         if expected_last:
             # Start the hold bound at the last beat, because a line cannot close while its write is still open
             if queued:
@@ -328,19 +349,24 @@ class OdrModel:
                 listener(write)
 
     # Deadlines of the lines a write opened, set once its last beat is in
-    def _set_deadlines(self, write, cycle):
+    def _set_deadlines(self, write, cycle, queued=True):
         hold = self.settings[write.port].hold
         chains = self.ports[write.port].chains
         for number in write.opened:
             if number in chains and chains[number].deadline is None:
-                chains[number].deadline = cycle + hold
+                # Count from the opening beat, or from the entry of a write that waited for a free line
+                chains[number].deadline = (cycle if queued else chains[number].opened) + hold
+        if write.beats > 1:
+            for number in write.filled:
+                if number in chains:
+                    chains[number].fills.append(cycle)
 
-    def _deadline_state(self, state, chain, cycle):
+    def _deadline_state(self, state, chain, cycle, segment=0):
         """Whether a line is open, committed, or either, given its own and every younger line's deadline."""
         result = "open"
         for number in range(state.chain, chain - 1, -1):
             record = state.chains.get(number)
-            bounds = record.bounds() if record else None
+            bounds = record.bounds(segment if number == chain else 0) if record else None
             if bounds is None:
                 continue
             early, late = bounds
@@ -426,7 +452,14 @@ class OdrModel:
             and state.open_line == pcie_line
             and (beat > 0 or write.combinable)
         )
-        deadline = self._deadline_state(state, state.chain, cycle) if merges else "open"
+        filling = merges and beat > 0 and write.last_chain == state.chain
+        if filling:
+            # Merge a later beat into the line its write is filling, because that line waits for the last beat
+            deadline = "open"
+        elif merges:
+            deadline = self._deadline_state(state, state.chain, cycle, len(state.chains[state.chain].doorbell) - 1)
+        else:
+            deadline = "open"
         if merges and deadline == "open":
             self.counts[port]["merge"] += 1
         elif merges and deadline == "band":
@@ -434,12 +467,14 @@ class OdrModel:
             self.counts[port]["merge_maybe"] += 1
             chain = state.chains[state.chain]
             chain.splits.add(len(chain.doorbell))
+            chain.split_cycles[len(chain.doorbell)] = cycle
             chain.doorbell.append(False)
         else:
             state.chain += 1
             state.open_line = pcie_line
-            state.chains[state.chain] = Chain(write.serial, settings.hold)
+            state.chains[state.chain] = Chain(write.serial, settings.hold, opened=cycle)
             write.opened.append(state.chain)
+        write.filled.add(state.chain)
         state.commit_pending = False
         current = state.chains[state.chain]
         segment = len(current.doorbell) - 1
@@ -472,7 +507,7 @@ class OdrModel:
             number = next(iter(doorbell_lanes))
             latest = state.doorbell_latest.get(number)
             if latest and latest[1] and (latest[0][0].chain >= state.doorbell_floor or latest[2]):
-                committed = self._deadline_state(state, latest[0][0].chain, cycle)
+                committed = self._deadline_state(state, latest[0][0].chain, cycle, latest[0][0].segment)
                 if committed != "committed":
                     superseded = latest[0]
                     certain = committed == "open" and latest[0][0].chain >= state.doorbell_floor
@@ -515,7 +550,7 @@ class OdrModel:
 
             # Pass the cancelled line's deadline on, and only as the latest bound when the supersede is certain
             cancelled = state.chains.get(superseded[0].chain)
-            bounds = cancelled.bounds() if cancelled else None
+            bounds = cancelled.bounds(superseded[0].segment) if cancelled else None
             if bounds is not None:
                 early, late = bounds
                 current.inherit_early = early if current.inherit_early is None else min(current.inherit_early, early)
@@ -600,8 +635,9 @@ class OdrModel:
 
             # Drop split points inside the TLP, because one TLP takes its bytes from one line
             chain.splits -= set(range(low + 1, high + 1))
-            first = max((split for split in chain.splits if split <= low), default=0)
-            last = min((split for split in chain.splits if split > high), default=len(chain.doorbell)) - 1
+
+            # Count the TLP as possible when any segment that may share its line is a doorbell segment
+            first, last = chain.line_segments(low, high)
             certain |= any(chain.doorbell[low : high + 1])
             possible |= any(chain.doorbell[first : last + 1])
         return certain, possible
@@ -644,6 +680,7 @@ class OdrModel:
         state.pointer[address] = chosen + 1
         entry.received = True
         self._release(state, entry)
+        self._note_split(state, history, entry)
 
         # Lines are sent in ring order
         if entry.chain < state.max_chain_received:
@@ -665,6 +702,20 @@ class OdrModel:
             del state.outstanding[chain]
         state.max_chain_received = entry.chain
         return entry
+
+    def _note_split(self, state, history, entry):
+        """Mark a split as real once two values of one byte have arrived from one chain."""
+        chain = state.chains.get(entry.chain)
+        if chain is None or not chain.splits:
+            return
+        for other in history:
+            if other is entry or not other.received or other.chain != entry.chain or other.segment == entry.segment:
+                continue
+            low, high = sorted((other.segment, entry.segment))
+            between = [split for split in chain.splits if low < split <= high]
+            if len(between) == 1:
+                chain.splits.discard(between[0])
+                chain.known_splits.add(between[0])
 
     # Barrier B against device arrivals
     def _barrier_done(self, check):
@@ -725,3 +776,447 @@ class OdrModel:
                         f"{'unwritten' if seen is None else hex(seen)}, host last wrote {last.value:#04x}"
                     )
         return self.errors
+
+
+# Host reads and configuration accesses
+SEGMENT_BYTES = 256
+ALL_ONES_BEAT = (1 << 256) - 1
+
+
+@dataclass
+class Segment:
+    read: object
+    index: int
+    axi_address: int
+    size: int
+    pcie_address: int
+    request: object = None
+
+
+@dataclass
+class HostRead:
+    serial: int
+    arid: int
+    address: int
+    beats: int
+    size: int
+    burst: int
+    cycle: int
+    port: int = None
+    kind: str = None
+    expect: str = "data"
+    snapshot: int = 0
+    segments: list = field(default_factory=list)
+    beat_ranges: list = field(default_factory=list)
+    received: int = 0
+    responses: list = field(default_factory=list)
+    data: list = field(default_factory=list)
+    config: tuple = None
+    first_be: int = 0
+    done_cycle: int = None
+    label: str = ""
+
+
+@dataclass
+class ConfigWrite:
+    write: object
+    port: int
+    target: tuple
+    first_be: int
+    data: bytes
+    snapshot: int
+    request: object = None
+
+
+def ecam_fields(offset):
+    return (offset >> 15) & 0x1F, (offset >> 12) & 0x7, (offset >> 2) & 0x3FF
+
+
+def beat_ranges(address, size, beats):
+    """First and last byte address of every beat of an INCR burst."""
+    size_bytes = 1 << size
+    aligned = address & ~(size_bytes - 1)
+    ranges = [(address, aligned + size_bytes - 1)]
+    for beat in range(1, beats):
+        start = aligned + beat * size_bytes
+        ranges.append((start, start + size_bytes - 1))
+    return ranges
+
+
+class ReadModel:
+    """Expected R data, responses and order of host reads, and the configuration write B rule.
+
+    The expected data of a forwarded read is what the device returned for it. The device takes its
+    memory image when the MRd arrives, and the ordering check here makes that image include every
+    write whose B preceded the read's AR.
+    """
+
+    def __init__(self, model, devices, log=None):
+        self.model = model
+        self.devices = devices
+        self.log = log or logging.getLogger("cocotb.odr.reads")
+        self.errors = []
+        self.serial = 0
+        self.by_id = {}
+        self.reads = []
+        self.pending = [[] for _ in devices]
+        self.config_writes = [[] for _ in devices]
+        self.completed = [[] for _ in devices]
+        self.delivered = [0] * len(devices)
+        self.current = None
+        self.listeners = []
+        self.stats = {"reads": 0, "beats": 0, "segments": 0, "config": 0, "errors": 0}
+        for device in devices:
+            device.request_listeners.append(self.request)
+
+    def attach(self, env):
+        monitor = env.monitor
+        monitor.ar_listeners.append(self.ar)
+        monitor.r_listeners.append(self.r)
+        monitor.b_listeners.insert(0, self.b)
+        monitor.aw_listeners.append(self.aw)
+        self.model.write_listeners.append(self.write_done)
+        return self
+
+    def error(self, message):
+        self.errors.append(message)
+        self.log.error(message)
+
+    # Ordering point of a request, counted in writes of its port that have their B
+    def _ordered(self, port, snapshot, where):
+        writes = self.completed[port]
+        start = self.delivered[port]
+        for index in range(start, snapshot):
+            write = writes[index]
+            missing = [entry for entry in write.entries if entry.required]
+            if missing:
+                self.error(f"{where} arrived before write {write.serial} (addr {write.address:#x}, B at cycle "
+                           f"{write.b_cycle}, before the request's AR or AW) reached the device, first byte "
+                           f"{missing[0].address:#x}")
+                return
+        while self.delivered[port] < len(writes) and not any(
+                entry.required for entry in writes[self.delivered[port]].entries):
+            self.delivered[port] += 1
+
+    def _snapshot(self, port, cycle):
+        """Writes of a port whose B came before this cycle, because a B in the AR cycle leaves the order free."""
+        writes = self.completed[port]
+        count = len(writes)
+        while count and writes[count - 1].b_cycle >= cycle:
+            count -= 1
+        return count
+
+    def b(self, cycle, bid, bresp):
+        waiting = self.model.outstanding_b.get(bid)
+        if not waiting:
+            return
+        write = waiting[0]
+        if write.port is not None and write.kind == "memory":
+            write.b_cycle = cycle
+            self.completed[write.port].append(write)
+        if write.kind == "config" and write.port is not None:
+            self._config_b(cycle, write, bresp)
+
+    # Configuration writes
+    def aw(self, cycle, awid, address, length, size, burst, cache):
+        # Take the write from its ID queue, because W beats replayed in model.aw may already have retired it
+        waiting = self.model.outstanding_b.get(awid)
+        write = waiting[-1] if waiting else None
+        if write is not None and write.port is not None:
+            write.snapshot = self._snapshot(write.port, cycle)
+
+    def write_done(self, write):
+        if write.kind != "config" or write.port is None:
+            return
+        settings = self.model.settings[write.port]
+        offset = write.address - (settings.config.axi_base & ~(CONFIG_WINDOW_BYTES - 1))
+        device, function, register = ecam_fields(offset)
+        strobe = write.strobes[0] if write.strobes else 0
+        dw_lane = (write.address & 0x1C)
+        lanes = strobe >> dw_lane & 0xF
+        outside = strobe & ~(0xF << dw_lane)
+        legal = (write.beats == 1 and write.burst == BURST_INCR and write.size <= 5 and not outside)
+        record = ConfigWrite(write, write.port, (settings.sec_bus, device, function, register), lanes, b"",
+                             getattr(write, "snapshot", 0))
+        write.config_record = record
+        write.config_legal = legal and device == 0
+        if write.config_legal:
+            self.config_writes[write.port].append(record)
+
+    def _config_b(self, cycle, write, bresp):
+        record = getattr(write, "config_record", None)
+        where = f"cycle {cycle}: B of configuration write {write.serial} addr {write.address:#x}"
+        error = self.model.error_response()
+        if record is None or not write.config_legal:
+            if bresp != error:
+                self.error(f"{where}: {RESPONSE_NAMES[bresp]} for an access that is not forwarded, expected "
+                           f"{RESPONSE_NAMES[error]}")
+            if record is not None and record.request is not None:
+                self.error(f"{where}: an access that is not forwarded was sent as CfgWr0")
+            return
+        request = record.request
+        if request is None:
+            self.error(f"{where} before its CfgWr0 reached the device")
+            return
+        if not request.sent_cycles:
+            self.error(f"{where} before the device sent the CfgWr0 completion")
+            return
+        if request.answer.late:
+            return
+        failed = request.answer.status != "SC" or request.answer.drop or request.answer.drop_all
+        expected = error if failed else OKAY
+        if bresp != expected:
+            self.error(f"{where}: {RESPONSE_NAMES[bresp]} after a {request.answer.status} completion, expected "
+                       f"{RESPONSE_NAMES[expected]}")
+
+    # Read address
+    def ar(self, cycle, arid, address, length, size, burst):
+        read = HostRead(self.serial, arid, address, length + 1, size, burst, cycle)
+        read.label = f"read {read.serial} (ID {arid} addr {address:#x} len {length} size {size})"
+        self.serial += 1
+        self.stats["reads"] += 1
+        read.port, read.kind = self.model.decode(address)
+        self.by_id.setdefault(arid, []).append(read)
+        self.reads.append(read)
+        read.beat_ranges = beat_ranges(address, min(size, 5), read.beats)
+        if read.port is None:
+            read.expect = "decerr"
+            return
+        read.snapshot = self._snapshot(read.port, cycle)
+        settings = self.model.settings[read.port]
+        if burst != BURST_INCR or size > 5:
+            read.expect = "error"
+            return
+        if read.kind == "memory":
+            self._segments(read, settings)
+            return
+
+        # Configuration read of one DW at most, to device 0 only
+        offset = address - (settings.config.axi_base & ~(CONFIG_WINDOW_BYTES - 1))
+        device, function, register = ecam_fields(offset)
+        first, last = read.beat_ranges[0]
+        if read.beats != 1 or first >> 2 != last >> 2 or device != 0:
+            read.expect = "error"
+            return
+        read.config = (settings.sec_bus, device, function, register)
+        read.first_be = sum(1 << lane for lane in range(first & 3, (last & 3) + 1))
+        self.pending[read.port].append(read)
+        self.stats["config"] += 1
+
+    def _segments(self, read, settings):
+        start = read.beat_ranges[0][0]
+        end = read.beat_ranges[-1][1] + 1
+        address = start
+        while address < end:
+            stop = min(end, (address // SEGMENT_BYTES + 1) * SEGMENT_BYTES)
+            segment = Segment(read, len(read.segments), address, stop - address, settings.memory.translate(address))
+            read.segments.append(segment)
+            self.pending[read.port].append(segment)
+            address = stop
+        self.stats["segments"] += len(read.segments)
+
+    # Requests seen at the device
+    def request(self, port, request):
+        tlp = request.tlp
+        where = f"port {port} cycle {request.cycle}: {tlp.fmt_type.name} tag {tlp.tag} addr {tlp.address:#x}"
+        name = tlp.fmt_type.name
+        if name.startswith("MEM_READ"):
+            self._match_segment(port, request, where)
+        elif name == "CFG_READ_0":
+            self._match_config_read(port, request, where)
+        elif name == "CFG_WRITE_0":
+            self._match_config_write(port, request, where)
+
+    def _match_segment(self, port, request, where):
+        tlp = request.tlp
+        for segment in self.pending[port]:
+            if not isinstance(segment, Segment):
+                continue
+            first = segment.pcie_address & ~3
+            dws = ((segment.pcie_address + segment.size + 3) & ~3) - first
+            if tlp.address == first and 4 * tlp.length == dws:
+                break
+        else:
+            self.error(f"{where} len {tlp.length} matches no host read segment")
+            return
+        self.pending[port].remove(segment)
+        segment.request = request
+        read = segment.read
+
+        # Every requested byte must be enabled
+        enables = []
+        for index in range(tlp.length):
+            mask = tlp.first_be if index == 0 else (tlp.last_be if index == tlp.length - 1 else 0xF)
+            enables += [mask >> lane & 1 for lane in range(4)]
+        offset = segment.pcie_address - tlp.address
+        if not all(enables[offset:offset + segment.size]):
+            self.error(f"{where}: BE {tlp.first_be:04b}/{tlp.last_be:04b} leave out bytes of {read.label}")
+        if (tlp.address % SEGMENT_BYTES) + 4 * tlp.length > SEGMENT_BYTES:
+            self.error(f"{where}: MRd of {tlp.length} DW crosses a 256-byte boundary")
+        self._ordered(port, read.snapshot, f"{where} for {read.label}")
+
+    def _match_config_read(self, port, request, where):
+        tlp = request.tlp
+        target = config_target(tlp)
+        for read in self.pending[port]:
+            if isinstance(read, HostRead) and read.config == target:
+                break
+        else:
+            self.error(f"{where}: CfgRd0 to {target} matches no host configuration read")
+            return
+        self.pending[port].remove(read)
+        read.segments = [Segment(read, 0, read.address, 4, 0, request)]
+        if tlp.first_be != read.first_be:
+            self.error(f"{where}: CfgRd0 First BE {tlp.first_be:04b}, expected {read.first_be:04b} for {read.label}")
+        self._ordered(port, read.snapshot, f"{where} for {read.label}")
+
+    def _match_config_write(self, port, request, where):
+        tlp = request.tlp
+        target = config_target(tlp)
+        for record in self.config_writes[port]:
+            if record.target == target:
+                break
+        else:
+            self.error(f"{where}: CfgWr0 to {target} matches no host configuration write")
+            return
+        self.config_writes[port].remove(record)
+        record.request = request
+        if tlp.first_be != record.first_be:
+            self.error(f"{where}: CfgWr0 First BE {tlp.first_be:04b}, expected {record.first_be:04b}")
+        self._ordered(port, record.snapshot, where)
+
+    # Read data
+    def _segment_state(self, segment):
+        """'data', 'error' or 'either' for the beats of one segment."""
+        request = segment.request
+        if request is None:
+            return None
+        answer = request.answer
+        if answer.late:
+            return "either"
+        if answer.status != "SC" or answer.poison or answer.drop or answer.drop_all:
+            return "error"
+        return "data"
+
+    def r(self, cycle, rid, rdata, rresp, rlast):
+        self.stats["beats"] += 1
+        waiting = self.by_id.get(rid)
+        if not waiting:
+            self.error(f"cycle {cycle}: R beat with ID {rid} and no read of that ID outstanding")
+            return
+        read = waiting[0]
+        beat = read.received
+        read.received += 1
+        read.responses.append(rresp)
+        read.data.append(rdata)
+        where = f"cycle {cycle}: {read.label} beat {beat}"
+
+        # Interleave only at segment boundaries of the read in progress
+        current = self.current
+        if current is not None and current is not read and current.segments and current.kind == "memory":
+            last = self._segment_of(current, current.received - 1)
+            following = self._segment_of(current, current.received)
+            if last is not None and following is not None and last is following:
+                self.error(f"{where} interleaved inside segment {last.index} of {current.label}")
+        self.current = None if rlast else read
+
+        if bool(rlast) != (read.received == read.beats):
+            self.error(f"{where}: RLAST {int(rlast)} on a {read.beats}-beat read")
+        if read.received >= read.beats or rlast:
+            waiting.pop(0)
+            read.done_cycle = cycle
+            for listener in self.listeners:
+                listener(read)
+        if beat >= read.beats:
+            return
+        self._check_beat(read, beat, rdata, rresp, where)
+
+    def _segment_of(self, read, beat):
+        if beat < 0 or beat >= len(read.beat_ranges):
+            return None
+        first = read.beat_ranges[beat][0]
+        for segment in read.segments:
+            if segment.axi_address <= max(first, read.address) < segment.axi_address + segment.size:
+                return segment
+        return None
+
+    def _error_beat(self, read, beat, rdata, rresp, where, allow_data=False):
+        error = self.model.error_response()
+        if rresp == error and (not self.model.err_all_ones or self._all_ones(read, beat, rdata)):
+            self.stats["errors"] += 1
+            return True
+        if not allow_data:
+            self.error(f"{where}: {RESPONSE_NAMES[rresp]}, expected the error response {RESPONSE_NAMES[error]}"
+                       + (" with all-ones data" if self.model.err_all_ones else ""))
+        return False
+
+    def _all_ones(self, read, beat, rdata):
+        first, last = read.beat_ranges[beat]
+        return all((rdata >> (8 * (address % BEAT_BYTES))) & 0xFF == 0xFF for address in range(first, last + 1))
+
+    def _check_beat(self, read, beat, rdata, rresp, where):
+        if read.expect == "decerr":
+            if rresp != DECERR:
+                self.error(f"{where}: {RESPONSE_NAMES[rresp]} for a decode miss, expected DECERR")
+            return
+        if read.expect == "error":
+            self._error_beat(read, beat, rdata, rresp, where)
+            return
+        if self.model.settings[read.port].contained:
+            return
+        segment = self._segment_of(read, beat)
+        if segment is None or segment.request is None:
+            self.error(f"{where}: R data before the device saw its request")
+            return
+        state = self._segment_state(segment)
+        failed = any(self._segment_state(other) in ("error",) for other in read.segments)
+        if state == "error":
+            self._error_beat(read, beat, rdata, rresp, where)
+            return
+        if state == "either" or failed:
+            if self._error_beat(read, beat, rdata, rresp, where, allow_data=True):
+                return
+        if rresp != OKAY:
+            self.error(f"{where}: {RESPONSE_NAMES[rresp]}, expected OKAY")
+            return
+
+        # Compare the lanes of the beat with what the device returned
+        request = segment.request
+        first, last = read.beat_ranges[beat]
+        first = max(first, read.address)
+        wrong = []
+        for address in range(first, last + 1):
+            if read.kind == "memory":
+                index = self.model.settings[read.port].memory.translate(address) - request.tlp.address
+            else:
+                index = address & 3
+            expected = request.data[index]
+            seen = (rdata >> (8 * (address % BEAT_BYTES))) & 0xFF
+            if seen != expected:
+                wrong.append((address, seen, expected))
+        if wrong:
+            address, seen, expected = wrong[0]
+            self.error(f"{where}: {len(wrong)} bytes differ, first {address:#x} = {seen:#04x}, expected "
+                       f"{expected:#04x}")
+
+    # End of test
+    def idle(self):
+        return not any(self.by_id.values())
+
+    def final_check(self):
+        for waiting in self.by_id.values():
+            for read in waiting:
+                self.error(f"{read.label} got {read.received} of {read.beats} R beats")
+        for port, pending in enumerate(self.pending):
+            for item in pending[:4]:
+                label = item.read.label if isinstance(item, Segment) else item.label
+                self.error(f"port {port}: {label} never reached the device")
+        for port, pending in enumerate(self.config_writes):
+            for record in pending[:4]:
+                self.error(f"port {port}: configuration write {record.write.serial} never reached the device")
+        return self.errors
+
+
+def config_target(tlp):
+    target = int(tlp.completer_id)
+    return target >> 8, (target >> 3) & 0x1F, target & 0x7, (tlp.address & 0xFFC) >> 2

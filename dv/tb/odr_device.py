@@ -5,7 +5,8 @@ import logging
 import struct
 from dataclasses import dataclass, field
 
-from cocotbext.pcie.core.tlp import Tlp, TlpType
+from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
+from cocotbext.pcie.core.utils import PcieId
 
 DW_PER_BEAT = 8
 HDR_RANGE = 1 << 8
@@ -24,6 +25,10 @@ CREDIT_TYPES = (POSTED, NON_POSTED, COMPLETION)
 MEMORY_WRITES = {TlpType.MEM_WRITE, TlpType.MEM_WRITE_64}
 MEMORY_READS = {TlpType.MEM_READ, TlpType.MEM_READ_64}
 COMPLETIONS = {TlpType.CPL, TlpType.CPL_DATA, TlpType.CPL_LOCKED, TlpType.CPL_LOCKED_DATA}
+CONFIG_REQUESTS = {TlpType.CFG_READ_0, TlpType.CFG_WRITE_0}
+ANSWERED = MEMORY_READS | CONFIG_REQUESTS
+
+STATUS_CODES = {"SC": CplStatus.SC, "UR": CplStatus.UR, "CA": CplStatus.CA, "CRS": CplStatus.CRS}
 
 
 def credit_type(tlp):
@@ -84,6 +89,50 @@ class CreditState:
 
 
 @dataclass
+class Answer:
+    """How the device answers one request: status, poisoned and dropped completions, delay."""
+
+    status: str = "SC"
+    delay: int = None
+    poison: set = field(default_factory=set)
+    drop: set = field(default_factory=set)
+    drop_all: bool = False
+    gaps: list = None
+    late: bool = False
+
+
+@dataclass
+class Request:
+    tlp: Tlp
+    cycle: int
+    serial: int
+    data: bytes = b""
+    answer: Answer = None
+    completions: list = field(default_factory=list)
+    sent_cycles: list = field(default_factory=list)
+
+
+def completion_chunks(start, count, rcb, mps, split=1.0, rng=None):
+    """Byte ranges of the completions of a read, cut only at RCB boundaries and never above MPS."""
+    chunks = []
+    address = start
+    end = start + count
+    chunk_start = start
+    while address < end:
+        boundary = min(end, (address // rcb + 1) * rcb)
+        address = boundary
+        if address >= end:
+            break
+        too_long = address + rcb - chunk_start > mps
+        wanted = rng.random() < split if rng is not None else split >= 1.0
+        if too_long or wanted:
+            chunks.append((chunk_start, address - chunk_start))
+            chunk_start = address
+    chunks.append((chunk_start, end - chunk_start))
+    return chunks
+
+
+@dataclass
 class ReceivedTlp:
     tlp: Tlp
     cycle: int
@@ -126,6 +175,20 @@ class OdrDevice:
         self.withhold = False
 
         self.memory = {}
+        self.config_space = {}
+        self.completer = None
+        self.completer_id = 0
+        self.rcb_bytes = 64
+        self.split = 1.0
+        self.cpl_delay = (4, 40)
+        self.reorder = False
+        self.withhold_completions = False
+        self.plan = None
+        self.outstanding = {}
+        self.requests = []
+        self.request_listeners = []
+        self.cpl_queue = []
+        self.cpl_sent = 0
         self.received = []
         self.errors = []
         self.listeners = []
@@ -284,6 +347,9 @@ class OdrDevice:
             else:
                 self._grant(kind, hdr, data)
 
+        if self.cpl_queue and not self.withhold_completions:
+            self._send_completions(cycle)
+
         # Offer one update per type and cycle
         for kind, (valid, hdr_signal, data_signal) in self.fc.items():
             queue = self.pending_updates[kind]
@@ -380,16 +446,17 @@ class OdrDevice:
             self.error(f"cycle {end}: undecodable TLP {[hex(dw) for dw in dws]}: {exc}")
             return
 
-        expected = header_dws + (tlp.length if tlp.has_data() else 0)
-        if len(dws) != expected:
-            self.error(f"cycle {end}: TLP has {len(dws)} DWs, header says {expected}: {tlp!r}")
-
+        # Drop a nullified TLP before the length check, because containment may cut it short
         record = ReceivedTlp(tlp, start, end, list(dws), nullified)
         if nullified:
             self.nullified += 1
             self._refund(tlp)
             self.log.info("port %d: nullified TLP %s dropped", self.port, tlp.fmt_type.name)
             return
+
+        expected = header_dws + (tlp.length if tlp.has_data() else 0)
+        if len(dws) != expected:
+            self.error(f"cycle {end}: TLP has {len(dws)} DWs, header says {expected}: {tlp!r}")
 
         self.tlps += 1
         self._check_request(tlp, header_dws, end)
@@ -402,6 +469,8 @@ class OdrDevice:
             self._apply_write(tlp, record, end)
             self._track_run(tlp)
         else:
+            if self.completer is not None and tlp.fmt_type in ANSWERED:
+                self._request(tlp, end)
             for listener in self.np_listeners:
                 listener(self.port, record)
         self.received.append(record)
@@ -493,6 +562,153 @@ class OdrDevice:
         for address, length, lengths in [run for run in self.payload_runs if run not in best][:4]:
             self.log.info("port %d:   %d bytes at %#x sent as DW lengths %s, fewest %d TLPs", self.port, length,
                           address, lengths, self.fewest_tlps(address, length))
+
+    # Completer for host reads and configuration accesses
+    def attach_completer(self, rx):
+        self.completer = rx
+
+    def config_read(self, bus, device, function, register):
+        key = (bus, device, function, register)
+        if key not in self.config_space:
+            self.config_space[key] = self.rng.getrandbits(32)
+        return self.config_space[key]
+
+    def _check_np(self, tlp, where):
+        if tlp.fmt_type in CONFIG_REQUESTS:
+            if tlp.length != 1 or tlp.last_be or not tlp.first_be:
+                self.error(f"{where}: configuration request length {tlp.length} BE {tlp.first_be:04b}/"
+                           f"{tlp.last_be:04b}")
+            return
+        if tlp.length == 1 and tlp.last_be:
+            self.error(f"{where}: 1-DW MRd with Last BE {tlp.last_be:04b}")
+        if tlp.length > 1 and (tlp.first_be not in FIRST_BE_LEGAL or tlp.last_be not in LAST_BE_LEGAL):
+            self.error(f"{where}: {tlp.length}-DW MRd with BE {tlp.first_be:04b}/{tlp.last_be:04b}")
+
+    def _request(self, tlp, cycle):
+        where = f"cycle {cycle} {tlp.fmt_type.name} tag {tlp.tag}"
+        self._check_np(tlp, where)
+        if tlp.tag in self.outstanding:
+            first = self.outstanding[tlp.tag]
+            self.error(f"{where}: tag still outstanding since cycle {first.cycle}")
+        request = Request(tlp, cycle, len(self.requests))
+        self.requests.append(request)
+        request.answer = (self.plan(request) if self.plan else None) or Answer()
+
+        # Take the data at arrival, the ordering point of the read at the device
+        if tlp.fmt_type in MEMORY_READS:
+            request.data = self.read_memory(tlp.address, 4 * tlp.length)
+        elif tlp.fmt_type == TlpType.CFG_READ_0:
+            value = self.config_read(*self._config_key(tlp))
+            request.data = value.to_bytes(4, "little")
+        else:
+            key = self._config_key(tlp)
+            value = bytearray(self.config_read(*key).to_bytes(4, "little"))
+            for lane in range(4):
+                if tlp.first_be >> lane & 1:
+                    value[lane] = tlp.data[lane]
+            if request.answer.status == "SC" and not request.answer.drop_all:
+                self.config_space[key] = int.from_bytes(value, "little")
+        for listener in self.request_listeners:
+            listener(self.port, request)
+
+        if request.answer.drop_all:
+            self.log.info("port %d: %s dropped without completion", self.port, where)
+            return
+        self.outstanding[tlp.tag] = request
+        self._build_completions(request)
+        delay = request.answer.delay
+        if delay is None:
+            low, high = self.cpl_delay if isinstance(self.cpl_delay, tuple) else (self.cpl_delay, self.cpl_delay)
+            delay = self.rng.randint(low, high)
+        gaps = request.answer.gaps or [0] * len(request.completions)
+        due = cycle + delay
+        for index, completion in enumerate(request.completions):
+            due += gaps[index] if index < len(gaps) else 0
+            if index in request.answer.drop:
+                continue
+            self.cpl_queue.append([due, request.serial, index, completion, request])
+
+    @staticmethod
+    def _config_key(tlp):
+        target = int(tlp.completer_id)
+        return target >> 8, (target >> 3) & 0x1F, target & 0x7, (tlp.address & 0xFFC) >> 2
+
+    def _build_completions(self, request):
+        tlp = request.tlp
+        status = STATUS_CODES[request.answer.status]
+        if tlp.fmt_type in CONFIG_REQUESTS or status != CplStatus.SC:
+            has_data = tlp.fmt_type != TlpType.CFG_WRITE_0 and status == CplStatus.SC
+            completer = PcieId.from_int(self.completer_id)
+            if tlp.fmt_type in CONFIG_REQUESTS:
+                completer = tlp.completer_id
+            completion = Tlp.create_completion_for_tlp(tlp, completer, has_data, status)
+            completion.byte_count = 4 if tlp.fmt_type in CONFIG_REQUESTS else self._byte_count(tlp)
+            completion.lower_address = 0 if tlp.fmt_type in CONFIG_REQUESTS else \
+                (tlp.address + tlp.get_first_be_offset()) & 0x7F
+            if has_data:
+                completion.set_data(request.data)
+            completion.ep = 0 in request.answer.poison
+            request.completions = [completion]
+            return
+
+        # Split a memory read at RCB boundaries, byte count and lower address per completion
+        start = tlp.address + tlp.get_first_be_offset()
+        count = self._byte_count(tlp)
+        zero_length = tlp.length == 1 and tlp.first_be == 0
+        chunks = [(tlp.address, 1)] if zero_length else \
+            completion_chunks(start, count, self.rcb_bytes, self.mps_bytes, self.split, self.rng)
+        remaining = count
+        for index, (address, size) in enumerate(chunks):
+            completion = Tlp.create_completion_data_for_tlp(tlp, PcieId.from_int(self.completer_id))
+            completion.byte_count = remaining
+            completion.lower_address = address & 0x7F
+            first_dw = address & ~3
+            last_dw = (address + size - 1) & ~3
+            offset = first_dw - tlp.address
+            completion.set_data(request.data[offset:offset + last_dw - first_dw + 4])
+            completion.ep = index in request.answer.poison
+            request.completions.append(completion)
+            remaining -= size
+
+    @staticmethod
+    def _byte_count(tlp):
+        if tlp.length == 1 and tlp.first_be == 0:
+            return 1
+        return tlp.get_be_byte_count()
+
+    def _send_completions(self, cycle):
+        due = [entry for entry in self.cpl_queue if entry[0] <= cycle]
+        if not due:
+            return
+
+        # Keep each tag in address order, and pick among tags at random when reordering
+        heads = {}
+        for entry in due:
+            if entry[1] not in heads:
+                heads[entry[1]] = entry
+        heads = [entry for entry in heads.values()
+                 if min(item[2] for item in self.cpl_queue if item[1] == entry[1]) == entry[2]]
+        if not heads:
+            return
+        entry = self.rng.choice(heads) if self.reorder else min(heads, key=lambda item: (item[0], item[1]))
+        self.cpl_queue.remove(entry)
+        _, serial, index, completion, request = entry
+        last = all(item[1] != serial for item in self.cpl_queue)
+        if last and self.outstanding.get(request.tlp.tag) is request:
+            del self.outstanding[request.tlp.tag]
+        self.cpl_sent += 1
+        request.sent_cycles.append(cycle)
+        self.completer.send(completion)
+
+    def release_completions(self):
+        self.withhold_completions = False
+
+    def forget_outstanding(self):
+        """Stop checking tag reuse of requests left unanswered, after a timeout or containment."""
+        self.outstanding.clear()
+
+    def completions_idle(self):
+        return not self.cpl_queue
 
     # Host-side helpers
     def read_memory(self, address, length):

@@ -280,6 +280,17 @@ module odr_tb
   assign tb_num_ports = 8'(NUM_PORTS);
   assign tb_wcb_lines = 8'(WCB_LINES);
 
+  // Hold the block in reset from time 0 until the environment has driven rst_n low at a clock edge.
+  // Random initial state can leave rst_n high at the first edge, where the checkers would see random state.
+  logic reset_seen = 1'b0;
+  logic block_rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign block_rst_n = rst_n & reset_seen;
+
   // Split the packed groups
   `ODR_TB_PORT_MAP(0)
   `ODR_TB_PORT_MAP(1)
@@ -295,7 +306,7 @@ module odr_tb
       .WCB_LINES(WCB_LINES)
   ) u_dut (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (block_rst_n),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
       .s_axi_awlen  (s_axi_awlen),

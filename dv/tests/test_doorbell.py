@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_env import OdrEnv, seed_from_env  # noqa: E402
-from odr_model import OKAY  # noqa: E402
+from odr_model import OKAY, ReadModel  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.test")
 
@@ -566,6 +566,42 @@ async def test_non_combinable_window(dut):
     await rounds.finish()
 
 
+# Write merged into a doorbell line close to its deadline
+@cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+async def test_merge_near_deadline(dut):
+    hold = 24
+    env, logs = await bring_up(dut, hold=hold)
+    fresh = Fresh()
+    failures = []
+
+    # Sweep the pad write across the doorbell line's deadline, so some rounds merge it just before the commit
+    for delay in range(hold - 14, hold + 3):
+        await env.drain(quiet_cycles=8)
+        env.model.clear_counts(0)
+        await env.reg_write("CNT_DB_TLP", 0, 0)
+        logs[0].clear()
+        value = fresh.values(1)[0]
+        pad = plain(DOORBELL_OFFSET + 12, fresh.data(4))
+        first = env.host_write_nowait(ring(0, value)["address"], value.to_bytes(4, "little"), size=2)
+        await ClockCycles(env.dut.clk, delay)
+        second = env.host_write_nowait(pad["address"], pad["data"], size=2)
+        responses = [(await first).resp, (await second).resp]
+        assert responses == [OKAY, OKAY], f"delay {delay}: responses {responses}"
+        await env.drain(quiet_cycles=16)
+
+        seen = logs[0].observations(0)
+        if seen != [full(value)]:
+            failures.append(f"delay {delay}: doorbell 0 received {show(seen)}, expected {show([full(value)])}")
+        counted = await env.reg_read("CNT_DB_TLP", 0)
+        expected = env.model.count_text(0, "db_tlp")
+        log.info("delay %d: %d doorbell TLPs at the device, CNT_DB_TLP %d, model %s", delay, logs[0].tlps, counted,
+                 expected)
+        if not env.model.count_matches(0, "db_tlp", counted):
+            failures.append(f"delay {delay}: CNT_DB_TLP {counted}, expected {expected}")
+    await finish(env)
+    assert not failures, f"{len(failures)} rounds failed, first: {failures[0]}"
+
+
 # Random doorbell mix against the model
 def mixed_doorbell_write(rng, port, stride_log2, count):
     base = doorbell_base(port)
@@ -681,8 +717,12 @@ async def test_coalescing_benchmark(dut):
     for name in ("CNT_DB_WRITE", "CNT_DB_TLP", "CNT_SUPERSEDE", "CNT_MWR_TLP"):
         await env.reg_write(name, 0, 0)
     doorbells.clear()
-    log.info("MMIO reads are not built in this release, so a barrier write every %d cycles takes the place of the "
-             "MMIO read as the flush", FLUSH_PERIOD)
+
+    # Answer the flush reads from the device model on the port's receive stream
+    rx = env.attach_rx_drivers()
+    env.devices[0].attach_completer(rx[0])
+    reads = ReadModel(env.model, env.devices).attach(env)
+    log.info("an MMIO read of the memory window every %d cycles flushes the buffer", FLUSH_PERIOD)
 
     tails = [[] for _ in range(DOORBELL_COUNT)]
     flushes = []
@@ -704,11 +744,13 @@ async def test_coalescing_benchmark(dut):
             await issue(env, [write])
             due += rng.randint(1, 2 * BENCH_INTERVAL - 1)
 
+    # Issue the flush reads on a fixed 1,000-cycle schedule, without waiting for their data
     async def flusher():
-        while env.cycle + FLUSH_PERIOD < stop:
-            await ClockCycles(clock, FLUSH_PERIOD)
-            flushes.append(env.cycle)
-            await issue(env, [barrier(OTHER_OFFSET)])
+        due = env.cycle + FLUSH_PERIOD
+        while due < stop:
+            await ClockCycles(clock, due - env.cycle)
+            flushes.append(cocotb.start_soon(env.host.read(axi_base(0) + OTHER_OFFSET, 4, arid=15)))
+            due += FLUSH_PERIOD
 
     tasks = [cocotb.start_soon(queue(number)) for number in range(DOORBELL_COUNT)]
     tasks.append(cocotb.start_soon(flusher()))
@@ -745,8 +787,15 @@ async def test_coalescing_benchmark(dut):
     counted_supersedes = await env.reg_read("CNT_SUPERSEDE", 0)
     counted_ratio = counted_writes / max(counted_tlps, 1)
     build = f"{env.num_ports} ports, {env.wcb_lines} lines"
-    log.info("%s: rung for %d cycles at a mean interval of %.1f cycles per queue, %d barrier flushes", build, rung,
+    log.info("%s: rung for %d cycles at a mean interval of %.1f cycles per queue, %d read flushes", build, rung,
              DOORBELL_COUNT * rung / max(writes, 1), len(flushes))
+    finals = [value_of(doorbells.observations(number)[-1]) if doorbells.observations(number) else None
+              for number in range(DOORBELL_COUNT)]
+    log.info("final tail values delivered per queue: %s", " ".join(str(value) for value in finals))
+    reads.final_check()
+    failures += reads.errors
+    failures += [f"flush read {index} answered {flush.result().resp}" for index, flush in enumerate(flushes)
+                 if flush.result().resp != OKAY]
     log.info("coalescing ratio: %d doorbell writes / %d doorbell TLPs = %.2f", writes, tlps, ratio)
     log.info("registers: CNT_DB_WRITE %d / CNT_DB_TLP %d = %.2f, CNT_SUPERSEDE %d", counted_writes, counted_tlps,
              counted_ratio, counted_supersedes)

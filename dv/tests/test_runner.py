@@ -1,5 +1,6 @@
 # Odemira-RC simulation runner
 
+import fcntl
 import functools
 import json
 import os
@@ -9,9 +10,13 @@ import threading
 import time
 from pathlib import Path
 
+import cocotb_tools.runner
 import pytest
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
+
+# Compile each configuration with every core, since the tests wait for the builds
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 1
 
 REPO = Path(__file__).resolve().parents[2]
 TESTS = Path(__file__).resolve().parent
@@ -20,6 +25,15 @@ FILELIST = Path(os.environ.get("ODR_FILELIST", REPO / "rtl" / "odr.f")).resolve(
 HARNESS = REPO / "dv" / "tb" / "odr_tb.sv"
 CHECKERS = sorted((REPO / "dv" / "checkers").glob("*.sv"))
 SEED = int(os.environ.get("ODR_SEED", "20240607"))
+
+# Fixed seeds of every random test, which runs once per seed as <name>-seed<n>
+RANDOM_SEEDS = (20240607, 11, 12)
+RANDOM_NAME = re.compile(r"random|mix")
+RANDOM_BENCHMARKS = {"test_coalescing_benchmark", "test_eight_ports"}
+
+# Reset tests run at the same seeds, because they exercise random initial state
+RESET_TESTS = {"test_reset_under_traffic", "test_reset_link_held"}
+SEED_SUFFIX = re.compile(r"^(?P<name>\w+?)-seed(?P<seed>\d+)$")
 CLOCK_PERIOD_NS = 1.876
 SIM_TIME = re.compile(r'name="sim_time_duration" value="([0-9.]+)"')
 
@@ -43,6 +57,9 @@ BUILD_ARGS = [
     "unique",
     "--x-initial",
     "unique",
+    # Split the large build's input logic into functions that the C++ compiler takes in minutes
+    "--output-split-cfuncs",
+    "2000",
     "-CFLAGS",
     "-O2",
 ]
@@ -68,29 +85,42 @@ def design_files(filelist):
     return files
 
 
+def build_stamp(config):
+    return json.dumps({"args": BUILD_ARGS, "parameters": CONFIGS[config], "checkers": [str(path) for path in CHECKERS]})
+
+
 def up_to_date(config):
+    # Compare the build options with a stamp rather than this file's age, so that editing a test list does not
+    # force a rebuild
     binary = BUILD_ROOT / config / "odr_tb"
-    if not binary.exists():
+    stamp = BUILD_ROOT / config / "build_stamp.json"
+    if not binary.exists() or not stamp.exists() or stamp.read_text() != build_stamp(config):
         return False
-    sources = [*design_files(FILELIST), HARNESS, *CHECKERS, Path(__file__)]
+    sources = [*design_files(FILELIST), HARNESS, *CHECKERS]
     return all(source.stat().st_mtime < binary.stat().st_mtime for source in sources if source.exists())
 
 
 @functools.cache
 def build(config):
     runner = get_runner("verilator")
-    if up_to_date(config):
-        print(f"reusing the {config} build in {BUILD_ROOT / config}", flush=True)
-        return runner
-    print(f"building {config} configuration in {BUILD_ROOT / config}", flush=True)
-    runner.build(
-        sources=[HARNESS, *CHECKERS],
-        build_args=BUILD_ARGS,
-        parameters=CONFIGS[config],
-        hdl_toplevel="odr_tb",
-        build_dir=BUILD_ROOT / config,
-        timescale=("1ns", "1ps"),
-    )
+
+    # Build under a file lock, so that parallel workers build each configuration once and wait for it
+    BUILD_ROOT.mkdir(parents=True, exist_ok=True)
+    with open(BUILD_ROOT / f"{config}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if up_to_date(config):
+            print(f"reusing the {config} build in {BUILD_ROOT / config}", flush=True)
+            return runner
+        print(f"building {config} configuration in {BUILD_ROOT / config}", flush=True)
+        runner.build(
+            sources=[HARNESS, *CHECKERS],
+            build_args=BUILD_ARGS,
+            parameters=CONFIGS[config],
+            hdl_toplevel="odr_tb",
+            build_dir=BUILD_ROOT / config,
+            timescale=("1ns", "1ps"),
+        )
+        (BUILD_ROOT / config / "build_stamp.json").write_text(build_stamp(config))
     return runner
 
 
@@ -107,9 +137,15 @@ def report_cycles(name, config, test_dir, started):
 
 def run(config, module, testcase, seed=SEED):
     runner = build(config)
+
+    # Take the seed from a case name of the form <name>-seed<n>
+    match = SEED_SUFFIX.match(testcase)
+    case = testcase
+    if match:
+        testcase, seed = match["name"], int(match["seed"])
     print(f"running {module}.{testcase} on the {config} build, seed {seed}", flush=True)
     started = time.time()
-    test_dir = BUILD_ROOT / config / "runs" / f"{module}.{testcase}"
+    test_dir = BUILD_ROOT / config / "runs" / f"{module}.{case}"
     try:
         results = runner.test(
             hdl_toplevel_lang="verilog",
@@ -132,7 +168,8 @@ def run(config, module, testcase, seed=SEED):
 
 def prebuild(session):
     """Build every configuration that the selected tests need, in parallel."""
-    configs = {"large" if "large" in item.name else "small" for item in session.items}
+    items = [item for item in session.items if Path(str(item.path)).parent == TESTS]
+    configs = {"large" if "large" in item.name else "small" for item in items}
     stale = [config for config in sorted(configs) if not up_to_date(config)]
     if len(stale) < 2:
         return
@@ -143,35 +180,52 @@ def prebuild(session):
         thread.join()
 
 
-@pytest.fixture(scope="session", autouse=True)
-def coverage_summary(request):
-    started = time.time()
-    prebuild(request.session)
-    yield
-    capture = request.config.pluginmanager.getplugin("capturemanager")
-    if RUN_TIMES:
-        with capture.global_and_fixture_disabled():
-            print("\nsimulated cycles of this session:")
-            for name, config, cycles, wall in RUN_TIMES:
-                print(f"  {name:45} {config:5} {cycles:8} cycles {wall:6.1f} s")
+# Session hooks, active because pytest.ini loads this module as a plugin.
+# Parallel workers leave their run times in a file, and the controller prints one summary for all of them.
+SESSION_START = time.time()
+WORKER = os.environ.get("PYTEST_XDIST_WORKER")
+
+
+def pytest_collection_finish(session):
+    if not session.config.option.collectonly:
+        prebuild(session)
+
+
+def pytest_sessionfinish(session):
+    if WORKER and RUN_TIMES:
+        BUILD_ROOT.mkdir(parents=True, exist_ok=True)
+        (BUILD_ROOT / f"times-{WORKER}.json").write_text(json.dumps(RUN_TIMES))
+
+
+def pytest_terminal_summary(terminalreporter):
+    if WORKER:
+        return
+    times = list(RUN_TIMES)
+    for path in sorted(BUILD_ROOT.glob("times-*.json")):
+        if path.stat().st_mtime >= SESSION_START:
+            times += json.loads(path.read_text())
+    write = terminalreporter.write_line
+    if times:
+        write("")
+        write("simulated cycles of this session:")
+        for name, config, cycles, wall in sorted(times):
+            write(f"  {name:45} {config:5} {cycles:8} cycles {wall:6.1f} s")
+
     merged = {}
     for path in sorted(BUILD_ROOT.glob("*/runs/*/coverage.json")):
-        if path.stat().st_mtime < started:
+        if path.stat().st_mtime < SESSION_START:
             continue
         for name, bins in json.loads(path.read_text()).items():
             total = merged.setdefault(name, {})
             for key, hits in bins.items():
                 total[key] = total.get(key, 0) + hits
-    if not merged:
-        return
-
-    # Print past the output capture so that the summary shows in a plain run
-    with capture.global_and_fixture_disabled():
-        print("\ncoverage of this session:")
+    if merged:
+        write("")
+        write("coverage of this session:")
         for name, bins in sorted(merged.items()):
             missed = [key for key, hits in bins.items() if not hits]
             covered = len(bins) - len(missed)
-            print(f"  {name:24} {covered:3} of {len(bins):3} bins" + (f", missing {', '.join(missed)}" if missed else ""))
+            write(f"  {name:24} {covered:3} of {len(bins):3} bins" + (f", missing {', '.join(missed)}" if missed else ""))
 
 
 def known_issue(reason):
@@ -208,6 +262,7 @@ MMIO_WRITE_TESTS = [
     "test_supersede_counter",
     "test_config_write",
     "test_long_random",
+    "test_one_dw_throughput",
 ]
 
 MMIO_WRITE_LARGE_TESTS = [
@@ -221,14 +276,29 @@ MMIO_WRITE_ISSUES = {
                         "return, bound 16",
     "test_eight_ports": "port 1 byte 0x910032ce, hold 4, starts 18 idle cycles after its latest commit or credit "
                         "return, bound 16",
-    "test_one_dw_throughput": "large build line store: once the data pointer falls behind the open line, every line "
-                              "needs a RAM write and a RAM read in the single-port store, so 0.5 MWr per cycle",
+    "test_one_dw_throughput": "0.93 MWr per cycle on the small build and 0.55 on the large build: a one-cycle gap "
+                              "in the transmit unit's data_ready about every 14 lines leaves a standing backlog, and "
+                              "on the large build lines that miss the flop queue go through the single-port store, "
+                              "where each close write blocks a read",
     "test_config_write": "configuration window is not built in this release, no CfgWr0 is sent",
 }
 
 
+def is_random(name):
+    return bool(RANDOM_NAME.search(name)) or name in RANDOM_BENCHMARKS | RESET_TESTS
+
+
 def with_issues(names, issues):
-    return [pytest.param(name, marks=known_issue(issues[name])) if name in issues else name for name in names]
+    """Expand every random test into one case per fixed seed and mark the known issues.
+
+    An issue keyed by <name>-seed<n> marks that seed only, one keyed by the name marks every seed.
+    """
+    cases = []
+    for name in names:
+        for case in ([f"{name}-seed{seed}" for seed in RANDOM_SEEDS] if is_random(name) else [name]):
+            reason = issues.get(case, issues.get(name))
+            cases.append(pytest.param(case, marks=known_issue(reason)) if reason else case)
+    return cases
 
 
 @pytest.mark.parametrize("testcase", with_issues(MMIO_WRITE_TESTS, MMIO_WRITE_ISSUES))
@@ -241,6 +311,19 @@ def test_mmio_write_large(testcase):
     run("large", "test_mmio_write", testcase)
 
 
+# MMIO read path tests on the small build, checked at the port request queues
+MMIO_READ_PATH_TESTS = [
+    "test_read_segments",
+    "test_local_answers",
+    "test_config_requests",
+]
+
+
+@pytest.mark.parametrize("testcase", MMIO_READ_PATH_TESTS)
+def test_mmio_read_path(testcase):
+    run("small", "test_mmio_read_path", testcase)
+
+
 # Doorbell supersede tests on the small build, and the coalescing benchmark on both builds
 DOORBELL_TESTS = [
     "test_partial_no_supersede",
@@ -250,6 +333,7 @@ DOORBELL_TESTS = [
     "test_sequence_wrap",
     "test_several_doorbells",
     "test_non_combinable_window",
+    "test_merge_near_deadline",
     "test_random_doorbell_mix",
     "test_coalescing_benchmark",
 ]
@@ -283,3 +367,99 @@ REGISTER_IRQ_ISSUES = {}
 @pytest.mark.parametrize("testcase", with_issues(REGISTER_IRQ_TESTS, REGISTER_IRQ_ISSUES))
 def test_registers_irq(testcase):
     run("small", "test_registers_irq", testcase)
+
+
+# Host read, completion and configuration tests on the small build, the random mix once per fixed seed
+READ_TESTS = [
+    "test_read_shapes",
+    "test_read_out_of_order",
+    "test_read_order_per_id",
+    "test_read_after_held_write",
+    "test_config_read_0x10",
+    "test_config_accesses",
+    "test_read_errors",
+    "test_poison_second_of_three",
+    "test_timeout_boundary",
+    "test_tag_exhaustion",
+    "test_containment_late_completion",
+    "test_random_reads_mix",
+]
+
+READ_ISSUES = {}
+
+
+@pytest.mark.parametrize("testcase", with_issues(READ_TESTS, READ_ISSUES))
+def test_reads(testcase):
+    run("small", "test_reads", testcase)
+
+
+# Containment tests on the small build, and the eight-port smoke test on the large build
+CONTAIN_TESTS = [
+    "test_trigger_tx_ready_high",
+    "test_trigger_tx_ready_low",
+    "test_trigger_all_ones",
+    "test_answered_once_slverr",
+    "test_answered_once_all_ones",
+    "test_dma_mid_burst",
+    "test_dma_read_owed",
+    "test_link_down_mid_tlp",
+    "test_release_and_reentry",
+    "test_contain_reset_under_traffic",
+    "test_register_changes_under_traffic",
+    "test_read_answer_latency",
+    "test_read_answer_latency_full",
+    "test_release_after_trigger",
+    "test_release_after_retrain",
+    "test_nonposted_during_containment",
+    "test_posted_stall_doorbells",
+    "test_nonposted_stall",
+    "test_completion_stall",
+]
+
+CONTAIN_LARGE_TESTS = [
+    "test_eight_port_smoke",
+]
+
+CONTAIN_ISSUES = {}
+
+
+@pytest.mark.parametrize("testcase", with_issues(CONTAIN_TESTS, CONTAIN_ISSUES))
+def test_contain(testcase):
+    run("small", "test_contain", testcase)
+
+
+@pytest.mark.parametrize("testcase", with_issues(CONTAIN_LARGE_TESTS, CONTAIN_ISSUES))
+def test_contain_large(testcase):
+    run("large", "test_contain", testcase)
+
+
+# Error status, count, log, interrupt and trigger selection per error type
+ERROR_TESTS = [
+    "test_error_malformed",
+    "test_error_fatal_message",
+    "test_error_nonfatal_message",
+    "test_error_cor_message",
+    "test_error_axi",
+    "test_error_stall",
+    "test_error_completion_timeout",
+    "test_error_unexpected_completion",
+    "test_error_poisoned",
+    "test_error_ur_completion",
+    "test_error_ca_completion",
+    "test_error_crs_completion",
+    "test_error_unsupported_request",
+    "test_error_software_trigger",
+    "test_error_link_down",
+    "test_error_other_message",
+    "test_trigger_selects_poisoned",
+    "test_trigger_deselects_malformed",
+    "test_trigger_selects_cor_message",
+    "test_log_holds_first",
+]
+
+ERROR_ISSUES = {}
+
+
+@pytest.mark.parametrize("testcase", with_issues(ERROR_TESTS, ERROR_ISSUES))
+def test_errors(testcase):
+    run("small", "test_errors", testcase)

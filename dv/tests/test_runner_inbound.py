@@ -7,7 +7,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from test_runner import known_issue, run  # noqa: E402
+from test_runner import run, with_issues  # noqa: E402
 
 INBOUND_TESTS = [
     "test_alignment_and_byte_enables",
@@ -59,11 +59,7 @@ INBOUND_ISSUES = {
 
 
 def cases(names):
-    marked = []
-    for name in names:
-        reason = INBOUND_ISSUES.get(name)
-        marked.append(pytest.param(name, marks=known_issue(reason)) if reason else name)
-    return marked
+    return with_issues(names, INBOUND_ISSUES)
 
 
 @pytest.mark.parametrize("testcase", cases(INBOUND_TESTS))
@@ -74,3 +70,23 @@ def test_inbound(testcase):
 @pytest.mark.parametrize("testcase", cases(INBOUND_LARGE_TESTS))
 def test_inbound_large(testcase):
     run("large", "test_inbound", testcase)
+
+
+# Inbound DMA read, completion and MSI-X tests on the small build
+DMA_READ_TESTS = [
+    "test_dma_read_shapes",
+    "test_dma_read_unsupported",
+    "test_np_release_credits",
+    "test_msix_fence",
+    "test_msix_holds_read_data",
+    "test_upstream_order",
+    "test_completion_buffer_overflow",
+    "test_held_write_then_dma_read",
+]
+
+DMA_READ_ISSUES = {}
+
+
+@pytest.mark.parametrize("testcase", with_issues(DMA_READ_TESTS, DMA_READ_ISSUES))
+def test_dma_reads(testcase):
+    run("small", "test_dma_reads", testcase)

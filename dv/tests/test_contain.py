@@ -1,0 +1,1313 @@
+# Containment tests
+
+import logging
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
+from cocotbext.pcie.core.utils import PcieId
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from odr_device import MEMORY_READS, MEMORY_WRITES  # noqa: E402
+from odr_env import OdrEnv, pause_pattern, seed_from_env  # noqa: E402
+
+log = logging.getLogger("cocotb.odr.contain")
+
+TIMEOUT_US = 600
+MAX_LOGGED_ERRORS = 40
+
+OKAY = 0
+SLVERR = 2
+DECERR = 3
+ALL_ONES = (1 << 256) - 1
+
+ERROR_CODES = 16
+ALL_CODES = (1 << ERROR_CODES) - 1
+LOG_VALID = 1 << 31
+ERR_MALFORMED = 0
+ERR_FATAL_MSG = 1
+ERR_AXI = 4
+ERR_STALL = 5
+ERR_SW_TRIGGER = 13
+ERR_LINK_DOWN = 14
+TRIGGER_RESET = 0x6033
+TRIGGER_ALWAYS = 0x6000
+
+# A TLP may start up to the third cycle after the trigger edge, never from the fourth on
+START_BOUND = 4
+READ_ANSWER_BOUND = 64
+
+WINDOW_LOG2 = 24
+DRAIN_CYCLES = 4000
+
+
+def axi_base(port):
+    return 0x4000_0000 + (port << WINDOW_LOG2)
+
+
+def pcie_base(port):
+    return 0x9000_0000 + (port << WINDOW_LOG2)
+
+
+def dma_base(port):
+    return 0x1000_0000 + (port << WINDOW_LOG2)
+
+
+def port_of(address):
+    offset = address - 0x4000_0000
+    if 0 <= offset < (8 << WINDOW_LOG2):
+        return offset >> WINDOW_LOG2
+    return None
+
+
+# TLP builders
+def make_mwr(rng, address, length, ep=False, requester_id=0x0100):
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.MEM_WRITE_64 if address >> 32 else TlpType.MEM_WRITE
+    tlp.requester_id = PcieId.from_int(requester_id)
+    tlp.address = address & ~0x3
+    tlp.length = length
+    tlp.first_be = 0xF
+    tlp.last_be = 0 if length == 1 else 0xF
+    tlp.ep = ep
+    tlp.data = bytearray(rng.randbytes(4 * length))
+    return tlp
+
+
+def make_mrd(address, length, tag, requester_id=0x0100):
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
+    tlp.requester_id = PcieId.from_int(requester_id)
+    tlp.address = address & ~0x3
+    tlp.length = length
+    tlp.tag = tag
+    tlp.first_be = 0xF
+    tlp.last_be = 0 if length == 1 else 0xF
+    return tlp
+
+
+def make_completion(request, data, status=CplStatus.SC, completer_id=0x0200):
+    """Answer one host MRd with a single completion."""
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.CPL_DATA if data else TlpType.CPL
+    tlp.completer_id = PcieId.from_int(completer_id)
+    tlp.requester_id = request.requester_id
+    tlp.tag = request.tag
+    tlp.status = status
+    tlp.lower_address = request.address & 0x7F
+    if data:
+        tlp.length = len(data) // 4
+        tlp.byte_count = len(data)
+        tlp.data = bytearray(data)
+    else:
+        tlp.byte_count = 4 * request.length
+    return tlp
+
+
+def answer_data(address, length):
+    return bytes((address + index) * 7 & 0xFF for index in range(length))
+
+
+class TxWatch:
+    """Transmit stream of one port against the containment start bound."""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.port = port
+        dut = env.dut
+        self.valid = getattr(dut, f"p{port}_tx_valid")
+        self.ready = getattr(dut, f"p{port}_tx_ready")
+        self.sop = getattr(dut, f"p{port}_tx_sop")
+        self.eop = getattr(dut, f"p{port}_tx_eop")
+        self.nullify = getattr(dut, f"p{port}_tx_nullify")
+        self.offered = None
+        self.in_tlp = False
+        self.trigger = None
+        self.label = ""
+        self.after = 0
+        self.ended = False
+        self.last_start = None
+        self.last_sop = None
+        self.nullified = 0
+        self.errors = []
+        self.figures = []
+        env.cycle_listeners.append(self.sample)
+
+    def error(self, text):
+        text = f"port {self.port} {self.label}: {text}"
+        if len(self.errors) < MAX_LOGGED_ERRORS:
+            log.error(text)
+        self.errors.append(text)
+
+    def arm(self, cycle, label):
+        self.close()
+        self.trigger = cycle
+        self.label = label
+        self.after = 0
+        self.ended = False
+        self.last_start = None
+
+    def close(self):
+        """Record the latest start of the finished containment period."""
+        if self.trigger is not None:
+            self.figures.append((self.label, self.last_start, self.in_tlp))
+        self.trigger = None
+
+    def sample(self, cycle):
+        if self.env.in_reset:
+            self.offered = None
+            self.in_tlp = False
+            return
+        valid = int(self.valid.value)
+        if valid and self.offered is None:
+            self.offered = cycle
+        if not (valid and int(self.ready.value)):
+            return
+        offered = self.offered
+        self.offered = None
+        sop = int(self.sop.value)
+        eop = int(self.eop.value)
+        nullify = int(self.nullify.value)
+        self.nullified += eop and nullify
+        if self.trigger is not None:
+            delay = cycle - self.trigger
+            if delay >= START_BOUND:
+                self.after += 1
+                if self.ended:
+                    self.error(f"beat {delay} cycles after the trigger, past the nullified end")
+                elif not (eop and nullify):
+                    self.error(f"beat {delay} cycles after the trigger without tx_eop and tx_nullify "
+                               f"(sop {sop} eop {eop} nullify {nullify})")
+                self.ended = self.ended or bool(eop and nullify)
+                if sop and offered - self.trigger >= START_BOUND:
+                    self.error(f"TLP offered {offered - self.trigger} cycles after the trigger")
+            elif sop and delay > 0:
+                self.last_start = delay
+        if sop:
+            self.in_tlp = True
+            self.last_sop = cycle
+        if eop:
+            self.in_tlp = False
+
+
+class HostLedger:
+    """Every host AXI transaction answered exactly once, by ID order, with its response checked."""
+
+    def __init__(self, env):
+        self.env = env
+        self.writes = {}
+        self.reads = {}
+        self.contained = {}
+        self.all_ones = False
+        self.errors = []
+        self.latencies = []
+        env.monitor.aw_listeners.append(self.aw)
+        env.monitor.b_listeners.append(self.b)
+        env.monitor.ar_listeners.append(self.ar)
+        env.monitor.r_listeners.append(self.r)
+
+    def error(self, text):
+        if len(self.errors) < MAX_LOGGED_ERRORS:
+            log.error(text)
+        self.errors.append(text)
+
+    def contain(self, port, cycle):
+        self.contained[port] = cycle
+
+    def release(self, port):
+        self.contained.pop(port, None)
+
+    def after_trigger(self, port, cycle, bound=START_BOUND):
+        trigger = self.contained.get(port)
+        return trigger is not None and cycle - trigger >= bound
+
+    def aw(self, cycle, awid, address, length, size, burst, cache):
+        port = port_of(address)
+        entry = dict(cycle=cycle, address=address, port=port, new=self.after_trigger(port, cycle),
+                     owed=port in self.contained)
+        self.writes.setdefault(awid, []).append(entry)
+
+    def b(self, cycle, bid, bresp):
+        queue = self.writes.get(bid)
+        if not queue:
+            self.error(f"cycle {cycle}: B of ID {bid} with no write outstanding")
+            return
+        entry = queue.pop(0)
+        port = entry["port"]
+        where = f"cycle {cycle}: write of ID {bid} to {entry['address']:#x}"
+        if port is None:
+            if bresp != DECERR:
+                self.error(f"{where}: BRESP {bresp} for a decode miss")
+            return
+        expected = OKAY if self.all_ones else SLVERR
+        if entry["new"] and bresp != expected:
+            self.error(f"{where}: BRESP {bresp} for a write issued in containment, expected {expected}")
+        elif port in self.contained and bresp not in (OKAY, expected):
+            self.error(f"{where}: BRESP {bresp} during containment")
+        elif port not in self.contained and not entry["owed"] and bresp != OKAY:
+            self.error(f"{where}: BRESP {bresp} outside containment")
+
+    def ar(self, cycle, arid, address, length, size, burst):
+        port = port_of(address)
+        entry = dict(cycle=cycle, address=address, port=port, beats=length + 1, seen=0,
+                     owed=port in self.contained)
+        self.reads.setdefault(arid, []).append(entry)
+
+    def r(self, cycle, rid, data, rresp, last):
+        queue = self.reads.get(rid)
+        if not queue:
+            self.error(f"cycle {cycle}: R of ID {rid} with no read outstanding")
+            return
+        entry = queue[0]
+        entry["seen"] += 1
+        port = entry["port"]
+        where = f"cycle {cycle}: read of ID {rid} at {entry['address']:#x}, beat {entry['seen']}"
+        if port in self.contained:
+            if self.all_ones and (rresp != OKAY or data != ALL_ONES):
+                self.error(f"{where}: RRESP {rresp} data {data:#x}, expected all-ones with OKAY")
+            if not self.all_ones and rresp != SLVERR:
+                self.error(f"{where}: RRESP {rresp}, expected SLVERR in containment")
+        if bool(last) != (entry["seen"] == entry["beats"]):
+            self.error(f"{where}: RLAST {int(last)} on beat {entry['seen']} of {entry['beats']}")
+        if last or entry["seen"] >= entry["beats"]:
+            queue.pop(0)
+            if port in self.contained and self.contained[port] != float("inf"):
+                self.latencies.append((rid, cycle - max(self.contained[port], entry["cycle"])))
+
+    def outstanding(self):
+        return sum(len(queue) for queue in self.writes.values()) + sum(len(queue) for queue in self.reads.values())
+
+
+class DmaWatch:
+    """DMA master of one port: beats of writes, strobes after a trigger, AW, W and B counts."""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.port = port
+        prefix = f"p{port}_m_axi_"
+        names = "awvalid awready awlen wvalid wready wstrb wlast bvalid bready arvalid arready rvalid rready rlast"
+        self.signals = {name: getattr(env.dut, prefix + name) for name in names.split()}
+        self.trigger = None
+        self.offered = None
+        self.owed = []
+        self.aw_count = 0
+        self.b_count = 0
+        self.ar_count = 0
+        self.r_last_count = 0
+        self.strobed_after = 0
+        self.owed_at_trigger = 0
+        self.on_error_b = None
+        self.errors = []
+        env.cycle_listeners.append(self.sample)
+
+    def value(self, name):
+        return int(self.signals[name].value)
+
+    def sample(self, cycle):
+        if self.env.in_reset:
+            self.offered = None
+            self.owed.clear()
+            return
+        if self.value("awvalid") and self.value("awready"):
+            self.aw_count += 1
+            self.owed.append(self.value("awlen") + 1)
+        if self.value("bvalid") and self.value("bready"):
+            self.b_count += 1
+            if self.on_error_b and int(getattr(self.env.dut, f"p{self.port}_m_axi_bresp").value):
+                self.on_error_b(cycle)
+        if self.value("arvalid") and self.value("arready"):
+            self.ar_count += 1
+        if self.value("rvalid") and self.value("rready") and self.value("rlast"):
+            self.r_last_count += 1
+        if not self.value("wvalid"):
+            return
+        if self.offered is None:
+            self.offered = cycle
+        if not self.value("wready"):
+            return
+        offered = self.offered
+        self.offered = None
+        if self.trigger is not None and offered - self.trigger >= START_BOUND and self.value("wstrb"):
+            self.strobed_after += 1
+            self.errors.append(f"port {self.port} cycle {cycle}: W beat offered {offered - self.trigger} cycles "
+                               f"after the trigger with strobes {self.value('wstrb'):#x}")
+        if not self.owed:
+            self.errors.append(f"port {self.port} cycle {cycle}: W beat ahead of its AW")
+            return
+        self.owed[0] -= 1
+        if bool(self.value("wlast")) != (self.owed[0] == 0):
+            self.errors.append(f"port {self.port} cycle {cycle}: WLAST {self.value('wlast')} with "
+                               f"{self.owed[0]} beats left")
+        if self.owed[0] <= 0:
+            self.owed.pop(0)
+
+    def check_finished(self):
+        if self.owed:
+            self.errors.append(f"port {self.port}: {len(self.owed)} DMA writes still owe W beats")
+        if self.aw_count != self.b_count:
+            self.errors.append(f"port {self.port}: {self.aw_count} DMA AWs, {self.b_count} Bs")
+
+
+class ApbWatch:
+    """Edge of every CONTAIN_CTRL write with TRIGGER set."""
+
+    def __init__(self, env, on_trigger):
+        self.env = env
+        self.on_trigger = on_trigger
+        self.addresses = {env.regs.address("CONTAIN_CTRL", port): port for port in range(env.num_ports)}
+        self.shift, self.mask = env.regs.field("CONTAIN_CTRL", "TRIGGER", 0)
+        dut = env.dut
+        self.psel, self.penable, self.pwrite = dut.apb_psel, dut.apb_penable, dut.apb_pwrite
+        self.paddr, self.pwdata = dut.apb_paddr, dut.apb_pwdata
+        env.cycle_listeners.append(self.sample)
+
+    def sample(self, cycle):
+        if not (int(self.psel.value) and int(self.penable.value) and int(self.pwrite.value)):
+            return
+        port = self.addresses.get(int(self.paddr.value) & ~0x3)
+        if port is not None and int(self.pwdata.value) & self.mask:
+            self.on_trigger(port, cycle, "software trigger")
+
+
+class Completer:
+    """Answer host MRds on chosen ports with one CplD each, data from answer_data."""
+
+    def __init__(self, bench, ports, status=CplStatus.SC, delay=4):
+        self.bench = bench
+        self.ports = set(ports)
+        self.status = status
+        self.delay = delay
+        self.answered = 0
+        for port in self.ports:
+            bench.env.devices[port].np_listeners.append(self.request)
+
+    def request(self, port, record):
+        tlp = record.tlp
+        if port not in self.ports or tlp.fmt_type not in MEMORY_READS:
+            return
+        data = answer_data(tlp.address, 4 * tlp.length) if self.status == CplStatus.SC else b""
+        self.answered += 1
+        self.bench.env.rx[port].send(make_completion(tlp, data, self.status), start=0)
+
+
+class ContainBench:
+    def __init__(self, dut, seed_offset=0, mps=0, hold=32, combine=True, credits=None):
+        self.dut = dut
+        self.env = OdrEnv(dut, seed_from_env() + 211 + seed_offset)
+        for port, kinds in (credits or {}).items():
+            for kind, (hdr, data) in kinds.items():
+                self.env.set_credits(port, kind, hdr, data)
+        self.rng = self.env.rng
+        self.ports = list(range(self.env.num_ports))
+        self.mps = mps
+        self.hold = hold
+        self.combine = combine
+        self.tx = [TxWatch(self.env, port) for port in self.ports]
+        self.dma = [DmaWatch(self.env, port) for port in self.ports]
+        self.ledger = HostLedger(self.env)
+        self.apb_watch = ApbWatch(self.env, self.triggered)
+        self.failures = []
+        self.traffic = {}
+        self.stop = set()
+
+    def check(self, condition, text):
+        if not condition:
+            log.error("%s", text)
+            self.failures.append(text)
+        return condition
+
+    async def start(self, rx=True):
+        env = self.env
+        await env.start()
+        for port in self.ports:
+            await env.setup_port(port, mps=self.mps)
+            await env.setup_memory_window(port, axi_base(port), pcie_base(port), WINDOW_LOG2, combine=self.combine)
+            await env.set_hold(port, self.hold)
+        if rx:
+            env.attach_rx_drivers(gap=0.0, start=0)
+        await self.clear_errors()
+        log.info("%d ports up, MPS %d bytes, hold %d cycles", len(self.ports), 128 << self.mps, self.hold)
+
+    async def clear_errors(self, ports=None):
+        for port in self.ports if ports is None else ports:
+            await self.env.reg_write("ERR_STATUS", ALL_CODES, port)
+            await self.env.reg_write("ERR_LOG", LOG_VALID, port)
+
+    # Trigger bookkeeping shared by every trigger type
+    def triggered(self, port, cycle, label):
+        log.info("cycle %d: port %d %s", cycle, port, label)
+        self.tx[port].arm(cycle, label)
+        self.dma[port].trigger = cycle
+        self.dma[port].owed_at_trigger = sum(self.dma[port].owed)
+        self.ledger.contain(port, cycle)
+
+    async def software_trigger(self, port):
+        await self.env.reg_write_fields("CONTAIN_CTRL", port, TRIGGER=1)
+
+    async def link_down(self, port):
+        """Drop link_up, and forget the partner's credits only once no TLP may start any more.
+
+        The block may still start a TLP in the first cycles after the trigger, and that start must be
+        checked against the credits that the link had.
+        """
+        device = self.env.devices[port]
+        await RisingEdge(self.dut.clk)
+        device.link_up.value = 0
+        device.link = False
+        for queue in device.pending_updates.values():
+            queue.clear()
+        device.pending_returns.clear()
+        self.triggered(port, self.env.cycle + 1, "link down")
+        await self.env.wait_cycles(START_BOUND)
+        device.take_link_down()
+
+    async def link_up(self, port):
+        await RisingEdge(self.dut.clk)
+        self.env.devices[port].bring_link_up()
+        await self.env.wait_cycles(8)
+
+    async def status(self, port):
+        return await self.env.reg_read_fields("CONTAIN_STATUS", port)
+
+    async def wait_status(self, port, field, value=1, cycles=DRAIN_CYCLES):
+        start = self.env.cycle
+        while self.env.cycle - start < cycles:
+            status = await self.status(port)
+            if status[field] == value:
+                return self.env.cycle - start
+        return None
+
+    async def release(self, port, expect=True):
+        """ARM then RELEASE, and check the outcome in CONTAIN_STATUS."""
+        env = self.env
+        drained = await self.wait_status(port, "DRAINED")
+        self.check(drained is not None, f"port {port}: DRAINED not set within {DRAIN_CYCLES} cycles")
+        await env.reg_write_fields("CONTAIN_CTRL", port, ARM=1)
+        status = await self.status(port)
+        self.check(status["ARMED"] == 1, f"port {port}: ARMED not set after ARM, status {status}")
+        await env.reg_write_fields("CONTAIN_CTRL", port, RELEASE=1)
+        await env.wait_cycles(4)
+        status = await self.status(port)
+        if expect:
+            self.check(status["CONTAINED"] == 0, f"port {port}: still contained after ARM and RELEASE, {status}")
+            self.tx[port].close()
+            self.dma[port].trigger = None
+            self.ledger.release(port)
+            log.info("cycle %d: port %d released after %s cycles to drain", env.cycle, port, drained)
+        else:
+            self.check(status["CONTAINED"] == 1, f"port {port}: released although it must stay contained, {status}")
+        return status
+
+    # Background host traffic
+    def start_writes(self, port, size=256, in_flight=4, barrier_every=0):
+        self.stop.discard(port)
+        self.traffic[port] = cocotb.start_soon(self._writes(port, size, in_flight, barrier_every))
+
+    async def _writes(self, port, size, in_flight, barrier_every):
+        env = self.env
+        offset = 0
+        count = 0
+        tasks = []
+        while port not in self.stop:
+            address = axi_base(port) + (offset % (1 << 20))
+            offset += size
+            count += 1
+            cache = 0b0010 if barrier_every and count % barrier_every == 0 else 0b0011
+            tasks.append(env.host_write_nowait(address, self.rng.randbytes(size), awid=(port * 4 + count) % 16,
+                                               cache=cache))
+            if len(tasks) >= in_flight:
+                await tasks.pop(0)
+        for task in tasks:
+            await task
+
+    async def stop_writes(self, port=None):
+        for key in list(self.traffic) if port is None else [port]:
+            self.stop.add(key)
+            await self.traffic.pop(key)
+
+    async def wait_tlps(self, port, count, cycles=4000):
+        device = self.env.devices[port]
+        target = device.tlps + device.nullified + count
+        start = self.env.cycle
+        while device.tlps + device.nullified < target and self.env.cycle - start < cycles:
+            await RisingEdge(self.dut.clk)
+        return device.tlps + device.nullified >= target
+
+    async def wait_offered(self, port, cycles=4000):
+        """Wait for a cycle in which a beat of the port is waiting for tx_ready."""
+        watch = self.tx[port]
+        start = self.env.cycle
+        while self.env.cycle - start < cycles:
+            await RisingEdge(self.dut.clk)
+            if int(watch.valid.value) and not int(watch.ready.value):
+                return True
+        return False
+
+    async def wait_mid_tlp(self, port, cycles=4000):
+        watch = self.tx[port]
+        start = self.env.cycle
+        while self.env.cycle - start < cycles:
+            await RisingEdge(self.dut.clk)
+            if watch.in_tlp:
+                return True
+        return False
+
+    async def quiet(self, cycles=20000):
+        """Wait until the host has nothing outstanding and every rx driver is idle."""
+        start = self.env.cycle
+        while self.env.cycle - start < cycles:
+            rx_busy = any(driver.busy for driver in getattr(self.env, "rx", []))
+            if self.env.host_idle() and not rx_busy and self.ledger.outstanding() == 0:
+                await self.env.wait_cycles(16)
+                return True
+            await RisingEdge(self.dut.clk)
+        self.check(False, f"host or receive traffic still busy after {cycles} cycles, "
+                          f"{self.ledger.outstanding()} transactions unanswered")
+        return False
+
+    async def check_writes_land(self, port, count=16, size=64):
+        """Write fresh data to the port, fence it with a barrier and compare the device memory."""
+        env = self.env
+        base = axi_base(port) + 0x80_0000 + self.rng.randrange(64) * 0x1000
+        expected = {}
+        for index in range(count):
+            data = self.rng.randbytes(size)
+            address = base + index * size
+            cache = 0b0010 if index == count - 1 else 0b0011
+            result = await env.host_write(address, data, awid=index % 16, cache=cache)
+            self.check(int(result.resp) == OKAY, f"port {port}: write at {address:#x} answered {result.resp}")
+            expected[address] = data
+        await env.wait_cycles(200)
+        device = env.devices[port]
+        for address, data in expected.items():
+            seen = device.read_memory(address - axi_base(port) + pcie_base(port), len(data))
+            if not self.check(seen == data, f"port {port}: write at {address:#x} not received after release"):
+                break
+
+    def finish(self):
+        errors = list(self.failures)
+        for watch in self.tx:
+            errors.extend(watch.errors)
+            for label, delay, _ in watch.figures:
+                log.info("port %d %s: latest TLP start %s cycles after the trigger", watch.port, label,
+                         "none" if delay is None else delay)
+        for watch in self.dma:
+            errors.extend(watch.errors)
+        errors.extend(self.ledger.errors)
+        for device in self.env.devices:
+            errors.extend(device.errors)
+        for driver in getattr(self.env, "rx", []):
+            errors.extend(driver.errors)
+        log.info("simulated %d cycles, %d TLPs received and %d nullified", self.env.cycle,
+                 sum(device.tlps for device in self.env.devices), sum(device.nullified for device in self.env.devices))
+        if errors:
+            raise AssertionError(f"{len(errors)} checks failed, first: {errors[0]}")
+
+
+# Software trigger during a stream of long TLPs, tx_ready high and low at the trigger
+async def trigger_during_stream(dut, all_ones, ready_low):
+    bench = ContainBench(dut, mps=1)
+    env = bench.env
+    await bench.start()
+    await env.set_error_mode(all_ones)
+    bench.ledger.all_ones = all_ones
+    bench.start_writes(0)
+    bench.start_writes(1)
+    bench.check(await bench.wait_tlps(0, 8), "port 0: no TLPs before the trigger")
+
+    # Stop tx_ready on a waiting beat or trigger in the middle of a TLP
+    if ready_low:
+        env.set_tx_ready(0.0, ports=[0])
+        bench.check(await bench.wait_offered(0), "port 0: no beat waiting for tx_ready")
+    else:
+        bench.check(await bench.wait_mid_tlp(0), "port 0: no TLP in progress")
+    await bench.software_trigger(0)
+    await env.wait_cycles(40)
+    env.set_tx_ready(1.0, ports=[0])
+    await env.wait_cycles(200)
+
+    # The beat that waited through the trigger leaves once, as a nullified end
+    if ready_low:
+        bench.check(bench.tx[0].after == 1 and bench.tx[0].ended,
+                    f"port 0: {bench.tx[0].after} beats accepted after tx_ready returned, expected one nullified end")
+
+    status = await bench.status(0)
+    bench.check(status["CONTAINED"] == 1, f"port 0 not contained after the trigger, status {status}")
+    bench.check((await bench.status(1))["CONTAINED"] == 0, "port 1 contained by a trigger of port 0")
+    await bench.stop_writes()
+    await bench.quiet()
+    await bench.release(0)
+    await bench.check_writes_land(0)
+    await bench.check_writes_land(1)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_trigger_tx_ready_high(dut):
+    await trigger_during_stream(dut, all_ones=False, ready_low=False)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_trigger_tx_ready_low(dut):
+    await trigger_during_stream(dut, all_ones=False, ready_low=True)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_trigger_all_ones(dut):
+    await trigger_during_stream(dut, all_ones=True, ready_low=True)
+
+
+# Every host transaction of the port answered once in both response modes
+async def answered_once(dut, all_ones):
+    bench = ContainBench(dut)
+    env = bench.env
+    await bench.start()
+    await env.set_error_mode(all_ones)
+    bench.ledger.all_ones = all_ones
+    env.set_host_backpressure(w_gap=0.2, b_stall=0.0)
+
+    # Keep reads unanswered, writes flowing and a burst of both in flight at the trigger
+    reads = [cocotb.start_soon(env.host_read(axi_base(0) + 0x1000 * index, 64 * (1 + index % 4), arid=index))
+             for index in range(12)]
+    bench.start_writes(0, size=128, in_flight=6)
+    await env.wait_cycles(300)
+    await bench.software_trigger(0)
+    late = [cocotb.start_soon(env.host_read(axi_base(0) + 0x20000 + 0x100 * index, 32, arid=index))
+            for index in range(8)]
+    await env.wait_cycles(100)
+    late_writes = [await env.host_write(axi_base(0) + 0x30000 + 0x40 * index, bench.rng.randbytes(64),
+                                        awid=index) for index in range(8)]
+    await bench.stop_writes()
+    for task in reads + late:
+        await task
+    expected = OKAY if all_ones else SLVERR
+    for result in late_writes:
+        bench.check(int(result.resp) == expected, f"write in containment answered {result.resp}, "
+                                                  f"expected {expected}")
+    await bench.quiet()
+    bench.check(env.monitor.aw_count == env.monitor.b_count,
+                f"{env.monitor.aw_count} AW handshakes, {env.monitor.b_count} B handshakes")
+    await bench.release(0)
+    await bench.check_writes_land(0)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_answered_once_slverr(dut):
+    await answered_once(dut, all_ones=False)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_answered_once_all_ones(dut):
+    await answered_once(dut, all_ones=True)
+
+
+# Trigger while inbound writes are mid-burst on the DMA master
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_dma_mid_burst(dut):
+    bench = ContainBench(dut, mps=1)
+    env = bench.env
+    await bench.start()
+    ram = env.dma[0]
+    ram.write_if.w_channel.set_pause_generator(pause_pattern(bench.rng, 0.5, 3))
+    ram.write_if.aw_channel.set_pause_generator(pause_pattern(bench.rng, 0.3, 2))
+
+    sent = []
+    for index in range(24):
+        tlp = make_mwr(bench.rng, dma_base(0) + index * 0x400, 64)
+        env.rx[0].send(tlp)
+        sent.append(tlp)
+    await env.wait_cycles(60)
+    bench.check(bench.dma[0].aw_count > 0, "no DMA write issued before the trigger")
+    await bench.software_trigger(0)
+
+    # Send more writes while contained, which must never reach host memory
+    late = []
+    for index in range(8):
+        tlp = make_mwr(bench.rng, dma_base(0) + 0x10000 + index * 0x400, 32)
+        env.rx[0].send(tlp)
+        late.append(tlp)
+    await env.wait_cycles(600)
+    ram.write_if.w_channel.set_pause_generator(None)
+    ram.write_if.aw_channel.set_pause_generator(None)
+    ram.write_if.w_channel.pause = False
+    ram.write_if.aw_channel.pause = False
+    await bench.quiet()
+    bench.check(bench.dma[0].owed_at_trigger > 0, "no DMA write was mid-burst at the trigger")
+    log.info("%d W beats owed by issued DMA writes at the trigger", bench.dma[0].owed_at_trigger)
+    bench.dma[0].check_finished()
+    for tlp in late:
+        bench.check(ram.read(tlp.address, 4 * tlp.length) == bytes(4 * tlp.length),
+                    f"host memory at {tlp.address:#x} written by an MWr received in containment")
+    log.info("%d DMA writes issued, %d W beats offered after the bound had strobes", bench.dma[0].aw_count,
+             bench.dma[0].strobed_after)
+    await bench.release(0)
+
+    # Check that DMA writes land again after the release
+    tlp = make_mwr(bench.rng, dma_base(0) + 0x20000, 16)
+    env.rx[0].send(tlp)
+    await env.wait_cycles(300)
+    bench.check(ram.read(tlp.address, 64) == bytes(tlp.data), "DMA write after the release not in host memory")
+    bench.finish()
+
+
+# Trigger while DMA read data is still owed
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_dma_read_owed(dut):
+    bench = ContainBench(dut)
+    env = bench.env
+    await bench.start()
+    ram = env.dma[0]
+    ram.read_if.r_channel.set_pause_generator(pause_pattern(bench.rng, 0.7, 4))
+    for index in range(12):
+        env.rx[0].send(make_mrd(dma_base(0) + index * 0x200, 64, tag=index))
+    await env.wait_cycles(80)
+    await bench.software_trigger(0)
+    await env.wait_cycles(400)
+    ram.read_if.r_channel.set_pause_generator(None)
+    ram.read_if.r_channel.pause = False
+    await bench.quiet()
+    watch = bench.dma[0]
+    bench.check(watch.ar_count == watch.r_last_count, f"{watch.ar_count} DMA reads, {watch.r_last_count} "
+                                                      "finished by RLAST")
+    await wait_released(bench, 0)
+    bench.check(env.rx[0].np_released == env.rx[0].np_sent,
+                f"{env.rx[0].np_sent} MRds sent, {env.rx[0].np_released} rx_np_release pulses")
+    await bench.release(0)
+    bench.finish()
+
+
+# Link down while a combined line is mid-TLP, then retrain and release
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_link_down_mid_tlp(dut):
+    bench = ContainBench(dut, mps=2, hold=64)
+    env = bench.env
+    await bench.start()
+    env.set_tx_ready(0.6, stall_length=3, ports=[0])
+    bench.start_writes(0, size=256, in_flight=4)
+    bench.start_writes(1, size=256, in_flight=4)
+    bench.check(await bench.wait_tlps(0, 6), "port 0: no TLPs before the link went down")
+    bench.check(await bench.wait_mid_tlp(0), "port 0: no TLP in progress")
+    await bench.link_down(0)
+    await env.wait_cycles(100)
+    status = await bench.status(0)
+    bench.check(status["CONTAINED"] == 1 and status["LINK_UP"] == 0, f"port 0 after link down: {status}")
+    errors = await env.reg_read("ERR_STATUS", 0)
+    bench.check(errors >> ERR_LINK_DOWN & 1, f"port 0: ERR_STATUS {errors:#06x} without the link-down bit")
+    await bench.stop_writes()
+    await bench.quiet()
+
+    # Release needs the link up
+    await bench.release(0, expect=False)
+    await bench.link_up(0)
+    env.set_tx_ready(1.0, ports=[0])
+    await bench.release(0)
+    await bench.check_writes_land(0)
+    await bench.check_writes_land(1)
+    bench.finish()
+
+
+# Drain status, release order and re-entry
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_release_and_reentry(dut):
+    bench = ContainBench(dut)
+    env = bench.env
+    await bench.start()
+
+    # Release without ARM, or ARM without RELEASE, keeps the port contained
+    for cycle in range(3):
+        bench.start_writes(0, size=128)
+        await bench.wait_tlps(0, 4)
+        await bench.software_trigger(0)
+        await env.wait_cycles(20)
+        await bench.stop_writes()
+        await bench.quiet()
+        await env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1)
+        status = await bench.status(0)
+        bench.check(status["CONTAINED"] == 1, f"round {cycle}: RELEASE without ARM released the port")
+        status = await bench.status(0)
+        bench.check(status["DRAINED"] == 1, f"round {cycle}: not drained with nothing outstanding, {status}")
+        await bench.release(0)
+        errors = await env.reg_read("ERR_STATUS", 0)
+        bench.check(errors >> ERR_SW_TRIGGER & 1, f"round {cycle}: ERR_STATUS {errors:#06x} lost the trigger bit "
+                                                  "over the release")
+        await bench.clear_errors([0])
+        await bench.check_writes_land(0)
+    bench.finish()
+
+
+# Reset of the block while a port is contained and traffic runs
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_contain_reset_under_traffic(dut):
+    bench = ContainBench(dut)
+    env = bench.env
+    await bench.start()
+    bench.start_writes(0, size=128)
+    bench.start_writes(1, size=128)
+    await bench.wait_tlps(0, 4)
+    await bench.software_trigger(0)
+    await env.wait_cycles(50)
+    bench.stop.update({0, 1})
+    for task in bench.traffic.values():
+        task.cancel()
+    bench.traffic.clear()
+
+    # Reset drops every outstanding host transaction, so the ledger starts again
+    await env.reset()
+    bench.ledger.writes.clear()
+    bench.ledger.reads.clear()
+    bench.ledger.release(0)
+    bench.tx[0].close()
+    bench.dma[0].trigger = None
+    for port in bench.ports:
+        status = await bench.status(port)
+        bench.check(status["CONTAINED"] == 0, f"port {port} contained after reset, {status}")
+        bench.check(await env.reg_read("ERR_STATUS", port) == 0, f"port {port}: ERR_STATUS not cleared by reset")
+    await env.bring_links_up()
+    for port in bench.ports:
+        await env.setup_port(port)
+        await env.setup_memory_window(port, axi_base(port), pcie_base(port), WINDOW_LOG2)
+    await bench.check_writes_land(0)
+    await bench.check_writes_land(1)
+    bench.finish()
+
+
+# Error register writes under traffic disturb neither port
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_register_changes_under_traffic(dut):
+    bench = ContainBench(dut)
+    env = bench.env
+    await bench.start()
+    bench.start_writes(0, size=64)
+    bench.start_writes(1, size=64)
+    for _ in range(20):
+        for port in bench.ports:
+            trigger = bench.rng.getrandbits(16)
+            irq_enable = bench.rng.getrandbits(16)
+            errclass = bench.rng.getrandbits(16)
+            await env.reg_write("ERR_TRIGGER", trigger, port)
+            await env.reg_write("ERR_IRQ_EN", irq_enable, port)
+            await env.reg_write("ERR_CLASS", errclass, port)
+            seen = await env.reg_read("ERR_TRIGGER", port)
+            bench.check(seen == trigger | TRIGGER_ALWAYS, f"port {port}: ERR_TRIGGER {seen:#06x} after writing "
+                                                          f"{trigger:#06x}")
+            bench.check(await env.reg_read("ERR_IRQ_EN", port) == irq_enable, f"port {port}: ERR_IRQ_EN read back")
+            bench.check(await env.reg_read("ERR_CLASS", port) == errclass, f"port {port}: ERR_CLASS read back")
+    await bench.stop_writes()
+    await bench.quiet()
+    for port in bench.ports:
+        status = await bench.status(port)
+        bench.check(status["CONTAINED"] == 0, f"port {port} contained by register writes alone, {status}")
+        bench.check(await env.reg_read("ERR_STATUS", port) == 0, f"port {port}: error raised by register writes")
+        await bench.check_writes_land(port)
+    bench.finish()
+
+
+# Containment latency with 16 single-beat reads, one per ID
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_read_answer_latency(dut):
+    bench = ContainBench(dut)
+    env = bench.env
+    await bench.start()
+    reads = [cocotb.start_soon(env.host_read(axi_base(0) + 0x100 * index, 32, arid=index)) for index in range(16)]
+
+    # Wait for all 16 MRds on the stream, so that every read holds a tag
+    device = env.devices[0]
+    start = env.cycle
+    while sum(1 for record in device.received if record.tlp.fmt_type in MEMORY_READS) < 16:
+        await RisingEdge(dut.clk)
+        if env.cycle - start > 4000:
+            break
+    sent = sum(1 for record in device.received if record.tlp.fmt_type in MEMORY_READS)
+    bench.check(sent == 16, f"{sent} of 16 MRds sent before the trigger")
+    await bench.software_trigger(0)
+    for task in reads:
+        await task
+    worst = max((latency for _, latency in bench.ledger.latencies), default=None)
+    log.info("16 single-beat reads answered at most %s cycles after the trigger, bound %d", worst,
+             READ_ANSWER_BOUND)
+    bench.check(len(bench.ledger.latencies) == 16, f"{len(bench.ledger.latencies)} of 16 reads answered")
+    bench.check(worst is not None and worst <= READ_ANSWER_BOUND,
+                f"reads answered up to {worst} cycles after the trigger, bound {READ_ANSWER_BOUND}")
+    await bench.quiet()
+    await bench.release(0)
+    bench.finish()
+
+
+# Containment latency with all 64 tags out on 256-byte segments
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_read_answer_latency_full(dut):
+    bench = ContainBench(dut)
+    env = bench.env
+    await bench.start()
+    reads = [cocotb.start_soon(env.host_read(axi_base(0) + 0x1000 * index, 1024, arid=index))
+             for index in range(16)]
+    device = env.devices[0]
+    start = env.cycle
+    while sum(1 for record in device.received if record.tlp.fmt_type in MEMORY_READS) < 64:
+        await RisingEdge(dut.clk)
+        if env.cycle - start > 8000:
+            break
+    sent = sum(1 for record in device.received if record.tlp.fmt_type in MEMORY_READS)
+    tags = await env.reg_read_fields("TAG_STATUS", 0)
+    log.info("%d MRds sent, TAG_STATUS %s", sent, tags)
+    bench.check(sent == 64, f"{sent} of 64 MRds sent before the trigger")
+    await bench.software_trigger(0)
+    for task in reads:
+        await task
+    worst = max((latency for _, latency in bench.ledger.latencies), default=None)
+    log.info("64 tags of 256 bytes (%d R beats) answered at most %s cycles after the trigger", 16 * 32, worst)
+    bench.check(len(bench.ledger.latencies) == 16, f"{len(bench.ledger.latencies)} of 16 reads answered")
+    await bench.quiet()
+    await bench.release(0)
+    bench.finish()
+
+
+# Consumed credits of the block against the link partner's own count
+async def check_credit_state(bench, port):
+    env = bench.env
+    device = env.devices[port]
+    for kind, name in (("p", "CREDIT_P_USED"), ("np", "CREDIT_NP_USED"), ("cpl", "CREDIT_CPL_USED")):
+        used = await env.reg_read_fields(name, port)
+        state = device.credit[kind]
+        bench.check(used["HDR"] == state.hdr_consumed and used["DATA"] == state.data_consumed,
+                    f"port {port} {name}: header {used['HDR']} data {used['DATA']}, link partner counts "
+                    f"{state.hdr_consumed} and {state.data_consumed}")
+
+
+FINITE_CREDITS = {"p": (24, 160), "np": (8, 0), "cpl": (16, 128)}
+
+
+# Release after a software trigger with the link up, then traffic under the credit checker
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_release_after_trigger(dut):
+    bench = ContainBench(dut, mps=1, credits={0: FINITE_CREDITS, 1: FINITE_CREDITS})
+    env = bench.env
+    await bench.start()
+    env.set_tx_ready(0.7, stall_length=3)
+    bench.start_writes(0, size=256)
+    bench.start_writes(1, size=128)
+    await bench.wait_tlps(0, 10)
+    await bench.software_trigger(0)
+    await env.wait_cycles(100)
+    await bench.stop_writes()
+    await bench.quiet()
+    await check_credit_state(bench, 0)
+    await bench.release(0)
+    await check_credit_state(bench, 0)
+    bench.start_writes(0, size=256)
+    await bench.wait_tlps(0, 40)
+    await bench.stop_writes()
+    await bench.check_writes_land(0)
+    await bench.quiet()
+    await env.wait_cycles(100)
+    await check_credit_state(bench, 0)
+    bench.finish()
+
+
+# Release after a link down with retraining during containment
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_release_after_retrain(dut):
+    bench = ContainBench(dut, mps=1, credits={0: FINITE_CREDITS, 1: FINITE_CREDITS})
+    env = bench.env
+    await bench.start()
+    env.set_tx_ready(0.7, stall_length=3)
+    bench.start_writes(0, size=256)
+    bench.start_writes(1, size=128)
+    await bench.wait_tlps(0, 10)
+    await bench.link_down(0)
+    await env.wait_cycles(60)
+    await bench.stop_writes()
+    await bench.quiet()
+
+    # Retrain with other initial credits while the port stays contained
+    env.set_credits(0, "p", 12, 96)
+    await bench.link_up(0)
+    await env.wait_cycles(50)
+    status = await bench.status(0)
+    bench.check(status["CONTAINED"] == 1 and status["LINK_UP"] == 1, f"port 0 after retraining: {status}")
+    await check_credit_state(bench, 0)
+    limit = await env.reg_read_fields("CREDIT_P_LIMIT", 0)
+    bench.check(limit["HDR"] == 12 and limit["DATA"] == 96 and limit["INIT"] == 1,
+                f"port 0 CREDIT_P_LIMIT {limit} after retraining with 12 and 96")
+    await bench.release(0)
+    bench.start_writes(0, size=256)
+    await bench.wait_tlps(0, 40)
+    await bench.stop_writes()
+    await bench.check_writes_land(0)
+    await bench.quiet()
+    await env.wait_cycles(100)
+    await check_credit_state(bench, 0)
+    bench.finish()
+
+
+async def wait_rx_idle(bench, port, cycles=4000):
+    driver = bench.env.rx[port]
+    start = bench.env.cycle
+    while driver.busy and bench.env.cycle - start < cycles:
+        await RisingEdge(bench.dut.clk)
+    return not driver.busy
+
+
+async def wait_released(bench, port, cycles=2000):
+    driver = bench.env.rx[port]
+    start = bench.env.cycle
+    while driver.np_released < driver.np_sent and bench.env.cycle - start < cycles:
+        await RisingEdge(bench.dut.clk)
+
+
+# More MRds than the receive queue holds during containment, then release and reads again
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_nonposted_during_containment(dut):
+    bench = ContainBench(dut)
+    env = bench.env
+    await bench.start()
+    driver = env.rx[0]
+    ram = env.dma[0]
+
+    # Fill the queue behind a stalled AR channel, then trigger and keep sending
+    ram.read_if.ar_channel.set_pause_generator(pause_pattern(bench.rng, 1.0))
+    for index in range(20):
+        driver.send(make_mrd(dma_base(0) + index * 0x100, 8, tag=index))
+    await env.wait_cycles(100)
+    await bench.software_trigger(0)
+    for index in range(40):
+        driver.send(make_mrd(dma_base(0) + 0x4000 + index * 0x100, 8, tag=(20 + index) % 256))
+    idle = await wait_rx_idle(bench, 0)
+    bench.check(idle, f"receive stream stuck with {driver.np_credits} NP credits left, {driver.np_sent} MRds sent, "
+                      f"{driver.np_released} released")
+    ram.read_if.ar_channel.set_pause_generator(None)
+    ram.read_if.ar_channel.pause = False
+    await bench.quiet()
+    await wait_released(bench, 0)
+    log.info("%d MRds sent in containment, %d rx_np_release pulses", driver.np_sent, driver.np_released)
+    bench.check(driver.np_sent == 60 and driver.np_released == driver.np_sent,
+                f"{driver.np_sent} MRds sent, {driver.np_released} rx_np_release pulses")
+    await bench.release(0)
+
+    # Reads after the release are answered and released one for one
+    before = sum(1 for record in env.devices[0].received if record.tlp.fmt_type == TlpType.CPL_DATA)
+    for index in range(8):
+        driver.send(make_mrd(dma_base(0) + 0x8000 + index * 0x100, 8, tag=100 + index))
+    await wait_rx_idle(bench, 0)
+    await env.wait_cycles(400)
+    await wait_released(bench, 0)
+    after = sum(1 for record in env.devices[0].received if record.tlp.fmt_type == TlpType.CPL_DATA)
+    bench.check(after - before == 8, f"{after - before} CplD for 8 MRds after the release")
+    bench.check(driver.np_released == driver.np_sent == 68,
+                f"{driver.np_sent} MRds sent, {driver.np_released} rx_np_release pulses after the release")
+    bench.finish()
+
+
+TICK_CYCLES = 8
+STALL_TIMEOUT_US = 24
+STALL_CYCLES = TICK_CYCLES * STALL_TIMEOUT_US
+STALL_SLACK = 2 * TICK_CYCLES + 16
+
+# A stall has no edge that the bench can see, so the ledger accepts either response from the start
+STALL_EDGE_UNKNOWN = float("inf")
+
+
+async def stall_bench(dut, credits):
+    bench = ContainBench(dut, mps=0, credits=credits)
+    await bench.start()
+    await bench.env.reg_write("TICK_PRESCALE", TICK_CYCLES)
+    await bench.env.reg_write("STALL_TIMEOUT", STALL_TIMEOUT_US)
+    return bench
+
+
+async def wait_contained(bench, port, since, cycles):
+    """Poll CONTAIN_STATUS and return the cycles from since to containment, or None."""
+    env = bench.env
+    while env.cycle - since < cycles:
+        if (await bench.status(port))["CONTAINED"]:
+            return env.cycle - since
+    return None
+
+
+def check_stall_time(bench, port, elapsed, what):
+    log.info("port %d contained %s cycles after its last %s grant, stall limit %d cycles", port, elapsed, what,
+             STALL_CYCLES)
+    bench.check(elapsed is not None and STALL_CYCLES - TICK_CYCLES <= elapsed <= STALL_CYCLES + STALL_SLACK,
+                f"port {port} contained {elapsed} cycles after its last {what} grant, limit {STALL_CYCLES}")
+
+
+async def doorbell_writes(bench, port, base, stop):
+    index = 0
+    while not stop:
+        await bench.env.host_write(base + 4 * (index % 16), bench.rng.randbytes(4), awid=port)
+        index += 1
+
+
+# Posted credits of one port frozen while both ports take doorbells
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_posted_stall_doorbells(dut):
+    credits = {"p": (6, 24)}
+    bench = await stall_bench(dut, {0: credits, 1: credits})
+    env = bench.env
+    bases = [axi_base(port) + 0x10000 for port in bench.ports]
+    for port in bench.ports:
+        await env.setup_doorbells(port, bases[port], 2, 16)
+    stop = []
+    tasks = [cocotb.start_soon(doorbell_writes(bench, port, bases[port], stop)) for port in bench.ports]
+    await bench.wait_tlps(0, 8)
+
+    env.devices[0].withhold = True
+    bench.ledger.contain(0, STALL_EDGE_UNKNOWN)
+    start = env.cycle
+    elapsed = None
+    while env.cycle - start < 4 * STALL_CYCLES and elapsed is None:
+        if (await bench.status(0))["CONTAINED"]:
+            elapsed = env.cycle - bench.tx[0].last_sop
+    check_stall_time(bench, 0, elapsed, "posted")
+    errors = await env.reg_read("ERR_STATUS", 0)
+    bench.check(errors >> ERR_STALL & 1, f"port 0 ERR_STATUS {errors:#06x} without the stall bit")
+
+    # The other port keeps flowing
+    received = env.devices[1].tlps
+    await env.wait_cycles(300)
+    bench.check(env.devices[1].tlps > received, "port 1 sent no doorbell after port 0 stalled")
+    bench.check((await bench.status(1))["CONTAINED"] == 0, "port 1 contained by the stall of port 0")
+    stop.append(True)
+    for task in tasks:
+        await task
+    env.devices[0].release_credits()
+    await bench.quiet()
+    await bench.release(0)
+    await bench.check_writes_land(0)
+    bench.finish()
+
+
+async def other_port_reads(bench, port, offset, count, what):
+    env = bench.env
+    for index in range(count):
+        address = axi_base(port) + offset + 0x40 * index
+        result = await env.host_read(address, 64, arid=8 + index % 8)
+        expected = answer_data(pcie_base(port) + offset + 0x40 * index, 64)
+        bench.check(int(result.resp) == OKAY and result.data == expected,
+                    f"port {port} read at {address:#x} answered {result.resp} while port 0 waits for {what}")
+        await env.wait_cycles(20)
+
+
+async def wait_sent(bench, port, kinds, count, cycles=400):
+    device = bench.env.devices[port]
+    start = bench.env.cycle
+    while bench.env.cycle - start < cycles:
+        records = [record for record in device.received if record.tlp.fmt_type in kinds]
+        if len(records) >= count:
+            break
+        await RisingEdge(bench.dut.clk)
+    await bench.env.wait_cycles(40)
+    return [record for record in device.received if record.tlp.fmt_type in kinds]
+
+
+# Non-posted credits withheld while posted credits flow
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_nonposted_stall(dut):
+    bench = await stall_bench(dut, {0: {"np": (4, 0)}})
+    env = bench.env
+    Completer(bench, [1])
+    env.devices[0].withhold = True
+    bench.ledger.contain(0, STALL_EDGE_UNKNOWN)
+    bench.start_writes(0, size=128, in_flight=2)
+    reads = [cocotb.start_soon(env.host_read(axi_base(0) + 0x1000 * index, 32, arid=index)) for index in range(8)]
+    sent = await wait_sent(bench, 0, MEMORY_READS, 4)
+    bench.check(len(sent) == 4, f"port 0 sent {len(sent)} MRds on 4 NP header credits")
+
+    # Reads of the other port are answered while port 0 waits
+    other = cocotb.start_soon(other_port_reads(bench, 1, 0x2000, 12, "NP credits"))
+    last = max((record.cycle for record in sent), default=env.cycle)
+    elapsed = await wait_contained(bench, 0, last, 4 * STALL_CYCLES)
+    check_stall_time(bench, 0, elapsed, "non-posted")
+    await other
+    await bench.stop_writes()
+    for task in reads:
+        await task
+    env.devices[0].release_credits()
+    await bench.quiet()
+    bench.check((await bench.status(1))["CONTAINED"] == 0, "port 1 contained by the stall of port 0")
+    await bench.release(0)
+    bench.finish()
+
+
+# Completion credits withheld while posted credits flow
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_completion_stall(dut):
+    bench = await stall_bench(dut, {0: {"cpl": (2, 0)}})
+    env = bench.env
+    Completer(bench, [1])
+    env.devices[0].withhold = True
+    bench.ledger.contain(0, STALL_EDGE_UNKNOWN)
+    bench.start_writes(0, size=128, in_flight=2)
+    for index in range(6):
+        env.rx[0].send(make_mrd(dma_base(0) + index * 0x100, 4, tag=index))
+    completions = await wait_sent(bench, 0, {TlpType.CPL_DATA}, 2)
+    bench.check(len(completions) == 2, f"port 0 sent {len(completions)} CplD on 2 completion header credits")
+
+    other = cocotb.start_soon(other_port_reads(bench, 1, 0x3000, 12, "completion credits"))
+    last = max((record.cycle for record in completions), default=env.cycle)
+    elapsed = await wait_contained(bench, 0, last, 4 * STALL_CYCLES)
+    check_stall_time(bench, 0, elapsed, "completion")
+    await other
+    await bench.stop_writes()
+    env.devices[0].release_credits()
+    await bench.quiet()
+    bench.check((await bench.status(1))["CONTAINED"] == 0, "port 1 contained by the stall of port 0")
+    await bench.release(0)
+    bench.finish()
+
+
+# All eight ports carry host and DMA traffic at once, counters against the model
+@cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+async def test_eight_port_smoke(dut):
+    bench = ContainBench(dut, hold=4000)
+    env = bench.env
+    await bench.start()
+    env.model.clear_counts()
+    rng = bench.rng
+
+    # Host writes to every port, fenced by a barrier per port
+    tasks = []
+    for index in range(400):
+        port = index % env.num_ports
+        line = rng.randrange(4) if rng.random() < 0.7 else rng.randrange(0x400)
+        address = axi_base(port) + line * 0x40 + rng.randrange(16) * 4
+        size = rng.choice([2, 5])
+        length = 4 if size == 2 else 32 - (address % 32)
+        tasks.append(env.host_write_nowait(address, rng.randbytes(length), awid=rng.randrange(16), size=size))
+    for port in bench.ports:
+        tasks.append(env.host_write_nowait(axi_base(port) + 0x20000, rng.randbytes(4), awid=port, cache=0b0010))
+
+    # DMA writes on every port at the same time
+    inbound = []
+    for index in range(24):
+        port = index % env.num_ports
+        tlp = make_mwr(rng, dma_base(port) + index * 0x200, 16)
+        env.rx[port].send(tlp)
+        inbound.append((port, tlp))
+    for task in tasks:
+        await task
+    await env.drain()
+    await bench.quiet()
+    env.finish()
+
+    for port, tlp in inbound:
+        bench.check(env.dma[port].read(tlp.address, 64) == bytes(tlp.data),
+                    f"port {port}: DMA write at {tlp.address:#x} not in host memory")
+    for port in bench.ports:
+        sent = sum(1 for record in env.devices[port].received if record.tlp.fmt_type in MEMORY_WRITES)
+        seen = await env.reg_read("CNT_MWR_TLP", port)
+        bench.check(seen == sent and env.model.count_matches(port, "mwr_tlp", seen),
+                    f"port {port} CNT_MWR_TLP {seen}, device received {sent}, model "
+                    f"{env.model.count_text(port, 'mwr_tlp')}")
+        merged = await env.reg_read("CNT_MERGE", port)
+        bench.check(env.model.count_matches(port, "merge", merged),
+                    f"port {port} CNT_MERGE {merged}, model {env.model.count_text(port, 'merge')}")
+        errors = await env.reg_read("ERR_STATUS", port)
+        bench.check(errors == 0, f"port {port} ERR_STATUS {errors:#06x} after clean traffic")
+        log.info("port %d: %d MWr TLPs, %d merges", port, seen, merged)
+    bench.finish()
