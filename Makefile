@@ -3,9 +3,10 @@
 SHELL := /bin/bash
 BUILD ?= build
 PYTHON ?= python3
+JOBS ?= $(shell nproc)
 BUILDS := small large
 
-.PHONY: all lint lint-verilator lint-slang elab test model clean
+.PHONY: all lint lint-verilator lint-slang elab test model synth clean
 
 all: lint elab test
 
@@ -28,12 +29,26 @@ elab:
 	@for b in $(BUILDS); do \
 	  echo "elab: yosys, $$b build"; \
 	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$b.log \
-	    -p "read_slang --top odr_top -F rtl/odr_$$b.f; script syn/elab.ys" || exit 1; \
+	    -p "read_slang --keep-hierarchy --top odr_top -F rtl/odr_$$b.f; script syn/elab.ys" || exit 1; \
 	  echo "elab: $$b build clean"; \
 	done
 
 test:
-	ODR_BUILD_DIR=$(abspath $(BUILD))/sim $(PYTHON) -m pytest -v -rxXs
+	ODR_BUILD_DIR=$(abspath $(BUILD))/sim $(PYTHON) -m pytest -v -rxXs -n $(JOBS)
+
+SYNTH_BUILDS ?= small
+FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@for b in $(SYNTH_BUILDS); do \
+	  work=$(abspath $(BUILD))/syn/$$b; mkdir -p $$work; \
+	  echo "synth: $$b build"; \
+	  $(FLOW_MAKE) ODR_BUILD=$$b WORK_HOME=$$work synth > $$work.synth.log 2>&1 || { tail -20 $$work.synth.log; exit 1; }; \
+	  echo "synth: timing the $$b build at the slow corner"; \
+	  $(FLOW_MAKE) ODR_BUILD=$$b WORK_HOME=$$work RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run > $$work.timing.log 2>&1 || { tail -20 $$work.timing.log; exit 1; }; \
+	  $(PYTHON) syn/report.py $$work.timing.log $$work/results/asap7/odr_$$b/base/1_2_yosys.v || exit 1; \
+	done
 
 model:
 	bash model/run_models.sh $(abspath $(BUILD))/model

@@ -1,0 +1,42 @@
+# OpenROAD flow configuration for synthesis and pre-placement timing
+
+ODR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ODR_BUILD ?= small
+
+# Expand the design file list, including its nested lists
+odr_files = $(foreach item,$(shell grep -v '^-' $(1)),$(dir $(1))$(item)) \
+  $(foreach list,$(shell sed -n 's/^-F //p' $(1)),$(call odr_files,$(dir $(1))$(list)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = odr_top
+export DESIGN_NICKNAME = odr_$(ODR_BUILD)
+export VERILOG_FILES = $(abspath $(call odr_files,$(ODR_ROOT)/rtl/odr.f))
+export VERILOG_DEFINES = -D ODR_ASAP7
+export SDC_FILE = $(ODR_ROOT)/syn/constraint.sdc
+
+ifeq ($(ODR_BUILD),large)
+export VERILOG_TOP_PARAMS = NUM_PORTS 8 WCB_LINES 32
+else
+export VERILOG_TOP_PARAMS = NUM_PORTS 2 WCB_LINES 8
+endif
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 0
+export ADDER_MAP_FILE :=
+
+# Line store, reassembly and completion buffers
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
