@@ -280,7 +280,6 @@ MMIO_WRITE_ISSUES = {
                               "in the transmit unit's data_ready about every 14 lines leaves a standing backlog, and "
                               "on the large build lines that miss the flop queue go through the single-port store, "
                               "where each close write blocks a read",
-    "test_config_write": "configuration window is not built in this release, no CfgWr0 is sent",
 }
 
 

@@ -40,34 +40,22 @@ INBOUND_LARGE_TESTS = [
     "test_inbound_throughput",
 ]
 
-DMA_READS = "DMA reads not built: inbound MRd issues no AXI read and no CplD"
-ERROR_REPORTING = "error reporting not built: ERR_STATUS bits stay clear"
+# Failing cases, kept in the run and marked
+INBOUND_ISSUES = {}
 
-# Failing cases of the design, kept in the run and marked
-INBOUND_ISSUES = {
-    "test_nonposted_and_completions": DMA_READS + ", UR completions missing",
-    "test_both_ports_backpressure": DMA_READS,
-    "test_random_mix": DMA_READS,
-    "test_poisoned_error_status": ERROR_REPORTING + " (bit 8 for poisoned MWr)",
-    "test_malformed_error_status": ERROR_REPORTING + " (bit 0 for malformed TLPs)",
-    "test_malformed_nonposted_error_status":
-        ERROR_REPORTING + " (bit 0 for wrong-Fmt NP requests, bit 12 for unsupported ones)",
-    "test_posted_random_error_status":
-        ERROR_REPORTING + " (bits 0, 1, 2, 3, 7, 8 and 15 for malformed TLPs, messages, "
-        "stray completions and poisoned MWr)",
+INBOUND_LARGE_ISSUES = {
+    "test_both_ports_backpressure": "the test's tag counter is shared by the eight ports and wraps at 256 while "
+                                    "earlier reads are still queued, so one port's completion checker sees two "
+                                    "reads with one tag",
 }
 
 
-def cases(names):
-    return with_issues(names, INBOUND_ISSUES)
-
-
-@pytest.mark.parametrize("testcase", cases(INBOUND_TESTS))
+@pytest.mark.parametrize("testcase", with_issues(INBOUND_TESTS, INBOUND_ISSUES))
 def test_inbound(testcase):
     run("small", "test_inbound", testcase)
 
 
-@pytest.mark.parametrize("testcase", cases(INBOUND_LARGE_TESTS))
+@pytest.mark.parametrize("testcase", with_issues(INBOUND_LARGE_TESTS, INBOUND_LARGE_ISSUES))
 def test_inbound_large(testcase):
     run("large", "test_inbound", testcase)
 
