@@ -24,7 +24,10 @@ or run that covers it. A row whose test has not been written yet says so.
      - hang
      - Only writes that issue an AW take a sequence number. MSI-X and dropped
        writes take the current number as their fence.
-     - Not yet covered. The MSI-X path and MMIO reads are not built yet.
+     - ``test_dma_reads``: ``test_upstream_order`` sends DMA writes with MSI-X
+       and poisoned writes between them, then an MMIO read completion, a DMA
+       read and another MSI-X write, and checks that all complete in order.
+       ``test_msix_fence`` checks the MSI-X fence alone.
    * - 2
      - A doorbell's table entry points at line sequence s. The doorbell stays
        idle while the line sequence wraps, then rings. Line s now holds
@@ -50,7 +53,9 @@ or run that covers it. A row whose test has not been written yet says so.
      - The request type is kept per tag. Configuration completions are
        checked for Byte Count 4, Lower Address 0 and length, and the address,
        byte-count and RCB checks apply to memory reads only.
-     - Not yet covered. Configuration accesses are not built yet.
+     - ``test_reads``: ``test_config_read_0x10`` and ``test_config_accesses``
+       (1-, 2- and 4-byte configuration reads, CfgWr0 at a non-zero offset,
+       device numbers other than 0).
    * - 4
      - A 1-byte store at line offset 0 and an 8-byte store at offset 4 merge,
        a commit follows, and the run builder sends a 3-DW MWr with First BE
@@ -70,8 +75,11 @@ or run that covers it. A row whose test has not been written yet says so.
      - deadlock
      - The port pulses ``rx_np_release`` when an inbound NP request leaves the
        receive queue, and the data link layer returns NP credits only then.
-     - Not yet covered. The DMA read engine is not built yet. The receive
-       driver returns NP credits only on ``rx_np_release``.
+     - ``test_dma_reads``: ``test_completion_buffer_overflow`` sends more MRds
+       than the completion buffer holds with posted writes and MMIO
+       completions behind them, and ``test_np_release_credits`` runs the link
+       partner's NP credits to zero while credits return only on
+       ``rx_np_release``.
    * - 6
      - Software contains a port with the link up. Release clears consumed
        credits, so the next update is read as free credits and the device
@@ -79,7 +87,10 @@ or run that covers it. A row whose test has not been written yet says so.
        also lost.
      - hang or overflow
      - Credit state is cleared only when ``link_up`` falls, never on release.
-     - Not yet covered. Containment is not built yet.
+     - ``test_contain``: ``test_release_after_trigger`` (software trigger with
+       the link up) and ``test_release_after_retrain`` (link down with
+       retraining during containment), each followed by traffic under the
+       device model's credit checker.
    * - 7
      - Tag 7 is outstanding when a fatal error contains the port. Software
        releases, tag 7 is reused, and the old completion arrives and passes
@@ -87,7 +98,10 @@ or run that covers it. A row whose test has not been written yet says so.
      - data corruption
      - The tag carries a 2-bit generation that advances whenever a request
        fails by timeout or containment, and tags are allocated round robin.
-     - Not yet covered. The completion tracker is not built yet.
+     - ``test_reads``: ``test_containment_late_completion`` contains the port
+       with tags outstanding, releases, reuses the tags and sends the late
+       completion, which must be logged as unexpected while the new read gets
+       its own data.
    * - 8
      - A drive stops returning posted credits with the link up. Doorbells
        fill its ring, the next write waits on WREADY, and MMIO writes to every
@@ -97,7 +111,9 @@ or run that covers it. A row whose test has not been written yet says so.
        programmable time) is fatal and contains by default. AR stalls for
        every port while one port's tags are exhausted, until the completion
        timeout frees them, and the specification states that limit.
-     - Not yet covered. Containment is not built yet.
+     - ``test_contain``: ``test_posted_stall_doorbells`` freezes one port's
+       posted credits while both ports take doorbells. The frozen port is
+       contained within the programmed stall time and the other keeps flowing.
    * - 9
      - With all 64 tags out on 256-byte segments, 512 R beats are owed, so
        the last answer after a trigger leaves about 515 cycles later. Even 64
@@ -106,7 +122,9 @@ or run that covers it. A row whose test has not been written yet says so.
      - No change to the target. Failed reads need no buffer read and leave at
        one beat per cycle. The benchmark has 16 single-beat reads outstanding,
        one per ID, and also reports the all-tags figure.
-     - Not yet covered. Containment is not built yet.
+     - ``test_contain``: ``test_read_answer_latency`` (16 single-beat reads,
+       31 cycles against 64) and ``test_read_answer_latency_full`` (64 tags on
+       256-byte segments, 521 cycles, reported).
    * - 10
      - With the NVMe layout, 8 lines turn over every 19 cycles, about 38% of
        doorbell values are still sent, and the small build reaches about
@@ -126,10 +144,10 @@ or run that covers it. A row whose test has not been written yet says so.
      - A line committed as it closes, with no older line waiting, goes from
        the staging register straight to the transmit unit. Only waiting lines
        are written to the RAM.
-     - ``test_mmio_write`` on the large build: one-DW non-combinable writes at
-       one per cycle. The test reaches 0.5 MWr per cycle and is a known
-       issue, because the bypass is lost once the data pointer falls behind
-       the open line (see the README).
+     - ``test_mmio_write`` on both builds: ``test_one_dw_throughput``. A queue
+       of closed lines in flops now sits ahead of the line store, and the test
+       reaches 0.93 MWr per cycle on the small build and 0.55 on the large
+       build. It stays a known issue (see the README).
    * - 12
      - The 94% inbound figure assumes a receive beat every cycle, while a
        Gen5 x4 link gives about 84% of the W channel for 256-byte writes.
@@ -141,10 +159,87 @@ or run that covers it. A row whose test has not been written yet says so.
      - A DMA read completion is stamped with the commit pointer, so it can
        pass a host write that already has its early B but is still held for
        combining.
-     - ordering (challenged)
-     - No change. An early B promises order only to later accesses through
-       the slave, the required flush triggers do not include completions, and
-       a barrier gives the stronger order. The specification states the rule.
-     - ``make model``: the message model checks that a completion follows
-       every committed write. The RTL test is not written yet because the DMA
-       read engine is not built.
+     - ordering
+     - First kept, then reversed by row S3, which replaces it.
+     - See row S3.
+
+Second review
+-------------
+
+A second reading of the requirements and the plan found six more cases. The
+plan was changed for each, and the rows below give the case, its severity,
+the fix and the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A drive returns posted credits but no non-posted credits. Reads take
+       tags and wait in the NP source while doorbells are still granted, so a
+       port-wide "no TLP granted" timer never fires, and unsent reads never
+       time out. The tags run out, the request queue fills and AR stalls for
+       every port.
+     - hang across ports
+     - Each transmit source has its own stall timer, restarted only by a grant
+       to that source. The completion timeout counts from transmission.
+     - ``test_contain``: ``test_nonposted_stall`` withholds NP credits while
+       posted credits flow, and ``test_completion_stall`` does the same for
+       completion credits. The port is contained within the stall time and
+       the other port's reads are still answered.
+   * - S2
+     - The link layer advertises 32 NP credits. Containment with the link up
+       drops 32 MRds without a release pulse, and release clears queued
+       requests without pulses, so after release the drive has no NP credits.
+     - hang after release
+     - ``rx_np_release`` pulses once for every NP TLP accepted, including those
+       dropped in containment or discarded from the queue, and never for
+       requests received before ``link_up`` fell.
+     - ``test_contain``: ``test_nonposted_during_containment`` sends 32 and
+       more MRds during containment with the link up, releases, and checks the
+       link layer model's NP credit count with further MRds.
+   * - S3
+     - A CPU writes device register X in a combining window and gets its early
+       B, then sets a flag in host memory. The drive reads the flag by DMA,
+       and a completion stamped with the commit pointer passes the held write
+       of X.
+     - ordering violation
+     - When a completion reaches the head of the completion source the buffer
+       commits every line, and the completion is stamped with the tail.
+     - ``test_dma_reads``: ``test_held_write_then_dma_read`` with a long hold
+       limit. ``test_reads``: ``test_read_after_held_write`` checks the same for
+       an MMIO read.
+   * - S4
+     - A drive sends an MSI-X write and then the completion of a host read.
+       The interrupt output is stalled, but the tag is ready at once, so the
+       read data reaches the CPU before the interrupt.
+     - ordering violation
+     - A tag becomes ready, and a DMA read issues its AR, only when every MSI-X
+       write received before it has been accepted at the interrupt output.
+     - ``test_dma_reads``: ``test_msix_holds_read_data`` holds ``msi_ready`` low
+       and checks that the R data and the DMA read follow the interrupt
+       message.
+   * - S5
+     - The DMA write engine keeps 16 writes outstanding on one AWID. AXI does
+       not order the visibility of writes to different addresses before their
+       BRESPs, so an NVMe completion entry can be visible before its data.
+     - ordering (integration)
+     - The specification states as a condition of use that the fabric on each
+       DMA master makes writes of one ID visible in issue order.
+     - Stated in the specification's conditions of use. No test, because
+       AxiRam applies writes in order.
+   * - S6
+     - A one-beat doorbell MWr waits for ready while the link layer replays.
+       Containment triggers, ready rises 20 cycles later, and a complete good
+       TLP leaves after the 4-cycle bound.
+     - target miss
+     - In containment ``tx_eop`` and ``tx_nullify`` can rise on a beat already
+       waiting for ready, and the link layer samples both at the handshake.
+       The checker's stability assertion exempts these two signals.
+     - ``test_contain``: ``test_trigger_tx_ready_low`` holds ``tx_ready`` low at
+       the trigger on a one-beat TLP and on the last beat of a longer one.

@@ -287,7 +287,19 @@ FIXED, WRAP or oversize   error response after the last beat
 B responses keep AXI order per ID across every port. A response for one ID
 can pass a response for another ID. At most 4 writes of one ID are accepted
 (AW handshake) and not yet answered (B handshake) at any time, and a further
-AW of that ID waits.
+AW of that ID waits. ``s_axi_awready`` is decided a cycle ahead from
+registered state, so in the cycle after an AW handshake, or after a cycle with
+``s_axi_awvalid`` low, it is low while any ID has 4 writes unanswered, and an
+AW of another ID then waits one cycle. ``s_axi_wready`` is high only while an
+accepted AW still owes W beats.
+
+A write is forwarded or answered locally according to its decode, which takes
+place within 2 cycles of its AW handshake. A write decoded while its port is
+contained is answered with the error response and never reaches the buffer. A
+forwarded write is answered with the error response when its port is
+contained in the cycle in which its last beat enters the buffer. A barrier
+that containment discards from the buffer is answered with the error
+response.
 
 Reads and configuration accesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -302,19 +314,92 @@ a device number other than 0 is not forwarded and gets the error response,
 as for a UR completion. Any other shape of configuration access gets the
 error response.
 
+The bytes of a read run from ``ARADDR`` to the end of its last beat. A
+segment's MRd covers exactly the DWs of its bytes, with First BE and Last BE
+from its first and last byte, and a 1-DW segment has Last BE 0000. A
+configuration read is forwarded only if ``ARLEN`` is 0, the burst is INCR and
+the bytes of the beat lie in one DW, and a larger ``ARSIZE`` is accepted when
+the address keeps every byte in one DW. A configuration write is forwarded
+only if it is one INCR beat of at most 32 bytes whose strobes lie in one DW.
+Its register is the DW that the strobes enable, and a write without strobes
+is sent with First BE 0000 to the DW of its address. The B of a configuration
+write is OKAY after a successful completion and the error response
+otherwise.
+
 Every read and configuration access first commits every line of the port's
 buffer, and it is sent only after every line older than that point has been
-sent. R data of one read is returned in address order. Reads of different
-IDs can interleave at segment boundaries, and reads of one ID return in AR
-order across all ports. A port that has all 64 tags in use holds further
-requests in a short queue, and while that queue is full AR is not accepted
-for any port.
+sent. R data of one read is returned in address order, and the R beats of
+one segment are consecutive. Reads of different IDs can interleave at
+segment boundaries, chosen round robin among IDs whose next segment is
+ready, and reads of one ID return in AR order across all ports. A failed
+segment returns the error response on each of its beats, with zero data for
+SLVERR. The DW of a configuration read is returned on every DW lane of its
+R beat.
+
+=====================================  ======================================
+Resource                               Limit
+=====================================  ======================================
+request queue per port in the slave    4 segments or configuration accesses
+reads per ID, from AR to last R beat   8, local answers included
+tags per port                          64
+=====================================  ======================================
+
+A port that has all 64 tags in use holds further requests in its queue in
+the slave, and while the queue of the port that the AR pipeline serves next
+is full, AR is not accepted for any port. While an ID has 8 reads
+outstanding, AR is not accepted for any ID.
+
+Tags are used in index order after reset or release, and afterwards the tag
+freed longest ago is used first. The tag sent is the 6-bit index with a
+2-bit generation in bits 7:6, and the generation of an index advances when
+its request fails by completion timeout or by containment, and at no other
+time. A completion matches a request on all 8 bits.
 
 The ordering guarantee to software is stated at the AXI handshakes. A read or
 configuration access observes every write to its port whose B was issued
 before the read's AR handshake. For a write whose B had not been issued at
 that point, the order between the two is free. Reads and writes of the same
 ID are not ordered against each other beyond this rule.
+
+Completions of host requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A completion is unexpected, and is dropped and reported with its header, when
+its tag is not waiting for a completion (free, already ended, or of another
+generation), its requester ID differs from ``PORT_CFG.REQUESTER_ID``, its
+status is reserved, or a successful completion fails the check of its request
+type below. Completer ID and BCM are not checked.
+
+=======================  ====================================================
+Request                  Successful completion must have
+=======================  ====================================================
+MRd                      data, the byte count still expected, bits 6:0 of the
+                         next expected address as lower address, and an end
+                         at the last DW of the request or on an RCB boundary
+                         (64 bytes, or 128 with ``RCB128``)
+zero-length MRd          byte count 1
+CfgRd0                   data, byte count 4, lower address 0, length 1
+CfgWr0                   no data, byte count 4, lower address 0
+=======================  ====================================================
+
+UR, CA and CRS completions are checked for tag and requester ID only, end the
+request and fail it. A poisoned completion fails the request without ending
+it, and later completions of the request are still checked. A failed request
+is answered with the error response on every beat, and a CRS completion to a
+CfgRd0 is not retried.
+
+The completion timeout counts from the end beat of the request on the transmit
+stream, so a request that is never sent never times out. It is reported
+between ``CPL_TIMEOUT`` and ``CPL_TIMEOUT`` + 1 microseconds after the send,
+plus up to 66 cycles, and a value of 0 fails a request at the first tick after
+its send. A non-final completion does not restart it. A final completion in
+the cycle of the timeout completes the request, and a non-final one is applied
+before the request fails.
+
+Read data is released once the final completion is in the reassembly buffer
+and every inbound posted write and MSI-X write received before that
+completion has its BRESP or has been accepted at the interrupt output.
+Configuration write responses are given in completion order.
 
 Write combining and the posted stream
 -------------------------------------
@@ -344,17 +429,28 @@ commit lines.
 Event                                   Lines committed
 ======================================  =========================================
 last beat of a non-combinable write     every line, including the write's own
-read or configuration access            every line
-a write beat that finds the ring full   the oldest lines, and the beat waits
+read or configuration access            every line, within 3 cycles
+a completion at the head of the port's  every line, within 3 cycles
+completion queue
+a write beat that must open a line      the oldest uncommitted line, one per
+while the ring is full                  cycle, never the open line, and the
+                                        beat waits
 an uncommitted line reaches its         that line and every older line
 deadline
 ======================================  =========================================
 
-A line's deadline is ``WCB_HOLD`` cycles after the oldest write in it entered
-the buffer, and the line is committed no later than ``WCB_HOLD + 8`` cycles
-after that, which bounds how long a write is held. A write enters the buffer
-with its last beat, so the lines that a multi-beat write opens are held at
-least until that beat arrives. A committed line starts on the transmit stream
+A beat that merges into the open line needs no free line, so a full ring
+keeps merging. Whether a beat merges is decided when the buffer takes it, and
+a commit of the open line that meets a merging beat on its way takes effect
+after the merge, at most 2 cycles later.
+
+A line's deadline is ``WCB_HOLD`` cycles after the beat that opened it was
+placed in the buffer. A line that a multi-beat write is still filling is not
+committed by its deadline before that write's last beat has been placed. The
+line is committed no later than 8 cycles after the later of the two, which
+bounds how long a write is held. A write enters the buffer with its last beat,
+and a line can therefore be committed less than ``WCB_HOLD`` cycles after the
+entry of a multi-beat write that it holds. A committed line starts on the transmit stream
 within 16 cycles, not counting cycles in which the stream is busy or stalled
 by ``tx_ready``, and each time the port runs short of posted credits the
 line can start up to 16 cycles after the credits return. A write enters its port's
@@ -506,14 +602,28 @@ requester ID as completer ID, split at every multiple of the completion
 boundary (``PORT_LINK.CPL_BOUNDARY``, a power of two from the RCB up to the
 Max Payload Size) and at the request end. Each CplD carries the byte count
 still to be returned and the lower 7 bits of the address of its first byte.
-An RRESP error turns the rest of the request into one CA completion. A
-zero-length read is answered with one DW of undefined data, after the fence.
-An unsupported non-posted request gets a UR completion.
+An RRESP error turns the rest of the request, from the 32-byte beat that
+returned the error, into one CA completion with the byte count still to be
+returned, and completions that end below that beat are sent normally. A
+zero-length read is answered after its fence, without an AXI read, with one
+CplD of one DW of zero data, byte count 1 and lower address bits 1:0 of 00.
+An unsupported non-posted request (MRdLk, I/O, configuration and AtomicOp
+requests) gets a Cpl without data with status UR, byte count 4 and lower
+address 0, in its place in the queue. Every completion carries the traffic
+class and attributes of its request. CplD formation of a request starts once
+all of its read data is in the completion buffer, and completions keep the
+order in which their requests arrived.
 
 When a completion reaches the head of the port's completion queue, every
 line of the port's buffer is committed, and the completion is sent only after
 all of those lines have been sent. A completion therefore never passes a host
 write that was accepted into the buffer before it, held lines included.
+
+The transmit stream is shared round robin between the posted, non-posted and
+completion sources at TLP boundaries, among the sources whose next TLP is
+eligible, and a TLP that has started is sent to its end first. Posted TLPs
+never wait for the other sources. Completions can pass non-posted requests,
+and order is kept within each source.
 
 MSI-X
 ~~~~~
@@ -562,10 +672,22 @@ for ``STALL_TIMEOUT`` microseconds. Each source has its own timer, restarted
 only by a grant to that source, so a port whose non-posted credits stop is
 contained even while posted writes flow. The completion timeout of a request
 counts from its transmission, so a request that never leaves is caught by the
-stall timer of the non-posted source. The first error logged after the log is
-cleared captures its type and, where a TLP caused it, the TLP's four header
-DWs. The log holds until software clears it. ``err_irq`` is high while any
-port has a status bit set whose ``ERR_IRQ_EN`` bit is set.
+stall timer of the non-posted source. A stall timer counts microsecond ticks while its source has work waiting, a
+grant clears it, and it raises one error when it reaches the limit and
+another only after a new grant and a full timeout. A limit of 0 turns the
+timers off. The first error logged after the log is cleared captures its type
+and, where a TLP caused it, the TLP's four header DWs (HDR3 is undefined for a
+3-DW header). When several errors arrive in one cycle the lowest code is
+logged, and when two TLPs of one beat raise errors the older TLP's header is
+taken. Transmit stall, software trigger and link down carry no header. An
+error in the cycle of a W1C of its status bit leaves the bit set, and an error
+in the cycle of a log clear is logged. Every error is counted, including
+errors of one code reported by two units in one cycle. ``ERR_CLASS`` is read
+by software only and changes no behaviour. ``err_irq`` is high while any port
+has a status bit set whose ``ERR_IRQ_EN`` bit is set, and follows a change of
+status or enable one cycle later. Link down is a fall of ``link_up`` after
+reset, recorded on every fall, and a link that is low out of reset raises no
+error.
 
 Containment
 ~~~~~~~~~~~
@@ -587,11 +709,33 @@ and no read of another port ahead of them on the same ID, every one is
 answered within 64 cycles of the trigger. Because the R channel carries one
 beat per cycle, a larger number of owed beats takes correspondingly longer.
 
+The trigger cycle is the cycle in which a unit detects the error (the last
+receive beat of the TLP at fault, or the handshake of an error response on the
+DMA master), the access phase of the ``CONTAIN_CTRL`` write that sets
+TRIGGER, or the first cycle in which ``link_up`` is sampled low.
+``CONTAIN_STATUS.CONTAINED`` is set from the first cycle after the trigger.
+Every W beat first offered on the DMA master from that cycle on has
+``m_axi_wstrb`` zero, and a beat already offered keeps its payload until
+``m_axi_wready``, as AXI requires. An MSI-X write or a DMA AR already offered
+completes its handshake, and a CplD already being formed is finished with zero
+data and ``tx_nullify``. Host writes whose AW handshake is within 2 cycles of
+the trigger can still be answered OKAY, because a bufferable write is answered
+once it is in the buffer. Completions received in containment are dropped
+without a report. A further trigger while contained sets its status bit, is
+counted and is logged if the log is empty, and changes nothing else.
+
 When nothing of the port is outstanding on either AXI interface, the port
 reports drained. Release needs the link up, the port drained, and two
 register writes in order: ``CONTAIN_CTRL.ARM``, then
-``CONTAIN_CTRL.RELEASE``. It returns the port's queues, buffers and tags to
-their reset state and keeps logs, configuration, credit state and tag
+``CONTAIN_CTRL.RELEASE``. ARM is accepted only while the port is contained.
+Every RELEASE write clears ARMED, and a RELEASE without ARMED, with the link
+down or with the port not drained is ignored, so software must write ARM
+again. A write with ARM and RELEASE both set is judged on ARMED before the
+write. Release takes effect in the second cycle after the access phase of the
+RELEASE write, and a trigger in the cycle of the RELEASE write or the cycle
+after it keeps the port contained. Release returns the port's queues,
+buffers and tags to their reset state, restarts tag allocation at index 0,
+and keeps logs, error status, configuration, credit state and tag
 generations.
 
 Register map
@@ -682,7 +826,18 @@ MPS is coded as ``128 << code`` bytes, from 0 (128) to 5 (4096), and
 CPL_BOUNDARY as ``64 << code`` bytes, from 0 (64) to 6 (4096). A completion
 boundary below the RCB (64 bytes, or 128 with RCB128 set) acts as the RCB, and
 one above the Max Payload Size acts as the Max Payload Size. A line is a doorbell line when a write beat that touches a
-doorbell byte has been placed in it. Counters wrap at 2^32.
+doorbell byte has been placed in it. Counters wrap at 2^32. CNT_MWR_TLP and
+CNT_DB_TLP count TLPs that left without ``tx_nullify``.
+
+The effect of every register write is visible to the next APB access. The
+credit registers, TAG_STATUS and the CNT counters lag their units by one
+cycle. A counter written in a cycle with a new event reads 1. ``apb_prdata``,
+``apb_pslverr`` and ``apb_pready`` are driven from flops.
+
+The interrupt-message output serves ports round robin, and a waiting port is
+passed over fewer than ``NUM_PORTS`` times. One port alone sends at most one
+message every three cycles, and three or more ports with messages waiting
+share one message per cycle.
 
 Where requests meet
 -------------------
