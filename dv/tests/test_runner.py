@@ -272,10 +272,10 @@ MMIO_WRITE_LARGE_TESTS = [
 ]
 
 MMIO_WRITE_ISSUES = {
-    "test_long_random": "port 1 byte 0x4001003b9a, hold 2, starts 20 idle cycles after its latest commit or credit "
-                        "return, bound 16",
-    "test_eight_ports": "port 1 byte 0x910032ce, hold 4, starts 18 idle cycles after its latest commit or credit "
-                        "return, bound 16",
+    "test_long_random": "a waiting line starts up to 22 idle cycles after its latest commit or credit return, "
+                        "bound 16 (at seed 20240607: port 1 byte 0x4001003b9a, hold 2, 20 cycles)",
+    "test_eight_ports": "a waiting line starts up to 22 idle cycles after its latest commit or credit return, "
+                        "bound 16 (at seed 20240607: port 1 byte 0x910032ce, hold 4, 18 cycles)",
     "test_one_dw_throughput": "0.93 MWr per cycle on the small build and 0.55 on the large build: a one-cycle gap "
                               "in the transmit unit's data_ready about every 14 lines leaves a standing backlog, and "
                               "on the large build lines that miss the flop queue go through the single-port store, "
