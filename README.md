@@ -97,15 +97,17 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 | `make synth` | OpenROAD flow synthesis on ASAP7 and pre-placement timing at the slow corner (outside CI, needs `FLOW_HOME`) |
 
 The test command is `make lint elab test`, which is what `.ci/run` calls after
-installing the Python packages of `dv/requirements.txt`.
+installing the Python packages of `dv/requirements.txt`. `make test` took 13
+minutes on 8 cores (229 passed and 24 expected failures or known issues that
+now pass).
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Inbound 256-byte posted writes, W beats per cycle on each port, every port at once | 0.90 | 0.941 on every port of both builds | `make test` (`test_inbound_throughput`) |
-| Doorbell coalescing, doorbell writes per doorbell TLP, 32-line buffer, one MMIO read per 1,000 cycles | 4 | 11.4 | `make test` (`test_doorbell_large[test_coalescing_benchmark-seed20240607]`) |
-| Doorbell coalescing, 8-line buffer | 4 | 1.0 (known miss) | `make test` (`test_doorbell[test_coalescing_benchmark-seed20240607]`) |
+| Doorbell coalescing, doorbell writes per doorbell TLP, 32-line buffer, one MMIO read per 1,000 cycles | 4 | 11.2 (16,043 writes, 1,430 TLPs) | `make test` (`test_doorbell_large[test_coalescing_benchmark-seed20240607]`) |
+| Doorbell coalescing, 8-line buffer | 4 | 1.02 (13,525 writes, 13,282 TLPs, known miss) | `make test` (`test_doorbell[test_coalescing_benchmark-seed20240607]`) |
 | Latest TLP start after a containment trigger, every trigger type | 4 cycles | 2 cycles | `make test` (`test_contain`, `test_errors`) |
 | 16 single-beat reads outstanding, one per ID, answered after the trigger | 64 cycles | 31 cycles | `make test` (`test_contain[test_read_answer_latency]`) |
 | 64 tags out on 256-byte segments (512 R beats), last beat after the trigger | reported | 521 cycles | `make test` (`test_contain[test_read_answer_latency_full]`) |
@@ -121,7 +123,7 @@ with the same reason, so that CI passes while they remain visible.
 
 | Item | Reason |
 |---|---|
-| 8-line coalescing is 1.0 against 4 | With 16 queues each ringing about once per 16 writes, 8 lines hold about 14 writes, so the earlier value of a doorbell has nearly always been committed when the next ring arrives. The target is met on the 32-line buffer. |
+| 8-line coalescing is 1.02 against 4 | With 16 queues each ringing about once per 16 writes, 8 lines hold about 14 writes, so the earlier value of a doorbell has nearly always been committed when the next ring arrives. The target is met on the 32-line buffer. |
 | `test_one_dw_throughput` reaches 0.93 (small) and 0.55 (large) MWr per cycle | The transmit unit takes no line data for one cycle about every 14 lines, and the backlog overflows the 4-line queue of closed lines ahead of the large build's single-port line store, so lines go through the RAM again. |
 | `test_long_random`, `test_eight_ports` (large build) | After a posted credit return a waiting line can start up to 22 idle cycles later, above the 16 cycles that the specification allows. A posted TLP waiting for credit reaches `tx_valid` 4 cycles after the update, and several TLPs in a row each wait for one returned header credit. |
 | A line's deadline within about 2 cycles of a multi-beat write's first beat merging into it | The line can still be committed under that write, against the rule that a line being filled is held until the write's last beat, because the deadline flags are computed two cycles ahead. The bytes still arrive in order. |
