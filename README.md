@@ -97,9 +97,9 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 | `make synth` | OpenROAD flow synthesis on ASAP7 and pre-placement timing at the slow corner (outside CI, needs `FLOW_HOME`) |
 
 The test command is `make lint elab test`, which is what `.ci/run` calls after
-installing the Python packages of `dv/requirements.txt`. `make test` took 13
-minutes on 8 cores (229 passed and 24 expected failures or known issues that
-now pass).
+installing the Python packages of `dv/requirements.txt`. A run of `.ci/run` in a
+fresh clone took about 16 minutes on 8 cores, of which `make test` took 12
+(244 passed, 9 listed known issues).
 
 ## Measured results
 
