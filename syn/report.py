@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summarize pre-placement timing and cell counts by unit."""
+"""Summarize pre-placement timing by unit."""
 
 import re
 import sys
@@ -7,7 +7,7 @@ from collections import defaultdict
 from pathlib import Path
 
 UNIT = re.compile(r"u_(mmio|rdret|regs|irq|tick|wcb|tx|cpl|rx|contain)\b")
-ENDPOINT = re.compile(r"^(\S+)\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s*(\(VIOLATED\)|\(MET\))?")
+ENDPOINT = re.compile(r"^(\S+)\s+\([^)]*\)\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s+\((?:VIOLATED|MET)\)")
 CELL = re.compile(r"^\s*(\w+)\s+(\\\S+|\S+)\s*\(")
 
 
@@ -39,21 +39,19 @@ def main(timing_log, netlist):
     if not parsed:
         sys.exit("report: no endpoint parsed")
 
-    # Count cells by unit
-    cells = defaultdict(int)
+    # Count cells, which lose their unit names in mapping, so only the total is given
+    cells = 0
     for line in Path(netlist).read_text().splitlines():
         match = CELL.match(line)
         if match and match.group(1) not in ("module", "input", "output", "wire", "assign"):
-            cells[unit_of(match.group(2))] += 1
+            cells += 1
 
     print(re.search(r"^wns .*$", text, re.M).group(0))
     print(re.search(r"^tns .*$", text, re.M).group(0))
-    print(f"{'unit':10} {'cells':>8} {'worst slack ps':>15} {'failing endpoints':>18}")
-    for unit in sorted(set(cells) | set(worst)):
-        slack = worst[unit]
-        shown = f"{slack:.1f}" if slack != float("inf") else "-"
-        print(f"{unit:10} {cells[unit]:8} {shown:>15} {failing[unit]:18}")
-    print(f"{'total':10} {sum(cells.values()):8}")
+    print(f"cells {cells}")
+    print(f"{'unit':10} {'worst slack ps':>15} {'failing endpoints':>18}")
+    for unit in sorted(worst):
+        print(f"{unit:10} {worst[unit]:15.1f} {failing[unit]:18}")
 
 
 if __name__ == "__main__":

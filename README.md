@@ -112,6 +112,7 @@ fresh clone took about 16 minutes on 8 cores, of which `make test` took 12
 | 16 single-beat reads outstanding, one per ID, answered after the trigger | 64 cycles | 31 cycles | `make test` (`test_contain[test_read_answer_latency]`) |
 | 64 tags out on 256-byte segments (512 R beats), last beat after the trigger | reported | 521 cycles | `make test` (`test_contain[test_read_answer_latency_full]`) |
 | One-DW non-combinable writes, MWr per cycle | 1 | 0.93 small, 0.55 large (known issue) | `make test` (`test_one_dw_throughput`) |
+| Small build at the slow corner before placement, worst setup slack at 1,876 ps (645,919 cells, 110,000 um2) | 0 ps or more | +70.9 ps (from `link_up` into the transmit unit), no failing endpoint | `make synth` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 
@@ -132,5 +133,5 @@ with the same reason, so that CI passes while they remain visible.
 | `test_both_ports_backpressure` (large build) | The testbench's tag counter is shared by the eight ports and wraps at 256 while earlier reads are still queued, so one port's completion checker sees two reads with one tag. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle when one beat ends two non-posted TLPs, which a single-port RAM cannot do. It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
-| Timing at 533 MHz | `make synth` has not yet produced a timing report of the whole design, so no path is known to meet or miss the clock. |
+| Timing at 533 MHz | Only the small build has been synthesized and timed, before placement and with the reset left out. The large build has not been run through `make synth`, and no layout has been made. |
 | Coverage, formal proofs, mutation runs and layout | Not built yet. CI runs `make lint`, `make elab` and `make test`. |
