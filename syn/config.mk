@@ -14,15 +14,27 @@ export VERILOG_FILES = $(abspath $(call odr_files,$(ODR_ROOT)/rtl/odr.f))
 export VERILOG_DEFINES = -D ODR_ASAP7
 export SDC_FILE = $(ODR_ROOT)/syn/constraint.sdc
 
+# The large_port build is one port of the large build (32-line buffer) in a
+# two-port top, for when the whole large build does not fit the machine
 ifeq ($(ODR_BUILD),large)
 export VERILOG_TOP_PARAMS = NUM_PORTS 8 WCB_LINES 32
+odr_ports := 0 1 2 3 4 5 6 7
+else ifeq ($(ODR_BUILD),large_port)
+export VERILOG_TOP_PARAMS = NUM_PORTS 2 WCB_LINES 32
+odr_ports := 0 1
 else
 export VERILOG_TOP_PARAMS = NUM_PORTS 2 WCB_LINES 8
+odr_ports := 0 1
 endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
+
+# Keep each unit a module of its own, so that cells can be counted per unit
+odr_port_units := wcb tx cpl rx contain
+export SYNTH_KEEP_MODULES = $(foreach unit,mmio rdret regs irq tick,odr_$(unit)$$odr_top.u_$(unit)) \
+  $(foreach port,$(odr_ports),$(foreach unit,$(odr_port_units),odr_$(unit)$$odr_top.g_port[$(port)].u_port.u_$(unit)))
 export ADDER_MAP_FILE :=
 
 # Line store, reassembly and completion buffers

@@ -16,7 +16,7 @@ from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
 # Compile each configuration with every core, since the tests wait for the builds
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 1
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("ODR_BUILD_JOBS", os.cpu_count() or 1))
 
 REPO = Path(__file__).resolve().parents[2]
 TESTS = Path(__file__).resolve().parent
