@@ -93,6 +93,83 @@ Checker                    Assertions  Main clauses
 
 A failing assertion stops the simulation, so the test that ran it fails.
 
+Corner cases and meeting points
+-------------------------------
+
+Most tests in ``dv/tests/test_corner.py`` place two events a set number of
+cycles apart and sweep that distance, so that the cycle in which they meet
+is among the cases. These tests log the distances that they reached and fail
+if the meeting cycle was missed. The others drive one corner case directly.
+You run them on the small build with ``-k test_corner``. Expected values come
+from the reference models, the device model and the ``Tlp`` encoder of
+cocotbext-pcie.
+
+====================================  ======================================================
+Test                                  Stimulus and checks
+====================================  ======================================================
+``test_partial_strobe_doorbell``      doorbell writes whose strobes leave out doorbell
+                                      bytes or add a pad byte, between two full-cover
+                                      rings, are never superseded and supersede nothing,
+                                      and a later line can supersede again
+``test_link_down_combined_line``      ``link_up`` falls in mid-MWr while the MWr carries a
+                                      line merged from eight writes, or four such lines
+                                      and a barrier, the waiting beat ends with
+                                      ``tx_eop`` and ``tx_nullify``, the barrier gets the
+                                      error response, CREDIT_P_USED is zero after the
+                                      retrain, and later writes stay within the
+                                      partner's finite credits
+``test_completion_at_timeout``        the final completion, or the first of three, swept
+                                      one cycle at a time across the completion timeout,
+                                      with one answer per read and the R response, the
+                                      timeout count and the unexpected-completion count
+                                      agreeing
+``test_poison_second_checked``        the second of three completions poisoned, the
+                                      request still holds its tag, ERR_LOG holds the
+                                      poisoned header, and a third completion with a wrong
+                                      byte count is reported as unexpected
+``test_tag_exhaustion_posted_pass``   all 64 tags held with reads queued behind them
+                                      while writes, barriers and doorbell rings on both
+                                      ports are answered and sent, and reads issued after
+                                      their B observe them
+``test_doorbell_read_same_cycle``     a ring and a read of its line from two cycles ahead
+                                      to twelve cycles behind, the read returning the old
+                                      value or the ring and a ring that the read saw never
+                                      being superseded
+``test_supersede_at_deadline``        a second ring swept across the first ring's deadline,
+                                      then a doorbell rung every one to four cycles, with
+                                      every value or a later one started within
+                                      ``WCB_HOLD`` + 32 cycles of its W beat
+``test_completion_shares_beat``       an inbound MWr or MSI-X write that ends in the beat
+                                      where a host read's completion starts, the R data
+                                      waiting for the BRESP or for ``msi_ready``
+``test_completion_at_trigger``        ``link_up`` falls from 3 cycles before to 14 cycles
+                                      after the completion's last beat, with one answer,
+                                      OKAY only on beats before the trigger and no
+                                      unexpected completion
+``test_credit_update_at_nullify``     a posted credit update from 2 cycles before to 2
+                                      cycles after a nullified end, CREDIT_P_USED and
+                                      CREDIT_P_LIMIT matching the device model
+``test_error_at_register_clear``      a link-down error from 4 cycles before to 4 cycles
+                                      after the access phase of an ERR_STATUS W1C, an
+                                      ERR_LOG clear or an ERR_COUNT14 write, which keeps
+                                      an error of its own cycle or later and removes an
+                                      earlier one
+``test_errors_in_one_cycle``          an ERR_COR message whose last beat falls from 3
+                                      cycles before to 3 cycles after a link-down
+                                      trigger, the log holding the lower code in the
+                                      shared cycle and the first error otherwise
+``test_write_at_trigger``             a host write whose AW handshake falls from 14
+                                      cycles before to 7 cycles after a link-down
+                                      trigger, answered with the error response from the
+                                      third cycle on and never reaching the device
+====================================  ======================================================
+
+Some bounds allow for latencies that the specification leaves open. A write
+beat can take 8 cycles to reach the buffer, so a second ring within 8 cycles
+of the first ring's deadline may or may not supersede it. A completion must
+arrive 16 cycles before the nominal timeout to be sure to complete, and one
+that arrives more than 66 cycles after ``CPL_TIMEOUT`` + 1 µs must time out.
+
 Review cases
 ------------
 

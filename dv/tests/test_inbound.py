@@ -1203,7 +1203,8 @@ async def test_both_ports_backpressure(dut):
     for port in bench.ports:
         bench.preload(port, read_base(port), 0x2000)
 
-    tag = 0
+    # Count tags per port, because a counter shared by eight ports wraps while older reads are still queued
+    tags = [0] * bench.num_ports
     for index in range(300):
         for port in bench.ports:
             choice = rng.random()
@@ -1220,8 +1221,8 @@ async def test_both_ports_backpressure(dut):
                 address = read_base(port) + (rng.randrange(0, 0x2000 - 4 * length) & ~0x3)
                 while (address & 0xFFF) + 4 * length > 0x1000:
                     address -= 0x40
-                tlp = make_mrd(address, length, tag)
-                tag = (tag + 1) % 256
+                tlp = make_mrd(address, length, tags[port])
+                tags[port] = (tags[port] + 1) % 256
             bench.send(port, tlp)
         if index % 100 == 99:
             log.info("queued %d TLPs per port", index + 1)

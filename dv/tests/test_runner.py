@@ -462,3 +462,39 @@ ERROR_ISSUES = {}
 @pytest.mark.parametrize("testcase", with_issues(ERROR_TESTS, ERROR_ISSUES))
 def test_errors(testcase):
     run("small", "test_errors", testcase)
+
+
+# Corner cases and meeting points on the small build
+CORNER_TESTS = [
+    "test_partial_strobe_doorbell",
+    "test_link_down_combined_line",
+    "test_completion_at_timeout",
+    "test_poison_second_checked",
+    "test_tag_exhaustion_posted_pass",
+    "test_doorbell_read_same_cycle",
+    "test_supersede_at_deadline",
+    "test_completion_shares_beat",
+    "test_completion_at_trigger",
+    "test_credit_update_at_nullify",
+    "test_error_at_register_clear",
+    "test_errors_in_one_cycle",
+    "test_write_at_trigger",
+]
+
+CORNER_ISSUES = {
+    "test_completion_at_trigger": "read data of a completion received 7 or more cycles before a link-down trigger "
+                                  "leaves on R with OKAY up to 9 cycles after the trigger, where every unanswered "
+                                  "AXI transaction of a contained port must get the error response",
+    "test_error_at_register_clear": "ERR_COUNT lags the error by one cycle: a link-down error one cycle before the "
+                                    "access phase of an ERR_COUNT14 write still reads 1 after the write, while "
+                                    "ERR_STATUS and ERR_LOG clear an error of that cycle",
+    "test_errors_in_one_cycle": "an ERR_COR message whose last beat is in the cycle of a link-down trigger is "
+                                "dropped uncounted and the link-down error is logged, and one whose last beat is a "
+                                "cycle before the trigger is counted but logged after the link-down error, where the "
+                                "lowest code of one cycle and the first error must be logged",
+}
+
+
+@pytest.mark.parametrize("testcase", with_issues(CORNER_TESTS, CORNER_ISSUES))
+def test_corner(testcase):
+    run("small", "test_corner", testcase)

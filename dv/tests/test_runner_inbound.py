@@ -43,11 +43,7 @@ INBOUND_LARGE_TESTS = [
 # Failing cases, kept in the run and marked
 INBOUND_ISSUES = {}
 
-INBOUND_LARGE_ISSUES = {
-    "test_both_ports_backpressure": "the test's tag counter is shared by the eight ports and wraps at 256 while "
-                                    "earlier reads are still queued, so one port's completion checker sees two "
-                                    "reads with one tag",
-}
+INBOUND_LARGE_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(INBOUND_TESTS, INBOUND_ISSUES))
