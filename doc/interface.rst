@@ -330,11 +330,12 @@ Every read and configuration access first commits every line of the port's
 buffer, and it is sent only after every line older than that point has been
 sent. R data of one read is returned in address order, and the R beats of
 one segment are consecutive. Reads of different IDs can interleave at
-segment boundaries, chosen round robin among IDs whose next segment is
-ready, and reads of one ID return in AR order across all ports. A failed
-segment returns the error response on each of its beats, with zero data for
-SLVERR. The DW of a configuration read is returned on every DW lane of its
-R beat.
+segment boundaries, shared evenly among IDs whose next segment is
+ready, and reads of one ID return in AR order across all ports. With
+``s_axi_rready`` high, segments whose data has been released return one R
+beat per cycle, whether they belong to one ID or to several. A failed segment
+returns the error response on each of its beats, with zero data for SLVERR.
+The DW of a configuration read is returned on every DW lane of its R beat.
 
 =====================================  ======================================
 Resource                               Limit

@@ -20,9 +20,14 @@ module odr_rdret_checker
     input logic [   DATA_W-1:0] rdata,
     input logic [          1:0] rresp,
     input logic                 rlast,
-    input logic [NUM_PORTS-1:0] beat_ready
+    input logic [NUM_PORTS-1:0] beat_ready,
+    input logic                 sel_fire,
+    input logic                 sel_local,
+    input logic                 sel_chained,
+    input logic                 sel_head_ready
 );
 
+  localparam int READS_PER_ID = 8;
   localparam int TRACK = 32;
   localparam int TRACK_W = $clog2(TRACK);
 
@@ -41,6 +46,8 @@ module odr_rdret_checker
   logic [                1:0] head_resp;
   logic                       stalled_q;
   logic [AXI_ID_W+DATA_W+2:0] r_q;
+  logic                       done_q;
+  logic [       AXI_ID_W-1:0] done_id_q;
 
   assign order_push = ord_valid && ord_ready;
   assign r_fire     = rvalid && rready;
@@ -85,11 +92,29 @@ module odr_rdret_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stalled_q <= 1'b0;
+      done_q    <= 1'b0;
     end else begin
       stalled_q <= rvalid && !rready;
+      done_q    <= r_fire && rlast;
     end
-    r_q <= {rid, rdata, rresp, rlast};
+    r_q       <= {rid, rdata, rresp, rlast};
+    done_id_q <= rid;
   end
+
+  // Hold at most 8 reads of an ID from AR to their last R beat
+  a_rdret_order_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_push |-> (count_q[ord_id] < (TRACK_W + 1)'(READS_PER_ID)))
+  else $error("odr_rdret: read of ID %0d taken with %0d outstanding", ord_id, count_q[ord_id]);
+  c_rdret_order_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) ord_valid && !ord_ready);
+
+  // Hand a port only the ready head of the ID's list, chained or not
+  a_rdret_sel_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (sel_fire && !sel_local) |-> sel_head_ready)
+  else $error("odr_rdret: segment selected before its head was ready");
+  c_rdret_sel_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) sel_fire && !sel_local && sel_chained);
 
   // Return beats only for an outstanding read of the ID
   a_rdret_order_owned :
@@ -97,6 +122,8 @@ module odr_rdret_checker
   else $error("odr_rdret: R beat for ID %0d with no read outstanding", rid);
   c_rdret_order_owned :
   cover property (@(posedge clk) disable iff (!rst_n) r_fire && (count_q[rid] > 1));
+  c_rdret_order_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) r_fire && done_q && (rid == done_id_q));
 
   // Answer a local read with its own length and response, in AR order
   a_rdret_local_last :
@@ -134,19 +161,23 @@ bind odr_rdret odr_rdret_checker #(
     .NUM_PORTS(NUM_PORTS),
     .PORT_W   (PORT_W)
 ) u_rdret_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .ord_valid (rdord.valid),
-    .ord_ready (rdord.ready),
-    .ord_id    (rdord.id),
-    .ord_local (rdord.local_resp),
-    .ord_len   (rdord.len),
-    .ord_resp  (rdord.resp),
-    .rvalid    (host.rvalid),
-    .rready    (host.rready),
-    .rid       (host.rid),
-    .rdata     (host.rdata),
-    .rresp     (host.rresp),
-    .rlast     (host.rlast),
-    .beat_ready(port_beat_ready)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ord_valid     (rdord.valid),
+    .ord_ready     (rdord.ready),
+    .ord_id        (rdord.id),
+    .ord_local     (rdord.local_resp),
+    .ord_len       (rdord.len),
+    .ord_resp      (rdord.resp),
+    .rvalid        (host.rvalid),
+    .rready        (host.rready),
+    .rid           (host.rid),
+    .rdata         (host.rdata),
+    .rresp         (host.rresp),
+    .rlast         (host.rlast),
+    .beat_ready    (port_beat_ready),
+    .sel_fire      (sel_fire),
+    .sel_local     (sel_q.local_resp),
+    .sel_chained   (sel_chained_q),
+    .sel_head_ready(port_head_valid[sel_q.id][sel_q.port] && port_head_ready[sel_q.id][sel_q.port])
 );

@@ -21,7 +21,11 @@ module odr_rdret
   // verilator lint_off PINCONNECTEMPTY
 
   localparam int READS_PER_ID = 8;
-  localparam int STREAM_DEPTH = 4;
+  localparam int PTR_W = $clog2(READS_PER_ID);
+  localparam int HELD_W = $clog2(READS_PER_ID + 1);
+  // Cover the five cycles from selection to the port's beat queue, so that one ID can
+  // return a beat every cycle
+  localparam int STREAM_DEPTH = 8;
   localparam int R_W = AXI_ID_W + DATA_W + 2 + 1;
 
   typedef struct packed {
@@ -42,10 +46,18 @@ module odr_rdret
   } stream_t;
 
   // Per-ID read order
-  logic    [  AXI_IDS-1:0] order_in_ready;
+  order_t                  order_mem       [  AXI_IDS] [READS_PER_ID];
+  logic    [    PTR_W-1:0] order_rd_q      [  AXI_IDS];
+  logic    [    PTR_W-1:0] order_wr_q      [  AXI_IDS];
+  logic    [   HELD_W-1:0] order_count_q   [  AXI_IDS];
+  logic    [   HELD_W-1:0] held_q          [  AXI_IDS];
+  logic                    order_push;
+  logic                    r_done;
   logic    [  AXI_IDS-1:0] order_valid;
+  logic    [  AXI_IDS-1:0] order_more;
   logic    [  AXI_IDS-1:0] order_pop;
   order_t                  order_head      [  AXI_IDS];
+  order_t                  order_next      [  AXI_IDS];
 
   // Port heads gathered per ID
   logic    [  AXI_IDS-1:0] port_ready;
@@ -57,13 +69,23 @@ module odr_rdret
 
   // Selection register
   logic                    sel_valid_q;
+  logic                    sel_chained_q;
   stream_t                 sel_q;
+  stream_t                 grant_entry;
   logic                    sel_load;
+  logic                    sel_head_ready;
   logic                    sel_fire;
+  logic                    sel_drop;
   logic                    sel_port_ready;
   logic                    sel_rlast;
+  logic                    sel_end;
   logic                    fired_q;
   logic    [ AXI_ID_W-1:0] fired_id_q;
+
+  // Next segment of the selected ID
+  logic                    chain_valid;
+  logic                    chain_forward;
+  stream_t                 chain_entry;
 
   // Segment stream
   logic                    stream_in_ready;
@@ -89,25 +111,58 @@ module odr_rdret
   logic    [NUM_PORTS-1:0] port_sel_ready;
   logic    [NUM_PORTS-1:0] port_beat_ready;
 
-  // Keep the reads of each ID in AR order
-  assign rdord.ready = order_in_ready[rdord.id];
+  // Hold the reads of each ID from AR to their last R beat
+  assign order_push  = rdord.valid && rdord.ready;
+  assign r_done      = host.rvalid && host.rready && host.rlast;
+  assign rdord.ready = held_q[rdord.id] != HELD_W'(READS_PER_ID);
 
-  for (genvar i = 0; i < AXI_IDS; i++) begin : g_id
-    odr_fifo #(
-        .WIDTH($bits(order_t)),
-        .DEPTH(READS_PER_ID)
-    ) u_order (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (1'b0),
-        .in_valid (rdord.valid && (rdord.id == AXI_ID_W'(i))),
-        .in_ready (order_in_ready[i]),
-        .in_data  ({rdord.local_resp, rdord.port, rdord.len, rdord.resp, rdord.ones}),
-        .out_valid(order_valid[i]),
-        .out_ready(order_pop[i]),
-        .out_data (order_head[i]),
-        .count    ()
-    );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < AXI_IDS; i++) begin
+        order_rd_q[i]    <= '0;
+        order_wr_q[i]    <= '0;
+        order_count_q[i] <= '0;
+        held_q[i]        <= '0;
+      end
+    end else begin
+      for (int i = 0; i < AXI_IDS; i++) begin
+        logic push;
+        logic done;
+
+        push = order_push && (rdord.id == AXI_ID_W'(i));
+        done = r_done && (host.rid == AXI_ID_W'(i));
+        if (push) begin
+          order_wr_q[i] <= order_wr_q[i] + 1'b1;
+        end
+        if (order_pop[i]) begin
+          order_rd_q[i] <= order_rd_q[i] + 1'b1;
+        end
+        order_count_q[i] <= order_count_q[i] + HELD_W'(push) - HELD_W'(order_pop[i]);
+        held_q[i] <= held_q[i] + HELD_W'(push) - HELD_W'(done);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_push) begin
+      order_mem[rdord.id][order_wr_q[rdord.id]] <= '{
+          local_resp: rdord.local_resp,
+          port: rdord.port,
+          len: rdord.len,
+          resp: rdord.resp,
+          ones: rdord.ones
+      };
+    end
+  end
+
+  // Show the two oldest reads of each ID
+  always_comb begin
+    for (int i = 0; i < AXI_IDS; i++) begin
+      order_valid[i] = order_count_q[i] != '0;
+      order_more[i]  = order_count_q[i] > HELD_W'(1);
+      order_head[i]  = order_mem[i][order_rd_q[i]];
+      order_next[i]  = order_mem[i][order_rd_q[i]+1'b1];
+    end
   end
 
   // Gather the port signals
@@ -124,7 +179,7 @@ module odr_rdret
       assign port_head_rlast[i][p] = rd[p].head_rlast[i];
     end
     assign rd[p].sel_valid = sel_valid_q && !sel_q.local_resp && (sel_q.port == PORT_W'(p)) &&
-        stream_in_ready;
+        stream_in_ready && (!sel_chained_q || sel_head_ready);
     assign rd[p].sel_id = sel_q.id;
     assign port_beat_ready[p] = stream_valid && !stream_head.local_resp &&
         (stream_head.port == PORT_W'(p)) && r_in_ready;
@@ -160,8 +215,7 @@ module odr_rdret
     end
   end
 
-  assign request  = eligible_q & ~blocked;
-  assign sel_load = !sel_valid_q || sel_fire;
+  assign request = eligible_q & ~blocked;
 
   odr_rr_arb #(
       .N(AXI_IDS)
@@ -174,26 +228,7 @@ module odr_rdret
       .grant_idx(grant_id)
   );
 
-  // Hold the chosen segment until its port takes it
-  assign sel_port_ready = port_sel_ready[sel_q.port];
-  assign sel_fire = sel_valid_q && stream_in_ready && (sel_q.local_resp || sel_port_ready);
-  assign sel_rlast = port_head_rlast[sel_q.id][sel_q.port];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sel_valid_q <= 1'b0;
-      fired_q     <= 1'b0;
-    end else begin
-      if (sel_load) begin
-        sel_valid_q <= |grant;
-      end
-      fired_q <= sel_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sel_load) begin
-      sel_q <= '{
+  assign grant_entry = '{
           local_resp: order_head[grant_id].local_resp,
           port: order_head[grant_id].port,
           id: grant_id,
@@ -201,6 +236,58 @@ module odr_rdret
           resp: order_head[grant_id].resp,
           ones: order_head[grant_id].ones
       };
+
+  // Hold the chosen segment until its port takes it
+  // A chained segment is loaded before its port shows it as the list head, so it goes only
+  // once the head flags show it ready. This puts the flags on the path to sel_valid, in
+  // parallel with head_rlast, which was there already. While it waits, any other ID with a
+  // ready segment takes its place.
+  assign sel_port_ready = port_sel_ready[sel_q.port];
+  assign sel_head_ready = port_head_valid[sel_q.id][sel_q.port] &&
+      port_head_ready[sel_q.id][sel_q.port];
+  assign sel_rlast = port_head_rlast[sel_q.id][sel_q.port];
+  assign sel_fire = sel_valid_q && stream_in_ready &&
+      (sel_q.local_resp || (sel_port_ready && (!sel_chained_q || sel_head_ready)));
+  assign sel_drop = sel_valid_q && sel_chained_q && !sel_head_ready && (request != '0);
+  assign sel_load = !sel_valid_q || sel_fire || sel_drop;
+  assign sel_end = sel_q.local_resp || sel_rlast;
+
+  // Chain the ID's next segment, of the same read or of the next one
+  always_comb begin
+    chain_valid   = sel_fire && (!sel_end || order_more[sel_q.id]);
+    chain_forward = 1'b1;
+    chain_entry   = sel_q;
+    if (sel_end) begin
+      chain_forward = !order_next[sel_q.id].local_resp;
+      chain_entry = '{
+          local_resp: order_next[sel_q.id].local_resp,
+          port: order_next[sel_q.id].port,
+          id: sel_q.id,
+          len: order_next[sel_q.id].len,
+          resp: order_next[sel_q.id].resp,
+          ones: order_next[sel_q.id].ones
+      };
+    end
+  end
+
+  // Load another ID's ready segment ahead of the chain
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sel_valid_q   <= 1'b0;
+      sel_chained_q <= 1'b0;
+      fired_q       <= 1'b0;
+    end else begin
+      if (sel_load) begin
+        sel_valid_q   <= (grant != '0) || chain_valid;
+        sel_chained_q <= (grant == '0) && chain_valid && chain_forward;
+      end
+      fired_q <= sel_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sel_load) begin
+      sel_q <= ((grant != '0) || !chain_valid) ? grant_entry : chain_entry;
     end
     if (sel_fire) begin
       fired_id_q <= sel_q.id;
@@ -210,7 +297,7 @@ module odr_rdret
   // End a read's order entry once its last segment is selected
   always_comb begin
     order_pop = '0;
-    if (sel_fire && (sel_q.local_resp || sel_rlast)) begin
+    if (sel_fire && sel_end) begin
       order_pop[sel_q.id] = 1'b1;
     end
   end

@@ -53,71 +53,41 @@ module odr_mmio_rdec
   localparam int AR_W = AXI_ID_W + ADDR_W + AXI_LEN_W + 3 + 2;
   localparam int END_W = PAGE_OFF_W + 2;
 
-  // Settings derived from the window registers
-  logic [ NUM_PORTS-1:0][PAGE_W-1:0] mem_mask;
-  logic [ NUM_PORTS-1:0][PAGE_W-1:0] mem_pcie_masked;
-
   // Slice output
-  logic                              a0_valid;
-  logic                              a0_go;
-  logic [  AXI_ID_W-1:0]             a0_id;
-  logic [    ADDR_W-1:0]             a0_addr;
-  logic [ AXI_LEN_W-1:0]             a0_len;
-  logic [           2:0]             a0_size;
-  logic [           1:0]             a0_burst;
+  logic                  a0_valid;
+  logic                  a0_go;
+  logic [  AXI_ID_W-1:0] a0_id;
+  logic [    ADDR_W-1:0] a0_addr;
+  logic [ AXI_LEN_W-1:0] a0_len;
+  logic [           2:0] a0_size;
+  logic [           1:0] a0_burst;
 
-  // Stage 1 compares
-  logic [ NUM_PORTS-1:0]             hit_mem;
-  logic [ NUM_PORTS-1:0]             hit_cfg;
-  logic [PAGE_OFF_W-1:0]             size_mask;
-  logic [     END_W-1:0]             end_sum;
-  logic [PAGE_OFF_W-1:0]             end_offset;
-  logic [PAGE_OFF_W-1:0]             last_byte;
-  logic [           3:0]             dw_be;
+  // Stage 1 shape
+  logic [PAGE_OFF_W-1:0] size_mask;
+  logic [     END_W-1:0] end_sum;
+  logic [PAGE_OFF_W-1:0] end_offset;
+  logic [PAGE_OFF_W-1:0] last_byte;
+  logic [           3:0] dw_be;
 
   // Stage 1 registers
-  logic                              a1_valid;
-  logic                              a1_go;
-  logic [  AXI_ID_W-1:0]             a1_id;
-  logic [    ADDR_W-1:0]             a1_addr;
-  logic [ AXI_LEN_W-1:0]             a1_len;
-  logic [           2:0]             a1_size;
-  logic [PAGE_OFF_W-1:0]             a1_end;
-  logic                              a1_burst_ok;
-  logic                              a1_cfg_shape;
-  logic [           3:0]             a1_dw_be;
-  logic [ NUM_PORTS-1:0]             a1_hit_mem;
-  logic [ NUM_PORTS-1:0]             a1_hit_cfg;
+  logic                  a1_valid;
+  logic                  a1_go;
+  logic [  AXI_ID_W-1:0] a1_id;
+  logic [    ADDR_W-1:0] a1_addr;
+  logic [ AXI_LEN_W-1:0] a1_len;
+  logic [           2:0] a1_size;
+  logic [PAGE_OFF_W-1:0] a1_end;
+  logic                  a1_burst_ok;
+  logic                  a1_cfg_shape;
+  logic [           3:0] a1_dw_be;
 
   // Stage 2 select
-  logic [ NUM_PORTS-1:0]             port_hit;
-  logic [ NUM_PORTS-1:0]             port_sel;
-  logic                              sel_mem;
-  logic                              sel_contained;
-  logic [    PORT_W-1:0]             sel_port;
-  logic [    PAGE_W-1:0]             sel_mask;
-  logic [    PAGE_W-1:0]             sel_pcie;
-  logic [           7:0]             sel_bus;
-  logic                              forward;
-  logic [           1:0]             err_resp;
-
-  // Derive window masks
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mem_mask        <= '0;
-      mem_pcie_masked <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        logic [PAGE_W-1:0] mask;
-
-        for (int i = 0; i < PAGE_W; i++) begin
-          mask[i] = (i + PAGE_OFF_W >= int'(port_cfg[p].mem_size_log2));
-        end
-        mem_mask[p]        <= mask;
-        mem_pcie_masked[p] <= port_cfg[p].mem_pcie_base & mask;
-      end
-    end
-  end
+  logic                  sel_hit;
+  logic                  sel_mem;
+  logic                  sel_contained;
+  logic [    PORT_W-1:0] sel_port;
+  logic                  forward;
+  logic [           1:0] err_resp;
 
   // Register the address channel
   odr_skid #(
@@ -136,13 +106,32 @@ module odr_mmio_rdec
   assign a0_go = a0_valid && (!a1_valid || a1_go);
 
   // Compare against every window
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      hit_mem[p] = port_cfg[p].mem_en &&
-          (((a0_addr[ADDR_W-1:PAGE_OFF_W] ^ port_cfg[p].mem_axi_base) & mem_mask[p]) == '0);
-      hit_cfg[p] = port_cfg[p].cfg_en && (a0_addr[ADDR_W-1:20] == port_cfg[p].cfg_axi_base);
-    end
-  end
+  // Doorbells matter only to writes, so the doorbell and combining outputs are left open.
+  // verilator lint_off PINCONNECTEMPTY
+  odr_mmio_window #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_window (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .port_cfg     (port_cfg),
+      .contained    (contained),
+      .load         (a0_go),
+      .addr_page    (a0_addr[ADDR_W-1:PAGE_OFF_W]),
+      .held_page    (a1_addr[ADDR_W-1:PAGE_OFF_W]),
+      .hit          (sel_hit),
+      .hit_mem      (sel_mem),
+      .hit_contained(sel_contained),
+      .port         (sel_port),
+      .page         (rd_page),
+      .bdf          (rd_bdf),
+      .combine      (),
+      .db_hit       (),
+      .db_page      (),
+      .db_limit     (),
+      .db_align     (),
+      .db_shift     ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // Find the last byte of the burst and of the first beat
   // A burst that would run past its 4 KB page is illegal AXI, so the end is clamped to keep the
@@ -179,35 +168,12 @@ module odr_mmio_rdec
       a1_burst_ok  <= (a0_burst == AXI_BURST_INCR) && (a0_size <= 3'(BEAT_OFF_W));
       a1_cfg_shape <= (a0_len == '0) && (last_byte[PAGE_OFF_W-1:2] == a0_addr[PAGE_OFF_W-1:2]);
       a1_dw_be     <= dw_be;
-      a1_hit_mem   <= hit_mem;
-      a1_hit_cfg   <= hit_cfg;
-    end
-  end
-
-  // Pick the lowest port, memory before configuration
-  assign port_hit = a1_hit_mem | a1_hit_cfg;
-  assign port_sel = port_hit & ~(port_hit - 1'b1);
-  assign sel_mem = |(port_sel & a1_hit_mem);
-  assign sel_contained = |(port_sel & contained);
-
-  always_comb begin
-    sel_port = '0;
-    sel_mask = '0;
-    sel_pcie = '0;
-    sel_bus  = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_sel[p]) begin
-        sel_port = PORT_W'(p);
-        sel_mask = mem_mask[p];
-        sel_pcie = mem_pcie_masked[p];
-        sel_bus  = port_cfg[p].sec_bus;
-      end
     end
   end
 
   // Forward a legal read to a port that is not contained
   // Configuration reads go only to device 0, the one device below a root port.
-  assign forward = (port_hit != '0) && a1_burst_ok && !sel_contained &&
+  assign forward = sel_hit && a1_burst_ok && !sel_contained &&
       (sel_mem || (a1_cfg_shape && (a1_addr[19:15] == '0)));
   assign err_resp = glb_cfg.err_all_ones ? AXI_OKAY : AXI_SLVERR;
 
@@ -230,7 +196,7 @@ module odr_mmio_rdec
       ord_local <= !forward;
       ord_port  <= sel_port;
       ord_len   <= a1_len;
-      if (port_hit == '0) begin
+      if (!sel_hit) begin
         ord_resp <= AXI_DECERR;
         ord_ones <= 1'b0;
       end else if (forward) begin
@@ -247,12 +213,10 @@ module odr_mmio_rdec
   assign rd_valid    = a1_valid && forward && (!ord_valid || ord_ready);
   assign rd_kind     = sel_mem ? NP_MRD : NP_CFGRD;
   assign rd_port     = sel_port;
-  assign rd_page     = sel_pcie | (a1_addr[ADDR_W-1:PAGE_OFF_W] & ~sel_mask);
   assign rd_start    = a1_addr[PAGE_OFF_W-1:0];
   assign rd_end      = a1_end;
   assign rd_size     = a1_size;
   assign rd_id       = a1_id;
-  assign rd_bdf      = {sel_bus, a1_addr[19:12]};
   assign rd_first_be = a1_dw_be;
 
 endmodule

@@ -706,3 +706,86 @@ async def test_timeout_sweep(dut):
             check_reads(env, [read])
     dut._log.info("cpl: timeout sweep saw outcomes %s", sorted(outcomes))
     assert outcomes == {False, True}, f"the sweep saw only {outcomes}"
+
+
+async def fenced_burst(env, plan, fence):
+    """Hold a burst of reads behind a write fence, release it and return its R beats."""
+    start = len(env.forwarded)
+    first = len(env.r_beats)
+    for read, forwarded in plan:
+        if forwarded:
+            env.read(read)
+        else:
+            env.local_read(read.rid, read.length, OKAY, 0)
+
+    # Complete every segment behind the fence
+    segments = sum(len(read.segments) for read, forwarded in plan if forwarded)
+    await env.wait_for(lambda: len(env.forwarded) == start + segments, 400, "the requests")
+    for r in env.forwarded[start:]:
+        for cpl in mrd_completions(env.rng, r["tag"], r["addr"], r["len"], r["first_be"],
+                                   r["last_be"], 64, 0):
+            cpl.wr_fence = fence
+            env.send_completion(cpl)
+    await env.wait_for(lambda: not env.cpl_queue and env.cpl_stream is None, 400,
+                       "the completions")
+    await env.cycles(20)
+    early = len(env.r_beats) - first
+    assert early == 0, f"{early} R beats left before their write fence"
+
+    # Release the fence and collect the burst
+    env.bresp_count = fence
+    total = first + sum(read.length + 1 for read, _ in plan)
+    await env.wait_for(lambda: len(env.r_beats) >= total, 400, "the R beats")
+    return env.r_beats[first:total]
+
+
+def check_burst(beats, plan):
+    """Match the burst's R beats per ID, forwarded reads by data and local ones as zero OKAY."""
+    for rid in sorted({read.rid for read, _ in plan}):
+        got = [beat for beat in beats if beat["id"] == rid]
+        pos = 0
+        for read, forwarded in [(read, forwarded) for read, forwarded in plan
+                                if read.rid == rid]:
+            for i in range(read.length + 1):
+                assert pos < len(got), f"ID {rid}: R beats missing"
+                beat = got[pos]
+                pos += 1
+                assert beat["resp"] == OKAY and beat["last"] == int(i == read.length), \
+                    f"ID {rid} read at {read.addr:#x} beat {i}: {beat}"
+                if not forwarded:
+                    assert beat["data"] == 0, f"ID {rid}: local answer with data"
+                    continue
+                for lane, value in read.expect(i).items():
+                    assert (beat["data"] >> (8 * lane)) & 0xFF == value, \
+                        f"ID {rid} read at {read.addr:#x} beat {i} lane {lane}"
+        assert pos == len(got), f"ID {rid}: {len(got) - pos} R beats too many"
+
+
+@cocotb.test()
+async def test_read_rate(dut):
+    """Released single-beat segments return one R beat per cycle, on one ID or on two."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    base = 0xC0000
+
+    # Every local read sits behind a forwarded read of its ID, so the fence holds it too
+    cases = [
+        ("single-beat reads of one ID",
+         [(Read(3, base + 0x100 * n, 5, 0), True) for n in range(8)]),
+        ("two-segment reads of one ID",
+         [(Read(4, base + 0x10E0 + 0x200 * n, 5, 1), True) for n in range(4)]),
+        ("forwarded and local reads of one ID",
+         [(Read(5, base + 0x2000 + 0x100 * n, 5, 0), n % 2 == 0) for n in range(8)]),
+        ("single-beat reads of two IDs",
+         [(Read(6 + 3 * (n % 2), base + 0x3000 + 0x100 * n, 5, 0), True) for n in range(16)]),
+    ]
+    for step, (name, plan) in enumerate(cases):
+        dut._log.info("cpl: %s, %d reads behind a write fence", name, len(plan))
+        beats = await fenced_burst(env, plan, step + 1)
+        check_burst(beats, plan)
+        span = beats[-1]["cycle"] - beats[0]["cycle"] + 1
+        dut._log.info("cpl: %s, %d R beats in %d cycles, %.2f beats per cycle", name,
+                      len(beats), span, len(beats) / span)
+        assert span == len(beats), f"{name}: {len(beats)} R beats took {span} cycles"
+    await env.wait_for(lambda: int(dut.tags_used.value) == 0, 200, "tags to return")
+    assert env.errors == [], f"unexpected errors {env.errors}"

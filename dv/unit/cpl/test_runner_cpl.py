@@ -28,6 +28,7 @@ TESTS = [
     "test_tag_exhaustion",
     "test_contain_latency",
     "test_contain_release",
+    "test_read_rate",
 ]
 RANDOM_TESTS = ["test_random_reads"]
 
