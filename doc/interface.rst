@@ -717,7 +717,10 @@ TRIGGER, or the first cycle in which ``link_up`` is sampled low.
 ``CONTAIN_STATUS.CONTAINED`` is set from the first cycle after the trigger.
 Every W beat first offered on the DMA master from that cycle on has
 ``m_axi_wstrb`` zero, and a beat already offered keeps its payload until
-``m_axi_wready``, as AXI requires. An MSI-X write or a DMA AR already offered
+``m_axi_wready``, as AXI requires. From the same cycle every R beat of the port's reads is answered
+with the containment response, including the remaining beats of a segment in
+progress, except for the at most two beats already in the slave's R output
+stage, which keep their data and response. An MSI-X write or a DMA AR already offered
 completes its handshake, and a CplD already being formed is finished with zero
 data and ``tx_nullify``. Host writes whose AW handshake is within 2 cycles of
 the trigger can still be answered OKAY, because a bufferable write is answered

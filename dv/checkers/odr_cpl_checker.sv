@@ -27,6 +27,13 @@ module odr_cpl_checker
     input logic                       sel_ready,
     input logic       [ AXI_ID_W-1:0] sel_id,
     input logic       [  AXI_IDS-1:0] head_ready,
+    input logic                       err_all_ones,
+    input logic                       beat_valid,
+    input logic                       beat_ready,
+    input logic                       beat_last,
+    input logic       [   DATA_W-1:0] beat_data,
+    input logic       [          1:0] beat_resp,
+    input logic       [          1:0] queue_resp,
     input logic                       npreq_valid,
     input logic                       npreq_ready,
     input logic       [          7:0] npreq_tag,
@@ -41,6 +48,8 @@ module odr_cpl_checker
   logic                 settled_q;
   logic [TAG_IDX_W-1:0] wq_tag;
   logic [          1:0] wq_word;
+  logic [   DATA_W-1:0] fail_data;
+  logic [          1:0] fail_resp;
 
   // Unpack the tag table
   always_comb begin
@@ -157,6 +166,19 @@ module odr_cpl_checker
   c_cpl_sel_ready :
   cover property (@(posedge clk) disable iff (!rst_n) sel_valid && !sel_ready);
 
+  // Answer every beat of a contained port with the error response of the mode
+  assign fail_data = err_all_ones ? '1 : '0;
+  assign fail_resp = err_all_ones ? AXI_OKAY : AXI_SLVERR;
+
+  a_cpl_contain_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (contained && beat_valid) |-> ((beat_resp == fail_resp) && (beat_data == fail_data)))
+  else $error("odr_cpl: beat with response %0d offered while contained", beat_resp);
+  c_cpl_contain_beat :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      contained && beat_valid && beat_ready && !beat_last && (queue_resp == AXI_OKAY) &&
+      !err_all_ones);
+
   // Hold a request until the transmit unit takes it
   a_cpl_npreq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -208,6 +230,13 @@ bind odr_cpl odr_cpl_checker u_cpl_checker (
     .sel_ready    (rd.sel_ready),
     .sel_id       (rd.sel_id),
     .head_ready   (rd.head_ready),
+    .err_all_ones (glb_cfg.err_all_ones),
+    .beat_valid   (rd.beat_valid),
+    .beat_ready   (rd.beat_ready),
+    .beat_last    (rd.beat_last),
+    .beat_data    (rd.beat_data),
+    .beat_resp    (rd.beat_resp),
+    .queue_resp   (u_rdout.queue_resp),
     .npreq_valid  (npreq.valid),
     .npreq_ready  (npreq.ready),
     .npreq_tag    (npreq.tag),

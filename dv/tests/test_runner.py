@@ -482,9 +482,6 @@ CORNER_TESTS = [
 ]
 
 CORNER_ISSUES = {
-    "test_completion_at_trigger": "read data of a completion received 7 or more cycles before a link-down trigger "
-                                  "leaves on R with OKAY up to 9 cycles after the trigger, where every unanswered "
-                                  "AXI transaction of a contained port must get the error response",
     "test_error_at_register_clear": "ERR_COUNT lags the error by one cycle: a link-down error one cycle before the "
                                     "access phase of an ERR_COUNT14 write still reads 1 after the write, while "
                                     "ERR_STATUS and ERR_LOG clear an error of that cycle",

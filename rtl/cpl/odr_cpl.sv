@@ -502,6 +502,7 @@ module odr_cpl
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (release_q),
+      .contained   (ctl.contained),
       .err_all_ones(glb_cfg.err_all_ones),
       .sel_valid   (sel_fire),
       .sel_tag     (sel_tag),

@@ -6,6 +6,7 @@ module odr_cpl_rdout
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      flush,
+    input  logic                      contained,
     input  logic                      err_all_ones,
     // Selected segments
     input  logic                      sel_valid,
@@ -87,6 +88,12 @@ module odr_cpl_rdout
   logic      [    DATA_W-1:0] push_data;
   logic      [    BEAT_W-1:0] beat_entry;
   logic      [BEAT_CNT_W-1:0] beat_count;
+
+  // Beat queue output
+  logic      [    DATA_W-1:0] fail_data;
+  logic      [           1:0] fail_resp;
+  logic      [    DATA_W-1:0] queue_data;
+  logic      [           1:0] queue_resp;
 
   // Queue selected tags
   odr_fifo #(
@@ -212,17 +219,15 @@ module odr_cpl_rdout
 
   assign word = data_new_q ? ram_rdata : word_q;
 
-  always_comb begin
-    if (data_failed_q) begin
-      push_data = err_all_ones ? '1 : '0;
-    end else begin
-      push_data = data_half_q ? word[LINE_W-1:DATA_W] : word[DATA_W-1:0];
-    end
-  end
+  // Form the beat, or the error response of a failed tag
+  assign fail_data = err_all_ones ? '1 : '0;
+  assign fail_resp = err_all_ones ? AXI_OKAY : AXI_SLVERR;
+  assign push_data = data_failed_q ? fail_data :
+      (data_half_q ? word[LINE_W-1:DATA_W] : word[DATA_W-1:0]);
 
   assign beat_entry = {
     push_data,
-    (data_failed_q && !err_all_ones) ? AXI_SLVERR : AXI_OKAY,
+    data_failed_q ? fail_resp : AXI_OKAY,
     data_last_q,
     data_rlast_q,
     data_tag_q
@@ -241,9 +246,16 @@ module odr_cpl_rdout
       .in_data  (beat_entry),
       .out_valid(beat_valid),
       .out_ready(beat_ready),
-      .out_data ({beat_data, beat_resp, beat_last, beat_rlast, free_idx}),
+      .out_data ({queue_data, queue_resp, beat_last, beat_rlast, free_idx}),
       .count    (beat_count)
   );
+
+  // Replace queued beats in containment
+  // A tag that was ready before the trigger is not failed, so its beats are formed with data.
+  // The override is placed after the beat queue to reach the R register from the first
+  // contained cycle, including the rest of a segment already started.
+  assign beat_data = contained ? fail_data : queue_data;
+  assign beat_resp = contained ? fail_resp : queue_resp;
 
   assign free_valid = beat_valid && beat_ready && beat_last;
 
