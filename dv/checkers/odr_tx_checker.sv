@@ -21,6 +21,8 @@ module odr_tx_checker
     input credit_stat_t                  credit_np,
     input credit_stat_t                  credit_cpl,
     input logic                          p_take,
+    input logic                          p_head_valid,
+    input logic                          p_head_sop,
     input logic         [ FC_DATA_W-1:0] p_need,
     input logic         [          31:0] p_dw0,
     input logic                          np_take,
@@ -303,6 +305,13 @@ module odr_tx_checker
   c_tx_credit :
   cover property (@(posedge clk) disable iff (!rst_n) p_take && !credit_p.data_inf);
 
+  // Take posted credit once per TLP, on its formed first beat
+  a_tx_take_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) p_take |-> p_head_valid && p_head_sop)
+  else $error("odr_tx: posted credit taken without a first beat at the head");
+  c_tx_take_sop :
+  cover property (@(posedge clk) disable iff (!rst_n) p_head_valid && p_head_sop && !p_take);
+
   a_tx_need :
   assert property (@(posedge clk) disable iff (!rst_n) p_take |-> p_need == need_check)
   else $error("odr_tx: posted data credits differ from the TLP length");
@@ -394,8 +403,10 @@ bind odr_tx odr_tx_checker #(
     .credit_np    (credit_np),
     .credit_cpl   (credit_cpl),
     .p_take       (p_take),
+    .p_head_valid (beat_valid),
+    .p_head_sop   (beat.sop),
     .p_need       (p_need),
-    .p_dw0        (p_req.hdr[0]),
+    .p_dw0        (beat.data[31:0]),
     .np_take      (np_take),
     .np_need      (np_need),
     .np_dw0       (np_beat.data[31:0]),

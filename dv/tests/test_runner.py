@@ -271,15 +271,12 @@ MMIO_WRITE_LARGE_TESTS = [
     "test_registers",
 ]
 
-MMIO_WRITE_ISSUES = {
-    "test_long_random": "a waiting line starts up to 22 idle cycles after its latest commit or credit return, "
-                        "bound 16 (at seed 20240607: port 1 byte 0x4001003b9a, hold 2, 20 cycles)",
-    "test_eight_ports": "a waiting line starts up to 22 idle cycles after its latest commit or credit return, "
-                        "bound 16 (at seed 20240607: port 1 byte 0x910032ce, hold 4, 18 cycles)",
-    "test_one_dw_throughput": "0.93 MWr per cycle on the small build and 0.55 on the large build: a one-cycle gap "
-                              "in the transmit unit's data_ready about every 14 lines leaves a standing backlog, and "
-                              "on the large build lines that miss the flop queue go through the single-port store, "
-                              "where each close write blocks a read",
+MMIO_WRITE_ISSUES = {}
+
+MMIO_WRITE_LARGE_ISSUES = {
+    "test_one_dw_throughput": "0.81 MWr per cycle on the large build: with the 32-line ring full, an input stall "
+                              "shifts the slot parity of the line store's two banks, so a close write and a read "
+                              "meet on one bank and the read is skipped, about one cycle in five",
 }
 
 
@@ -305,7 +302,7 @@ def test_mmio_write(testcase):
     run("small", "test_mmio_write", testcase)
 
 
-@pytest.mark.parametrize("testcase", with_issues(MMIO_WRITE_LARGE_TESTS, MMIO_WRITE_ISSUES))
+@pytest.mark.parametrize("testcase", with_issues(MMIO_WRITE_LARGE_TESTS, MMIO_WRITE_LARGE_ISSUES))
 def test_mmio_write_large(testcase):
     run("large", "test_mmio_write", testcase)
 

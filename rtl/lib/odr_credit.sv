@@ -29,10 +29,16 @@ module odr_credit
   logic [FC_DATA_W-1:0] data_used;
   logic [ FC_HDR_W-1:0] hdr_left;
   logic [FC_DATA_W-1:0] data_left;
-  logic [ FC_HDR_W-1:0] hdr_delta;
-  logic [FC_DATA_W-1:0] data_delta;
+  logic [ FC_HDR_W-1:0] hdr_used_rest;
+  logic [FC_DATA_W-1:0] data_used_rest;
+  logic [ FC_HDR_W-1:0] hdr_used_take;
+  logic [FC_DATA_W-1:0] data_used_take;
   logic [ FC_HDR_W-1:0] hdr_base;
   logic [FC_DATA_W-1:0] data_base;
+  logic [ FC_HDR_W-1:0] hdr_left_rest;
+  logic [FC_DATA_W-1:0] data_left_rest;
+  logic [ FC_HDR_W-1:0] hdr_left_take;
+  logic [FC_DATA_W-1:0] data_left_take;
   logic [FC_DATA_W-1:0] data_gap;
   logic                 hdr_ok;
   logic                 data_ok;
@@ -64,9 +70,13 @@ module odr_credit
     end
   end
 
-  // Net change of the consumed credits
-  assign hdr_delta  = FC_HDR_W'(consume) - refund_hdr;
-  assign data_delta = (consume ? need_data : '0) - refund_data;
+  // Work out both outcomes of a take and select by consume at the end
+  // The take decision arrives late, from the credit test and the arbiter, so it only steers
+  // the register inputs.
+  assign hdr_used_rest  = hdr_used - refund_hdr;
+  assign data_used_rest = data_used - refund_data;
+  assign hdr_used_take  = hdr_used_rest + 1'b1;
+  assign data_used_take = data_used_rest + need_data;
 
   // Consumed credits
   always_ff @(posedge clk) begin
@@ -74,14 +84,18 @@ module odr_credit
       hdr_used  <= '0;
       data_used <= '0;
     end else begin
-      hdr_used  <= hdr_used + hdr_delta;
-      data_used <= data_used + data_delta;
+      hdr_used  <= consume ? hdr_used_take : hdr_used_rest;
+      data_used <= consume ? data_used_take : data_used_rest;
     end
   end
 
   // Rebase the remaining credit on a limit update
-  assign hdr_base  = upd_valid ? upd_hdr - hdr_used : hdr_left;
-  assign data_base = upd_valid ? upd_data - data_used : data_left;
+  assign hdr_base       = upd_valid ? upd_hdr - hdr_used : hdr_left;
+  assign data_base      = upd_valid ? upd_data - data_used : data_left;
+  assign hdr_left_rest  = hdr_base + refund_hdr;
+  assign data_left_rest = data_base + refund_data;
+  assign hdr_left_take  = hdr_left_rest - 1'b1;
+  assign data_left_take = data_left_rest - need_data;
 
   // Remaining credits, limit minus consumed
   always_ff @(posedge clk) begin
@@ -89,8 +103,8 @@ module odr_credit
       hdr_left  <= '0;
       data_left <= '0;
     end else begin
-      hdr_left  <= hdr_base - hdr_delta;
-      data_left <= data_base - data_delta;
+      hdr_left  <= consume ? hdr_left_take : hdr_left_rest;
+      data_left <= consume ? data_left_take : data_left_rest;
     end
   end
 

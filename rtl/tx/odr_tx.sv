@@ -62,9 +62,6 @@ module odr_tx
   logic                                               p_ready;
   tx_req_t                                            p_req;
   logic                                               p_waiting;
-  logic                                               stage_valid;
-  logic                                               stage_ready;
-  tx_req_t                                            stage_req;
   logic                                               form_busy;
   logic                                               form_taken;
   logic     [             DRAIN_W-1:0]                done_count;
@@ -156,7 +153,7 @@ module odr_tx
       .count    (queue_count)
   );
 
-  odr_tx_pgate u_pgate (
+  odr_tx_preq u_preq (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
@@ -164,25 +161,10 @@ module odr_tx
       .rec_valid   (queue_valid),
       .rec_ready   (queue_ready),
       .rec         (queue_rec),
-      .credit_need (p_need),
-      .credit_ok   (p_ok),
-      .credit_take (p_take),
       .held        (p_held),
       .req_valid   (p_valid),
       .req_ready   (p_ready),
       .req         (p_req)
-  );
-
-  odr_tx_pstage u_pstage (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (p_valid),
-      .in_ready (p_ready),
-      .in_req   (p_req),
-      .out_valid(stage_valid),
-      .out_ready(stage_ready),
-      .out_req  (stage_req)
   );
 
   // Posted formation
@@ -196,9 +178,9 @@ module odr_tx
       .data_valid(line.data_valid),
       .data_ready(line.data_ready),
       .data      (line.data),
-      .req_valid (stage_valid),
-      .req_ready (stage_ready),
-      .req       (stage_req),
+      .req_valid (p_valid),
+      .req_ready (p_ready),
+      .req       (p_req),
       .out_valid (beat_valid),
       .out_ready (beat_ready),
       .out_beat  (beat),
@@ -291,6 +273,10 @@ module odr_tx
   assign cpl.ready = cpl_ready || flush;
 
   // Credit counters
+  // Test a posted TLP on its formed first beat, so that a TLP waiting only for credit reaches
+  // tx_valid two cycles after the update.
+  assign p_need = beat.need;
+
   odr_credit u_credit_p (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -349,6 +335,8 @@ module odr_tx
       .p_valid      (beat_valid),
       .p_ready      (beat_ready),
       .p_beat       (beat),
+      .p_ok         (p_ok),
+      .p_take       (p_take),
       .p_waiting    (p_waiting),
       .np_valid     (np_valid && link_up),
       .np_take      (np_take),
@@ -406,6 +394,6 @@ module odr_tx
 
   // Nothing held in any source or on the stream
   assign ctl.tx_idle = !scan_pending && !scan_valid && plan_idle && !queue_valid && !p_held &&
-      !stage_valid && form_idle && !np_waiting && !cpl_waiting && out_idle;
+      form_idle && !np_waiting && !cpl_waiting && out_idle;
 
 endmodule

@@ -10,6 +10,8 @@ module odr_tx_out
     input  logic                                   p_valid,
     output logic                                   p_ready,
     input  tx_beat_t                               p_beat,
+    input  logic                                   p_ok,
+    output logic                                   p_take,
     output logic                                   p_waiting,
     input  logic                                   np_valid,
     output logic                                   np_take,
@@ -84,7 +86,7 @@ module odr_tx_out
   logic     [  BACKLOG_W-1:0]                done_backlog;
   logic     [RUN_LINES_W-1:0]                done_arrive;
 
-  // Posted TLPs have their credits by now
+  // Posted TLPs arrive formed and are tested for credit here
   assign head_valid = p_valid;
   assign head = p_beat;
   assign p_ready = head_ready;
@@ -92,7 +94,7 @@ module odr_tx_out
 
   // Pick the source of the next TLP round robin among those ready to start
   assign start_req = lock ? '0 :
-      {cpl_req && cpl_valid && cpl_beat.sop, np_valid, head_valid && head.sop};
+      {cpl_req && cpl_valid && cpl_beat.sop, np_valid, head_valid && head.sop && p_ok};
 
   odr_rr_arb #(
       .N(SOURCES)
@@ -128,6 +130,7 @@ module odr_tx_out
   assign in_ready   = !skid_valid && !contained;
   assign accept     = in_valid && in_ready;
   assign head_ready = in_ready && (sel == SRC_P) && (lock || start_grant[SRC_P]);
+  assign p_take     = in_ready && !lock && start_grant[SRC_P];
   assign np_take    = in_ready && !lock && start_grant[SRC_NP];
   assign cpl_ready  = in_ready && (sel == SRC_CPL) && (lock || start_grant[SRC_CPL]);
   assign cpl_take   = cpl_ready && !lock;

@@ -1,8 +1,7 @@
 odr_tx_pkg.sv
 odr_tx_scan.sv
 odr_tx_plan.sv
-odr_tx_pgate.sv
-odr_tx_pstage.sv
+odr_tx_preq.sv
 odr_tx_form.sv
 odr_tx_npq.sv
 odr_tx_cplq.sv

@@ -61,6 +61,7 @@ module odr_wcb_data
   logic at_near;
   logic data_room;
   logic data_skip;
+  logic bank_busy;
   logic [SEQ_W-1:0] read_seq_q;
   logic [LINE_W-1:0] store_data;
 
@@ -101,14 +102,14 @@ module odr_wcb_data
 
   // Park a committed closing line in flops
   // A line committed as it closes is taken by the transmit side soon, so it is kept out of the
-  // single-port store, where its write would block the read of an older line.
+  // store, where its write would block the read of an older line in the same bank.
   assign near_push = close_valid && !bypass && close_committed && live[open_slot] && near_ready;
   assign near_pop = data_pending && at_near && (!data_live || (!read_pending && entry_in_ready));
   assign store_write = close_valid && !bypass && !near_push;
 
-  // Read the store when the close write leaves the port free
-  assign store_read = data_pending && data_live && !at_open && !at_near && data_room &&
-      !(USE_RAM && store_write);
+  // Read the store when the close write leaves the bank free
+  assign bank_busy = USE_RAM && store_write && (open_slot[0] == data_slot[0]);
+  assign store_read = data_pending && data_live && !at_open && !at_near && data_room && !bank_busy;
 
   assign data_step = data_skip || bypass || store_read || near_pop;
 

@@ -17,26 +17,48 @@ module odr_wcb_store
 );
 
   if (USE_RAM) begin : g_ram
-    // The 64-entry macro is the smallest one, so only the lower entries are used.
+    // Split the lines over two banks by slot parity, so that the write of a closing line and the
+    // read of an older line of the other parity meet in one cycle. The 64-entry macro is the
+    // smallest one, so only the lower entries of each bank are used.
+    localparam int BANKS = 2;
     localparam int RAM_DEPTH = 64;
     localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
 
-    logic [RAM_ADDR_W-1:0] ram_addr;
+    logic [BANKS-1:0][LINE_W-1:0] bank_data;
+    logic read_bank_q;
 
-    // Give the single port to the write
-    assign ram_addr = write_en ? RAM_ADDR_W'(write_slot) : RAM_ADDR_W'(read_slot);
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      logic                  bank_write;
+      logic                  bank_read;
+      logic [RAM_ADDR_W-1:0] bank_addr;
 
-    odr_spram #(
-        .DEPTH(RAM_DEPTH),
-        .WIDTH(LINE_W)
-    ) u_ram (
-        .clk  (clk),
-        .ce   (write_en || read_en),
-        .we   (write_en),
-        .addr (ram_addr),
-        .wdata(write_data),
-        .rdata(read_data)
-    );
+      // Give the bank's port to the write
+      assign bank_write = write_en && (write_slot[0] == 1'(bank));
+      assign bank_read = read_en && (read_slot[0] == 1'(bank));
+      assign bank_addr = bank_write ? RAM_ADDR_W'(write_slot[IDX_W-1:1]) :
+          RAM_ADDR_W'(read_slot[IDX_W-1:1]);
+
+      odr_spram #(
+          .DEPTH(RAM_DEPTH),
+          .WIDTH(LINE_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (bank_write || bank_read),
+          .we   (bank_write),
+          .addr (bank_addr),
+          .wdata(write_data),
+          .rdata(bank_data[bank])
+      );
+    end
+
+    // Select the bank that was read
+    always_ff @(posedge clk) begin
+      if (read_en) begin
+        read_bank_q <= read_slot[0];
+      end
+    end
+
+    assign read_data = bank_data[read_bank_q];
   end else begin : g_flops
     logic [LINE_W-1:0] lines[LINES];
 

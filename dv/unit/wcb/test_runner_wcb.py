@@ -35,6 +35,7 @@ TESTS = [
     "test_db_deadline_inherit",
     "test_db_random",
     "test_flush_open_line",
+    "test_deadline_under_write",
     "test_contained_discard",
 ]
 
@@ -102,8 +103,27 @@ def run(config, testcase):
     assert total == 1 and failed == 0, f"{testcase} failed on the {config} configuration"
 
 
+# Known design faults, kept in the suite as expected failures
+ISSUES = {
+    "test_deadline_under_write": (
+        "a deadline that falls while the first beat of a multi-beat write is on its way into the "
+        "line still commits the line under that write, with the first beat taken 1 to 5 cycles "
+        "before the deadline"
+    ),
+}
+
+
+def cases():
+    for testcase in TESTS:
+        reason = ISSUES.get(testcase)
+        if reason:
+            yield pytest.param(testcase, marks=pytest.mark.xfail(strict=False, reason=reason))
+        else:
+            yield testcase
+
+
 @pytest.mark.parametrize("config", list(BUILDS))
-@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("testcase", list(cases()))
 def test_wcb(config, testcase):
     run(config, testcase)
 

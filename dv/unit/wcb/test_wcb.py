@@ -817,6 +817,47 @@ async def test_flush_open_line(dut):
 
 
 @cocotb.test()
+async def test_deadline_under_write(dut):
+    """A line that a two-beat write fills waits for the last beat, wherever its deadline falls."""
+    hold = 12
+    split = []
+    for number, offset in enumerate(range(-6, 5)):
+        bench = WcbBench(dut, seed=70 + number, hold=hold)
+        await bench.start(clock=number == 0)
+        rng = bench.rng
+        addr = 0x2460 + 2 * number
+
+        # Open the line with one DW, then start a write there close to the line's deadline
+        bench.write([Beat(addr=addr, data=beat_data(rng), strb=0xF, first=True, last=True,
+                          combine=True, barrier=False, db_touch=False)])
+        while not bench.accepted:
+            await FallingEdge(dut.clk)
+        due = bench.accepted[0].cycle + hold
+        while bench.cycle < due + offset:
+            await FallingEdge(dut.clk)
+        bench.write([Beat(addr=addr, data=beat_data(rng), strb=0xF0, first=True, last=False,
+                          combine=True, barrier=False, db_touch=False)])
+        while len(bench.accepted) < 2:
+            await FallingEdge(dut.clk)
+        first = bench.accepted[1].cycle
+
+        # Send the last beat, into the upper half of the same line, after a pause
+        await ClockCycles(dut.clk, 6)
+        bench.write([Beat(addr=addr + 1, data=beat_data(rng), strb=FULL_STRB, first=False,
+                          last=True, combine=True, barrier=False, db_touch=False)])
+        await bench.drain()
+        lines = bench.check()
+        upper = [line for line in lines if line.be >> 32]
+        together = len(upper) == 1 and (upper[0].be >> 4) & 0xF == 0xF
+        dut._log.info("First beat %+d cycles from the deadline: %d lines, write in one line %s",
+                      first - due, len(lines), together)
+        if not together:
+            split.append(first - due)
+        bench.stop()
+    assert not split, f"write split by the deadline with its first beat at {split} from it"
+
+
+@cocotb.test()
 async def test_contained_discard(dut):
     """Containment discards lines and beats and fails barriers, and release restarts the ring."""
     bench = WcbBench(dut, seed=60, hold=5000)

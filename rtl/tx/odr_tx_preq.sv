@@ -1,23 +1,20 @@
-// Posted credit gate
+// Posted request register
 
-module odr_tx_pgate
+module odr_tx_preq
   import odr_pkg::*;
   import odr_tx_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     flush,
-    input  logic     [         15:0] requester_id,
-    input  logic                     rec_valid,
-    output logic                     rec_ready,
-    input  tx_prec_t                 rec,
-    output logic     [FC_DATA_W-1:0] credit_need,
-    input  logic                     credit_ok,
-    output logic                     credit_take,
-    output logic                     held,
-    output logic                     req_valid,
-    input  logic                     req_ready,
-    output tx_req_t                  req
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            flush,
+    input  logic     [15:0] requester_id,
+    input  logic            rec_valid,
+    output logic            rec_ready,
+    input  tx_prec_t        rec,
+    output logic            held,
+    output logic            req_valid,
+    input  logic            req_ready,
+    output tx_req_t         req
 );
 
   logic                         held_valid;
@@ -29,9 +26,9 @@ module odr_tx_pgate
   tlp_req_dw1_t                 dw1;
 
   // Hold the TLP at the head of the posted queue
-  assign credit_take = held_valid && credit_ok && req_ready && !flush;
-  assign held_ready  = !held_valid || credit_take;
-  assign rec_ready   = held_ready;
+  // Credits are tested where the TLP starts on the stream, so the request moves on without them.
+  assign held_ready = (!held_valid || req_ready) && !flush;
+  assign rec_ready  = held_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -50,8 +47,7 @@ module odr_tx_pgate
     end
   end
 
-  assign credit_need = held_need;
-  assign held        = held_valid;
+  assign held = held_valid;
 
   // Build the MWr header
   always_comb begin
@@ -87,6 +83,6 @@ module odr_tx_pgate
     req.evt.db_tlp  = held_rec.db;
   end
 
-  assign req_valid = held_valid && credit_ok;
+  assign req_valid = held_valid;
 
 endmodule
