@@ -145,9 +145,10 @@ or run that covers it. A row whose test has not been written yet says so.
        the staging register straight to the transmit unit. Only waiting lines
        are written to the RAM.
      - ``test_mmio_write`` on both builds: ``test_one_dw_throughput``. A queue
-       of closed lines in flops now sits ahead of the line store, and the test
-       reaches 0.93 MWr per cycle on the small build and 0.55 on the large
-       build. It stays a known issue (see the README).
+       of closed lines in flops sits ahead of the line store, and the large
+       build's store is split into two single-port banks by slot parity. The
+       test reaches 1.00 MWr per cycle on the small build and 0.81 on the
+       large build, where it stays a known issue (see the README).
    * - 12
      - The 94% inbound figure assumes a receive beat every cycle, while a
        Gen5 x4 link gives about 84% of the W channel for 256-byte writes.

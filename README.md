@@ -111,7 +111,8 @@ fresh clone took about 16 minutes on 8 cores, of which `make test` took 12
 | Latest TLP start after a containment trigger, every trigger type | 4 cycles | 2 cycles | `make test` (`test_contain`, `test_errors`) |
 | 16 single-beat reads outstanding, one per ID, answered after the trigger | 64 cycles | 31 cycles | `make test` (`test_contain[test_read_answer_latency]`) |
 | 64 tags out on 256-byte segments (512 R beats), last beat after the trigger | reported | 521 cycles | `make test` (`test_contain[test_read_answer_latency_full]`) |
-| One-DW non-combinable writes, MWr per cycle | 1 | 0.93 small, 0.55 large (known issue) | `make test` (`test_one_dw_throughput`) |
+| One-DW non-combinable writes, MWr per cycle | 1 | 1.00 small, 0.81 large (known issue) | `make test` (`test_one_dw_throughput`) |
+| Single-beat read segments of one AXI ID, R beats per cycle | reported | 1.00 | `make test` (`dv/unit/cpl`, `test_read_rate`) |
 | Small build at the slow corner before placement, worst setup slack at 1,876 ps (645,919 cells, 110,000 um2) | 0 ps or more | +70.9 ps (from `link_up` into the transmit unit), no failing endpoint | `make synth` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
@@ -125,12 +126,9 @@ with the same reason, so that CI passes while they remain visible.
 | Item | Reason |
 |---|---|
 | 8-line coalescing is 1.02 against 4 | With 16 queues each ringing about once per 16 writes, 8 lines hold about 14 writes, so the earlier value of a doorbell has nearly always been committed when the next ring arrives. The target is met on the 32-line buffer. |
-| `test_one_dw_throughput` reaches 0.93 (small) and 0.55 (large) MWr per cycle | The transmit unit takes no line data for one cycle about every 14 lines, and the backlog overflows the 4-line queue of closed lines ahead of the large build's single-port line store, so lines go through the RAM again. |
-| `test_long_random`, `test_eight_ports` (large build) | After a posted credit return a waiting line can start up to 22 idle cycles later, above the 16 cycles that the specification allows. A posted TLP waiting for credit reaches `tx_valid` 4 cycles after the update, and several TLPs in a row each wait for one returned header credit. |
-| A line's deadline within about 2 cycles of a multi-beat write's first beat merging into it | The line can still be committed under that write, against the rule that a line being filled is held until the write's last beat, because the deadline flags are computed two cycles ahead. The bytes still arrive in order. |
+| `test_one_dw_throughput` reaches 0.81 MWr per cycle on the large build | The closed lines overflow the 4-line flop queue into the line store, which has two single-port banks by slot parity. With the 32-line ring full, an input stall shifts the parity, so a close write and a read meet on one bank and the read is skipped about one cycle in five. The small build reaches 1.00. |
+| A line's deadline 1 to 5 cycles after a multi-beat write's first beat is taken (`dv/unit/wcb`, `test_deadline_under_write`) | The line can still be committed under that write, against the rule that a line being filled is held until the write's last beat, because the deadline flags are computed ahead of the hold. The bytes still arrive in order. |
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
-| Single-beat read segments of one ID return at one beat every three cycles | The read return selects a segment of an ID at most once every three cycles. Segments of different IDs return at one beat per cycle. |
-| `test_both_ports_backpressure` (large build) | The testbench's tag counter is shared by the eight ports and wraps at 256 while earlier reads are still queued, so one port's completion checker sees two reads with one tag. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle when one beat ends two non-posted TLPs, which a single-port RAM cannot do. It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | Only the small build has been synthesized and timed, before placement and with the reset left out. The large build has not been run through `make synth`, and no layout has been made. |
