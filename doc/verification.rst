@@ -104,9 +104,7 @@ You run them on the small build with ``-k test_corner``. Expected values come
 from the reference models, the device model and the ``Tlp`` encoder of
 cocotbext-pcie.
 
-====================================  ======================================================
 Test                                  Stimulus and checks
-====================================  ======================================================
 ``test_partial_strobe_doorbell``      doorbell writes whose strobes leave out doorbell
                                       bytes or add a pad byte, between two full-cover
                                       rings, are never superseded and supersede nothing,
@@ -162,13 +160,138 @@ Test                                  Stimulus and checks
                                       cycles before to 7 cycles after a link-down
                                       trigger, answered with the error response from the
                                       third cycle on and never reaching the device
-====================================  ======================================================
 
 Some bounds allow for latencies that the specification leaves open. A write
 beat can take 8 cycles to reach the buffer, so a second ring within 8 cycles
 of the first ring's deadline may or may not supersede it. A completion must
 arrive 16 cycles before the nominal timeout to be sure to complete, and one
 that arrives more than 66 cycles after ``CPL_TIMEOUT`` + 1 µs must time out.
+
+System test
+-----------
+
+``dv/tests/test_system.py`` runs every kind of traffic at once on every port of
+a build, and injects errors on some ports while the other ports keep running.
+Its expected values come from the reference models in ``dv/model`` and from the
+``Tlp`` class of cocotbext-pcie, never from the design. It runs as
+``test_system_random`` at the three fixed seeds on both builds, with 26,000
+cycles of traffic on the small build and 6,000 on the large build, plus the
+drain at the end. One seed takes about 1 to 2 minutes on either build. You
+select it with ``-k test_system``.
+
+Traffic                Stimulus
+host MMIO writes       writes of every size and strobe pattern, full-cover
+                       rings of four hot doorbells, partial and multi-doorbell
+                       writes sent as barriers, barriers, decode misses
+host reads             memory reads of every size, configuration reads and
+                       writes, device numbers other than 0
+inbound                DMA writes with random byte enables, DMA reads
+                       including zero-length reads, MSI-X writes
+backpressure           ``tx_ready`` stalls, starvation of one credit type at a
+                       time, held completions that use up the tags, B and R
+                       stalls on the host slave, stalls on every DMA channel,
+                       ``msi_ready``
+errors                 every error code in turn on port 1 (small build) or
+                       ports 1, 4 and 6 (large build), each containing error
+                       followed by a drain and the ARM and RELEASE sequence
+
+The timers run on a tick of 8 cycles, with ``CPL_TIMEOUT`` at 200 µs and
+``STALL_TIMEOUT`` at 250 µs. Starvation and held completions stay well inside
+both limits on the ports without injected errors, so any error status there is
+a failure. Host write data never repeats one of the last 8 values written to
+the same byte, so that the model can tell which write a byte came from.
+
+The model does not see the commits that reads and DMA completions cause, so it
+can keep a line open that the block has committed. A write that raises the
+supersede floor would then place later rings in its line in the model and in a
+new line in the block, and the model would forbid a supersede that is allowed.
+For this reason partial and multi-doorbell writes are sent as barriers, which
+commit their line in both, and plain writes keep off the doorbells. The
+supersede rules for combinable partial writes are covered by the doorbell
+tests.
+
+Check                          Source
+posted order, supersede and    ``OdrModel``, on every byte of every port
+final value of every byte
+read data and responses        ``ReadModel``, all-ones or SLVERR as
+                               ``ERR_ALL_ONES`` selects
+inbound writes, reads and      ``InboundModel``, compared on the DMA master, the
+completions                    link partner and the interrupt output
+answered exactly once          one B per AW and one R burst per AR, by ID
+upstream order                 a DMA AR, an MSI-X write and the R data of a
+                               completion after the BRESP of every earlier
+                               inbound write, and after every earlier MSI-X
+                               write was accepted
+containment                    no TLP start from the fourth cycle after the
+                               trigger, no W strobes from the first cycle after
+                               it, the error response for every request from
+                               the third cycle after it, status, count, log and
+                               interrupt of each error, DRAINED, ARMED and
+                               release
+end of test                    ``CREDIT_*_USED`` against the link partner,
+                               ``TAG_STATUS`` zero, the port counters
+
+Because the model keeps such lines open, its merge, supersede and doorbell-TLP
+counts are upper bounds. On the ports without injected errors ``CNT_MWR_TLP``
+and ``CNT_NP_REQ`` must equal what the link partner received and
+``CNT_DB_WRITE`` must equal the model, while ``CNT_MERGE``, ``CNT_SUPERSEDE``
+and ``CNT_DB_TLP`` must not exceed the model's upper bound. Where the trigger cycle cannot be seen (a transmit stall), the
+checks on the port are relaxed from two ticks before the stall limit until
+``CONTAINED`` is read as set.
+
+The module also holds directed tests that run once on the small build.
+
+Test                                     Checks
+``test_contain_during_merge``            software trigger while single-DW writes
+                                         merge into the open line, release and a
+                                         fresh write of the line
+``test_flush_during_merge``              host reads and DMA reads that commit
+                                         lines while writes merge, with a hold
+                                         limit of 16 cycles
+``test_full_ring_merge``                 writes that open lines and writes that
+                                         merge into the latest one, into a full
+                                         ring with the posted credits withheld
+``test_strobes_after_axi_error``         no W strobes on a beat first offered
+                                         from the cycle after an inbound AXI
+                                         error
+``test_strobes_after_fatal_message``     the same after a received ERR_FATAL
+                                         message
+``test_strobes_after_software_trigger``  the same after a software trigger
+``test_reads_after_axi_error_release``   a host read and a DMA read answered
+                                         after the release from an inbound AXI
+                                         error, with MSI-X writes waiting at the
+                                         trigger
+``test_reads_after_software_release``    the same after a software trigger
+``test_stall_after_release``             three posted stalls in a row, each
+                                         raised the stall limit after the last
+                                         posted grant
+``test_reads_around_timeout``            reads of other IDs sent across the
+                                         completion timeout of a dropped read
+                                         are answered and free their tags
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are held by cocotb-coverage. Each run writes its hits to
+``coverage.json`` in its run folder, and the runner prints the merged bins at
+the end of the session.
+
+Cover point                        Bins
+``system.contain.traffic``         traffic in flight on the port at a trigger:
+                                   host write, doorbell write, host read,
+                                   configuration access, DMA write, DMA read,
+                                   MSI-X, a TLP in progress on the stream
+``system.error.type``              every error code, sampled once its status bit
+                                   is set
+``system.starve.type``             posted, non-posted and completion credits used
+                                   up while withheld
+``system.supersede.backpressure``  a supersede with ``tx_ready`` stalls, with the
+                                   posted credits withheld, or with neither
+``system.tags.in_use``             ``TAG_STATUS`` with completions held: 0-15,
+                                   16-47, 48-63, 64
+``system.host.kind``               every host operation of the table above
+``system.inbound.kind``            DMA write, DMA read, zero-length read, MSI-X,
+                                   and a TLP received in containment
 
 Review cases
 ------------

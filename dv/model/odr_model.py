@@ -120,6 +120,7 @@ class HostWrite:
     last_chain: int = 0
     opened: list = field(default_factory=list)
     filled: set = field(default_factory=set)
+    discarded: bool = False
 
 
 @dataclass
@@ -138,6 +139,7 @@ class ByteWrite:
     skipped: bool = False
     start: int = None
     segment: int = 0
+    discarded: bool = False
 
 
 @dataclass
@@ -292,6 +294,8 @@ class OdrModel:
             settings = self.settings[write.port]
             write.combinable = settings.memory.combine and not write.barrier and settings.hold != 0
         write.expected = self.expected_response(write)
+        if write.port is not None and self.settings[write.port].contained:
+            write.discarded = True
 
         waiting = self.outstanding_b.setdefault(awid, [])
         if self.check_id_limit and len(waiting) >= ID_LIMIT:
@@ -332,7 +336,11 @@ class OdrModel:
             self.writes_waiting_w.pop(0)
 
         if write.port is not None and write.kind == "memory" and write.burst == BURST_INCR:
-            self._memory_beat(write, beat, cycle, data, strobe)
+            if write.discarded or self.settings[write.port].contained:
+                write.discarded = True
+                self._discarded_beat(write, beat, cycle, data, strobe)
+            else:
+                self._memory_beat(write, beat, cycle, data, strobe)
         queued = write.entries and (write.w_waited or write.ring_full)
         if expected_last and write.port is not None and not queued:
             self._set_deadlines(write, cycle, queued=False)
@@ -569,6 +577,53 @@ class OdrModel:
             for latest in state.doorbell_latest.values():
                 latest[1] = False
 
+    # Containment of a port
+    def contain(self, port):
+        """Let the port's buffer be discarded: no byte still in it is owed, and open writes may fail."""
+        settings = self.settings[port]
+        settings.contained = True
+        state = self.ports[port]
+        for table in state.outstanding.values():
+            for entry in table.values():
+                entry.required = False
+                entry.discarded = True
+        state.outstanding.clear()
+        self.barrier_checks = [check for check in self.barrier_checks if check.port != port]
+        self.queued_writes = [write for write in self.queued_writes if write.port != port]
+        for waiting in self.outstanding_b.values():
+            for write in waiting:
+                if write.port == port and write.expected is not None:
+                    write.expected = write.expected | {self.error_response()}
+
+    def release(self, port):
+        """Start the port again from an empty buffer."""
+        self.settings[port].contained = False
+        state = self.ports[port]
+        state.commit_pending = True
+        state.open_line = None
+        for latest in state.doorbell_latest.values():
+            latest[1] = False
+
+    def _discarded_beat(self, write, beat, cycle, data, strobe):
+        # Keep the bytes as values the device may still see, because a write near the trigger may leave
+        port = write.port
+        settings = self.settings[port]
+        state = self.ports[port]
+        size_bytes = 1 << write.size
+        aligned = write.address & ~(size_bytes - 1)
+        beat_address = write.address if beat == 0 else aligned + beat * size_bytes
+        low = beat_address % BEAT_BYTES
+        high = (beat_address & ~(size_bytes - 1)) % BEAT_BYTES + size_bytes - 1
+        beat_base = beat_address & ~(BEAT_BYTES - 1)
+        for lane in range(low, high + 1):
+            if not strobe >> lane & 1:
+                continue
+            entry = ByteWrite(port, settings.memory.translate(beat_base + lane), (data >> (8 * lane)) & 0xFF,
+                              state.beat_index, state.chain, cycle, self.busy(port), settings.hold, write.serial,
+                              required=False, discarded=True)
+            state.history.setdefault(entry.address, []).append(entry)
+        state.beat_index += 1
+
     def _release(self, state, entry):
         if not entry.required:
             return
@@ -652,7 +707,9 @@ class OdrModel:
         candidates = [index for index in range(start, len(history)) if history[index].value == value]
         if not candidates:
             values = [f"{entry.value:#04x}" for entry in history[start:]]
-            self.error(f"{where} does not match the host writes still pending there {values}")
+            earlier = [f"{entry.value:#04x}@{entry.cycle}" for entry in history[max(0, start - 4):start]]
+            self.error(f"{where} does not match the host writes still pending there {values}, latest earlier "
+                       f"writes {earlier}")
             return None
         # Take the latest equal value that skips no committed byte, because an older equal value may have
         # been merged over in the same line
@@ -769,6 +826,13 @@ class OdrModel:
             memory = devices[port].memory
             for address, history in state.history.items():
                 last = history[-1]
+                if last.discarded:
+                    # Compare with the latest value that arrived, because the later ones may have been discarded
+                    arrived = [entry for entry in history if entry.received]
+                    if arrived and memory.get(address) != arrived[-1].value:
+                        self.error(f"port {port}: device byte {address:#x} is {memory.get(address)}, latest "
+                                   f"value received {arrived[-1].value:#04x}")
+                    continue
                 if memory.get(address) != last.value:
                     seen = memory.get(address)
                     self.error(
@@ -780,6 +844,9 @@ class OdrModel:
 
 # Host reads and configuration accesses
 SEGMENT_BYTES = 256
+
+# A request whose AR or AW comes this many cycles after a trigger is decoded as contained
+CONTAIN_DECODE_CYCLES = 3
 ALL_ONES_BEAT = (1 << 256) - 1
 
 
@@ -815,6 +882,7 @@ class HostRead:
     first_be: int = 0
     done_cycle: int = None
     label: str = ""
+    lenient: bool = False
 
 
 @dataclass
@@ -826,6 +894,7 @@ class ConfigWrite:
     data: bytes
     snapshot: int
     request: object = None
+    lenient: bool = False
 
 
 def ecam_fields(offset):
@@ -865,6 +934,8 @@ class ReadModel:
         self.delivered = [0] * len(devices)
         self.current = None
         self.listeners = []
+        self.contained = {}
+        self.suspect = set()
         self.stats = {"reads": 0, "beats": 0, "segments": 0, "config": 0, "errors": 0}
         for device in devices:
             device.request_listeners.append(self.request)
@@ -881,6 +952,38 @@ class ReadModel:
     def error(self, message):
         self.errors.append(message)
         self.log.error(message)
+
+    # Containment of a port
+    def _loosen(self, port):
+        for waiting in self.by_id.values():
+            for read in waiting:
+                if read.port == port:
+                    read.lenient = True
+        for record in self.config_writes[port]:
+            record.lenient = True
+        for waiting in self.model.outstanding_b.values():
+            for write in waiting:
+                record = getattr(write, "config_record", None)
+                if write.port == port and record is not None:
+                    record.lenient = True
+
+    def suspect_port(self, port):
+        """Let every request of the port fail from now on, for a trigger whose cycle is not known."""
+        self.suspect.add(port)
+        self._loosen(port)
+
+    def contain(self, port, cycle):
+        """Requests in flight may fail, and requests from the third cycle after the trigger must fail."""
+        self.contained[port] = cycle
+        self._loosen(port)
+
+    def release(self, port):
+        """Forget the requests that containment ended, so that later requests do not match them."""
+        self.contained.pop(port, None)
+        self.suspect.discard(port)
+        self.pending[port] = [item for item in self.pending[port]
+                              if not (item.read if isinstance(item, Segment) else item).lenient]
+        self.config_writes[port] = [record for record in self.config_writes[port] if not record.lenient]
 
     # Ordering point of a request, counted in writes of its port that have their B
     def _ordered(self, port, snapshot, where):
@@ -938,6 +1041,7 @@ class ReadModel:
         legal = (write.beats == 1 and write.burst == BURST_INCR and write.size <= 5 and not outside)
         record = ConfigWrite(write, write.port, (settings.sec_bus, device, function, register), lanes, b"",
                              getattr(write, "snapshot", 0))
+        record.lenient = write.port in self.contained or write.port in self.suspect
         write.config_record = record
         write.config_legal = legal and device == 0
         if write.config_legal:
@@ -955,6 +1059,12 @@ class ReadModel:
                 self.error(f"{where}: an access that is not forwarded was sent as CfgWr0")
             return
         request = record.request
+        if record.lenient:
+            completed = request is not None and request.sent_cycles and request.answer.status == "SC" \
+                and not request.answer.drop and not request.answer.drop_all
+            if bresp != error and not (bresp == OKAY and completed):
+                self.error(f"{where}: {RESPONSE_NAMES[bresp]} in containment without a successful completion")
+            return
         if request is None:
             self.error(f"{where} before its CfgWr0 reached the device")
             return
@@ -984,6 +1094,11 @@ class ReadModel:
             return
         read.snapshot = self._snapshot(read.port, cycle)
         settings = self.model.settings[read.port]
+        trigger = self.contained.get(read.port)
+        if trigger is not None and cycle - trigger >= CONTAIN_DECODE_CYCLES:
+            read.expect = "error"
+            return
+        read.lenient = trigger is not None or read.port in self.suspect
         if burst != BURST_INCR or size > 5:
             read.expect = "error"
             return
@@ -1162,7 +1277,10 @@ class ReadModel:
         if read.expect == "error":
             self._error_beat(read, beat, rdata, rresp, where)
             return
-        if self.model.settings[read.port].contained:
+        if read.lenient:
+            if self._error_beat(read, beat, rdata, rresp, where, allow_data=True):
+                return
+        elif self.model.settings[read.port].contained:
             return
         segment = self._segment_of(read, beat)
         if segment is None or segment.request is None:
@@ -1208,11 +1326,12 @@ class ReadModel:
             for read in waiting:
                 self.error(f"{read.label} got {read.received} of {read.beats} R beats")
         for port, pending in enumerate(self.pending):
-            for item in pending[:4]:
+            owed = [item for item in pending if not (item.read if isinstance(item, Segment) else item).lenient]
+            for item in owed[:4]:
                 label = item.read.label if isinstance(item, Segment) else item.label
                 self.error(f"port {port}: {label} never reached the device")
         for port, pending in enumerate(self.config_writes):
-            for record in pending[:4]:
+            for record in [record for record in pending if not record.lenient][:4]:
                 self.error(f"port {port}: configuration write {record.write.serial} never reached the device")
         return self.errors
 

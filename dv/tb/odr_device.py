@@ -173,6 +173,7 @@ class OdrDevice:
         self.return_delay = 0
         self.auto_return = True
         self.withhold = False
+        self.withhold_types = set()
 
         self.memory = {}
         self.config_space = {}
@@ -261,9 +262,13 @@ class OdrDevice:
             self.pending_updates[kind].clear()
         self.pending_returns.clear()
 
-    def release_credits(self):
-        self.withhold = False
+    def release_credits(self, kinds=None):
+        if kinds is None:
+            self.withhold = False
+        self.withhold_types -= set(CREDIT_TYPES if kinds is None else kinds)
         for kind, state in self.credit.items():
+            if kinds is not None and kind not in kinds:
+                continue
             if state.hdr_withheld or state.data_withheld:
                 self._grant(kind, state.hdr_withheld, state.data_withheld)
                 state.hdr_withheld = 0
@@ -341,7 +346,7 @@ class OdrDevice:
         # Return credits whose delay has run out
         while self.pending_returns and self.pending_returns[0][0] <= cycle:
             _, kind, hdr, data = self.pending_returns.pop(0)
-            if self.withhold:
+            if self.withhold or kind in self.withhold_types:
                 self.credit[kind].hdr_withheld += hdr
                 self.credit[kind].data_withheld += data
             else:

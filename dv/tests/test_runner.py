@@ -492,3 +492,57 @@ CORNER_ISSUES = {
 @pytest.mark.parametrize("testcase", with_issues(CORNER_TESTS, CORNER_ISSUES))
 def test_corner(testcase):
     run("small", "test_corner", testcase)
+
+# System test of every traffic type at once on both builds, and its directed reproductions on the small build
+SYSTEM_TESTS = [
+    "test_system_random",
+    "test_contain_during_merge",
+    "test_flush_during_merge",
+    "test_full_ring_merge",
+    "test_strobes_after_axi_error",
+    "test_strobes_after_fatal_message",
+    "test_strobes_after_software_trigger",
+    "test_reads_after_axi_error_release",
+    "test_reads_after_software_release",
+    "test_stall_after_release",
+    "test_reads_around_timeout",
+]
+
+SYSTEM_LARGE_TESTS = [
+    "test_system_random",
+]
+
+STROBES_AFTER_TRIGGER = ("DMA W beats first offered 1 to 5 cycles after a received ERR_FATAL message, and 1 cycle "
+                         "after an inbound AXI error response, still carry their strobes, while every W beat first "
+                         "offered from the first cycle after the trigger must have WSTRB zero")
+READ_AFTER_RELEASE = ("with MSI-X writes of the port waiting at the trigger, a host read and a DMA read received after "
+                      "the release are never answered and the host read keeps its tag")
+FLUSH_MERGE = "a_wcb_flush_merge fails (open line committed under a predicted merge)"
+
+SYSTEM_ISSUES = {
+    "test_system_random-seed20240607": "two host reads of ID 7 and a CfgWr0 to port 1, sent at cycles 28002 to 28014, "
+                                      "2700 cycles after the release from a transmit stall and as a dropped read "
+                                      "times out, get their completions from the link partner but are never "
+                                      "answered, and TAG_STATUS stays at 5",
+    "test_system_random-seed12": FLUSH_MERGE + " on port 1 at cycle 11891",
+    "test_strobes_after_axi_error": STROBES_AFTER_TRIGGER,
+    "test_strobes_after_fatal_message": STROBES_AFTER_TRIGGER,
+    "test_reads_after_axi_error_release": READ_AFTER_RELEASE,
+    "test_reads_after_software_release": READ_AFTER_RELEASE,
+}
+
+SYSTEM_LARGE_ISSUES = {
+    "test_system_random-seed20240607": STROBES_AFTER_TRIGGER + " (port 4, cycles 2819 and 6455)",
+    "test_system_random-seed12": FLUSH_MERGE + " on port 1 at cycle 1838, while its posted credits are withheld and "
+                                 "host writes fill its ring",
+}
+
+
+@pytest.mark.parametrize("testcase", with_issues(SYSTEM_TESTS, SYSTEM_ISSUES))
+def test_system(testcase):
+    run("small", "test_system", testcase)
+
+
+@pytest.mark.parametrize("testcase", with_issues(SYSTEM_LARGE_TESTS, SYSTEM_LARGE_ISSUES))
+def test_system_large(testcase):
+    run("large", "test_system", testcase)
