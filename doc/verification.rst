@@ -104,7 +104,9 @@ You run them on the small build with ``-k test_corner``. Expected values come
 from the reference models, the device model and the ``Tlp`` encoder of
 cocotbext-pcie.
 
+====================================  ======================================================
 Test                                  Stimulus and checks
+====================================  ======================================================
 ``test_partial_strobe_doorbell``      doorbell writes whose strobes leave out doorbell
                                       bytes or add a pad byte, between two full-cover
                                       rings, are never superseded and supersede nothing,
@@ -160,6 +162,7 @@ Test                                  Stimulus and checks
                                       cycles before to 7 cycles after a link-down
                                       trigger, answered with the error response from the
                                       third cycle on and never reaching the device
+====================================  ======================================================
 
 Some bounds allow for latencies that the specification leaves open. A write
 beat can take 8 cycles to reach the buffer, so a second ring within 8 cycles
@@ -179,7 +182,9 @@ cycles of traffic on the small build and 6,000 on the large build, plus the
 drain at the end. One seed takes about 1 to 2 minutes on either build. You
 select it with ``-k test_system``.
 
+=====================  =======================================================
 Traffic                Stimulus
+=====================  =======================================================
 host MMIO writes       writes of every size and strobe pattern, full-cover
                        rings of four hot doorbells, partial and multi-doorbell
                        writes sent as barriers, barriers, decode misses
@@ -194,6 +199,7 @@ backpressure           ``tx_ready`` stalls, starvation of one credit type at a
 errors                 every error code in turn on port 1 (small build) or
                        ports 1, 4 and 6 (large build), each containing error
                        followed by a drain and the ARM and RELEASE sequence
+=====================  =======================================================
 
 The timers run on a tick of 8 cycles, with ``CPL_TIMEOUT`` at 200 µs and
 ``STALL_TIMEOUT`` at 250 µs. Starvation and held completions stay well inside
@@ -210,7 +216,9 @@ commit their line in both, and plain writes keep off the doorbells. The
 supersede rules for combinable partial writes are covered by the doorbell
 tests.
 
+=============================  =================================================
 Check                          Source
+=============================  =================================================
 posted order, supersede and    ``OdrModel``, on every byte of every port
 final value of every byte
 read data and responses        ``ReadModel``, all-ones or SLVERR as
@@ -230,6 +238,7 @@ containment                    no TLP start from the fourth cycle after the
                                release
 end of test                    ``CREDIT_*_USED`` against the link partner,
                                ``TAG_STATUS`` zero, the port counters
+=============================  =================================================
 
 Because the model keeps such lines open, its merge, supersede and doorbell-TLP
 counts are upper bounds. On the ports without injected errors ``CNT_MWR_TLP``
@@ -241,7 +250,9 @@ checks on the port are relaxed from two ticks before the stall limit until
 
 The module also holds directed tests that run once on the small build.
 
+=======================================  =======================================
 Test                                     Checks
+=======================================  =======================================
 ``test_contain_during_merge``            software trigger while single-DW writes
                                          merge into the open line, release and a
                                          fresh write of the line
@@ -268,6 +279,7 @@ Test                                     Checks
 ``test_reads_around_timeout``            reads of other IDs sent across the
                                          completion timeout of a dropped read
                                          are answered and free their tags
+=======================================  =======================================
 
 Cover points
 ~~~~~~~~~~~~
@@ -276,7 +288,9 @@ The cover points are held by cocotb-coverage. Each run writes its hits to
 ``coverage.json`` in its run folder, and the runner prints the merged bins at
 the end of the session.
 
+=================================  ===============================================
 Cover point                        Bins
+=================================  ===============================================
 ``system.contain.traffic``         traffic in flight on the port at a trigger:
                                    host write, doorbell write, host read,
                                    configuration access, DMA write, DMA read,
@@ -292,6 +306,7 @@ Cover point                        Bins
 ``system.host.kind``               every host operation of the table above
 ``system.inbound.kind``            DMA write, DMA read, zero-length read, MSI-X,
                                    and a TLP received in containment
+=================================  ===============================================
 
 Review cases
 ------------
