@@ -27,12 +27,24 @@ module odr_contain_checker
 );
 
   localparam logic [ERR_TYPES-1:0] LOCAL_CODES = (1 << ERR_SW_TRIGGER) | (1 << ERR_LINK_DOWN);
+  localparam logic [ERR_TYPES-1:0] SW_CODE = 1 << ERR_SW_TRIGGER;
+  localparam logic [ERR_TYPES-1:0] AXI_CODE = 1 << ERR_AXI_RESP;
+  localparam logic [ERR_TYPES-1:0] TIMEOUT_CODE = 1 << ERR_CPL_TIMEOUT;
   localparam int COUNT_LAG_MAX = 8;
 
   logic                      link_up_q;
   logic                      link_fall;
   logic [ERR_TYPES-1:0]      events;
   logic                      trigger;
+  logic [ERR_TYPES-1:0]      early_events;
+  logic [ERR_TYPES-1:0]      early_q;
+  logic [ERR_TYPES-1:0]      early_qq;
+  logic [ERR_TYPES-1:0]      axi_q;
+  logic [ERR_TYPES-1:0]      rx_report;
+  logic [ERR_TYPES-1:0]      cpl_report;
+  logic [ERR_TYPES-1:0]      reports;
+  logic [ERR_TYPES-1:0]      err_clear_q;
+  logic                      log_clear_q;
   logic                      idle;
   logic                      release_allowed;
   logic                      armed_model;
@@ -67,11 +79,36 @@ module odr_contain_checker
   assign release_allowed = ctl_in.release_req && armed_model && contained && idle && link_up
       && !trigger;
 
+  // Align the reports on the error cycle plus two
+  // Receive errors reach the unit two cycles after their last beat, AXI response errors one cycle
+  // after their handshake, and link down, the software trigger, stalls and completion timeouts in
+  // their error cycle. The completion checks are taken as they arrive.
+  assign early_events = (evt_tx & ~LOCAL_CODES) | (evt_cpl & TIMEOUT_CODE) | (events & LOCAL_CODES);
+  assign rx_report = evt_rx & ~(AXI_CODE | LOCAL_CODES);
+  assign cpl_report = evt_cpl & ~(TIMEOUT_CODE | LOCAL_CODES);
+  assign reports = rx_report | cpl_report | axi_q | early_qq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_q     <= '0;
+      early_qq    <= '0;
+      axi_q       <= '0;
+      err_clear_q <= '0;
+      log_clear_q <= 1'b0;
+    end else begin
+      early_q     <= early_events;
+      early_qq    <= early_q;
+      axi_q       <= evt_rx & AXI_CODE;
+      err_clear_q <= ctl_in.err_clear;
+      log_clear_q <= ctl_in.log_clear;
+    end
+  end
+
   // Model ARM, status and the first-error log
   always_comb begin
     first_code = '0;
     for (int i = ERR_TYPES - 1; i >= 0; i--) begin
-      if (events[i]) begin
+      if (reports[i]) begin
         first_code = 4'(i);
       end
     end
@@ -89,8 +126,9 @@ module odr_contain_checker
       end else if (ctl_in.arm && contained) begin
         armed_model <= 1'b1;
       end
-      status_model <= (status_model & ~ctl_in.err_clear) | events;
-      if ((events != '0) && (!log_valid_model || ctl_in.log_clear)) begin
+      status_model <= (status_model & ~ctl_in.err_clear)
+          | (reports & ~SW_CODE & ~(ctl_in.err_clear | err_clear_q)) | (events & SW_CODE);
+      if ((reports != '0) && !log_valid_model && !ctl_in.log_clear && !log_clear_q) begin
         log_valid_model <= 1'b1;
         log_code_model  <= first_code;
       end else if (ctl_in.log_clear) begin
@@ -104,12 +142,15 @@ module odr_contain_checker
   always_comb begin
     count_ok = 1'b1;
     for (int c = 0; c < ERR_TYPES; c++) begin
-      events_per_code[c] = 4'(evt_tx[c]) + 4'(evt_cpl[c]) + 4'(evt_rx[c]);
-      if (LOCAL_CODES[c]) begin
+      events_per_code[c] = 4'(rx_report[c]) + 4'(cpl_report[c]) + 4'(axi_q[c]) + 4'(early_qq[c]);
+      if (c == ERR_SW_TRIGGER) begin
         events_per_code[c] = 4'(events[c]);
       end
       count_lag_next[c] = count_lag[c] + int'(events_per_code[c]) - int'(err_evt[c]);
       if ((count_lag_next[c] < 0) || (count_lag_next[c] > COUNT_LAG_MAX)) begin
+        count_ok = 1'b0;
+      end
+      if ((count_lag[c] == 0) && (events_per_code[c] != '0) && !err_evt[c]) begin
         count_ok = 1'b0;
       end
     end
@@ -209,7 +250,7 @@ module odr_contain_checker
   assert property (@(posedge clk) disable iff (!rst_n) err_status == status_model)
   else $error("odr_contain: ERR_STATUS %04x, expected %04x", err_status, status_model);
   c_contain_status :
-  cover property (@(posedge clk) disable iff (!rst_n) (ctl_in.err_clear & events) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) (err_clear_q & reports) != '0);
 
   a_contain_log :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -223,7 +264,7 @@ module odr_contain_checker
         log_code_model
     );
   c_contain_log :
-  cover property (@(posedge clk) disable iff (!rst_n) err_log.valid && (events != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) log_clear_q && (reports != '0));
 
   a_contain_log_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -236,7 +277,7 @@ module odr_contain_checker
 
   a_contain_count :
   assert property (@(posedge clk) disable iff (!rst_n) count_ok)
-  else $error("odr_contain: error counter pulses out of step with the events");
+  else $error("odr_contain: error counter pulses out of step with the reports");
   c_contain_count :
   cover property (@(posedge clk) disable iff (!rst_n) (events_per_code[ERR_POISONED] > 4'd1));
 

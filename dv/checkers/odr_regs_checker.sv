@@ -234,6 +234,8 @@ module odr_regs_port_checker
   logic         [              31:0]       byte_mask;
   logic         [              31:0]       shadow            [WORDS];
   logic         [     ERR_TYPES-1:0][31:0] err_count_model;
+  logic         [     ERR_TYPES-1:0]       err_count_write;
+  logic         [     ERR_TYPES-1:0]       err_count_write_q;
   logic         [EVENT_COUNTERS-1:0]       event_pulse;
   logic         [EVENT_COUNTERS-1:0]       event_pulse_q;
   logic         [EVENT_COUNTERS-1:0][31:0] event_count_model;
@@ -255,6 +257,13 @@ module odr_regs_port_checker
   assign status_write = wr_en && (wr_word == W_ERR_STATUS);
   assign log_write = wr_en && (wr_word == W_ERR_LOG);
 
+  // A counter write drops the error reports of its cycle and the next, which are two cycles late
+  always_comb begin
+    for (int c = 0; c < ERR_TYPES; c++) begin
+      err_count_write[c] = wr_en && (wr_word == W_ERR_COUNT0 + WORD_W'(c));
+    end
+  end
+
   // Follow the writes, counters and the registered status
   assign event_pulse = {
     stat.tx_evt.np_req,
@@ -271,6 +280,7 @@ module odr_regs_port_checker
         shadow[w] <= reset_value(WORD_W'(w));
       end
       err_count_model   <= '0;
+      err_count_write_q <= '0;
       event_pulse_q     <= '0;
       event_count_model <= '0;
       credit_q          <= '0;
@@ -280,9 +290,13 @@ module odr_regs_port_checker
         shadow[wr_word] <= (shadow[wr_word] & ~(byte_mask & writable(wr_word))) |
             (wr_data & byte_mask & writable(wr_word));
       end
+      err_count_write_q <= err_count_write;
       for (int c = 0; c < ERR_TYPES; c++) begin
-        err_count_model[c] <= ((wr_en && (wr_word == W_ERR_COUNT0 + WORD_W'(c)))
-            ? 32'd0 : err_count_model[c]) + 32'(stat.err_evt[c]);
+        if (err_count_write[c]) begin
+          err_count_model[c] <= 32'd0;
+        end else if (!err_count_write_q[c]) begin
+          err_count_model[c] <= err_count_model[c] + 32'(stat.err_evt[c]);
+        end
       end
       event_pulse_q <= event_pulse;
       for (int e = 0; e < EVENT_COUNTERS; e++) begin

@@ -19,52 +19,61 @@ module odr_contain
     output logic                          armed
 );
 
-  // Sources in header priority order
-  localparam int SOURCES = 3;
+  // Report sources in header priority order
+  // The log, status and counters take an error REPORT_LAG cycles after its error cycle, which is
+  // the lag of the receive parser. AXI response errors reach this unit one cycle after their
+  // handshake, and link down, the software trigger, transmit stalls and completion timeouts in
+  // their own error cycle, so they are delayed to match. The completion checks report later than
+  // the parser and are taken as they arrive.
+  localparam int REPORT_LAG = 2;
+  localparam int SOURCES = 4;
   localparam int SRC_RX = 0;
   localparam int SRC_CPL = 1;
-  localparam int SRC_TX = 2;
+  localparam int SRC_AXI = 2;
+  localparam int SRC_DIRECT = 3;
   localparam int SRC_CNT_W = $clog2(SOURCES + 1);
   localparam int BACKLOG_W = 3;
   localparam int TOTAL_W = BACKLOG_W + 1;
   localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = '1;
+  localparam logic [ERR_TYPES-1:0] AXI_CODES = ERR_TYPES'(1) << ERR_AXI_RESP;
+  localparam logic [ERR_TYPES-1:0] TIMER_CODES = ERR_TYPES'(1) << ERR_CPL_TIMEOUT;
+  localparam logic [ERR_TYPES-1:0] SW_CODES = ERR_TYPES'(1) << ERR_SW_TRIGGER;
 
-  logic      [  SOURCES-1:0][ERR_TYPES-1:0]       unit_evt;
-  logic      [  SOURCES-1:0]                      unit_hdr_valid;
-  logic      [  SOURCES-1:0][          3:0][31:0] unit_hdr;
-  logic                                           link_up_q;
-  logic                                           link_down;
-  logic      [ERR_TYPES-1:0]                      local_evt;
-  logic      [ERR_TYPES-1:0]                      evt_all;
-  logic                                           trigger;
+  logic                                            link_up_q;
+  logic                                            link_down;
+  logic      [ ERR_TYPES-1:0]                      local_evt;
+  logic      [ ERR_TYPES-1:0]                      evt_all;
+  logic                                            trigger;
 
-  logic      [ERR_TYPES-1:0]                      first_code_onehot;
-  err_type_e                                      first_code;
-  logic      [  SOURCES-1:0]                      first_source;
-  logic                                           first_has_hdr;
-  logic      [          3:0][         31:0]       first_hdr;
-  logic                                           log_capture;
+  logic      [ ERR_TYPES-1:0]                      axi_evt_q;
+  logic      [ ERR_TYPES-1:0]                      direct_evt;
+  logic      [REPORT_LAG-1:0][ERR_TYPES-1:0]       direct_evt_q;
+  logic      [   SOURCES-1:0][ERR_TYPES-1:0]       report_evt;
+  logic      [   SOURCES-1:0]                      report_hdr_valid;
+  logic      [   SOURCES-1:0][          3:0][31:0] report_hdr;
+  logic      [ ERR_TYPES-1:0]                      report_all;
+  logic      [ ERR_TYPES-1:0]                      err_clear_q;
+  logic                                            log_clear_q;
 
-  logic      [ERR_TYPES-1:0][SRC_CNT_W-1:0]       evt_count;
-  logic      [ERR_TYPES-1:0][  TOTAL_W-1:0]       evt_total;
-  logic      [ERR_TYPES-1:0][BACKLOG_W-1:0]       backlog;
-  logic      [ERR_TYPES-1:0]                      count_pulse;
+  logic      [ ERR_TYPES-1:0]                      first_code_onehot;
+  err_type_e                                       first_code;
+  logic      [   SOURCES-1:0]                      first_source;
+  logic                                            first_has_hdr;
+  logic      [           3:0][         31:0]       first_hdr;
+  logic                                            log_capture;
 
-  logic                                           contained_next;
-  logic                                           contained_q;
-  logic      [          1:0]                      contained_age;
-  logic                                           tx_block_q;
-  logic                                           armed_q;
-  logic                                           release_pulse_q;
-  logic                                           units_idle;
-  logic                                           release_ok;
+  logic      [ ERR_TYPES-1:0][SRC_CNT_W-1:0]       evt_count;
+  logic      [ ERR_TYPES-1:0][  TOTAL_W-1:0]       evt_total;
+  logic      [ ERR_TYPES-1:0][BACKLOG_W-1:0]       backlog;
 
-  // Gather the unit events
-  assign unit_evt[SRC_RX] = err_rx.evt & ~ERR_TRIGGER_ALWAYS;
-  assign unit_evt[SRC_CPL] = err_cpl.evt & ~ERR_TRIGGER_ALWAYS;
-  assign unit_evt[SRC_TX] = err_tx.evt & ~ERR_TRIGGER_ALWAYS;
-  assign unit_hdr_valid = {err_tx.hdr_valid, err_cpl.hdr_valid, err_rx.hdr_valid};
-  assign unit_hdr = {err_tx.hdr, err_cpl.hdr, err_rx.hdr};
+  logic                                            contained_next;
+  logic                                            contained_q;
+  logic      [           1:0]                      contained_age;
+  logic                                            tx_block_q;
+  logic                                            armed_q;
+  logic                                            release_pulse_q;
+  logic                                            units_idle;
+  logic                                            release_ok;
 
   // Detect link down
   always_ff @(posedge clk) begin
@@ -77,33 +86,64 @@ module odr_contain
 
   assign link_down = link_up_q && !link_up;
 
-  // Merge the events of this cycle
+  // Merge the events of this cycle for the trigger
   always_comb begin
     local_evt                 = '0;
     local_evt[ERR_SW_TRIGGER] = ctl_in.sw_trigger;
     local_evt[ERR_LINK_DOWN]  = link_down;
   end
 
-  assign evt_all = unit_evt[SRC_RX] | unit_evt[SRC_CPL] | unit_evt[SRC_TX] | local_evt;
+  assign evt_all = ((err_rx.evt | err_cpl.evt | err_tx.evt) & ~ERR_TRIGGER_ALWAYS) | local_evt;
   assign trigger = |(evt_all & (ctl_in.err_trigger | ERR_TRIGGER_ALWAYS));
 
+  // Delay the early sources to the report stage
+  assign direct_evt = (err_tx.evt & ~ERR_TRIGGER_ALWAYS) | (err_cpl.evt & TIMER_CODES) | local_evt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      axi_evt_q    <= '0;
+      direct_evt_q <= '0;
+      err_clear_q  <= '0;
+      log_clear_q  <= 1'b0;
+    end else begin
+      axi_evt_q    <= err_rx.evt & AXI_CODES;
+      direct_evt_q <= {direct_evt_q[REPORT_LAG-2:0], direct_evt};
+      err_clear_q  <= ctl_in.err_clear;
+      log_clear_q  <= ctl_in.log_clear;
+    end
+  end
+
+  // Gather the reports
+  assign report_evt[SRC_RX] = err_rx.evt & ~(AXI_CODES | ERR_TRIGGER_ALWAYS);
+  assign report_evt[SRC_CPL] = err_cpl.evt & ~(TIMER_CODES | ERR_TRIGGER_ALWAYS);
+  assign report_evt[SRC_AXI] = axi_evt_q;
+  assign report_evt[SRC_DIRECT] = direct_evt_q[REPORT_LAG-1];
+  assign report_hdr_valid = {2'b00, err_cpl.hdr_valid, err_rx.hdr_valid};
+  assign report_hdr = {{2{128'd0}}, err_cpl.hdr, err_rx.hdr};
+  assign report_all = report_evt[SRC_RX] | report_evt[SRC_CPL] | report_evt[SRC_AXI]
+      | report_evt[SRC_DIRECT];
+
   // Update the error status
-  // An event wins over a clear of the same bit in the same cycle, so that no error is lost.
+  // A W1C also removes the reports of the next cycle, which carry errors from before the write.
+  // The software trigger sets its bit in its own cycle instead, so that the next access sees it,
+  // and it never meets a W1C because both are register writes.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_status <= '0;
     end else begin
-      err_status <= (err_status & ~ctl_in.err_clear) | evt_all;
+      err_status <= (err_status & ~ctl_in.err_clear)
+          | (report_all & ~SW_CODES & ~(ctl_in.err_clear | err_clear_q))
+          | (local_evt & SW_CODES);
     end
   end
 
   // Pick the lowest code and the first source that raised it
-  assign first_code_onehot = evt_all & ~(evt_all - 1'b1);
+  assign first_code_onehot = report_all & ~(report_all - 1'b1);
 
   always_comb begin
     first_code = ERR_MALFORMED;
     for (int i = ERR_TYPES - 1; i >= 0; i--) begin
-      if (evt_all[i]) begin
+      if (report_all[i]) begin
         first_code = err_type_e'(i);
       end
     end
@@ -112,7 +152,7 @@ module odr_contain
   always_comb begin
     first_source = '0;
     for (int s = SOURCES - 1; s >= 0; s--) begin
-      if ((unit_evt[s] & first_code_onehot) != '0) begin
+      if ((report_evt[s] & first_code_onehot) != '0) begin
         first_source    = '0;
         first_source[s] = 1'b1;
       end
@@ -123,16 +163,17 @@ module odr_contain
     first_has_hdr = 1'b0;
     first_hdr     = '0;
     for (int s = 0; s < SOURCES; s++) begin
-      if (first_source[s] && unit_hdr_valid[s]) begin
+      if (first_source[s] && report_hdr_valid[s]) begin
         first_has_hdr = 1'b1;
-        first_hdr     = unit_hdr[s];
+        first_hdr     = report_hdr[s];
       end
     end
   end
 
   // Hold the first error until software clears the log
-  // An error in the cycle of the clear is taken as the first error after it.
-  assign log_capture = (evt_all != '0) && (!err_log.valid || ctl_in.log_clear);
+  // Reports in the cycle of a clear and the cycle after it carry errors from before the clear, so
+  // they are not logged, and the first report after them is.
+  assign log_capture = (report_all != '0) && !err_log.valid && !ctl_in.log_clear && !log_clear_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -144,19 +185,20 @@ module odr_contain
     end
   end
 
-  // Count the events of each code
+  // Count the reports of each code
   always_comb begin
     for (int c = 0; c < ERR_TYPES; c++) begin
-      evt_count[c] = SRC_CNT_W'(unit_evt[SRC_RX][c]) + SRC_CNT_W'(unit_evt[SRC_CPL][c])
-          + SRC_CNT_W'(unit_evt[SRC_TX][c]);
+      evt_count[c] = '0;
+      for (int s = 0; s < SOURCES; s++) begin
+        evt_count[c] = evt_count[c] + SRC_CNT_W'(report_evt[s][c]);
+      end
     end
-    evt_count[ERR_LINK_DOWN]  = SRC_CNT_W'(link_down);
     evt_count[ERR_SW_TRIGGER] = '0;
   end
 
-  // Serialise the counter pulses
+  // Pulse each counter in the cycle of the report
   // Two units can report one code in the same cycle (a poisoned MWr and a poisoned completion),
-  // so the extra events wait in a small backlog and are counted in the following cycles.
+  // so the extra reports wait in a small backlog and are counted in the following cycles.
   always_comb begin
     for (int c = 0; c < ERR_TYPES; c++) begin
       evt_total[c] = TOTAL_W'(backlog[c]) + TOTAL_W'(evt_count[c]);
@@ -165,11 +207,9 @@ module odr_contain
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      backlog     <= '0;
-      count_pulse <= '0;
+      backlog <= '0;
     end else begin
       for (int c = 0; c < ERR_TYPES; c++) begin
-        count_pulse[c] <= (evt_total[c] != '0);
         if (evt_total[c] == '0) begin
           backlog[c] <= '0;
         end else if (evt_total[c] - 1'b1 > TOTAL_W'(BACKLOG_MAX)) begin
@@ -181,9 +221,11 @@ module odr_contain
     end
   end
 
-  // Count the software trigger in the cycle of its write, so that a read right after it agrees
+  // Count the software trigger in the cycle of its write, like its status bit
   always_comb begin
-    err_evt                 = count_pulse;
+    for (int c = 0; c < ERR_TYPES; c++) begin
+      err_evt[c] = (evt_total[c] != '0);
+    end
     err_evt[ERR_SW_TRIGGER] = ctl_in.sw_trigger;
   end
 

@@ -139,6 +139,7 @@ module odr_regs_port
   logic         [       TAG_IDX_W:0]              tags_used_q;
 
   logic         [     ERR_TYPES-1:0][COUNT_W-1:0] err_count;
+  logic         [     ERR_TYPES-1:0]              err_count_written_q;
   logic         [EVENT_COUNTERS-1:0]              event_pulse;
   logic         [EVENT_COUNTERS-1:0][COUNT_W-1:0] event_count;
   logic         [  CREDIT_TYPES-1:0][       31:0] credit_limit;
@@ -235,15 +236,18 @@ module odr_regs_port
   end
 
   // Count errors
-  // An event that arrives with the clearing write is counted, so that none is lost.
+  // The error reports lag their error cycle by two cycles, so a counter write drops the reports of
+  // its own cycle and the next one, and counts from the report of an error in the write's cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_count <= '0;
+      err_count           <= '0;
+      err_count_written_q <= '0;
     end else begin
       for (int i = 0; i < ERR_TYPES; i++) begin
+        err_count_written_q[i] <= wr_select[ERR_COUNT_WORD+i];
         if (wr_select[ERR_COUNT_WORD+i]) begin
-          err_count[i] <= COUNT_W'(stat.err_evt[i]);
-        end else begin
+          err_count[i] <= '0;
+        end else if (!err_count_written_q[i]) begin
           err_count[i] <= err_count[i] + COUNT_W'(stat.err_evt[i]);
         end
       end

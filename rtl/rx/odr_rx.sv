@@ -22,7 +22,7 @@ module odr_rx
            odr_err_if.src    err
 );
 
-  localparam int IN_W = DATA_W + 3 + DW_IDX_W;
+  localparam int IN_W = DATA_W + 4 + DW_IDX_W;
 
   logic                              in_valid;
   logic                              in_ready;
@@ -32,6 +32,7 @@ module odr_rx
   logic                              beat_sop_pos;
   logic                              beat_eop;
   logic      [   DW_IDX_W-1:0]       beat_eop_dw;
+  logic                              beat_contained;
   logic                              parsed_valid;
   logic                              parsed_ready;
   rx_beat_t                          parsed_beat;
@@ -87,6 +88,8 @@ module odr_rx
   // verilator lint_on UNUSEDSIGNAL
 
   // Receive register
+  // Each beat carries the containment state of its receive cycle, so that a TLP whose last beat
+  // is in the trigger cycle is still processed and reported.
   odr_skid #(
       .WIDTH(IN_W)
   ) u_in (
@@ -94,13 +97,13 @@ module odr_rx
       .rst_n    (rst_n),
       .in_valid (rx.valid),
       .in_ready (rx.ready),
-      .in_data  ({rx.data, rx.sop, rx.sop_pos, rx.eop, rx.eop_dw}),
+      .in_data  ({rx.data, rx.sop, rx.sop_pos, rx.eop, rx.eop_dw, ctl.contained}),
       .out_valid(in_valid),
       .out_ready(in_ready),
       .out_data (in_data)
   );
 
-  assign {beat_data, beat_sop, beat_sop_pos, beat_eop, beat_eop_dw} = in_data;
+  assign {beat_data, beat_sop, beat_sop_pos, beat_eop, beat_eop_dw, beat_contained} = in_data;
 
   // Parser
   odr_rx_parse u_parse (
@@ -110,7 +113,7 @@ module odr_rx
       .msi_en       (glb_cfg.msi_en),
       .msi_base     (glb_cfg.msi_base),
       .msi_mask     (glb_cfg.msi_mask),
-      .contained    (ctl.contained),
+      .contained    (beat_contained),
       .in_valid     (in_valid),
       .in_ready     (in_ready),
       .in_data      (beat_data),
