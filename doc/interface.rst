@@ -680,7 +680,11 @@ timers off. The first error logged after the log is cleared captures its type
 and, where a TLP caused it, the TLP's four header DWs (HDR3 is undefined for a
 3-DW header). When several errors arrive in one cycle the lowest code is
 logged, and when two TLPs of one beat raise errors the older TLP's header is
-taken. Transmit stall, software trigger and link down carry no header. An
+taken. Transmit stall, software trigger and link down carry no header. The
+log, ``ERR_STATUS`` and the error counters take an error 2 cycles after its
+error cycle, so that errors of one cycle are ordered as they arrived. The
+software trigger sets its status bit and its count in the cycle of its write,
+and ERR_LOG shows it from the second APB access after that write. An
 error in the cycle of a W1C of its status bit leaves the bit set, and an error
 in the cycle of a log clear is logged. Every error is counted, including
 errors of one code reported by two units in one cycle. ``ERR_CLASS`` is read

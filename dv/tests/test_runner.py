@@ -478,15 +478,7 @@ CORNER_TESTS = [
     "test_write_at_trigger",
 ]
 
-CORNER_ISSUES = {
-    "test_error_at_register_clear": "ERR_COUNT lags the error by one cycle: a link-down error one cycle before the "
-                                    "access phase of an ERR_COUNT14 write still reads 1 after the write, while "
-                                    "ERR_STATUS and ERR_LOG clear an error of that cycle",
-    "test_errors_in_one_cycle": "an ERR_COR message whose last beat is in the cycle of a link-down trigger is "
-                                "dropped uncounted and the link-down error is logged, and one whose last beat is a "
-                                "cycle before the trigger is counted but logged after the link-down error, where the "
-                                "lowest code of one cycle and the first error must be logged",
-}
+CORNER_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(CORNER_TESTS, CORNER_ISSUES))
