@@ -130,6 +130,8 @@ with the same reason, so that CI passes while they remain visible.
 | A line's deadline 1 to 5 cycles after a multi-beat write's first beat is taken (`dv/unit/wcb`, `test_deadline_under_write`) | The line can still be committed under that write, against the rule that a line being filled is held until the write's last beat, because the deadline flags are computed ahead of the hold. The bytes still arrive in order. |
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle when one beat ends two non-posted TLPs, which a single-port RAM cannot do. It is held in two banks. |
+| A UR, CA, CRS, unexpected or poisoned completion that ends within about 3 cycles before a trigger | It is reported by the completion checks at least 5 cycles after its last beat, and the checks report nothing once the port is contained, so it is neither logged nor counted. |
+| Two TLPs of one beat that raise the same error code, or B and R AXI errors in one cycle | They are counted once, where every error must be counted. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | Only the small build has been synthesized and timed, before placement and with the reset left out. The large build has not been run through `make synth`, and no layout has been made. |
 | Coverage, formal proofs, mutation runs and layout | Not built yet. CI runs `make lint`, `make elab` and `make test`. |
