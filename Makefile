@@ -6,7 +6,7 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 BUILDS := small large
 
-.PHONY: all lint lint-verilator lint-slang elab test model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test model formal synth clean
 
 all: lint elab test
 
@@ -52,6 +52,9 @@ synth:
 
 model:
 	bash model/run_models.sh $(abspath $(BUILD))/model
+
+formal:
+	bash dv/formal/run_formal.sh $(abspath $(BUILD))/formal
 
 clean:
 	rm -rf $(BUILD)

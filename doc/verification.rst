@@ -308,6 +308,87 @@ Cover point                        Bins
                                    and a TLP received in containment
 =================================  ===============================================
 
+Formal proofs
+-------------
+
+Two SymbiYosys proofs cover what simulation reaches least easily. They are
+run with ``make formal``, outside CI, and the make target fails when a proof
+fails, errors or ends undecided, or when a cover property is not reached.
+Each proof takes under 6 minutes on one core, and the whole run about 10. Each harness under ``dv/formal`` instantiates
+the unit with its interfaces, drives every input from a free value and states
+the interface protocol as assumptions. Two writes, or one tag, are chosen
+freely and followed through the unit, so that a pass holds for every choice.
+
+=================  ==========================  =========  ==================================
+Proof              Unit                        Result     Properties
+=================  ==========================  =========  ==================================
+``odr_wcb.sby``    ``odr_wcb``, 4 lines        bounded,   surviving writes leave in write
+                                               13 cycles  order, a cancel follows the
+                                                          doorbell supersede rule, a
+                                                          cancelled byte never leaves, a
+                                                          surviving byte leaves once with
+                                                          its line, nothing is placed in a
+                                                          line that has gone
+``odr_cpl.sby``    ``odr_cpl``, 8 tags         bounded,   no tag issued while outstanding,
+                                               13 cycles  only a waiting tag of the
+                                                          matching generation retired,
+                                                          anything else reported as
+                                                          unexpected without a state
+                                                          change, one end and one return
+                                                          per issue, every tag fresh, free
+                                                          or outstanding exactly once
+=================  ==========================  =========  ==================================
+
+The buffer proof checks the rules of the "Doorbell supersede" and "Outcome at
+the device" sections of the specification. It tracks one byte of each of two
+beats, the younger taken in a later cycle, from the write port to the
+descriptor handshake on the line port. A byte survives until a later write
+merges over it or a supersede clears it. The older byte, when it survives,
+must be handed over no later than the younger one. A clear is legal only when
+the cleared byte belongs to a full-cover write, the clearing beat is a later
+full-cover write of the same doorbell, the line is still uncommitted, no write
+since has raised the floor and no full-cover write of that doorbell was
+placed in between. The ``prove`` task runs k-induction to depth 6, which
+does not close, because it starts from ring and descriptor queue states that
+reset never reaches and the harness does not rule out. ``make formal``
+therefore runs the ``bmc`` task. It checks every trace of 13
+cycles from reset, which is long enough to fill the ring, commit, supersede
+across lines and hand lines over.
+
+The tracker proof follows one tag, chosen freely, through issue, completion,
+timeout, containment and return, and keeps a model of it (outstanding,
+waiting, at its fence, generation). A completion must retire only the watched
+tag while it waits with the generation that the completion carries, and any
+other completion must be reported as unexpected without being applied. Every
+tag must be exactly once among the never-used indices, the free list and the
+outstanding tags, so the free count plus the outstanding count is always 8.
+The tracker is built with ``TAGS`` set to 8, and the tag field keeps its
+8-bit layout, with indices 8 to 63 never waiting. The ``prove`` task adds
+invariants over every tag (list positions, read-out stages, ends on their
+way to the fence queue, FIFO pointers) and runs k-induction to depth 2,
+whose induction step did not finish in 20 minutes, so ``make formal`` runs
+the ``bmc`` task to 13 cycles. In that depth a tag can be issued, failed by containment or a
+timeout, returned and issued again from the free list, and a late
+completion of an earlier generation can arrive, as the cover run shows.
+
+The harnesses reduce widths where the rule does not depend on them, and you
+should keep this in mind when you read a pass.
+
+- The buffer sees two 64-byte lines, whole-DW strobes in the lowest two DWs
+  of each beat, zero data, two doorbells at fixed free places, hold limits of
+  0 to 3 cycles, and target decode that matches the address (a full-cover
+  write is one beat enabling its doorbell's DW alone).
+- The tracker sees two AXI IDs, segments of one or two R beats, requests of
+  at most 7 DWs, a timeout of 0 or 1 microsecond with a free tick, fences
+  that a free input opens, and a requester ID that either matches or differs.
+  Completions arrive whole with one beat per 32-byte block of payload (at
+  most 256 bytes), and none is offered in the cycle after a release, as the
+  receive path guarantees.
+
+Every formal property is also written as a concurrent assertion with a cover
+property, in ``odr_wcb_order_checker`` and ``odr_cpl_tag_checker``, which
+follow every write and every tag in each simulation.
+
 Review cases
 ------------
 

@@ -4,7 +4,8 @@ module odr_cpl
   import odr_pkg::*;
   import odr_cpl_pkg::*;
 #(
-    parameter int SEQ_W = 5
+    parameter int SEQ_W = 5,
+    parameter int TAGS  = NP_TAGS
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -28,46 +29,48 @@ module odr_cpl
   // occupancy are left open
   // verilator lint_off PINCONNECTEMPTY
 
+  localparam int TAG_W = $clog2(TAGS);
   localparam int US_W = 21;
   localparam int FWD_DEPTH = 2;
   localparam int FWD_W = 2 + (ADDR_W - 2) + 16 + NP_LEN_W + 4 + 4 + 32 + 8 + SEQ_W;
-  localparam int FENCE_W = TAG_IDX_W + 2 * UP_FENCE_W;
+  localparam int FENCE_W = TAG_W + 2 * UP_FENCE_W;
 
   // Tag table, control part
-  tag_state_e                           state_q         [NP_TAGS];
-  logic       [      NP_TAGS-1:0]       failed_q;
-  logic       [      NP_TAGS-1:0]       armed_q;
-  logic       [    TAG_GEN_W-1:0]       gen_q           [NP_TAGS];
+  tag_state_e                           state_q         [TAGS];
+  logic       [         TAGS-1:0]       failed_q;
+  logic       [         TAGS-1:0]       armed_q;
+  logic       [    TAG_GEN_W-1:0]       gen_q           [TAGS];
 
   // Tag table, request part
-  np_kind_e                             kind_q          [NP_TAGS];
-  logic       [     AXI_ID_W-1:0]       id_q            [NP_TAGS];
-  logic       [HOST_B_SLOT_W-1:0]       b_slot_q        [NP_TAGS];
-  rd_shape_t                            shape_q         [NP_TAGS];
-  logic       [              7:0]       next_q          [NP_TAGS];
-  logic       [              8:0]       end_q           [NP_TAGS];
-  logic       [              6:0]       end_dw_q        [NP_TAGS];
-  logic       [         US_W-1:0]       sent_us_q       [NP_TAGS];
-  logic       [    TAG_IDX_W-1:0]       link_q          [NP_TAGS];
+  np_kind_e                             kind_q          [TAGS];
+  logic       [     AXI_ID_W-1:0]       id_q            [TAGS];
+  logic       [HOST_B_SLOT_W-1:0]       b_slot_q        [TAGS];
+  rd_shape_t                            shape_q         [TAGS];
+  logic       [              7:0]       next_q          [TAGS];
+  logic       [              8:0]       end_q           [TAGS];
+  logic       [              6:0]       end_dw_q        [TAGS];
+  logic       [         US_W-1:0]       sent_us_q       [TAGS];
+  logic       [        TAG_W-1:0]       link_q          [TAGS];
 
   // Per-ID segment lists
   logic       [      AXI_IDS-1:0]       list_valid_q;
-  logic       [    TAG_IDX_W-1:0]       list_head_q     [AXI_IDS];
-  logic       [    TAG_IDX_W-1:0]       list_tail_q     [AXI_IDS];
+  logic       [        TAG_W-1:0]       list_head_q     [AXI_IDS];
+  logic       [        TAG_W-1:0]       list_tail_q     [AXI_IDS];
   logic       [      AXI_IDS-1:0]       list_append;
   logic       [      AXI_IDS-1:0]       list_pop;
   logic       [      AXI_IDS-1:0]       list_last;
 
   // Allocation
-  logic       [      TAG_IDX_W:0]       fresh_q;
+  logic       [          TAG_W:0]       fresh_q;
   logic                                 fresh_left;
   logic                                 free_valid;
-  logic       [    TAG_IDX_W-1:0]       free_head;
+  logic       [        TAG_W-1:0]       free_head;
   logic                                 free_push;
-  logic       [    TAG_IDX_W-1:0]       free_push_idx;
+  logic       [        TAG_W-1:0]       free_push_idx;
   logic                                 tag_avail;
   logic                                 alloc;
-  logic       [    TAG_IDX_W-1:0]       alloc_idx;
+  logic       [        TAG_W-1:0]       alloc_idx;
+  logic       [    TAG_IDX_W-1:0]       alloc_tag;
   logic                                 alloc_listed;
   logic       [              7:0]       alloc_start;
   logic       [              8:0]       alloc_end;
@@ -82,15 +85,20 @@ module odr_cpl
 
   // Completion checks
   logic       [    TAG_IDX_W-1:0]       look_idx;
+  logic       [        TAG_W-1:0]       look_slot;
   logic       [    TAG_IDX_W-1:0]       live_idx;
+  logic       [        TAG_W-1:0]       live_slot;
+  logic                                 live_known;
   logic                                 apply_valid;
   logic       [    TAG_IDX_W-1:0]       apply_idx;
+  logic       [        TAG_W-1:0]       apply_slot;
   logic       [              7:0]       apply_next;
   logic                                 apply_end;
   logic                                 apply_failed;
   logic                                 wq_word;
   logic                                 wq_done;
   logic       [    TAG_IDX_W-1:0]       wq_done_idx;
+  logic       [        TAG_W-1:0]       done_slot;
   logic       [   UP_FENCE_W-1:0]       wq_wr_fence;
   logic       [   UP_FENCE_W-1:0]       wq_msi_fence;
   logic                                 wq_valid;
@@ -105,7 +113,7 @@ module odr_cpl
   // Upstream fence queue
   logic                                 fence_valid;
   logic       [      FENCE_W-1:0]       fence_head;
-  logic       [    TAG_IDX_W-1:0]       fence_idx;
+  logic       [        TAG_W-1:0]       fence_idx;
   logic       [   UP_FENCE_W-1:0]       fence_wr;
   logic       [   UP_FENCE_W-1:0]       fence_msi;
   logic       [   UP_FENCE_W-1:0]       fence_wr_gap;
@@ -115,32 +123,34 @@ module odr_cpl
 
   // Timeout scan
   logic       [         US_W-1:0]       now_us_q;
-  logic       [    TAG_IDX_W-1:0]       scan_q;
+  logic       [        TAG_W-1:0]       scan_q;
   logic                                 scan1_valid_q;
-  logic       [    TAG_IDX_W-1:0]       scan1_idx_q;
+  logic       [        TAG_W-1:0]       scan1_idx_q;
   logic       [         US_W-1:0]       scan1_sent_q;
   logic                                 scan2_valid_q;
-  logic       [    TAG_IDX_W-1:0]       scan2_idx_q;
+  logic       [        TAG_W-1:0]       scan2_idx_q;
   logic       [         US_W-1:0]       scan2_elapsed_q;
   logic                                 timeout_valid;
   logic                                 timeout_fire;
   logic                                 sent_hit;
-  logic       [    TAG_IDX_W-1:0]       sent_idx;
+  logic       [        TAG_W-1:0]       sent_idx;
 
   // Read-out
   logic                                 sel_fire;
   logic       [    TAG_IDX_W-1:0]       sel_tag;
   logic                                 sel_room;
   logic       [    TAG_IDX_W-1:0]       out_look_tag;
+  logic       [        TAG_W-1:0]       out_look_slot;
   logic                                 rd_free_valid;
   logic       [    TAG_IDX_W-1:0]       rd_free_idx;
+  logic       [        TAG_W-1:0]       rd_free_slot;
 
   // Configuration write responses
-  logic       [      NP_TAGS-1:0]       wd_pend;
+  logic       [         TAGS-1:0]       wd_pend;
   logic                                 wd_any;
-  logic       [    TAG_IDX_W-1:0]       wd_pick;
+  logic       [        TAG_W-1:0]       wd_pick;
   logic                                 wd_valid_q;
-  logic       [    TAG_IDX_W-1:0]       wd_idx_q;
+  logic       [        TAG_W-1:0]       wd_idx_q;
   logic                                 wd_go;
   logic       [              1:0]       err_resp;
 
@@ -156,9 +166,9 @@ module odr_cpl
   end
 
   // Pick a tag, never-used indices first, then the one freed longest ago
-  assign fresh_left = !fresh_q[TAG_IDX_W];
+  assign fresh_left = !fresh_q[TAG_W];
   assign tag_avail = fresh_left || free_valid;
-  assign alloc_idx = fresh_left ? fresh_q[TAG_IDX_W-1:0] : free_head;
+  assign alloc_idx = fresh_left ? fresh_q[TAG_W-1:0] : free_head;
 
   assign np.ready = tag_avail && (ctl.contained || fwd_in_ready) && !release_q;
 
@@ -179,11 +189,11 @@ module odr_cpl
   // Return freed tags. A write response waits a cycle when the read-out frees one.
   assign wd_go = wd_valid_q && !rd_free_valid;
   assign free_push = rd_free_valid || wd_go;
-  assign free_push_idx = rd_free_valid ? rd_free_idx : wd_idx_q;
+  assign free_push_idx = rd_free_valid ? rd_free_slot : wd_idx_q;
 
   odr_fifo #(
-      .WIDTH(TAG_IDX_W),
-      .DEPTH(NP_TAGS)
+      .WIDTH(TAG_W),
+      .DEPTH(TAGS)
   ) u_free (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -235,7 +245,7 @@ module odr_cpl
     np.last_be,
     np.wdata,
     gen_q[alloc_idx],
-    alloc_idx,
+    alloc_tag,
     seq.tail
   };
 
@@ -259,6 +269,23 @@ module odr_cpl
   assign {npreq.kind, npreq.addr, npreq.bdf, npreq.len, npreq.first_be, npreq.last_be,
           npreq.wdata, npreq.tag, npreq.stamp} = fwd_out_data;
 
+  // Widen the allocated index to the tag field
+  always_comb begin
+    alloc_tag = '0;
+    alloc_tag[TAG_W-1:0] = alloc_idx;
+  end
+
+  // Map tag fields onto table slots
+  // A tracker with fewer tags than the tag field can name treats the unused indices as never
+  // waiting, so their completions are unexpected.
+  assign look_slot = look_idx[TAG_W-1:0];
+  assign live_slot = live_idx[TAG_W-1:0];
+  assign live_known = 32'(live_idx) < TAGS;
+  assign apply_slot = apply_idx[TAG_W-1:0];
+  assign done_slot = wq_done_idx[TAG_W-1:0];
+  assign out_look_slot = out_look_tag[TAG_W-1:0];
+  assign rd_free_slot = rd_free_idx[TAG_W-1:0];
+
   // Check completions against the table
   odr_cpl_check u_check (
       .clk         (clk),
@@ -268,13 +295,13 @@ module odr_cpl
       .contained   (ctl.contained),
       .cplin       (cplin),
       .look_idx    (look_idx),
-      .look_kind   (kind_q[look_idx]),
-      .look_next   (next_q[look_idx]),
-      .look_end    (end_q[look_idx]),
-      .look_end_dw (end_dw_q[look_idx]),
+      .look_kind   (kind_q[look_slot]),
+      .look_next   (next_q[look_slot]),
+      .look_end    (end_q[look_slot]),
+      .look_end_dw (end_dw_q[look_slot]),
       .live_idx    (live_idx),
-      .live_wait   (state_q[live_idx] == TAG_WAIT),
-      .live_gen    (gen_q[live_idx]),
+      .live_wait   (live_known && (state_q[live_slot] == TAG_WAIT)),
+      .live_gen    (gen_q[live_slot]),
       .apply_valid (apply_valid),
       .apply_idx   (apply_idx),
       .apply_next  (apply_next),
@@ -298,14 +325,14 @@ module odr_cpl
   // Hold ended requests until their upstream writes and MSI-X writes are through
   odr_fifo #(
       .WIDTH(FENCE_W),
-      .DEPTH(NP_TAGS)
+      .DEPTH(TAGS)
   ) u_fence (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (ctl.contained || release_q),
       .in_valid (wq_valid && wq_ready && wq_done && !ctl.contained),
       .in_ready (),
-      .in_data  ({wq_done_idx, wq_wr_fence, wq_msi_fence}),
+      .in_data  ({done_slot, wq_wr_fence, wq_msi_fence}),
       .out_valid(fence_valid),
       .out_ready(fence_pop),
       .out_data (fence_head),
@@ -328,8 +355,10 @@ module odr_cpl
   end
 
   // Note the send time of a request
-  assign sent_idx = npreq.sent_tag[TAG_IDX_W-1:0];
-  assign sent_hit = npreq.sent_valid && (state_q[sent_idx] == TAG_WAIT) &&
+  assign sent_idx = npreq.sent_tag[TAG_W-1:0];
+  assign sent_hit = npreq.sent_valid &&
+      (32'(npreq.sent_tag[TAG_IDX_W-1:0]) < TAGS) &&
+      (state_q[sent_idx] == TAG_WAIT) &&
       (gen_q[sent_idx] == npreq.sent_tag[7:6]);
 
   // Visit one tag per cycle, so each deadline is seen within 64 cycles of its microsecond.
@@ -359,28 +388,28 @@ module odr_cpl
 
   // A final completion in the same cycle wins over the timeout
   assign timeout_fire = timeout_valid && (state_q[scan2_idx_q] == TAG_WAIT) &&
-      armed_q[scan2_idx_q] && !(apply_valid && apply_end && (apply_idx == scan2_idx_q));
+      armed_q[scan2_idx_q] && !(apply_valid && apply_end && (apply_slot == scan2_idx_q));
 
   // Update the state of every tag
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int t = 0; t < NP_TAGS; t++) begin
+      for (int t = 0; t < TAGS; t++) begin
         state_q[t] <= TAG_FREE;
         gen_q[t]   <= '0;
       end
       failed_q <= '0;
       armed_q  <= '0;
     end else if (release_q) begin
-      for (int t = 0; t < NP_TAGS; t++) begin
+      for (int t = 0; t < TAGS; t++) begin
         state_q[t] <= TAG_FREE;
       end
       failed_q <= '0;
       armed_q  <= '0;
     end else begin
-      for (int t = 0; t < NP_TAGS; t++) begin
+      for (int t = 0; t < TAGS; t++) begin
         case (state_q[t])
           TAG_FREE: begin
-            if (alloc && (alloc_idx == TAG_IDX_W'(t))) begin
+            if (alloc && (alloc_idx == TAG_W'(t))) begin
               state_q[t]  <= ctl.contained ? TAG_READY : TAG_WAIT;
               failed_q[t] <= ctl.contained;
               armed_q[t]  <= 1'b0;
@@ -391,17 +420,17 @@ module odr_cpl
               state_q[t]  <= TAG_READY;
               failed_q[t] <= 1'b1;
               gen_q[t]    <= gen_q[t] + 1'b1;
-            end else if (apply_valid && (apply_idx == TAG_IDX_W'(t)) && apply_end) begin
+            end else if (apply_valid && (apply_slot == TAG_W'(t)) && apply_end) begin
               state_q[t]  <= TAG_FENCE;
               failed_q[t] <= failed_q[t] || apply_failed;
-            end else if (timeout_fire && (scan2_idx_q == TAG_IDX_W'(t))) begin
+            end else if (timeout_fire && (scan2_idx_q == TAG_W'(t))) begin
               state_q[t]  <= TAG_READY;
               failed_q[t] <= 1'b1;
               gen_q[t]    <= gen_q[t] + 1'b1;
-            end else if (apply_valid && (apply_idx == TAG_IDX_W'(t))) begin
+            end else if (apply_valid && (apply_slot == TAG_W'(t))) begin
               failed_q[t] <= failed_q[t] || apply_failed;
             end
-            if (sent_hit && (sent_idx == TAG_IDX_W'(t))) begin
+            if (sent_hit && (sent_idx == TAG_W'(t))) begin
               armed_q[t] <= 1'b1;
             end
           end
@@ -410,13 +439,13 @@ module odr_cpl
               state_q[t]  <= TAG_READY;
               failed_q[t] <= 1'b1;
               gen_q[t]    <= gen_q[t] + 1'b1;
-            end else if (fence_pop && (fence_idx == TAG_IDX_W'(t))) begin
+            end else if (fence_pop && (fence_idx == TAG_W'(t))) begin
               state_q[t] <= TAG_READY;
             end
           end
           default: begin
-            if ((rd_free_valid && (rd_free_idx == TAG_IDX_W'(t))) ||
-                (wd_go && (wd_idx_q == TAG_IDX_W'(t)))) begin
+            if ((rd_free_valid && (rd_free_slot == TAG_W'(t))) ||
+                (wd_go && (wd_idx_q == TAG_W'(t)))) begin
               state_q[t] <= TAG_FREE;
             end
           end
@@ -436,7 +465,7 @@ module odr_cpl
       end_dw_q[alloc_idx] <= alloc_end_dw;
     end
     if (apply_valid) begin
-      next_q[apply_idx] <= apply_next;
+      next_q[apply_slot] <= apply_next;
     end
     if (alloc) begin
       next_q[alloc_idx] <= alloc_start;
@@ -448,7 +477,11 @@ module odr_cpl
 
   // Keep per ID the segments of the port in request order
   assign sel_fire = rd.sel_valid && rd.sel_ready;
-  assign sel_tag  = list_head_q[rd.sel_id];
+
+  always_comb begin
+    sel_tag = '0;
+    sel_tag[TAG_W-1:0] = list_head_q[rd.sel_id];
+  end
 
   always_comb begin
     for (int i = 0; i < AXI_IDS; i++) begin
@@ -508,8 +541,8 @@ module odr_cpl
       .sel_tag     (sel_tag),
       .sel_ready   (sel_room),
       .look_tag    (out_look_tag),
-      .look_shape  (shape_q[out_look_tag]),
-      .look_failed (failed_q[out_look_tag]),
+      .look_shape  (shape_q[out_look_slot]),
+      .look_failed (failed_q[out_look_slot]),
       .wq_valid    (wq_valid),
       .wq_urgent   (wq_urgent),
       .wq_word     (wq_word),
@@ -530,15 +563,15 @@ module odr_cpl
 
   // Pick one finished configuration write per cycle
   always_comb begin
-    for (int t = 0; t < NP_TAGS; t++) begin
+    for (int t = 0; t < TAGS; t++) begin
       wd_pend[t] = (state_q[t] == TAG_READY) && (kind_q[t] == NP_CFGWR) &&
-          !(wd_valid_q && (wd_idx_q == TAG_IDX_W'(t)));
+          !(wd_valid_q && (wd_idx_q == TAG_W'(t)));
     end
     wd_any  = |wd_pend;
     wd_pick = '0;
-    for (int t = NP_TAGS - 1; t >= 0; t--) begin
+    for (int t = TAGS - 1; t >= 0; t--) begin
       if (wd_pend[t]) begin
-        wd_pick = TAG_IDX_W'(t);
+        wd_pick = TAG_W'(t);
       end
     end
   end

@@ -1,0 +1,286 @@
+// Tag ownership properties
+
+module odr_cpl_own
+  import odr_pkg::*;
+  import odr_cpl_pkg::*;
+#(
+    parameter  int TAGS  = 8,
+    localparam int TAG_W = $clog2(TAGS),
+    localparam int NP_W  = 2 + (ADDR_W - 2) + 16 + NP_LEN_W + 4 + 4 + 32 + AXI_ID_W +
+        HOST_B_SLOT_W + $bits(rd_shape_t)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Tag under watch, any value held from the first cycle
+    input logic [TAG_W-1:0] watch,
+
+    // Unit interfaces
+    input logic                contained,
+    input logic                release_pulse,
+    input logic                cpl_idle,
+    input logic                cpl_valid,
+    input logic                cpl_ready,
+    input logic                cpl_sop,
+    input logic                cpl_eop,
+    input logic                cpl_data,
+    input logic [         6:0] cpl_lower,
+    input logic [         9:0] cpl_len,
+    input logic                np_valid,
+    input logic                np_ready,
+    input logic [    NP_W-1:0] np_payload,
+    input logic [         1:0] np_kind,
+    input logic                sel_valid,
+    input logic                sel_ready,
+    input logic [AXI_ID_W-1:0] sel_id,
+    input logic [ AXI_IDS-1:0] head_ready,
+    input logic [ TAG_IDX_W:0] tags_used,
+
+    // Tag events inside the unit
+    input logic                 release_q,
+    input logic                 alloc,
+    input logic [    TAG_W-1:0] alloc_idx,
+    input logic [      TAG_W:0] fresh,
+    input logic [      TAG_W:0] free_count,
+    input logic [    TAG_W-1:0] free_rd_ptr,
+    input logic [    TAG_W-1:0] free_mem     [TAGS],
+    input logic                 judge,
+    input logic [          7:0] judge_tag,
+    input logic                 apply_valid,
+    input logic                 apply_end,
+    input logic                 unexpected,
+    input logic                 timeout_fire,
+    input logic [    TAG_W-1:0] timeout_idx,
+    input logic                 fence_pop,
+    input logic [    TAG_W-1:0] fence_idx,
+    input logic                 rd_free_valid,
+    input logic [TAG_IDX_W-1:0] rd_free_idx,
+    input logic                 wd_go,
+    input logic [    TAG_W-1:0] wd_idx,
+    input tag_state_e           tag_state    [TAGS],
+    input logic [TAG_GEN_W-1:0] tag_gen      [TAGS]
+);
+
+  logic             init_q = 1'b1;
+  logic [TAG_W-1:0] watch_q;
+  logic             np_stall_q;
+  logic             packet_q;
+  logic [      7:0] beats_q;
+  logic [      7:0] beats;
+  logic [NP_W-1:0]  np_payload_q;
+  logic             contained_q;
+  logic             release_pulse_q;
+
+  logic             issue;
+  logic             judged;
+  logic             judge_known;
+  logic             cpl_end;
+  logic             timeout;
+  logic             fenced;
+  logic             returned;
+  logic             expected;
+  logic [TAG_W+1:0] queued;
+  logic [TAG_W+1:0] places;
+
+  logic                 out_q;
+  logic                 wait_q;
+  logic                 fence_q;
+  logic [TAG_GEN_W-1:0] gen_q;
+
+  // Hold the first cycle in reset
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_n);
+    end
+  end
+
+  // Hold the watched tag for the whole run
+  always_ff @(posedge clk) begin
+    watch_q <= watch;
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      assume (watch == watch_q);
+    end
+  end
+
+  // Remember the interface state of the last cycle
+  always_ff @(posedge clk) begin
+    np_stall_q      <= rst_n && np_valid && !np_ready;
+    np_payload_q    <= np_payload;
+    contained_q     <= rst_n && contained;
+    release_pulse_q <= release_pulse;
+  end
+
+  // Assume the request source keeps valid and payload until ready
+  always_comb begin
+    if (rst_n && np_stall_q) begin
+      assume (np_valid && (np_payload == np_payload_q));
+    end
+    assume (np_kind != 2'd3);
+  end
+
+  // Assume completions arrive whole, each starting with its sop beat
+  // A completion takes one beat per 32-byte block that its payload touches, at most 256 bytes.
+  assign beats = cpl_data ? 8'((11'(cpl_lower[4:2]) + 11'(cpl_len) + 11'd7) >> 3) :
+      8'd1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_pulse) begin
+      packet_q <= 1'b0;
+    end else if (cpl_valid && cpl_ready) begin
+      packet_q <= !cpl_eop;
+      beats_q  <= (cpl_sop ? beats : beats_q) - 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && cpl_valid) begin
+      assume (cpl_sop == !packet_q);
+      assume (cpl_eop == ((cpl_sop ? beats : beats_q) == 8'd1));
+      if (cpl_sop && cpl_data) begin
+        assume ((cpl_len != '0) && (cpl_len <= 10'd64));
+      end
+    end
+  end
+
+  // Assume no completion is offered in the cycle after a release
+  // The receive side flushes its completion queue with the release, and the tracker flushes its
+  // check stages a cycle later, which would drop a beat taken then.
+  always_comb begin
+    if (release_pulse_q) begin
+      assume (!cpl_valid);
+    end
+  end
+
+  // Assume the read return selects only ready heads
+  always_comb begin
+    if (sel_valid && sel_ready) begin
+      assume (head_ready[sel_id]);
+    end
+  end
+
+  // Assume containment holds until a release of a drained tracker
+  always_comb begin
+    if (rst_n && contained_q && !release_pulse_q) begin
+      assume (contained);
+    end
+    if (release_pulse) begin
+      assume (contained && cpl_idle);
+    end
+  end
+
+  // Name the events of the watched tag
+  assign issue       = alloc && (alloc_idx == watch);
+  assign judge_known = {2'b00, judge_tag[TAG_IDX_W-1:0]} < 8'(TAGS);
+  assign judged      = judge && judge_known && (judge_tag[TAG_W-1:0] == watch);
+  assign cpl_end     = judged && apply_valid && apply_end;
+  assign timeout     = timeout_fire && (timeout_idx == watch);
+  assign fenced      = fence_pop && (fence_idx == watch);
+  assign returned    = (rd_free_valid && (rd_free_idx == TAG_IDX_W'(watch))) ||
+      (wd_go && (wd_idx == watch));
+  assign expected    = wait_q && (judge_tag[7:6] == gen_q);
+
+  // Follow the watched tag from issue to return
+  // The generation moves on whenever a request fails, so a late completion of the failed
+  // request no longer matches.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_q   <= 1'b0;
+      wait_q  <= 1'b0;
+      fence_q <= 1'b0;
+      gen_q   <= '0;
+    end else if (release_q) begin
+      out_q   <= 1'b0;
+      wait_q  <= 1'b0;
+      fence_q <= 1'b0;
+    end else begin
+      if (issue) begin
+        out_q  <= 1'b1;
+        wait_q <= !contained;
+      end
+      if (wait_q) begin
+        if (contained || timeout) begin
+          wait_q <= 1'b0;
+          gen_q  <= gen_q + 1'b1;
+        end else if (cpl_end) begin
+          wait_q  <= 1'b0;
+          fence_q <= 1'b1;
+        end
+      end
+      if (fence_q && (contained || fenced)) begin
+        fence_q <= 1'b0;
+        if (contained) begin
+          gen_q <= gen_q + 1'b1;
+        end
+      end
+      if (returned) begin
+        out_q <= 1'b0;
+      end
+    end
+  end
+
+  // Count the watched tag in the free list
+  always_comb begin
+    queued = '0;
+    for (int entry = 0; entry < TAGS; entry++) begin
+      logic [TAG_W-1:0] offset;
+      offset = TAG_W'(entry) - free_rd_ptr;
+      if (((TAG_W + 1)'(offset) < free_count) && (free_mem[entry] == watch)) begin
+        queued = queued + 1'b1;
+      end
+    end
+    places = queued + (TAG_W + 2)'(out_q) + (TAG_W + 2)'({1'b0, watch} >= fresh);
+  end
+
+  // Check ownership
+  always_comb begin
+    if (rst_n && !init_q) begin
+      // Issue only a tag that is not outstanding
+      a_cpl_issue_free : assert (!issue || !out_q);
+
+      // Retire only an outstanding tag of the matching generation
+      a_cpl_retire_known : assert (!(judge && apply_valid) || judge_known);
+      a_cpl_retire_wait : assert (!(judged && apply_valid) || expected);
+
+      // Report any other completion as unexpected and leave the tag alone
+      a_cpl_unexpected_range : assert (!(judge && !judge_known) || (unexpected && !apply_valid));
+      a_cpl_unexpected_tag : assert (!(judged && !expected) || (unexpected && !apply_valid));
+
+      // End a request once, by its completion, its timeout or containment
+      a_cpl_timeout_wait : assert (!timeout || (wait_q && !cpl_end && !contained));
+      a_cpl_fence_once : assert (!fenced || fence_q);
+
+      // Return a tag once, after its request has ended
+      a_cpl_return_once : assert (!returned || (out_q && !wait_q && !fence_q));
+
+      // Keep every tag in exactly one place
+      a_cpl_tag_count :
+      assert (32'(TAGS) - 32'(fresh) + 32'(free_count) + 32'(tags_used) == 32'(TAGS));
+      a_cpl_one_place : assert (places == (TAG_W + 2)'(1));
+
+      // Keep the table in step with the events
+      a_cpl_state_out : assert (out_q == (tag_state[watch] != TAG_FREE));
+      a_cpl_state_wait : assert (wait_q == (tag_state[watch] == TAG_WAIT));
+      a_cpl_state_fence : assert (fence_q == (tag_state[watch] == TAG_FENCE));
+      a_cpl_state_gen : assert (gen_q == tag_gen[watch]);
+    end
+  end
+
+  // Reach the interesting cases
+  always_comb begin
+    if (rst_n && !init_q) begin
+      c_cpl_reissue : cover (issue && (32'(fresh) == TAGS));
+      c_cpl_timeout : cover (timeout);
+      c_cpl_stale : cover (judged && !expected && wait_q && (gen_q != '0) &&
+          (judge_tag[7:6] == gen_q - 1'b1));
+      c_cpl_return : cover (returned && (tags_used == (TAG_IDX_W + 1)'(TAGS)));
+    end
+  end
+
+endmodule
