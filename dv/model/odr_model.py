@@ -637,11 +637,19 @@ class OdrModel:
         start = record.cycle
         late = []
         segments = {}
-        hint = None
+
+        # Group the bytes by DW, because the line of a DW is decided from all of its bytes
+        groups = []
         for address, value in record.bytes_written:
-            self.stats["received"] += 1
-            entry = self._match(state, port, address, value, arrival, hint)
-            hint = (address >> 2, entry.chain) if entry is not None else None
+            if groups and groups[-1][0][0] >> 2 == address >> 2:
+                groups[-1].append((address, value))
+            else:
+                groups.append([(address, value)])
+        entries = []
+        for group in groups:
+            self.stats["received"] += len(group)
+            entries.extend(self._match_dw(state, port, group, arrival))
+        for entry in entries:
             if entry is None:
                 continue
             segments.setdefault(entry.chain, set()).add(entry.segment)
@@ -697,32 +705,75 @@ class OdrModel:
             possible |= any(chain.doorbell[first : last + 1])
         return certain, possible
 
-    def _match(self, state, port, address, value, cycle, hint=None):
-        history = state.history.get(address)
-        where = f"port {port} cycle {cycle}: byte {address:#x} = {value:#04x}"
-        if not history:
-            self.error(f"{where} was never written by the host")
-            return None
-        start = state.pointer.get(address, 0)
-        candidates = [index for index in range(start, len(history)) if history[index].value == value]
-        if not candidates:
-            values = [f"{entry.value:#04x}" for entry in history[start:]]
-            earlier = [f"{entry.value:#04x}@{entry.cycle}" for entry in history[max(0, start - 4):start]]
-            self.error(f"{where} does not match the host writes still pending there {values}, latest earlier "
-                       f"writes {earlier}")
-            return None
-        # Take the latest equal value that skips no committed byte, because an older equal value may have
-        # been merged over in the same line
-        required = next((index for index in range(start, len(history)) if history[index].required), len(history))
-        valid = [index for index in candidates if index <= required]
-        ordered = [index for index in valid if history[index].chain >= state.max_chain_received]
-        chosen = ordered[-1] if ordered else (valid or candidates)[0]
+    def _match_dw(self, state, port, group, cycle):
+        """Entries for the received bytes of one DW, taken from one line where the host writes allow it."""
+        options = {}
+        for address, value in group:
+            history = state.history.get(address)
+            where = f"port {port} cycle {cycle}: byte {address:#x} = {value:#04x}"
+            if not history:
+                self.error(f"{where} was never written by the host")
+                continue
+            start = state.pointer.get(address, 0)
+            candidates = [index for index in range(start, len(history)) if history[index].value == value]
+            if not candidates:
+                values = [f"{entry.value:#04x}" for entry in history[start:]]
+                earlier = [f"{entry.value:#04x}@{entry.cycle}" for entry in history[max(0, start - 4):start]]
+                self.error(f"{where} does not match the host writes still pending there {values}, latest "
+                           f"earlier writes {earlier}")
+                continue
+            required = next((index for index in range(start, len(history)) if history[index].required),
+                            len(history))
+            valid = [index for index in candidates if index <= required]
+            options[address] = (history, candidates, valid)
 
-        # Keep the bytes of one DW in one line, because a TLP takes every DW from a single line
-        if hint is not None and hint[0] == address >> 2:
-            same_line = [index for index in valid if history[index].chain == hint[1]]
-            if same_line:
-                chosen = same_line[-1]
+        # Rank the lines that hold a value of every byte, keeping ring order and skipping no committed byte
+        common = None
+        for history, candidates, _ in options.values():
+            chains = {history[index].chain for index in candidates}
+            common = chains if common is None else common & chains
+        ranked = []
+        for chain in common or ():
+            no_skip = all(any(history[index].chain == chain for index in valid)
+                          for history, _, valid in options.values())
+            in_order = chain >= state.max_chain_received
+            ranked.append((no_skip and in_order, no_skip, chain))
+
+        # Prefer the youngest consistent line and otherwise the oldest, so that the checks below report it
+        choice = latest = None
+        if ranked:
+            best = max(ranked, key=lambda item: (item[0], item[1], item[2] if item[0] else -item[2]))
+            choice = best[2]
+            latest = best[0]
+        elif len(options) > 1:
+            shown = " ".join(f"{address:#x} = {value:#04x}" for address, value in group)
+            self.error(f"port {port} cycle {cycle}: DW bytes {shown} were never held together in one line")
+
+        entries = []
+        for address, value in group:
+            if address not in options:
+                entries.append(None)
+                continue
+            history, candidates, valid = options[address]
+            if choice is None:
+                chosen = self._choose_byte(state, history, candidates, valid)
+            else:
+                # Take the latest value in the chosen line, because an older equal value may have been merged
+                # over in the same line
+                pool = [index for index in valid if history[index].chain == choice]
+                pool = pool or [index for index in candidates if history[index].chain == choice]
+                chosen = pool[-1] if latest else pool[0]
+            entries.append(self._accept(state, port, address, value, cycle, history, chosen))
+        return entries
+
+    def _choose_byte(self, state, history, candidates, valid):
+        """Entry for one byte on its own, for a DW whose bytes no single line explains."""
+        ordered = [index for index in valid if history[index].chain >= state.max_chain_received]
+        return ordered[-1] if ordered else (valid or candidates)[0]
+
+    def _accept(self, state, port, address, value, cycle, history, chosen):
+        where = f"port {port} cycle {cycle}: byte {address:#x} = {value:#04x}"
+        start = state.pointer.get(address, 0)
         entry = history[chosen]
 
         # Bytes passed over must have been merged over or superseded
