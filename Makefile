@@ -6,7 +6,7 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 BUILDS := small large
 
-.PHONY: all lint lint-verilator lint-slang elab test model formal synth clean
+.PHONY: all lint lint-verilator lint-slang elab test model formal synth mutants clean
 
 all: lint elab test
 
@@ -49,6 +49,9 @@ synth:
 	  $(FLOW_MAKE) ODR_BUILD=$$b WORK_HOME=$$work RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run > $$work.timing.log 2>&1 || { tail -20 $$work.timing.log; exit 1; }; \
 	  $(PYTHON) syn/report.py $$work.timing.log $$work/results/asap7/odr_$$b/base/1_2_yosys.v || exit 1; \
 	done
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants $(MUTANTS_ARGS)
 
 model:
 	bash model/run_models.sh $(abspath $(BUILD))/model

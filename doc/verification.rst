@@ -394,3 +394,80 @@ Review cases
 
 Every row of the plan reviews is listed in ``doc/design_review.rst`` with the
 test or run that covers it.
+
+Mutation runs
+-------------
+
+A mutation run checks that the tests find real faults. The table
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, half in
+control logic (state, handshakes, counters and the compares that steer them)
+and half in the datapath. The lines were drawn once with ``shuf`` from the
+logic lines of the mmio, wcb, tx, cpl, rx, contain and regs units, leaving out
+comments, declarations, port lists, reset conditions and assignments of a
+bare constant. A line with no natural one-line fault (the first line of a
+multi-line statement, a plain register load) was passed over for the next
+one drawn. Each row gives the file, a line number, the kind, the old and the
+new text of the line, the test that must catch the fault (a pytest ``-k``
+selection), the build it runs on and, for a waived row, the reason.
+
+You start the run outside CI with::
+
+    ODR_BUILD_JOBS=2 make mutants BUILD=/tmp/build
+
+For every row, ``dv/mutants/run.py`` copies ``rtl/`` into its own folder under
+``$(BUILD)/mutants`` and replaces the line whose text matches the old text
+exactly, taking the match nearest the line number. It then builds the copy
+through ``ODR_FILELIST`` and ``ODR_BUILD_DIR`` and runs the named test on the
+named build with known-issue marks ignored. A row whose old text is no longer
+in the design stops the run before anything is built, and it must then be
+redrawn on the same file. Two rows run at a time, and each finished row
+prints its result and the first failure, followed by a summary at the end.
+You pass options through ``MUTANTS_ARGS``:
+
+=====================  =====================================================
+Option                 Effect
+=====================  =====================================================
+``--jobs N``           rows run at a time, 2 by default
+``--only m04 m22``     runs only the rows named
+``--keep``             keeps each copy's simulator build, which a later run
+                       reuses while the copy holds the same fault
+``--timeout S``        wall-clock limit of one row, 3600 s by default
+``--clean``            runs every row's test on one unmutated copy instead
+=====================  =====================================================
+
+==========  ============================================================
+Result      Meaning
+==========  ============================================================
+killed      the test failed on a check, an assertion or the cycle
+            watchdog
+survived    the test passed
+error       the copy did not build, or the test did not run, which is no
+            kill
+timeout     the row ran past its wall-clock limit, which is no kill
+==========  ============================================================
+
+``make mutants`` fails unless every row is killed or is one of at most two
+waived rows, which may survive. A survivor must get a test that kills it, or
+be shown equivalent and waived. The tests written for survivors are kept in
+``dv/tests/test_mutant_kills.py`` and run with the other tests. You should run
+``--clean`` after you change a row's test, because a test that fails on the
+design itself would count as a kill.
+
+The first run of the table killed 23 rows. Six rows survived their first
+test, and m25 was stopped because its selection also picked a case of the
+large build. Rows m08 and m10 are now killed by other existing tests, m04,
+m25 and m30 by new tests, and m05 and m18 are waived as equivalent. Row m14
+was killed only by the simulated-time limit of its first test, so it was
+moved to a test that fails on a check.
+
+==========================  ====
+Result                      Rows
+==========================  ====
+killed                      28
+survived, waived            2
+error or timeout            0
+==========================  ====
+
+The run took 6,900 s of wall time with the 30 builds, two at a time on a
+shared machine, and most of it went into building. With the builds kept, a
+run of all 30 rows took 935 s.

@@ -538,3 +538,19 @@ def test_system(testcase):
 @pytest.mark.parametrize("testcase", with_issues(SYSTEM_LARGE_TESTS, SYSTEM_LARGE_ISSUES))
 def test_system_large(testcase):
     run("large", "test_system", testcase)
+
+
+# Tests written for the survivors of the mutation runs in dv/mutants/mutants.tsv
+MUTANT_KILL_TESTS = [
+    "test_bresp_holds_read_data",
+    "test_host_r_backpressure",
+    "test_read_waits_for_posted_credit",
+    "test_dma_writes_aw_stall",
+]
+
+MUTANT_KILL_ISSUES = {}
+
+
+@pytest.mark.parametrize("testcase", with_issues(MUTANT_KILL_TESTS, MUTANT_KILL_ISSUES))
+def test_mutant_kills(testcase):
+    run("small", "test_mutant_kills", testcase)
