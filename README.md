@@ -94,7 +94,9 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 | `make elab` | Yosys elaboration of both builds, with and without hierarchy, failing on a latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level cocotb tests under pytest, one worker per core, with assertions on |
 | `make model` | the Murphi models of the ordering protocol (outside CI, needs `rumur`) |
-| `make synth` | OpenROAD flow synthesis on ASAP7 and pre-placement timing at the slow corner (outside CI, needs `FLOW_HOME`) |
+| `make synth` | OpenROAD flow synthesis on ASAP7 and pre-placement timing at the slow corner of the `small`, `large` or `large_port` build (`SYNTH_BUILDS`), with cells and worst slack per unit (outside CI, needs `FLOW_HOME`) |
+| `make formal` | SymbiYosys proofs of supersede order on a 4-line buffer and of tag ownership on an 8-tag tracker (outside CI) |
+| `make mutants` | the 30 deliberate faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its test (outside CI) |
 
 The test command is `make lint elab test`, which is what `.ci/run` calls after
 installing the Python packages of `dv/requirements.txt`. A run of `.ci/run` in a
@@ -116,6 +118,9 @@ fresh clone took about 16 minutes on 8 cores, of which `make test` took 12
 | Small build at the slow corner before placement, worst setup slack at 1,876 ps (645,919 cells, 110,000 um2) | 0 ps or more | +70.9 ps (from `link_up` into the transmit unit), no failing endpoint | `make synth` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
+| Supersede never reorders surviving writes, 4-line buffer | proof | bounded proof, depth 13, 296 s (k-induction did not close) | `make formal` |
+| Each tag owned once, 8-tag tracker | proof | bounded proof, depth 13, 175 s (k-induction did not close) | `make formal` |
+| Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as equivalent, in the last run of all rows (rows m08, m15 and m29 were redrawn after it, because their lines left the design) | `make mutants` |
 
 ## Known issues
 
@@ -134,4 +139,5 @@ with the same reason, so that CI passes while they remain visible.
 | Two TLPs of one beat that raise the same error code, or B and R AXI errors in one cycle | They are counted once, where every error must be counted. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | Only the small build has been synthesized and timed, before placement and with the reset left out. The large build has not been run through `make synth`, and no layout has been made. |
-| Coverage, formal proofs, mutation runs and layout | Not built yet. CI runs `make lint`, `make elab` and `make test`. |
+| Formal proofs are bounded | Both proofs pass to depth 13. k-induction fails on states that reset never reaches, and neither abc pdr nor the induction step with added invariants finished within 25 minutes. |
+| Coverage and layout | Not built yet. CI runs `make lint`, `make elab` and `make test`; `make formal`, `make mutants` and `make synth` run outside it. |
