@@ -109,6 +109,7 @@ class HostWrite:
     barrier: bool = False
     expected: object = None
     received_beats: int = 0
+    first_w_cycle: int = None
     last_w_cycle: int = 0
     w_waited: bool = False
     ring_full: bool = False
@@ -156,9 +157,10 @@ class Chain:
     known_splits: set = field(default_factory=set)
     fills: list = field(default_factory=list)
 
-    def bounds(self, segment=0):
+    def bounds(self, segment=0, held=True):
         """Earliest and latest deadline in W-beat cycles of the line that holds a segment, or None while the
-        opening write is incomplete."""
+        opening write is incomplete. Unless held is false, the latest bound includes the hold by multi-beat
+        writes that filled the line."""
         if self.deadline is None:
             return None
         early = min(value for value in (self.deadline, self.inherit_early) if value is not None)
@@ -170,8 +172,9 @@ class Chain:
             late = max(late, self.split_cycles[opening] + self.hold)
 
         # Hold the line until the last beat of a multi-beat write that was filling it
-        for last in self.fills:
-            late = max(late, last)
+        if held:
+            for _, last in self.fills:
+                late = max(late, last)
         return early, late
 
     def line_segments(self, low, high):
@@ -222,7 +225,7 @@ class OdrModel:
         self.errors = []
         self.write_listeners = []
         self.stats = {"writes": 0, "beats": 0, "bytes": 0, "received": 0, "barriers": 0, "barrier_early": 0,
-                      "hold_relaxed": 0, "ring_full": 0}
+                      "hold_relaxed": 0, "ring_full": 0, "start_idle": None}
         self.reset()
 
     # Counts that the port counters must match
@@ -322,6 +325,8 @@ class OdrModel:
         write = self.writes_waiting_w[0]
         beat = write.received_beats
         write.received_beats += 1
+        if beat == 0:
+            write.first_w_cycle = cycle
         write.last_w_cycle = cycle
         write.strobes.append(strobe)
         write.w_waited |= waited
@@ -367,7 +372,7 @@ class OdrModel:
         if write.beats > 1:
             for number in write.filled:
                 if number in chains:
-                    chains[number].fills.append(cycle)
+                    chains[number].fills.append((write.first_w_cycle, cycle))
 
     def _deadline_state(self, state, chain, cycle, segment=0):
         """Whether a line is open, committed, or either, given its own and every younger line's deadline."""
@@ -656,7 +661,11 @@ class OdrModel:
             if entry.start is None:
                 continue
             idle = self._idle_since_commit(port, entry, start)
-            if idle is not None and idle > START_LATENCY:
+            if idle is None:
+                continue
+            if self.stats["start_idle"] is None or idle > self.stats["start_idle"]:
+                self.stats["start_idle"] = idle
+            if idle > START_LATENCY:
                 late.append((entry, start - entry.start, idle))
         if late:
             entry, delay, idle = late[0]
@@ -677,15 +686,37 @@ class OdrModel:
             self._start_queued(arrival)
 
     def _idle_since_commit(self, port, entry, start):
-        """Idle cycles before a TLP start, counted from the latest commit or the latest credit return after it."""
-        commit = entry.start + ENTRY_LATENCY + entry.hold + COMMIT_LATENCY
-        if start <= commit + START_LATENCY:
+        """Idle cycles before a TLP start, counted from the latest commit or the latest credit return after it,
+        or None while a write that holds the line is incomplete."""
+        commit = self._line_commit(port, entry)
+        if commit is None:
             return None
         if self.stream is None:
             return start - commit - (self.busy(port) - entry.busy)
         device = self.stream(port)
         base = max(device.idle_at(commit), device.idle_at_return(commit, start))
         return device.idle_at(start) - base
+
+    def _line_commit(self, port, entry):
+        """Latest cycle in which a byte's line is committed by its deadline or by the end of a hold."""
+        deadline = entry.start + ENTRY_LATENCY + entry.hold
+        chain = self.ports[port].chains.get(entry.chain)
+        bounds = chain.bounds(entry.segment, held=False) if chain else None
+
+        # Count a multi-beat write as holding the line when its first beat may have been placed before the deadline
+        before = deadline
+        if bounds is not None:
+            before = min(before, bounds[1] + DEADLINE_BAND)
+        placed = deadline
+        for first, last in chain.fills if chain else ():
+            if first < before:
+                placed = max(placed, last + ENTRY_LATENCY)
+
+        # Leave the commit unbounded while such a write still has beats to come or waits for a free line
+        for write in self.writes_waiting_w[:1] + self.queued_writes:
+            if write.beats > 1 and entry.chain in write.filled and write.first_w_cycle < before:
+                return None
+        return placed + COMMIT_LATENCY
 
     def _doorbell_tlp(self, state, segments):
         """Whether a TLP carries bytes of a doorbell line, for certain and possibly, under deadline splits."""
@@ -862,6 +893,9 @@ class OdrModel:
         return sum(len(table) for state in self.ports for table in state.outstanding.values())
 
     def final_check(self, devices=None):
+        if self.stats["start_idle"] is not None:
+            self.log.info("worst TLP start: %d idle cycles after its line's commit bound or a credit return, "
+                          "%d allowed", self.stats["start_idle"], START_LATENCY)
         for awid, waiting in self.outstanding_b.items():
             for write in waiting:
                 self.error(f"write {write.serial} (ID {awid} addr {write.address:#x}) never got a B")
