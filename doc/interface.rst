@@ -746,7 +746,10 @@ RELEASE write, and a trigger in the cycle of the RELEASE write or the cycle
 after it keeps the port contained. Release returns the port's queues,
 buffers and tags to their reset state, restarts tag allocation at index 0,
 and keeps logs, error status, configuration, credit state and tag
-generations.
+generations. MSI-X writes that containment discarded before they were offered
+are never sent, and no read received after the release waits for them. An
+MSI-X write that was already offered stays on the interrupt output until
+``msi_ready``, and reads received after it wait for it as usual.
 
 Register map
 ------------

@@ -61,6 +61,12 @@ module odr_rx_checker
     input logic [UP_FENCE_W-1:0] ar_msi_fence,
     input logic [CBUF_CNT_W-1:0] free_words,
     input logic [           2:0] seg_words,
+    // Upstream sequence numbers and counts
+    input logic [           1:0] msi_push,
+    input logic [UP_FENCE_W-1:0] wr_seq,
+    input logic [UP_FENCE_W-1:0] msi_seq,
+    input logic [UP_FENCE_W-1:0] bresp_count,
+    input logic [UP_FENCE_W-1:0] msi_count,
     // Interrupt and completion outputs
     input logic                  msi_valid,
     input logic                  msi_ready,
@@ -78,7 +84,8 @@ module odr_rx_checker
     input logic                  cplin_eop,
     input logic [    DATA_W-1:0] cplin_data,
     // Containment
-    input logic                  contained
+    input logic                  contained,
+    input logic                  release_pulse
 );
 
   localparam int TRACK = 256;
@@ -115,9 +122,13 @@ module odr_rx_checker
 
   // Upstream fence as seen on the handshakes
   logic [UP_FENCE_W-1:0] b_seen;
-  logic [UP_FENCE_W-1:0] msi_seen;
   logic [UP_FENCE_W-1:0] ar_wr_gap;
   logic [UP_FENCE_W-1:0] ar_msi_gap;
+  logic [UP_FENCE_W-1:0] msi_retired;
+  logic [UP_FENCE_W-1:0] msi_pending;
+  logic [UP_FENCE_W-1:0] msi_pushes;
+  logic                  msi_fire;
+  logic [UP_FENCE_W-1:0] wr_owed;
   logic [          31:0] reads_out;
   logic [          11:0] ar_first;
   logic [          11:0] ar_last;
@@ -158,17 +169,34 @@ module odr_rx_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       b_seen    <= '0;
-      msi_seen  <= '0;
       reads_out <= '0;
     end else begin
       b_seen    <= b_seen + UP_FENCE_W'(b_fire);
-      msi_seen  <= msi_seen + UP_FENCE_W'(msi_valid && msi_ready);
       reads_out <= reads_out + 32'(arvalid && arready) - 32'(rvalid && rready && rlast);
     end
   end
 
+  // Retire every MSI-X write once, when accepted or when containment discards it
+  // Only a write already on the interrupt output survives a contained cycle.
+  assign msi_fire = msi_valid && msi_ready;
+  assign msi_pushes = UP_FENCE_W'(msi_push[0]) + UP_FENCE_W'(msi_push[1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      msi_retired <= '0;
+      msi_pending <= '0;
+    end else if (contained) begin
+      msi_retired <= msi_retired + msi_pending + msi_pushes - UP_FENCE_W'(msi_valid && !msi_fire);
+      msi_pending <= UP_FENCE_W'(msi_valid && !msi_fire);
+    end else begin
+      msi_retired <= msi_retired + UP_FENCE_W'(msi_fire);
+      msi_pending <= msi_pending + msi_pushes - UP_FENCE_W'(msi_fire);
+    end
+  end
+
+  assign wr_owed = wr_seq - bresp_count;
   assign ar_wr_gap = b_seen - ar_wr_fence;
-  assign ar_msi_gap = msi_seen - ar_msi_fence;
+  assign ar_msi_gap = msi_retired - ar_msi_fence;
   assign ar_first = araddr[11:0];
   assign ar_last = araddr[11:0] + {arlen, 5'b11111};
 
@@ -358,6 +386,32 @@ module odr_rx_checker
   cover property (@(posedge clk) disable iff (!rst_n) ar_issue && (ar_wr_fence == b_seen) &&
       (ar_wr_fence != '0));
 
+  // Fence counts keep pace with the sequence numbers stamped into requests
+  a_rx_msi_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (msi_count == msi_retired) && (msi_seq - msi_count == msi_pending))
+  else $error("odr_rx: MSI-X count %0d and sequence %0d with %0d retired and %0d pending",
+              msi_count, msi_seq, msi_retired, msi_pending);
+  c_rx_msi_retire :
+  cover property (@(posedge clk) disable iff (!rst_n) contained && (msi_pending > UP_FENCE_W'(1)));
+
+  a_rx_bresp_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bresp_count == b_seen) && !wr_owed[UP_FENCE_W-1])
+  else $error("odr_rx: BRESP count %0d with write sequence %0d and %0d BRESPs taken",
+              bresp_count, wr_seq, b_seen);
+  c_rx_bresp_count :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_owed > UP_FENCE_W'(8));
+
+  // Nothing of the fences is left owed at a release
+  a_rx_release_fence :
+  assert property (@(posedge clk) disable iff (!rst_n) release_pulse |->
+      (wr_owed == '0) && (msi_seq - msi_count == UP_FENCE_W'(msi_valid)))
+  else $error("odr_rx: released with %0d BRESPs and %0d MSI-X writes owed",
+              wr_owed, msi_seq - msi_count);
+  c_rx_release_fence :
+  cover property (@(posedge clk) disable iff (!rst_n) release_pulse && msi_valid && !msi_ready);
+
   // R handshake, driven by the slave
   a_rx_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid)
@@ -512,6 +566,11 @@ bind odr_rx odr_rx_checker u_rx_checker (
     .ar_msi_fence   (u_rd.req_msi_fence),
     .free_words     (u_rd.free_words),
     .seg_words      (u_rd.seg_words),
+    .msi_push       (u_parse.msi_push),
+    .wr_seq         (u_parse.wr_seq),
+    .msi_seq        (u_parse.msi_seq),
+    .bresp_count    (bresp_count),
+    .msi_count      (msi_count),
     .msi_valid      (msi.valid),
     .msi_ready      (msi.ready),
     .msi_addr       (msi.addr),
@@ -527,5 +586,6 @@ bind odr_rx odr_rx_checker u_rx_checker (
     .cplin_sop      (cplin.sop),
     .cplin_eop      (cplin.eop),
     .cplin_data     (cplin.data),
-    .contained      (ctl.contained)
+    .contained      (ctl.contained),
+    .release_pulse  (ctl.release_pulse)
 );

@@ -507,8 +507,6 @@ SYSTEM_LARGE_TESTS = [
 STROBES_AFTER_TRIGGER = ("DMA W beats first offered 1 to 5 cycles after a received ERR_FATAL message, and 1 cycle "
                          "after an inbound AXI error response, still carry their strobes, while every W beat first "
                          "offered from the first cycle after the trigger must have WSTRB zero")
-READ_AFTER_RELEASE = ("with MSI-X writes of the port waiting at the trigger, a host read and a DMA read received after "
-                      "the release are never answered and the host read keeps its tag")
 FLUSH_MERGE = "a_wcb_flush_merge fails (open line committed under a predicted merge)"
 
 SYSTEM_ISSUES = {
@@ -519,8 +517,6 @@ SYSTEM_ISSUES = {
     "test_system_random-seed12": FLUSH_MERGE + " on port 1 at cycle 11891",
     "test_strobes_after_axi_error": STROBES_AFTER_TRIGGER,
     "test_strobes_after_fatal_message": STROBES_AFTER_TRIGGER,
-    "test_reads_after_axi_error_release": READ_AFTER_RELEASE,
-    "test_reads_after_software_release": READ_AFTER_RELEASE,
 }
 
 SYSTEM_LARGE_ISSUES = {

@@ -25,6 +25,8 @@ module odr_rx_msi
   logic    [UP_FENCE_W-1:0] fence_gap;
   logic                     reached;
   logic    [     CNT_W-1:0] count;
+  logic                     flush;
+  logic    [     CNT_W-1:0] discarded;
 
   odr_rx_fifo2 #(
       .WIDTH($bits(rx_msi_t)),
@@ -32,7 +34,7 @@ module odr_rx_msi
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (contained || release_pulse),
+      .flush    (flush),
       .in_valid (push),
       .in_data  (entry),
       .in_room  (room),
@@ -42,10 +44,18 @@ module odr_rx_msi
       .count    (count)
   );
 
+  assign flush = contained || release_pulse;
+
   // Wait until every earlier DMA write has its BRESP
   assign fence_gap = bresp_count - head.wr_fence;
   assign reached = !fence_gap[UP_FENCE_W-1];
-  assign head_ready = head_valid && reached && !contained && (!msi.valid || msi.ready);
+  assign head_ready = head_valid && reached && !flush && (!msi.valid || msi.ready);
+
+  // Retire the writes that containment discards along with the accepted ones. Reads stamp
+  // the sequence number of every earlier MSI-X write, so a discarded write left out of the
+  // count would hold every later read of the port after the release. The parser pushes
+  // nothing while the port is contained.
+  assign discarded = flush ? count : '0;
 
   // Output register, kept until accepted
   always_ff @(posedge clk) begin
@@ -58,7 +68,7 @@ module odr_rx_msi
       end else if (msi.ready) begin
         msi.valid <= 1'b0;
       end
-      msi_count <= msi_count + UP_FENCE_W'(msi.valid && msi.ready);
+      msi_count <= msi_count + UP_FENCE_W'(msi.valid && msi.ready) + UP_FENCE_W'(discarded);
     end
   end
 
