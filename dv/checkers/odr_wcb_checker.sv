@@ -62,7 +62,6 @@ module odr_wcb_checker
 
     // Flush and containment
     input logic flush,
-    input logic seal_hold,
     input logic contained,
     input logic release_pulse,
     input logic wcb_idle,
@@ -132,6 +131,7 @@ module odr_wcb_checker
   logic [     IDX_W-1:0] target_slot_q;
   logic                  full_cover_strb;
   logic [     SEQ_W-1:0] close_seq;
+  logic                  merge_placed;
 
   logic                  desc_taken_q;
   logic                  wr_stalled_q;
@@ -562,12 +562,18 @@ module odr_wcb_checker
   c_wcb_flush_commit :
   cover property (@(posedge clk) disable iff (!rst_n) flush && open_valid && (tail != commit));
 
-  // Keep the open line uncommitted while a predicted merge is in flight
+  // Find beats that were decided at the handshake to merge as they are placed
+  assign merge_placed = beat_valid && !beat_opens && !contained;
+
+  // Keep a line uncommitted until the beats decided to merge into it have merged
+  // Such a beat reaches the youngest line, so a commit that overtook it shows as commit equal to
+  // tail. A commit in the cycle of the merge takes effect after it and is allowed.
   a_wcb_flush_merge :
-  assert property (@(posedge clk) disable iff (!rst_n) seal_hold |=> commit != tail)
+  assert property (@(posedge clk) disable iff (!rst_n) merge_placed |-> commit != tail)
   else $error("odr_wcb: open line %0d committed under a predicted merge", tail - 1'b1);
   c_wcb_flush_merge :
-  cover property (@(posedge clk) disable iff (!rst_n) seal_hold ##1 line_merge);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      flush ##[1:2] (merge_placed && line_merge) ##1 (commit == tail));
 
   // Offer nothing while contained
   a_wcb_contained_quiet :
@@ -659,7 +665,6 @@ bind odr_wcb odr_wcb_checker #(
     .barrier_done(wr.barrier_done),
     .barrier_fail(wr.barrier_fail),
     .flush(flush),
-    .seal_hold(seal_hold),
     .contained(ctl.contained),
     .release_pulse(ctl.release_pulse),
     .wcb_idle(ctl.wcb_idle),
