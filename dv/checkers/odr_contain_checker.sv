@@ -12,6 +12,7 @@ module odr_contain_checker
     input logic      [ERR_TYPES-1:0] evt_tx,
     input logic      [ERR_TYPES-1:0] evt_cpl,
     input logic      [ERR_TYPES-1:0] evt_rx,
+    input logic      [ERR_TYPES-1:0] rx_detect,
     input logic                      wcb_idle,
     input logic                      tx_idle,
     input logic                      cpl_idle,
@@ -68,8 +69,9 @@ module odr_contain_checker
 
   assign link_fall = link_up_q && !link_up;
 
+  // Receive-side errors trigger from their detection, and are reported later
   always_comb begin
-    events = (evt_tx | evt_cpl | evt_rx) & ~LOCAL_CODES;
+    events = (evt_tx | evt_cpl | rx_detect) & ~LOCAL_CODES;
     events[ERR_SW_TRIGGER] = ctl_in.sw_trigger;
     events[ERR_LINK_DOWN] = link_fall;
   end
@@ -283,16 +285,168 @@ module odr_contain_checker
 
 endmodule
 
-module odr_contain_tx_checker (
-    input logic clk,
-    input logic rst_n,
-    input logic tx_block,
-    input logic tx_valid,
-    input logic tx_ready,
-    input logic tx_sop,
-    input logic tx_eop,
-    input logic tx_nullify
+module odr_contain_tx_checker
+  import odr_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      link_up,
+    input port_ctl_t                 ctl_in,
+    input logic      [ERR_TYPES-1:0] rx_detect,
+    input logic      [ERR_TYPES-1:0] evt_tx,
+    input logic      [ERR_TYPES-1:0] evt_cpl,
+    input logic                      contained,
+    input logic                      tx_block,
+    input logic                      release_pulse,
+    input logic                      tx_valid,
+    input logic                      tx_ready,
+    input logic                      tx_sop,
+    input logic                      tx_eop,
+    input logic                      tx_nullify,
+    input logic      [   STRB_W-1:0] wstrb,
+    input logic                      wvalid,
+    input logic                      wready,
+    input logic      [          1:0] bresp,
+    input logic                      bvalid,
+    input logic                      bready,
+    input logic      [          1:0] rresp,
+    input logic                      rvalid,
+    input logic                      rready
 );
+
+  localparam logic [ERR_TYPES-1:0] LOCAL_CODES = (1 << ERR_SW_TRIGGER) | (1 << ERR_LINK_DOWN);
+  localparam logic [ERR_TYPES-1:0] AXI_CODE = 1 << ERR_AXI_RESP;
+  localparam int KINDS = 6;
+  localparam int KIND_RX = 0;
+  localparam int KIND_AXI = 1;
+  localparam int KIND_SW = 2;
+  localparam int KIND_LINK = 3;
+  localparam int KIND_TX = 4;
+  localparam int KIND_CPL = 5;
+  localparam int BOUND = 4;
+  localparam int AGE_W = 3;
+
+  logic                              link_up_q;
+  logic [ERR_TYPES-1:0]              trigger_mask;
+  logic                              axi_error;
+  logic [    KINDS-1:0]              kind_trigger;
+  logic                              any_trigger;
+  logic                              leave;
+  logic [    KINDS-1:0]              live;
+  logic [    KINDS-1:0][AGE_W-1:0]   age;
+  logic                              tlp_start;
+  logic                              w_held;
+  logic                              w_first;
+
+  // Follow the link and the DMA responses
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_up_q <= 1'b0;
+      w_held    <= 1'b0;
+    end else begin
+      link_up_q <= link_up;
+      w_held    <= wvalid && !wready;
+    end
+  end
+
+  // Sort the triggers of this cycle by kind
+  assign trigger_mask = ctl_in.err_trigger | LOCAL_CODES;
+  assign axi_error = (bvalid && bready && (bresp != AXI_OKAY)) ||
+      (rvalid && rready && (rresp != AXI_OKAY));
+  assign kind_trigger[KIND_RX] = (rx_detect & ~(AXI_CODE | LOCAL_CODES) & trigger_mask) != '0;
+  assign kind_trigger[KIND_AXI] = axi_error && trigger_mask[ERR_AXI_RESP];
+  assign kind_trigger[KIND_SW] = ctl_in.sw_trigger;
+  assign kind_trigger[KIND_LINK] = link_up_q && !link_up;
+  assign kind_trigger[KIND_TX] = (evt_tx & ~LOCAL_CODES & trigger_mask) != '0;
+  assign kind_trigger[KIND_CPL] = (evt_cpl & ~LOCAL_CODES & trigger_mask) != '0;
+  assign any_trigger = kind_trigger != '0;
+  assign leave = release_pulse && !any_trigger;
+
+  // Count the cycles since the first trigger of each kind in this containment
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= '0;
+      age  <= '0;
+    end else begin
+      for (int k = 0; k < KINDS; k++) begin
+        if (kind_trigger[k] && !(live[k] && !leave)) begin
+          live[k] <= 1'b1;
+          age[k]  <= AGE_W'(1);
+        end else if (leave) begin
+          live[k] <= 1'b0;
+        end else if (live[k] && (age[k] < AGE_W'(BOUND))) begin
+          age[k] <= age[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // A start beat that left nullified on its own is not a TLP
+  assign tlp_start = tx_valid && tx_ready && tx_sop && !(tx_eop && tx_nullify);
+  assign w_first = wvalid && !w_held;
+
+  // Enter containment in the cycle after every trigger
+  a_contain_port_enter :
+  assert property (@(posedge clk) disable iff (!rst_n) any_trigger |=> contained)
+  else $error("odr_contain: port not contained in the cycle after a trigger");
+  c_contain_port_enter :
+  cover property (@(posedge clk) disable iff (!rst_n) kind_trigger[KIND_AXI] && !contained);
+
+  // No TLP starts from the fourth cycle after the trigger, for each kind of trigger
+  a_contain_start_rx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live[KIND_RX] && (age[KIND_RX] == AGE_W'(BOUND)) |-> !tlp_start)
+  else $error("odr_contain: TLP started 4 or more cycles after a receive error trigger");
+  c_contain_start_rx :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      kind_trigger[KIND_RX] && !contained && tx_valid);
+
+  a_contain_start_axi :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live[KIND_AXI] && (age[KIND_AXI] == AGE_W'(BOUND)) |-> !tlp_start)
+  else $error("odr_contain: TLP started 4 or more cycles after an AXI error response");
+  c_contain_start_axi :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      kind_trigger[KIND_AXI] && !contained && tx_valid);
+
+  a_contain_start_sw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live[KIND_SW] && (age[KIND_SW] == AGE_W'(BOUND)) |-> !tlp_start)
+  else $error("odr_contain: TLP started 4 or more cycles after the software trigger");
+  c_contain_start_sw :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      kind_trigger[KIND_SW] && !contained && tx_valid);
+
+  a_contain_start_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live[KIND_LINK] && (age[KIND_LINK] == AGE_W'(BOUND)) |-> !tlp_start)
+  else $error("odr_contain: TLP started 4 or more cycles after link down");
+  c_contain_start_link :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      kind_trigger[KIND_LINK] && !contained && tx_valid);
+
+  a_contain_start_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live[KIND_TX] && (age[KIND_TX] == AGE_W'(BOUND)) |-> !tlp_start)
+  else $error("odr_contain: TLP started 4 or more cycles after a transmit stall");
+  c_contain_start_stall :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      kind_trigger[KIND_TX] && !contained && tx_valid);
+
+  a_contain_start_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live[KIND_CPL] && (age[KIND_CPL] == AGE_W'(BOUND)) |-> !tlp_start)
+  else $error("odr_contain: TLP started 4 or more cycles after a completion error trigger");
+  c_contain_start_cpl :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      kind_trigger[KIND_CPL] && !contained && tx_valid);
+
+  // Zero the strobes of every W beat first offered from the cycle after any trigger
+  a_contain_wstrb :
+  assert property (@(posedge clk) disable iff (!rst_n) (live != '0) && w_first |-> (wstrb == '0))
+  else $error("odr_contain: W beat first offered after a trigger with strobes %0h", wstrb);
+  c_contain_wstrb :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(live != '0) && w_first);
 
   // No TLP starts while blocked, except a start beat already waiting for ready
   a_contain_tx_start :
@@ -321,6 +475,7 @@ bind odr_contain odr_contain_checker u_contain_checker (
     .evt_tx       (err_tx.evt),
     .evt_cpl      (err_cpl.evt),
     .evt_rx       (err_rx.evt),
+    .rx_detect    (ctl.rx_detect),
     .wcb_idle     (ctl.wcb_idle),
     .tx_idle      (ctl.tx_idle),
     .cpl_idle     (ctl.cpl_idle),
@@ -336,14 +491,30 @@ bind odr_contain odr_contain_checker u_contain_checker (
 );
 
 bind odr_port odr_contain_tx_checker u_contain_tx_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .tx_block  (ctl_if.tx_block),
-    .tx_valid  (tx.valid),
-    .tx_ready  (tx.ready),
-    .tx_sop    (tx.sop),
-    .tx_eop    (tx.eop),
-    .tx_nullify(tx.nullify)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .link_up      (link_up),
+    .ctl_in       (ctl),
+    .rx_detect    (ctl_if.rx_detect),
+    .evt_tx       (err_tx_if.evt),
+    .evt_cpl      (err_cpl_if.evt),
+    .contained    (ctl_if.contained),
+    .tx_block     (ctl_if.tx_block),
+    .release_pulse(ctl_if.release_pulse),
+    .tx_valid     (tx.valid),
+    .tx_ready     (tx.ready),
+    .tx_sop       (tx.sop),
+    .tx_eop       (tx.eop),
+    .tx_nullify   (tx.nullify),
+    .wstrb        (dma.wstrb),
+    .wvalid       (dma.wvalid),
+    .wready       (dma.wready),
+    .bresp        (dma.bresp),
+    .bvalid       (dma.bvalid),
+    .bready       (dma.bready),
+    .rresp        (dma.rresp),
+    .rvalid       (dma.rvalid),
+    .rready       (dma.rready)
 );
 
 // verilator lint_on DECLFILENAME

@@ -38,6 +38,7 @@ module odr_rx_checker
     input logic [           1:0] arburst,
     input logic                  arvalid,
     input logic                  arready,
+    input logic [           1:0] rresp,
     input logic                  rvalid,
     input logic                  rready,
     input logic                  rlast,
@@ -47,6 +48,7 @@ module odr_rx_checker
     input logic                  parse_take,
     input logic [ ERR_TYPES-1:0] parse_evt,
     input logic                  parse_hdr_valid,
+    input logic [ ERR_TYPES-1:0] rx_detect,
     // Write engine
     input logic                  old_go,
     input logic                  write_open,
@@ -94,6 +96,11 @@ module odr_rx_checker
   // Requests held in the receive register, the parser and the NP queue
   localparam int NP_IN_FLIGHT = RX_NP_DEPTH + 4;
 
+  // Beats between the receive screen and the parser's report: two in the receive register and
+  // one in the parser's report stage
+  localparam int DETECT_IN_FLIGHT = 3;
+  localparam logic [ERR_TYPES-1:0] AXI_CODE = ERR_TYPES'(1) << ERR_AXI_RESP;
+
   logic                  aw_fire;
   logic                  w_fire;
   logic                  b_fire;
@@ -119,6 +126,12 @@ module odr_rx_checker
   logic [          31:0] np_started;
   logic [          31:0] np_released;
   logic [          31:0] np_pending;
+
+  // Receive errors detected and not yet reported
+  logic                  axi_error;
+  int                    detect_lag     [ERR_TYPES];
+  int                    detect_lag_next[ERR_TYPES];
+  logic                  detect_ok;
 
   // Upstream fence as seen on the handshakes
   logic [UP_FENCE_W-1:0] b_seen;
@@ -223,6 +236,27 @@ module odr_rx_checker
       w_held <= 1'b0;
     end else begin
       w_held <= wvalid && !wready;
+    end
+  end
+
+  // Follow each detected receive error to its report
+  assign axi_error = (bvalid && bready && (bresp != AXI_OKAY)) ||
+      (rvalid && rready && (rresp != AXI_OKAY));
+
+  always_comb begin
+    detect_ok = 1'b1;
+    for (int c = 0; c < ERR_TYPES; c++) begin
+      detect_lag_next[c] = detect_lag[c] + int'(rx_detect[c] && (c != ERR_AXI_RESP)) -
+          int'(parse_evt[c]);
+      if ((detect_lag_next[c] < 0) || (detect_lag_next[c] > DETECT_IN_FLIGHT)) begin
+        detect_ok = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < ERR_TYPES; c++) begin
+      detect_lag[c] <= rst_n ? detect_lag_next[c] : 0;
     end
   end
 
@@ -499,6 +533,27 @@ module odr_rx_checker
   cover property (@(posedge clk) disable iff (!rst_n) parse_evt[ERR_MALFORMED] &&
       (parse_evt != (ERR_TYPES'(1) << ERR_MALFORMED)));
 
+  // Detect receive errors in their error cycle
+  a_rx_detect_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_detect & ~AXI_CODE) != '0 |->
+      rx_valid && rx_ready && (rx_sop || rx_eop))
+  else $error("odr_rx: receive error %0h detected with no start or end beat taken", rx_detect);
+  c_rx_detect_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_detect[ERR_MALFORMED] && !rx_eop);
+
+  a_rx_detect_axi :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_detect[ERR_AXI_RESP] == axi_error)
+  else $error("odr_rx: AXI error detect %0b with error handshake %0b", rx_detect[ERR_AXI_RESP],
+               axi_error);
+  c_rx_detect_axi :
+  cover property (@(posedge clk) disable iff (!rst_n) rvalid && rready && (rresp != AXI_OKAY));
+
+  a_rx_detect_report :
+  assert property (@(posedge clk) disable iff (!rst_n) detect_ok)
+  else $error("odr_rx: receive error reports out of step with the errors detected at the input");
+  c_rx_detect_report :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_detect[ERR_MSG_FATAL] && !parse_take);
+
   // Write engine state
   a_rx_old_open :
   assert property (@(posedge clk) disable iff (!rst_n) old_go |-> write_open)
@@ -547,6 +602,7 @@ bind odr_rx odr_rx_checker u_rx_checker (
     .arburst        (dma.arburst),
     .arvalid        (dma.arvalid),
     .arready        (dma.arready),
+    .rresp          (dma.rresp),
     .rvalid         (dma.rvalid),
     .rready         (dma.rready),
     .rlast          (dma.rlast),
@@ -555,6 +611,7 @@ bind odr_rx odr_rx_checker u_rx_checker (
     .parse_take     (u_parse.take),
     .parse_evt      (u_parse.err_evt),
     .parse_hdr_valid(u_parse.err_hdr_valid),
+    .rx_detect      (ctl.rx_detect),
     .old_go         (u_dma.old_go),
     .write_open     (u_dma.write_open),
     .write_filled   (u_dma.write_filled),

@@ -87,13 +87,15 @@ module odr_contain
   assign link_down = link_up_q && !link_up;
 
   // Merge the events of this cycle for the trigger
+  // Receive-side errors come from the receive unit's detection in their error cycle, not from its
+  // report, so that contained rises in the cycle after the beat at fault or the error response.
   always_comb begin
     local_evt                 = '0;
     local_evt[ERR_SW_TRIGGER] = ctl_in.sw_trigger;
     local_evt[ERR_LINK_DOWN]  = link_down;
   end
 
-  assign evt_all = ((err_rx.evt | err_cpl.evt | err_tx.evt) & ~ERR_TRIGGER_ALWAYS) | local_evt;
+  assign evt_all = ((ctl.rx_detect | err_cpl.evt | err_tx.evt) & ~ERR_TRIGGER_ALWAYS) | local_evt;
   assign trigger = |(evt_all & (ctl_in.err_trigger | ERR_TRIGGER_ALWAYS));
 
   // Delay the early sources to the report stage

@@ -2,6 +2,8 @@
 
 interface odr_ctl_if;
 
+  import odr_pkg::*;
+
   // Containment state
   logic contained;
   logic tx_block;
@@ -13,23 +15,32 @@ interface odr_ctl_if;
   logic cpl_idle;
   logic rx_idle;
 
+  // Receive errors in their error cycle
+  logic [ERR_TYPES-1:0] rx_detect;
+
   // contained rises in the cycle after the trigger and stays high until release_pulse.
   // tx_block is high from the fourth cycle after the trigger, when the transmit stream must
   // start no TLP. release_pulse returns the unit's queues, buffers and tags to their reset
   // state. contained is still high in the cycle of release_pulse and falls in the next one,
   // together with tx_block, unless a new trigger arrives in the release_pulse cycle.
+  // rx_detect carries, by error code, the receive-side errors in their error cycle: the beat of a
+  // received TLP at fault as it is taken at the port's input, and the handshake of an error
+  // response on the DMA master. It is the receive unit's trigger source, and its report to the
+  // log, status and counters comes later through odr_err_if.
   // cpl_idle means no host read or configuration access of the port is outstanding,
   // rx_idle that no DMA transaction is outstanding on the port's AXI master.
 
   modport ctl(
       output contained, tx_block, release_pulse,
-      input wcb_idle, tx_idle, cpl_idle, rx_idle
+      input wcb_idle, tx_idle, cpl_idle, rx_idle, rx_detect
   );
 
   modport wcb(input contained, release_pulse, output wcb_idle);
   modport tx(input contained, tx_block, release_pulse, output tx_idle);
   modport cpl(input contained, release_pulse, output cpl_idle);
-  modport rx(input contained, release_pulse, output rx_idle);
-  modport mon(input contained, tx_block, release_pulse, wcb_idle, tx_idle, cpl_idle, rx_idle);
+  modport rx(input contained, release_pulse, output rx_idle, rx_detect);
+  modport mon(
+      input contained, tx_block, release_pulse, wcb_idle, tx_idle, cpl_idle, rx_idle, rx_detect
+  );
 
 endinterface

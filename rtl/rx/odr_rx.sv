@@ -22,7 +22,7 @@ module odr_rx
            odr_err_if.src    err
 );
 
-  localparam int IN_W = DATA_W + 4 + DW_IDX_W;
+  localparam int IN_W = DATA_W + 4 + DW_IDX_W + 3;
 
   logic                              in_valid;
   logic                              in_ready;
@@ -33,6 +33,8 @@ module odr_rx
   logic                              beat_eop;
   logic      [   DW_IDX_W-1:0]       beat_eop_dw;
   logic                              beat_contained;
+  logic      [            2:0]       beat_mps;
+  logic      [  ERR_TYPES-1:0]       screen_detect;
   logic                              parsed_valid;
   logic                              parsed_ready;
   rx_beat_t                          parsed_beat;
@@ -88,8 +90,9 @@ module odr_rx
   // verilator lint_on UNUSEDSIGNAL
 
   // Receive register
-  // Each beat carries the containment state of its receive cycle, so that a TLP whose last beat
-  // is in the trigger cycle is still processed and reported.
+  // Each beat carries the containment state and MPS of its receive cycle, so that a TLP whose
+  // last beat is in the trigger cycle is still processed and reported, and the parser judges
+  // every TLP as the receive screen did.
   odr_skid #(
       .WIDTH(IN_W)
   ) u_in (
@@ -97,19 +100,35 @@ module odr_rx
       .rst_n    (rst_n),
       .in_valid (rx.valid),
       .in_ready (rx.ready),
-      .in_data  ({rx.data, rx.sop, rx.sop_pos, rx.eop, rx.eop_dw, ctl.contained}),
+      .in_data  ({rx.data, rx.sop, rx.sop_pos, rx.eop, rx.eop_dw, ctl.contained, cfg.mps}),
       .out_valid(in_valid),
       .out_ready(in_ready),
       .out_data (in_data)
   );
 
-  assign {beat_data, beat_sop, beat_sop_pos, beat_eop, beat_eop_dw, beat_contained} = in_data;
+  assign {beat_data, beat_sop, beat_sop_pos, beat_eop, beat_eop_dw, beat_contained, beat_mps} =
+      in_data;
+
+  // Screen each beat for errors as it is received, for the trigger
+  odr_rx_screen u_screen (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .mps       (cfg.mps),
+      .contained (ctl.contained),
+      .in_take   (rx.valid && rx.ready),
+      .in_data   (rx.data),
+      .in_sop    (rx.sop),
+      .in_sop_pos(rx.sop_pos),
+      .in_eop    (rx.eop),
+      .in_eop_dw (rx.eop_dw),
+      .detect    (screen_detect)
+  );
 
   // Parser
   odr_rx_parse u_parse (
       .clk          (clk),
       .rst_n        (rst_n),
-      .mps          (cfg.mps),
+      .mps          (beat_mps),
       .msi_en       (glb_cfg.msi_en),
       .msi_base     (glb_cfg.msi_base),
       .msi_mask     (glb_cfg.msi_mask),
@@ -276,6 +295,15 @@ module odr_rx
   );
 
   assign ctl.rx_idle = write_idle && read_idle;
+
+  // Trigger codes in their error cycle
+  // The report below comes from the parser and the engines a cycle or more later, so the trigger
+  // takes the receive screen and the AXI response handshakes instead.
+  always_comb begin
+    ctl.rx_detect = screen_detect;
+    ctl.rx_detect[ERR_AXI_RESP] = (dma.bvalid && dma.bready && (dma.bresp != AXI_OKAY)) ||
+        (dma.rvalid && dma.rready && (dma.rresp != AXI_OKAY));
+  end
 
   // Error report
   always_comb begin

@@ -109,21 +109,6 @@ module odr_rx_parse
   logic         [ERR_TYPES-1:0] new_evt;
   logic         [         31:0] old_msi_data;
 
-  function automatic logic [ERR_TYPES-1:0] cls_events(input rx_cls_e cls);
-    logic [ERR_TYPES-1:0] evt;
-    evt = '0;
-    case (cls)
-      RX_CLS_POISONED:     evt[ERR_POISONED] = 1'b1;
-      RX_CLS_UNSUP:        evt[ERR_UNSUP_REQ] = 1'b1;
-      RX_CLS_MSG_COR:      evt[ERR_MSG_COR] = 1'b1;
-      RX_CLS_MSG_NONFATAL: evt[ERR_MSG_NONFATAL] = 1'b1;
-      RX_CLS_MSG_FATAL:    evt[ERR_MSG_FATAL] = 1'b1;
-      RX_CLS_MSG_OTHER:    evt[ERR_MSG_DROPPED] = 1'b1;
-      default:             evt = '0;
-    endcase
-    return evt;
-  endfunction
-
   function automatic logic is_np_cls(input rx_cls_e cls);
     return (cls == RX_CLS_MRD) || (cls == RX_CLS_UNSUP);
   endfunction
@@ -168,37 +153,7 @@ module odr_rx_parse
   );
 
   // Classify the new TLP
-  always_comb begin
-    new_cls = RX_CLS_BAD;
-    if (contained) begin
-      new_cls = RX_CLS_DROP;
-    end else if (!decoded.malformed) begin
-      case (decoded.kind)
-        RX_KIND_MWR: begin
-          if (decoded.poisoned) begin
-            new_cls = RX_CLS_POISONED;
-          end else if (decoded.zero_length) begin
-            new_cls = RX_CLS_ZERO;
-          end else if (decoded.msi_hit) begin
-            new_cls = RX_CLS_MSI;
-          end else begin
-            new_cls = RX_CLS_WRITE;
-          end
-        end
-        RX_KIND_NP:  new_cls = decoded.mrd ? RX_CLS_MRD : RX_CLS_UNSUP;
-        RX_KIND_CPL: new_cls = RX_CLS_CPL;
-        RX_KIND_MSG: begin
-          case (decoded.msg_code)
-            MSG_ERR_COR:      new_cls = RX_CLS_MSG_COR;
-            MSG_ERR_NONFATAL: new_cls = RX_CLS_MSG_NONFATAL;
-            MSG_ERR_FATAL:    new_cls = RX_CLS_MSG_FATAL;
-            default:          new_cls = RX_CLS_MSG_OTHER;
-          endcase
-        end
-        default:     new_cls = RX_CLS_BAD;
-      endcase
-    end
-  end
+  assign new_cls = contained ? RX_CLS_DROP : rx_classify(decoded);
 
   // Count the new TLP's payload in this beat
   assign start_dw = in_sop_pos ? BEAT_DW_W'(HALF_BEAT_DWS) : '0;
@@ -259,7 +214,7 @@ module odr_rx_parse
   assign old_msi_push = old_settle && !old_length_bad && (old_cls == RX_CLS_MSI);
   assign old_malformed = old_settle && old_length_bad && (old_cls != RX_CLS_DROP) &&
       (old_cls != RX_CLS_BAD);
-  assign old_evt = (old_settle && !old_length_bad) ? cls_events(old_cls) : '0;
+  assign old_evt = (old_settle && !old_length_bad) ? rx_cls_events(old_cls) : '0;
   assign old_msi_data = open_msi_next ? in_data[31:0] : open_msi_data;
 
   // Settle the new TLP in its start beat, or record it
@@ -273,7 +228,7 @@ module odr_rx_parse
   assign new_msi_push = new_settle && !new_length_bad && (new_cls == RX_CLS_MSI);
   assign new_malformed = in_sop && ((new_cls == RX_CLS_BAD) || (new_length_bad &&
       (new_cls != RX_CLS_DROP)));
-  assign new_evt = (new_settle && !new_length_bad) ? cls_events(new_cls) : '0;
+  assign new_evt = (new_settle && !new_length_bad) ? rx_cls_events(new_cls) : '0;
 
   // Hand over to the queues, oldest first
   assign np_push = {new_np_push && take, old_np_push && take};

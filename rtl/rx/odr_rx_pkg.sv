@@ -159,6 +159,56 @@ package odr_rx_pkg;
     logic [PAGE_W-1:0] err_addr;
   } rx_done_t;
 
+  // Classify a decoded header outside containment
+  // Only the kind, message code and the flags are read.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic rx_cls_e rx_classify(input rx_hdr_t decoded);
+    // verilator lint_on UNUSEDSIGNAL
+    rx_cls_e cls;
+    cls = RX_CLS_BAD;
+    if (!decoded.malformed) begin
+      case (decoded.kind)
+        RX_KIND_MWR: begin
+          if (decoded.poisoned) begin
+            cls = RX_CLS_POISONED;
+          end else if (decoded.zero_length) begin
+            cls = RX_CLS_ZERO;
+          end else if (decoded.msi_hit) begin
+            cls = RX_CLS_MSI;
+          end else begin
+            cls = RX_CLS_WRITE;
+          end
+        end
+        RX_KIND_NP:  cls = decoded.mrd ? RX_CLS_MRD : RX_CLS_UNSUP;
+        RX_KIND_CPL: cls = RX_CLS_CPL;
+        RX_KIND_MSG: begin
+          case (decoded.msg_code)
+            MSG_ERR_COR:      cls = RX_CLS_MSG_COR;
+            MSG_ERR_NONFATAL: cls = RX_CLS_MSG_NONFATAL;
+            MSG_ERR_FATAL:    cls = RX_CLS_MSG_FATAL;
+            default:          cls = RX_CLS_MSG_OTHER;
+          endcase
+        end
+        default:     cls = RX_CLS_BAD;
+      endcase
+    end
+    return cls;
+  endfunction
 
+  // Error codes raised by a TLP of this class that ends with the right length
+  function automatic logic [ERR_TYPES-1:0] rx_cls_events(input rx_cls_e cls);
+    logic [ERR_TYPES-1:0] evt;
+    evt = '0;
+    case (cls)
+      RX_CLS_POISONED:     evt[ERR_POISONED] = 1'b1;
+      RX_CLS_UNSUP:        evt[ERR_UNSUP_REQ] = 1'b1;
+      RX_CLS_MSG_COR:      evt[ERR_MSG_COR] = 1'b1;
+      RX_CLS_MSG_NONFATAL: evt[ERR_MSG_NONFATAL] = 1'b1;
+      RX_CLS_MSG_FATAL:    evt[ERR_MSG_FATAL] = 1'b1;
+      RX_CLS_MSG_OTHER:    evt[ERR_MSG_DROPPED] = 1'b1;
+      default:             evt = '0;
+    endcase
+    return evt;
+  endfunction
 
 endpackage
