@@ -61,34 +61,40 @@ Checker                    Assertions  Main clauses
                                        order per ID, per-port beat queues, segment
                                        boundaries and byte enables, read order entries,
                                        local answers, configuration requests
-``odr_wcb_checker``        36          handshakes, ring occupancy, commit between sent
+``odr_wcb_checker``        37          handshakes, ring occupancy, commit between sent
                                        and tail, data behind descriptors, hold bound,
                                        barrier done after transmission, supersede only
                                        in an uncommitted line at or above the floor,
                                        flush of the open line, nothing offered while
                                        contained
-``odr_tx_checker``         21          stream format, stability except ``tx_eop`` and
+``odr_tx_checker``         22          stream format, stability except ``tx_eop`` and
                                        ``tx_nullify`` in containment, credit test of
                                        every type at every TLP start, no NP or
                                        completion grant before its stamp, no start
                                        while blocked
-``odr_cpl_checker``        13          each tag owned once, generation advance on
+``odr_cpl_checker``        14          each tag owned once, generation advance on
                                        failure, reassembly address inside its slot
-``odr_rdret_checker``      5           R handshakes and per-ID return order
-``odr_rx_checker``         31          receive and DMA handshakes, W beats per AW,
+``odr_rdret_checker``      7           R handshakes and per-ID return order
+``odr_rx_checker``         37          receive and DMA handshakes, W beats per AW,
                                        outstanding writes and reads, NP queue, completion
                                        buffer within 16 KiB, AR after its fence, one
                                        release per NP request, zero strobes in
                                        containment
-``odr_contain_checker``    17          entry, hold and release of containment,
+``odr_contain_checker``    25          entry, hold and release of containment,
                                        ``tx_block`` timing, drained and armed status, log
-                                       and counts, the transmit rule while blocked
+                                       and counts, the transmit rule while blocked, no
+                                       TLP start from the fourth cycle after each trigger
+                                       type, zero W strobes from the first
 ``odr_regs_checker``       24          APB access phases, read value and write effect of
                                        every register, interrupt line, arbiter fairness
                                        and stability
 ``odr_lib_checkers``       13          FIFO push and pop, skid hold, credit test
                                        against the PCIe formula, arbiter one-hot and
                                        fairness, rotator lanes
+``odr_wcb_order_checker``  8           the buffer's supersede and order properties of
+                                       the formal proof, on every write
+``odr_cpl_tag_checker``    9           the tracker's tag ownership properties of the
+                                       formal proof, on every tag
 =========================  ==========  ==================================================
 
 A failing assertion stops the simulation, so the test that ran it fails.
