@@ -26,7 +26,7 @@ module odr_rx_msi
   logic                     reached;
   logic    [     CNT_W-1:0] count;
   logic                     flush;
-  logic    [     CNT_W-1:0] discarded;
+  logic    [UP_FENCE_W-1:0] discarded;
 
   odr_rx_fifo2 #(
       .WIDTH($bits(rx_msi_t)),
@@ -53,9 +53,9 @@ module odr_rx_msi
 
   // Retire the writes that containment discards along with the accepted ones. Reads stamp
   // the sequence number of every earlier MSI-X write, so a discarded write left out of the
-  // count would hold every later read of the port after the release. The parser pushes
-  // nothing while the port is contained.
-  assign discarded = flush ? count : '0;
+  // count would hold every later read of the port after the release. A TLP that ended in
+  // the trigger cycle can still be pushed in a contained cycle, and it is discarded too.
+  assign discarded = flush ? UP_FENCE_W'(count) + UP_FENCE_W'(push[0]) + UP_FENCE_W'(push[1]) : '0;
 
   // Output register, kept until accepted
   always_ff @(posedge clk) begin
@@ -68,7 +68,7 @@ module odr_rx_msi
       end else if (msi.ready) begin
         msi.valid <= 1'b0;
       end
-      msi_count <= msi_count + UP_FENCE_W'(msi.valid && msi.ready) + UP_FENCE_W'(discarded);
+      msi_count <= msi_count + UP_FENCE_W'(msi.valid && msi.ready) + discarded;
     end
   end
 

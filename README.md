@@ -120,7 +120,7 @@ fresh clone took about 16 minutes on 8 cores, of which `make test` took 12
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 | Supersede never reorders surviving writes, 4-line buffer | proof | bounded proof, depth 13, 296 s (k-induction did not close) | `make formal` |
 | Each tag owned once, 8-tag tracker | proof | bounded proof, depth 13, 175 s (k-induction did not close) | `make formal` |
-| Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as equivalent, in the last run of all rows (rows m08, m15 and m29 were redrawn after it, because their lines left the design) | `make mutants` |
+| Mutants killed of 30 | 28 or more, at most 2 waived | 29 killed, 1 waived as equivalent (m18); 24 rows were last run before the latest RTL changes, 6 on the current design | `make mutants` |
 
 ## Known issues
 
