@@ -504,26 +504,9 @@ SYSTEM_LARGE_TESTS = [
     "test_system_random",
 ]
 
-STROBES_AFTER_TRIGGER = ("DMA W beats first offered 1 to 5 cycles after a received ERR_FATAL message, and 1 cycle "
-                         "after an inbound AXI error response, still carry their strobes, while every W beat first "
-                         "offered from the first cycle after the trigger must have WSTRB zero")
-FLUSH_MERGE = "a_wcb_flush_merge fails (open line committed under a predicted merge)"
+SYSTEM_ISSUES = {}
 
-SYSTEM_ISSUES = {
-    "test_system_random-seed20240607": "two host reads of ID 7 and a CfgWr0 to port 1, sent at cycles 28002 to 28014, "
-                                      "2700 cycles after the release from a transmit stall and as a dropped read "
-                                      "times out, get their completions from the link partner but are never "
-                                      "answered, and TAG_STATUS stays at 5",
-    "test_system_random-seed12": FLUSH_MERGE + " on port 1 at cycle 11891",
-    "test_strobes_after_axi_error": STROBES_AFTER_TRIGGER,
-    "test_strobes_after_fatal_message": STROBES_AFTER_TRIGGER,
-}
-
-SYSTEM_LARGE_ISSUES = {
-    "test_system_random-seed20240607": STROBES_AFTER_TRIGGER + " (port 4, cycles 2819 and 6455)",
-    "test_system_random-seed12": FLUSH_MERGE + " on port 1 at cycle 1838, while its posted credits are withheld and "
-                                 "host writes fill its ring",
-}
+SYSTEM_LARGE_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(SYSTEM_TESTS, SYSTEM_ISSUES))

@@ -74,9 +74,10 @@ parameters of `odr_top`.
   accepted non-posted TLP.
 - Errors and containment: 16 error types with class, trigger mask, status,
   counters and a first-error header log, the error interrupt, containment
-  within the 4-cycle transmit bound with nullify on a waiting beat, every
-  AXI transaction answered once in either response mode, drain status, and
-  release by ARM then RELEASE.
+  from the cycle after the trigger with no TLP start from the fourth cycle
+  (received TLPs are screened at the port input), nullify on a waiting beat,
+  every AXI transaction answered once in either response mode, drain
+  status, and release by ARM then RELEASE.
 - Registers: the complete APB register map with flop outputs, and the C
   header `sw/odr_regs.h`.
 
@@ -135,6 +136,7 @@ with the same reason, so that CI passes while they remain visible.
 | A line's deadline 1 to 5 cycles after a multi-beat write's first beat is taken (`dv/unit/wcb`, `test_deadline_under_write`) | The line can still be committed under that write, against the rule that a line being filled is held until the write's last beat, because the deadline flags are computed ahead of the hold. The bytes still arrive in order. |
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle when one beat ends two non-posted TLPs, which a single-port RAM cannot do. It is held in two banks. |
+| A completion error selected in `ERR_TRIGGER` (unexpected, poisoned, UR, CA or CRS completion) | It contains the port only when the completion checks report it, several cycles after the completion's last beat, so the 4-cycle transmit bound counts from that report and not from the last beat. Every other trigger contains the port from the next cycle. |
 | A UR, CA, CRS, unexpected or poisoned completion that ends within about 3 cycles before a trigger | It is reported by the completion checks at least 5 cycles after its last beat, and the checks report nothing once the port is contained, so it is neither logged nor counted. |
 | Two TLPs of one beat that raise the same error code, or B and R AXI errors in one cycle | They are counted once, where every error must be counted. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
