@@ -418,7 +418,7 @@ selection), the build it runs on and, for a waived row, the reason.
 
 You start the run outside CI with::
 
-    ODR_BUILD_JOBS=2 make mutants BUILD=/tmp/build
+    ODR_BUILD_JOBS=2 make mutants
 
 For every row, ``dv/mutants/run.py`` copies ``rtl/`` into its own folder under
 ``$(BUILD)/mutants`` and replaces the line whose text matches the old text
