@@ -134,6 +134,7 @@ with the same reason, so that CI passes while they remain visible.
 | 8-line coalescing is 1.02 against 4 | With 16 queues each ringing about once per 16 writes, 8 lines hold about 14 writes, so the earlier value of a doorbell has nearly always been committed when the next ring arrives. The target is met on the 32-line buffer. |
 | `test_one_dw_throughput` reaches 0.81 MWr per cycle on the large build | The closed lines overflow the 4-line flop queue into the line store, which has two single-port banks by slot parity. With the 32-line ring full, an input stall shifts the parity, so a close write and a read meet on one bank and the read is skipped about one cycle in five. The small build reaches 1.00. |
 | A line's deadline 1 to 5 cycles after a multi-beat write's first beat is taken (`dv/unit/wcb`, `test_deadline_under_write`) | The line can still be committed under that write, against the rule that a line being filled is held until the write's last beat, because the deadline flags are computed ahead of the hold. The bytes still arrive in order. |
+| `test_system[test_system_random-seed20240607]` | At cycle 10000 a configuration write's B arrives before the device has sent its CfgWr0 completion, where the specification answers a configuration write after its completion. The cause, the design or the test's handling of a port around its release, has not been found yet. |
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle when one beat ends two non-posted TLPs, which a single-port RAM cannot do. It is held in two banks. |
 | A completion error selected in `ERR_TRIGGER` (unexpected, poisoned, UR, CA or CRS completion) | It contains the port only when the completion checks report it, several cycles after the completion's last beat, so the 4-cycle transmit bound counts from that report and not from the last beat. Every other trigger contains the port from the next cycle. |
