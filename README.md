@@ -111,17 +111,35 @@ fresh clone took about 16 minutes on 8 cores, of which `make test` took 12
 | Inbound 256-byte posted writes, W beats per cycle on each port, every port at once | 0.90 | 0.941 on every port of both builds | `make test` (`test_inbound_throughput`) |
 | Doorbell coalescing, doorbell writes per doorbell TLP, 32-line buffer, one MMIO read per 1,000 cycles | 4 | 11.2 (16,043 writes, 1,430 TLPs) | `make test` (`test_doorbell_large[test_coalescing_benchmark-seed20240607]`) |
 | Doorbell coalescing, 8-line buffer | 4 | 1.02 (13,525 writes, 13,282 TLPs, known miss) | `make test` (`test_doorbell[test_coalescing_benchmark-seed20240607]`) |
-| Latest TLP start after a containment trigger, every trigger type | 4 cycles | 2 cycles | `make test` (`test_contain`, `test_errors`) |
-| 16 single-beat reads outstanding, one per ID, answered after the trigger | 64 cycles | 31 cycles | `make test` (`test_contain[test_read_answer_latency]`) |
+| Latest TLP start after a containment trigger, every trigger type | 4 cycles | 1 cycle (24 containment tests, a TLP started after the trigger in one) | `make test` (`test_contain`, `test_errors`) |
+| 16 single-beat reads outstanding, one per ID, answered after the trigger | 64 cycles | 25 cycles | `make test` (`test_contain[test_read_answer_latency]`) |
 | 64 tags out on 256-byte segments (512 R beats), last beat after the trigger | reported | 521 cycles | `make test` (`test_contain[test_read_answer_latency_full]`) |
 | One-DW non-combinable writes, MWr per cycle | 1 | 1.00 small, 0.81 large (known issue) | `make test` (`test_one_dw_throughput`) |
 | Single-beat read segments of one AXI ID, R beats per cycle | reported | 1.00 | `make test` (`dv/unit/cpl`, `test_read_rate`) |
-| Small build at the slow corner before placement, worst setup slack at 1,876 ps (645,919 cells, 110,000 um2) | 0 ps or more | +70.9 ps (from `link_up` into the transmit unit), no failing endpoint | `make synth` |
+| Small build at the slow corner before placement, worst setup slack at 1,876 ps (660,391 cells, 111,422 um2) | 0 ps or more | +114.7 ps (from `link_up` into the transmit unit), no failing endpoint | `make synth` (`SYNTH_BUILDS=small`) |
+| One port of the large build (32-line buffer, two-port top) at the slow corner before placement (687,793 cells, 120,917 um2) | 0 ps or more | +101.6 ps (from `link_up` into the transmit unit), no failing endpoint | `make synth` (`SYNTH_BUILDS=large_port`) |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 | Supersede never reorders surviving writes, 4-line buffer | proof | bounded proof, depth 13, 296 s (k-induction did not close) | `make formal` |
 | Each tag owned once, 8-tag tracker | proof | bounded proof, depth 13, 175 s (k-induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 29 killed, 1 waived as equivalent (m18); 24 rows were last run before the latest RTL changes, 6 on the current design | `make mutants` |
+
+Cells and worst setup slack per unit of the small build, from `make synth`
+(`SYNTH_BUILDS=small`), with both ports' units added together:
+
+| Unit | Cells | Worst slack (ps) |
+|---|---|---|
+| `odr_rx` | 224,044 | 478.2 |
+| `odr_cpl` | 189,816 | 623.6 |
+| `odr_wcb` | 99,891 | 544.9 |
+| `odr_tx` | 67,062 | 114.7 |
+| `odr_mmio` | 43,381 | 687.8 |
+| `odr_rdret` | 17,561 | 722.9 |
+| `odr_regs` | 15,530 | 863.7 |
+| `odr_contain` | 2,590 | 911.2 |
+| `odr_irq` | 280 | 1,030.4 |
+| `odr_tick` | 211 | 1,265.8 |
+| top level | 25 | 796.9 |
 
 ## Known issues
 
@@ -141,6 +159,6 @@ with the same reason, so that CI passes while they remain visible.
 | A UR, CA, CRS, unexpected or poisoned completion that ends within about 3 cycles before a trigger | It is reported by the completion checks at least 5 cycles after its last beat, and the checks report nothing once the port is contained, so it is neither logged nor counted. |
 | Two TLPs of one beat that raise the same error code, or B and R AXI errors in one cycle | They are counted once, where every error must be counted. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
-| Timing at 533 MHz | Only the small build has been synthesized and timed, before placement and with the reset left out. The large build has not been run through `make synth`, and no layout has been made. |
+| Timing at 533 MHz | The figures are pre-placement, with the reset left out, and were taken before the last changes to the containment unit, the receive path's input screen, the MSI-X queue and the tracker's tag parameter, which have not been synthesized. The whole large build was not timed: its synthesis had mapped 21 of its 45 unit modules after 2 hours on this machine, so one port of the large build (`large_port`) is timed in its place. No layout has been made. |
 | Formal proofs are bounded | Both proofs pass to depth 13. k-induction fails on states that reset never reaches, and neither abc pdr nor the induction step with added invariants finished within 25 minutes. |
 | Coverage and layout | Not built yet. CI runs `make lint`, `make elab` and `make test`; `make formal`, `make mutants` and `make synth` run outside it. |
