@@ -111,7 +111,7 @@ fresh clone took about 16 minutes on 8 cores, of which `make test` took 12
 | Inbound 256-byte posted writes, W beats per cycle on each port, every port at once | 0.90 | 0.941 on every port of both builds | `make test` (`test_inbound_throughput`) |
 | Doorbell coalescing, doorbell writes per doorbell TLP, 32-line buffer, one MMIO read per 1,000 cycles | 4 | 11.2 (16,043 writes, 1,430 TLPs) | `make test` (`test_doorbell_large[test_coalescing_benchmark-seed20240607]`) |
 | Doorbell coalescing, 8-line buffer | 4 | 1.02 (13,525 writes, 13,282 TLPs, known miss) | `make test` (`test_doorbell[test_coalescing_benchmark-seed20240607]`) |
-| Latest TLP start after a containment trigger, every trigger type | 4 cycles | 1 cycle (24 containment tests, a TLP started after the trigger in one) | `make test` (`test_contain`, `test_errors`) |
+| Latest TLP start after a containment trigger, every trigger type but a completion error (see the known issues) | 4 cycles | 1 cycle (24 containment tests, a TLP started after the trigger in one) | `make test` (`test_contain`, `test_errors`) |
 | 16 single-beat reads outstanding, one per ID, answered after the trigger | 64 cycles | 25 cycles | `make test` (`test_contain[test_read_answer_latency]`) |
 | 64 tags out on 256-byte segments (512 R beats), last beat after the trigger | reported | 521 cycles | `make test` (`test_contain[test_read_answer_latency_full]`) |
 | One-DW non-combinable writes, MWr per cycle | 1 | 1.00 small, 0.81 large (known issue) | `make test` (`test_one_dw_throughput`) |
