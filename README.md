@@ -117,7 +117,7 @@ fresh clone took about 16 minutes on 8 cores, of which `make test` took 12
 | One-DW non-combinable writes, MWr per cycle | 1 | 1.00 small, 0.81 large (known issue) | `make test` (`test_one_dw_throughput`) |
 | Single-beat read segments of one AXI ID, R beats per cycle | reported | 1.00 | `make test` (`dv/unit/cpl`, `test_read_rate`) |
 | Small build at the slow corner before placement, worst setup slack at 1,876 ps (660,391 cells, 111,422 um2) | 0 ps or more | +114.7 ps (from `link_up` into the transmit unit), no failing endpoint | `make synth` (`SYNTH_BUILDS=small`) |
-| One port of the large build (32-line buffer, two-port top) at the slow corner before placement (687,793 cells, 120,917 um2) | 0 ps or more | +101.6 ps (from `link_up` into the transmit unit), no failing endpoint | `make synth` (`SYNTH_BUILDS=large_port`) |
+| One port of the large build (32-line buffer, two-port top) at the slow corner before placement (699,476 cells, 128,108 um2) | 0 ps or more | +143.4 ps (from `tx_ready` into the transmit unit; the 32-line buffer's worst is +191.8 ps), no failing endpoint | `make synth` (`SYNTH_BUILDS=large_port`) |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 | Supersede never reorders surviving writes, 4-line buffer | proof | bounded proof, depth 13, 296 s (k-induction did not close) | `make formal` |
