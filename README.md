@@ -101,8 +101,8 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 
 The test command is `make lint elab test`, which is what `.ci/run` calls after
 installing the Python packages of `dv/requirements.txt`. A run of `.ci/run` in a
-fresh clone took about 16 minutes on 8 cores, of which `make test` took 12
-(244 passed, 9 listed known issues).
+fresh clone took about 11 minutes on 8 cores, of which `make test` took 8
+(285 passed, 4 listed known issues).
 
 ## Measured results
 
