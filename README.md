@@ -160,6 +160,7 @@ with the same reason, so that CI passes while they remain visible.
 | Two TLPs of one beat that raise the same error code, or B and R AXI errors in one cycle | They are counted once, where every error must be counted. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The figures are pre-placement, with the reset left out, and were taken before the last changes to the containment unit, the receive path's input screen, the MSI-X queue and the tracker's tag parameter, which have not been synthesized. The whole large build was not timed: its synthesis had mapped 21 of its 45 unit modules after 2 hours on this machine, so one port of the large build (`large_port`) is timed in its place. No layout has been made. |
+| Two registers of the completion checks are not reset | `cur_end_q` and `cur_idx_q` in `odr_cpl_check` rely on the receive side's flush at release, so a stale entry cannot reach the fence queue in the assembled design, but the tracker alone does not guarantee it (the tracker proof assumes the flush). |
 | Beat framing written twice | The receive screen at the port input repeats the parser's framing of a beat (`odr_rx_screen`, `odr_rx_parse`), because it must decide in the cycle of the handshake. A shared framing module would remove the copy. |
 | Formal proofs are bounded | Both proofs pass to depth 13. k-induction fails on states that reset never reaches, and neither abc pdr nor the induction step with added invariants finished within 25 minutes. |
 | Coverage and layout | Not built yet. CI runs `make lint`, `make elab` and `make test`; `make formal`, `make mutants` and `make synth` run outside it. |
