@@ -17,9 +17,9 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang --top odr_cpl_formal odr_pkg.sv odr_np_if.sv odr_npreq_if.sv odr_seq_if.sv odr_cplin_if.sv odr_rd_if.sv odr_ctl_if.sv odr_err_if.sv odr_fifo.sv odr_spram.sv odr_cpl_pkg.sv odr_cpl_check.sv odr_cpl_rdout.sv odr_cpl.sv odr_fifo_inv.sv odr_cpl_inv.sv odr_cpl_own.sv odr_cpl_formal.sv
-cover: read_slang --top odr_cpl_formal -G INVARIANTS=0 odr_pkg.sv odr_np_if.sv odr_npreq_if.sv odr_seq_if.sv odr_cplin_if.sv odr_rd_if.sv odr_ctl_if.sv odr_err_if.sv odr_fifo.sv odr_spram.sv odr_cpl_pkg.sv odr_cpl_check.sv odr_cpl_rdout.sv odr_cpl.sv odr_fifo_inv.sv odr_cpl_inv.sv odr_cpl_own.sv odr_cpl_formal.sv
-bmc: read_slang --top odr_cpl_formal -G INVARIANTS=0 odr_pkg.sv odr_np_if.sv odr_npreq_if.sv odr_seq_if.sv odr_cplin_if.sv odr_rd_if.sv odr_ctl_if.sv odr_err_if.sv odr_fifo.sv odr_spram.sv odr_cpl_pkg.sv odr_cpl_check.sv odr_cpl_rdout.sv odr_cpl.sv odr_fifo_inv.sv odr_cpl_inv.sv odr_cpl_own.sv odr_cpl_formal.sv
+prove: read_slang --top odr_cpl_formal odr_pkg.sv odr_np_if.sv odr_npreq_if.sv odr_seq_if.sv odr_cplin_if.sv odr_rd_if.sv odr_ctl_if.sv odr_err_if.sv odr_fifo.sv odr_spram.sv odr_cpl_pkg.sv odr_cpl_check.sv odr_cpl_rdout.sv odr_cpl_tags.sv odr_cpl_lists.sv odr_cpl_scan.sv odr_cpl.sv odr_fifo_inv.sv odr_cpl_inv.sv odr_cpl_own.sv odr_cpl_formal.sv
+cover: read_slang --top odr_cpl_formal -G INVARIANTS=0 odr_pkg.sv odr_np_if.sv odr_npreq_if.sv odr_seq_if.sv odr_cplin_if.sv odr_rd_if.sv odr_ctl_if.sv odr_err_if.sv odr_fifo.sv odr_spram.sv odr_cpl_pkg.sv odr_cpl_check.sv odr_cpl_rdout.sv odr_cpl_tags.sv odr_cpl_lists.sv odr_cpl_scan.sv odr_cpl.sv odr_fifo_inv.sv odr_cpl_inv.sv odr_cpl_own.sv odr_cpl_formal.sv
+bmc: read_slang --top odr_cpl_formal -G INVARIANTS=0 odr_pkg.sv odr_np_if.sv odr_npreq_if.sv odr_seq_if.sv odr_cplin_if.sv odr_rd_if.sv odr_ctl_if.sv odr_err_if.sv odr_fifo.sv odr_spram.sv odr_cpl_pkg.sv odr_cpl_check.sv odr_cpl_rdout.sv odr_cpl_tags.sv odr_cpl_lists.sv odr_cpl_scan.sv odr_cpl.sv odr_fifo_inv.sv odr_cpl_inv.sv odr_cpl_own.sv odr_cpl_formal.sv
 prep -top odr_cpl_formal
 memory_map c:*u_ram* %n
 opt -fast
@@ -42,6 +42,9 @@ opt -fast
 ../../rtl/cpl/odr_cpl_pkg.sv
 ../../rtl/cpl/odr_cpl_check.sv
 ../../rtl/cpl/odr_cpl_rdout.sv
+../../rtl/cpl/odr_cpl_tags.sv
+../../rtl/cpl/odr_cpl_lists.sv
+../../rtl/cpl/odr_cpl_scan.sv
 ../../rtl/cpl/odr_cpl.sv
 odr_fifo_inv.sv
 odr_cpl_inv.sv

@@ -30,18 +30,15 @@ module odr_cpl
   // verilator lint_off PINCONNECTEMPTY
 
   localparam int TAG_W = $clog2(TAGS);
-  localparam int US_W = 21;
   localparam int FWD_DEPTH = 2;
   localparam int FWD_W = 2 + (ADDR_W - 2) + 16 + NP_LEN_W + 4 + 4 + 32 + 8 + SEQ_W;
   localparam int FENCE_W = TAG_W + 2 * UP_FENCE_W;
 
-  // Tag table, control part
+  // Tag table and list heads, under the register names that the bound checkers read
   tag_state_e                           state_q         [TAGS];
   logic       [         TAGS-1:0]       failed_q;
   logic       [         TAGS-1:0]       armed_q;
   logic       [    TAG_GEN_W-1:0]       gen_q           [TAGS];
-
-  // Tag table, request part
   np_kind_e                             kind_q          [TAGS];
   logic       [     AXI_ID_W-1:0]       id_q            [TAGS];
   logic       [HOST_B_SLOT_W-1:0]       b_slot_q        [TAGS];
@@ -49,16 +46,8 @@ module odr_cpl
   logic       [              7:0]       next_q          [TAGS];
   logic       [              8:0]       end_q           [TAGS];
   logic       [              6:0]       end_dw_q        [TAGS];
-  logic       [         US_W-1:0]       sent_us_q       [TAGS];
-  logic       [        TAG_W-1:0]       link_q          [TAGS];
-
-  // Per-ID segment lists
   logic       [      AXI_IDS-1:0]       list_valid_q;
   logic       [        TAG_W-1:0]       list_head_q     [AXI_IDS];
-  logic       [        TAG_W-1:0]       list_tail_q     [AXI_IDS];
-  logic       [      AXI_IDS-1:0]       list_append;
-  logic       [      AXI_IDS-1:0]       list_pop;
-  logic       [      AXI_IDS-1:0]       list_last;
 
   // Allocation
   logic       [          TAG_W:0]       fresh_q;
@@ -122,16 +111,9 @@ module odr_cpl
   logic                                 fence_pop;
 
   // Timeout scan
-  logic       [         US_W-1:0]       now_us_q;
-  logic       [        TAG_W-1:0]       scan_q;
-  logic                                 scan1_valid_q;
-  logic       [        TAG_W-1:0]       scan1_idx_q;
-  logic       [         US_W-1:0]       scan1_sent_q;
-  logic                                 scan2_valid_q;
-  logic       [        TAG_W-1:0]       scan2_idx_q;
-  logic       [         US_W-1:0]       scan2_elapsed_q;
   logic                                 timeout_valid;
   logic                                 timeout_fire;
+  logic       [        TAG_W-1:0]       scan2_idx_q;
   logic                                 sent_hit;
   logic       [        TAG_W-1:0]       sent_idx;
 
@@ -345,135 +327,75 @@ module odr_cpl
   assign fence_pop = fence_valid && !ctl.contained && !fence_wr_gap[UP_FENCE_W-1] &&
       !fence_msi_gap[UP_FENCE_W-1];
 
-  // Count microseconds
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      now_us_q <= '0;
-    end else if (tick_us) begin
-      now_us_q <= now_us_q + 1'b1;
-    end
-  end
-
-  // Note the send time of a request
-  assign sent_idx = npreq.sent_tag[TAG_W-1:0];
-  assign sent_hit = npreq.sent_valid &&
-      (32'(npreq.sent_tag[TAG_IDX_W-1:0]) < TAGS) &&
-      (state_q[sent_idx] == TAG_WAIT) &&
-      (gen_q[sent_idx] == npreq.sent_tag[7:6]);
-
-  // Visit one tag per cycle, so each deadline is seen within 64 cycles of its microsecond.
-  // A send to the visited tag while its age is in flight cancels the visit.
-  always_ff @(posedge clk) begin
-    if (!rst_n || release_q) begin
-      scan_q        <= '0;
-      scan1_valid_q <= 1'b0;
-      scan2_valid_q <= 1'b0;
-    end else begin
-      scan_q <= scan_q + 1'b1;
-      scan1_valid_q <= (state_q[scan_q] == TAG_WAIT) && armed_q[scan_q] &&
-          !(sent_hit && (sent_idx == scan_q));
-      scan2_valid_q <= scan1_valid_q && !(sent_hit && (sent_idx == scan1_idx_q));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    scan1_idx_q     <= scan_q;
-    scan1_sent_q    <= sent_us_q[scan_q];
-    scan2_idx_q     <= scan1_idx_q;
-    scan2_elapsed_q <= now_us_q - scan1_sent_q;
-  end
-
-  assign timeout_valid = scan2_valid_q && (scan2_elapsed_q > US_W'(glb_cfg.cpl_timeout_us)) &&
-      !(sent_hit && (sent_idx == scan2_idx_q)) && !ctl.contained;
+  // Watch the waiting tags for their timeout
+  odr_cpl_scan #(
+      .TAGS(TAGS)
+  ) u_scan (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (release_q),
+      .contained    (ctl.contained),
+      .tick_us      (tick_us),
+      .timeout_us   (glb_cfg.cpl_timeout_us),
+      .state        (state_q),
+      .armed        (armed_q),
+      .gen          (gen_q),
+      .sent_valid   (npreq.sent_valid),
+      .sent_tag     (npreq.sent_tag),
+      .sent_hit     (sent_hit),
+      .sent_idx     (sent_idx),
+      .timeout_valid(timeout_valid),
+      .timeout_idx  (scan2_idx_q)
+  );
 
   // A final completion in the same cycle wins over the timeout
   assign timeout_fire = timeout_valid && (state_q[scan2_idx_q] == TAG_WAIT) &&
       armed_q[scan2_idx_q] && !(apply_valid && apply_end && (apply_slot == scan2_idx_q));
 
-  // Update the state of every tag
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int t = 0; t < TAGS; t++) begin
-        state_q[t] <= TAG_FREE;
-        gen_q[t]   <= '0;
-      end
-      failed_q <= '0;
-      armed_q  <= '0;
-    end else if (release_q) begin
-      for (int t = 0; t < TAGS; t++) begin
-        state_q[t] <= TAG_FREE;
-      end
-      failed_q <= '0;
-      armed_q  <= '0;
-    end else begin
-      for (int t = 0; t < TAGS; t++) begin
-        case (state_q[t])
-          TAG_FREE: begin
-            if (alloc && (alloc_idx == TAG_W'(t))) begin
-              state_q[t]  <= ctl.contained ? TAG_READY : TAG_WAIT;
-              failed_q[t] <= ctl.contained;
-              armed_q[t]  <= 1'b0;
-            end
-          end
-          TAG_WAIT: begin
-            if (ctl.contained) begin
-              state_q[t]  <= TAG_READY;
-              failed_q[t] <= 1'b1;
-              gen_q[t]    <= gen_q[t] + 1'b1;
-            end else if (apply_valid && (apply_slot == TAG_W'(t)) && apply_end) begin
-              state_q[t]  <= TAG_FENCE;
-              failed_q[t] <= failed_q[t] || apply_failed;
-            end else if (timeout_fire && (scan2_idx_q == TAG_W'(t))) begin
-              state_q[t]  <= TAG_READY;
-              failed_q[t] <= 1'b1;
-              gen_q[t]    <= gen_q[t] + 1'b1;
-            end else if (apply_valid && (apply_slot == TAG_W'(t))) begin
-              failed_q[t] <= failed_q[t] || apply_failed;
-            end
-            if (sent_hit && (sent_idx == TAG_W'(t))) begin
-              armed_q[t] <= 1'b1;
-            end
-          end
-          TAG_FENCE: begin
-            if (ctl.contained) begin
-              state_q[t]  <= TAG_READY;
-              failed_q[t] <= 1'b1;
-              gen_q[t]    <= gen_q[t] + 1'b1;
-            end else if (fence_pop && (fence_idx == TAG_W'(t))) begin
-              state_q[t] <= TAG_READY;
-            end
-          end
-          default: begin
-            if ((rd_free_valid && (rd_free_slot == TAG_W'(t))) ||
-                (wd_go && (wd_idx_q == TAG_W'(t)))) begin
-              state_q[t] <= TAG_FREE;
-            end
-          end
-        endcase
-      end
-    end
-  end
-
-  // Record the request with its tag
-  always_ff @(posedge clk) begin
-    if (alloc) begin
-      kind_q[alloc_idx]   <= np.kind;
-      id_q[alloc_idx]     <= np.id;
-      b_slot_q[alloc_idx] <= np.b_slot;
-      shape_q[alloc_idx]  <= np.shape;
-      end_q[alloc_idx]    <= alloc_end;
-      end_dw_q[alloc_idx] <= alloc_end_dw;
-    end
-    if (apply_valid) begin
-      next_q[apply_slot] <= apply_next;
-    end
-    if (alloc) begin
-      next_q[alloc_idx] <= alloc_start;
-    end
-    if (sent_hit) begin
-      sent_us_q[sent_idx] <= now_us_q;
-    end
-  end
+  // Keep the state and request of every tag
+  odr_cpl_tags #(
+      .TAGS(TAGS)
+  ) u_tags (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (release_q),
+      .contained       (ctl.contained),
+      .alloc           (alloc),
+      .alloc_idx       (alloc_idx),
+      .alloc_kind      (np.kind),
+      .alloc_id        (np.id),
+      .alloc_b_slot    (np.b_slot),
+      .alloc_shape     (np.shape),
+      .alloc_start     (alloc_start),
+      .alloc_end       (alloc_end),
+      .alloc_end_dw    (alloc_end_dw),
+      .apply_valid     (apply_valid),
+      .apply_slot      (apply_slot),
+      .apply_next      (apply_next),
+      .apply_end       (apply_end),
+      .apply_failed    (apply_failed),
+      .sent_hit        (sent_hit),
+      .sent_idx        (sent_idx),
+      .timeout_fire    (timeout_fire),
+      .timeout_idx     (scan2_idx_q),
+      .fence_pop       (fence_pop),
+      .fence_idx       (fence_idx),
+      .read_free_valid (rd_free_valid),
+      .read_free_slot  (rd_free_slot),
+      .write_free_valid(wd_go),
+      .write_free_slot (wd_idx_q),
+      .state           (state_q),
+      .failed          (failed_q),
+      .armed           (armed_q),
+      .gen             (gen_q),
+      .kind            (kind_q),
+      .id              (id_q),
+      .b_slot          (b_slot_q),
+      .shape           (shape_q),
+      .next            (next_q),
+      .end_byte        (end_q),
+      .end_dw          (end_dw_q)
+  );
 
   // Keep per ID the segments of the port in request order
   assign sel_fire = rd.sel_valid && rd.sel_ready;
@@ -483,43 +405,20 @@ module odr_cpl
     sel_tag[TAG_W-1:0] = list_head_q[rd.sel_id];
   end
 
-  always_comb begin
-    for (int i = 0; i < AXI_IDS; i++) begin
-      list_append[i] = alloc && alloc_listed && (np.id == AXI_ID_W'(i));
-      list_pop[i]    = sel_fire && (rd.sel_id == AXI_ID_W'(i));
-      list_last[i]   = list_head_q[i] == list_tail_q[i];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || release_q) begin
-      list_valid_q <= '0;
-    end else begin
-      for (int i = 0; i < AXI_IDS; i++) begin
-        if (list_pop[i] && list_last[i] && !list_append[i]) begin
-          list_valid_q[i] <= 1'b0;
-        end else if (list_append[i]) begin
-          list_valid_q[i] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < AXI_IDS; i++) begin
-      if (list_append[i] && (!list_valid_q[i] || (list_pop[i] && list_last[i]))) begin
-        list_head_q[i] <= alloc_idx;
-      end else if (list_pop[i]) begin
-        list_head_q[i] <= link_q[list_head_q[i]];
-      end
-      if (list_append[i]) begin
-        list_tail_q[i] <= alloc_idx;
-      end
-    end
-    if (alloc && alloc_listed && list_valid_q[np.id]) begin
-      link_q[list_tail_q[np.id]] <= alloc_idx;
-    end
-  end
+  odr_cpl_lists #(
+      .TAGS(TAGS)
+  ) u_lists (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (release_q),
+      .append_valid(alloc && alloc_listed),
+      .append_id   (np.id),
+      .append_idx  (alloc_idx),
+      .pop_valid   (sel_fire),
+      .pop_id      (rd.sel_id),
+      .head_valid  (list_valid_q),
+      .head_idx    (list_head_q)
+  );
 
   // Show the head of every list to the read return
   always_comb begin
