@@ -1153,6 +1153,13 @@ class ReadModel:
         if request is None:
             self.error(f"{where} before its CfgWr0 reached the device")
             return
+
+        # Expect the error response of the completion timeout for a CfgWr0 that the device never answers
+        if request.answer.drop_all or request.answer.drop:
+            if bresp != error:
+                self.error(f"{where}: {RESPONSE_NAMES[bresp]} for a CfgWr0 without a completion, expected "
+                           f"{RESPONSE_NAMES[error]}")
+            return
         if not request.sent_cycles:
             self.error(f"{where} before the device sent the CfgWr0 completion")
             return
