@@ -307,6 +307,20 @@ def test_mmio_write_large(testcase):
     run("large", "test_mmio_write", testcase)
 
 
+# Write response order and configuration write completion tests on the small build
+MMIO_BRESP_TESTS = [
+    "test_config_write_no_completion",
+    "test_config_write_slot_reuse",
+]
+
+MMIO_BRESP_ISSUES = {}
+
+
+@pytest.mark.parametrize("testcase", with_issues(MMIO_BRESP_TESTS, MMIO_BRESP_ISSUES))
+def test_mmio_bresp(testcase):
+    run("small", "test_mmio_bresp", testcase)
+
+
 # MMIO read path tests on the small build, checked at the port request queues
 MMIO_READ_PATH_TESTS = [
     "test_read_segments",
