@@ -75,7 +75,7 @@ interface odr_axi_if #(
       input rready
   );
 
-  // Host slave without the R channel, which the read return drives
+  // Host slave that watches the R handshake, which the read return drives
   modport slave_wa(
       input awid, awaddr, awlen, awsize, awburst, awcache, awvalid,
       output awready,
@@ -84,7 +84,8 @@ interface odr_axi_if #(
       output bid, bresp, bvalid,
       input bready,
       input arid, araddr, arlen, arsize, arburst, arcache, arvalid,
-      output arready
+      output arready,
+      input rid, rlast, rvalid, rready
   );
 
   modport slave_r(output rid, rdata, rresp, rlast, rvalid, input rready);

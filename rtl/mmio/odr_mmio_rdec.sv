@@ -26,6 +26,12 @@ module odr_mmio_rdec
     input  logic                 ar_valid,
     output logic                 ar_ready,
 
+    // Host read data handshake
+    input logic [AXI_ID_W-1:0] r_id,
+    input logic                r_last,
+    input logic                r_valid,
+    input logic                r_ready,
+
     // Read order entry
     output logic                 ord_valid,
     input  logic                 ord_ready,
@@ -52,6 +58,17 @@ module odr_mmio_rdec
 
   localparam int AR_W = AXI_ID_W + ADDR_W + AXI_LEN_W + 3 + 2;
   localparam int END_W = PAGE_OFF_W + 2;
+  localparam int READS_PER_ID = 8;
+  localparam int HELD_W = $clog2(READS_PER_ID + 1);
+
+  // Reads held per ID
+  logic                                ar_open;
+  logic                                ar_space;
+  logic                                ar_fire;
+  logic                                r_done;
+  logic [AXI_IDS-1:0][     HELD_W-1:0] reads_held;
+  logic [AXI_IDS-1:0][     HELD_W-1:0] reads_next;
+  logic [AXI_IDS-1:0]                  reads_full;
 
   // Slice output
   logic                  a0_valid;
@@ -89,14 +106,40 @@ module odr_mmio_rdec
   logic                  forward;
   logic [           1:0] err_resp;
 
+  // Count every read from its AR to its last R beat
+  assign ar_fire = ar_valid && ar_ready;
+  assign r_done  = r_valid && r_ready && r_last;
+
+  always_comb begin
+    for (int i = 0; i < AXI_IDS; i++) begin
+      reads_next[i] = reads_held[i] + HELD_W'(ar_fire && (ar_id == AXI_ID_W'(i))) -
+          HELD_W'(r_done && (r_id == AXI_ID_W'(i)));
+      reads_full[i] = reads_next[i] == HELD_W'(READS_PER_ID);
+    end
+  end
+
+  // Close AR for every ID while any ID holds eight reads
+  // ARREADY comes from flops, so the counts of the next cycle decide it a cycle ahead.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_held <= '0;
+      ar_open    <= 1'b0;
+    end else begin
+      reads_held <= reads_next;
+      ar_open    <= reads_full == '0;
+    end
+  end
+
+  assign ar_ready = ar_space && ar_open;
+
   // Register the address channel
   odr_skid #(
       .WIDTH(AR_W)
   ) u_ar_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (ar_valid),
-      .in_ready (ar_ready),
+      .in_valid (ar_valid && ar_open),
+      .in_ready (ar_space),
       .in_data  ({ar_id, ar_addr, ar_len, ar_size, ar_burst}),
       .out_valid(a0_valid),
       .out_ready(a0_go),
