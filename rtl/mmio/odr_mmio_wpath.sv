@@ -54,7 +54,7 @@ module odr_mmio_wpath
     output logic [ AXI_ID_W-1:0]               drop_done_id,
     output logic [ B_SLOT_W-1:0]               drop_done_slot,
 
-    // Configuration write to the request queues, or its drop for bad strobes
+    // Configuration write to the request queues, or its drop for bad strobes or containment
     output logic                   cw_valid,
     input  logic                   cw_ready,
     output logic    [  PORT_W-1:0] cw_port,
@@ -381,17 +381,20 @@ module odr_mmio_wpath
   end
 
   // Hold the configuration write until its port queue takes it
+  // A write whose data arrives while its port is contained is answered here with the error
+  // response. Sent on, it could reach the tracker in the cycles before a release takes effect,
+  // and the release would flush it unanswered.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cw_valid       <= 1'b0;
       cfg_drop_valid <= 1'b0;
     end else begin
-      if (s2_valid && s2_cfg && cfg_one_dw) begin
+      if (s2_valid && s2_cfg && cfg_one_dw && !contained[s2_port]) begin
         cw_valid <= 1'b1;
       end else if (cw_ready) begin
         cw_valid <= 1'b0;
       end
-      cfg_drop_valid <= s2_valid && s2_cfg && !cfg_one_dw;
+      cfg_drop_valid <= s2_valid && s2_cfg && (!cfg_one_dw || contained[s2_port]);
     end
   end
 
