@@ -150,6 +150,9 @@ module odr_mmio_host_checker
   logic [         RPTR_W:0] rd_count      [AXI_IDS];
   logic [    AXI_LEN_W-1:0] r_beat        [AXI_IDS];
 
+  // Some ID holds eight reads
+  logic                     reads_full;
+
   // Oldest write of the B
   logic [       WPTR_W-1:0] b_index;
   logic                     b_w_done;
@@ -331,6 +334,13 @@ module odr_mmio_host_checker
     end
   end
 
+  always_comb begin
+    reads_full = 1'b0;
+    for (int i = 0; i < AXI_IDS; i++) begin
+      reads_full |= rd_count[i] >= (RPTR_W + 1)'(READS_PER_ID);
+    end
+  end
+
   // B answers the oldest outstanding write of its ID after its last W beat
   a_mmio_b_answers :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> (wr_count[bid] != '0) && b_w_done)
@@ -407,14 +417,16 @@ module odr_mmio_host_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       r_fire && rlast && (rd_len[rid][rd_head[rid]] != '0));
 
-  // AR of an ID with 8 reads outstanding waits
+  // AR of any ID waits while one ID has 8 reads outstanding
   a_mmio_ar_id_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ar_fire |-> rd_count[arid] < (RPTR_W + 1)'(READS_PER_ID))
-  else $error("AR of ID %0d accepted with %0d reads outstanding", arid, rd_count[arid]);
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !reads_full)
+  else $error("AR of ID %0d accepted while an ID has %0d reads outstanding", arid, READS_PER_ID);
   c_mmio_ar_id_limit :
   cover property (@(posedge clk) disable iff (!rst_n)
       ar_fire && (rd_count[arid] == (RPTR_W + 1)'(READS_PER_ID - 1)));
+
+  c_mmio_ar_held :
+  cover property (@(posedge clk) disable iff (!rst_n) arvalid && reads_full);
 
   // W beats follow their AW
   a_mmio_w_owned :
