@@ -5,7 +5,7 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import with_timeout
+from cocotb.triggers import SimTimeoutError, with_timeout
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
@@ -253,4 +253,113 @@ async def test_config_write_slot_reuse(dut):
     assert None not in sent and sent == sorted(sent, reverse=True), f"completions sent at {sent}, youngest first"
     assert len(cycles) == 4 and cycles == sorted(cycles), f"B cycles of ID 5 {cycles}"
     assert cycles[0] > sent[0], f"first B of ID 5 at cycle {cycles[0]}, before its completion at {sent[0]}"
+    await bench.finish()
+
+
+# DRAINED while a configuration write of the port still owes its W beat
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_drained_with_write_owed(dut):
+    bench = Bench(dut)
+    await bench.start()
+    env = bench.env
+    channel = env.host.write_if.w_channel
+
+    # Hold the W beat, so that the write stays outstanding on the host interface after its decode
+    channel.pause = True
+    aw_before = env.monitor.aw_count
+    task = bench.config_write(function=4, register=0x44, awid=6)
+    start = env.cycle
+    while env.monitor.aw_count == aw_before:
+        assert env.cycle - start < 200, "AW of the configuration write not accepted within 200 cycles"
+        await env.wait_cycles(1)
+    await env.wait_cycles(10)
+
+    # Contain the port and read DRAINED while the write is owed
+    await env.reg_write_fields("CONTAIN_CTRL", 0, TRIGGER=1)
+    env.model.contain(0)
+    bench.reads.contain(0, env.cycle)
+    await env.wait_cycles(200)
+    owed = await bench.contain_status()
+    log.info("cycle %d: CONTAIN_STATUS with the W beat held %s", env.cycle, owed)
+
+    # Send the beat, then drain and release as usual
+    channel.pause = False
+    response = await with_timeout(task, 20, "us")
+    log.info("cycle %d: configuration write answered %s", env.cycle, response.resp)
+    start = env.cycle
+    while not (await bench.contain_status())["DRAINED"]:
+        assert env.cycle - start < 4000, "DRAINED not set within 4000 cycles of the last B"
+    await env.reg_write_fields("CONTAIN_CTRL", 0, ARM=1)
+    await env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1)
+    await env.wait_cycles(4)
+    released = await bench.contain_status()
+    env.model.release(0)
+    bench.reads.release(0)
+    await bench.status()
+    await bench.finish()
+
+    assert response.resp == SLVERR, f"configuration write owed across the trigger answered {response.resp}"
+    assert not released["CONTAINED"], f"port still contained after ARM and RELEASE: {released}"
+    assert owed["CONTAINED"] and not owed["DRAINED"], \
+        f"CONTAIN_STATUS {owed} while a host write of the port is outstanding, expected DRAINED clear"
+
+
+# Release in the cycles around a configuration write's request
+@cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+async def test_release_meets_config_write(dut):
+    bench = Bench(dut)
+    await bench.start()
+    env = bench.env
+    channel = env.host.write_if.w_channel
+    outcomes = {}
+
+    # Sweep the W beat from 8 cycles ahead of the RELEASE write to 7 cycles after its start
+    for awid, lead in enumerate(range(-8, 8)):
+        channel.pause = True
+        aw_before = env.monitor.aw_count
+        task = bench.config_write(function=6, register=0x60 + awid, awid=awid)
+        while env.monitor.aw_count == aw_before:
+            await env.wait_cycles(1)
+        await env.wait_cycles(10)
+        await env.reg_write_fields("CONTAIN_CTRL", 0, TRIGGER=1)
+        env.model.contain(0)
+        bench.reads.contain(0, env.cycle)
+        await env.wait_cycles(40)
+        drained = (await bench.contain_status())["DRAINED"]
+        await env.reg_write_fields("CONTAIN_CTRL", 0, ARM=1)
+
+        # Start the RELEASE write and the W beat in the chosen order
+        if lead < 0:
+            channel.pause = False
+            await env.wait_cycles(-lead)
+            release = cocotb.start_soon(env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1))
+        else:
+            release = cocotb.start_soon(env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1))
+            await env.wait_cycles(lead)
+            channel.pause = False
+        await release
+        try:
+            response = await with_timeout(task, 4, "us")
+            outcomes[lead] = int(response.resp)
+        except SimTimeoutError:
+            outcomes[lead] = None
+
+        # Release the port if the write kept it contained
+        start = env.cycle
+        while (await bench.contain_status())["CONTAINED"] and env.cycle - start < 4000:
+            if (await bench.contain_status())["DRAINED"]:
+                await env.reg_write_fields("CONTAIN_CTRL", 0, ARM=1)
+                await env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1)
+                await env.wait_cycles(4)
+        env.model.release(0)
+        bench.reads.release(0)
+        env.devices[0].forget_outstanding()
+        await bench.status()
+        log.info("W beat %+d cycles from the RELEASE write, DRAINED %d before it: B %s", lead, drained,
+                 outcomes[lead])
+
+    lost = [lead for lead, response in outcomes.items() if response is None]
+    wrong = {lead: response for lead, response in outcomes.items() if response not in (None, OKAY, SLVERR)}
+    assert not lost, f"no B within 4 us for the W beat at {lost} cycles from the RELEASE write"
+    assert not wrong, f"configuration writes answered {wrong}"
     await bench.finish()
