@@ -307,6 +307,26 @@ def test_mmio_write_large(testcase):
     run("large", "test_mmio_write", testcase)
 
 
+# Write response order and configuration write completion tests on the small build
+MMIO_BRESP_TESTS = [
+    "test_config_write_no_completion",
+    "test_config_write_slot_reuse",
+    "test_drained_with_write_owed",
+    "test_release_meets_config_write",
+]
+
+MMIO_BRESP_ISSUES = {
+    "test_drained_with_write_owed": "CONTAIN_STATUS.DRAINED is set while a configuration write of the port still "
+                                    "owes its W beat, because the drain condition counts the buffer, transmit, "
+                                    "tracker and receive units and not the host requests held in the MMIO slave",
+}
+
+
+@pytest.mark.parametrize("testcase", with_issues(MMIO_BRESP_TESTS, MMIO_BRESP_ISSUES))
+def test_mmio_bresp(testcase):
+    run("small", "test_mmio_bresp", testcase)
+
+
 # MMIO read path tests on the small build, checked at the port request queues
 MMIO_READ_PATH_TESTS = [
     "test_read_segments",
@@ -504,11 +524,7 @@ SYSTEM_LARGE_TESTS = [
     "test_system_random",
 ]
 
-SYSTEM_ISSUES = {
-    "test_system_random-seed20240607": "at cycle 10000 the B of configuration write 389 (address 0x70105d18) "
-                                      "arrives before the device has sent its CfgWr0 completion, where a "
-                                      "configuration write is answered after its completion",
-}
+SYSTEM_ISSUES = {}
 
 SYSTEM_LARGE_ISSUES = {}
 
