@@ -54,7 +54,6 @@ module odr_rx_parse
   logic         [         31:0] open_msi_data;
   logic                         open_msi_next;
   logic         [ TLP_DW_W-1:0] payload_left;
-  logic         [ TLP_DW_W-1:0] dws_left;
 
   // Beat framing
   logic                         eop_new;
@@ -113,29 +112,6 @@ module odr_rx_parse
     return (cls == RX_CLS_MRD) || (cls == RX_CLS_UNSUP);
   endfunction
 
-  // Assign the end of beat to the old or the new TLP
-  assign eop_new = in_sop && in_eop && (!in_sop_pos || (in_eop_dw >= DW_IDX_W'(HALF_BEAT_DWS)));
-  assign eop_old = in_eop && !eop_new;
-  assign old_end = in_tlp && (eop_old || in_sop);
-
-  // Count the old TLP's DWs in this beat
-  always_comb begin
-    if (!in_tlp) begin
-      old_dws = '0;
-    end else if (eop_old) begin
-      old_dws = BEAT_DW_W'(in_eop_dw) + 1'b1;
-    end else if (in_sop) begin
-      old_dws = in_sop_pos ? BEAT_DW_W'(HALF_BEAT_DWS) : '0;
-    end else begin
-      old_dws = BEAT_DWS;
-    end
-  end
-
-  // Drop the digest and any DWs past the header length
-  assign old_kept = old_dws - BEAT_DW_W'(in_tlp && eop_old && open_td);
-  assign old_count = (payload_left < TLP_DW_W'(old_kept)) ? BEAT_DW_W'(payload_left) : old_kept;
-  assign old_length_bad = old_end && (TLP_DW_W'(old_dws) != dws_left);
-
   // Decode the header at the start position
   assign hdr = in_sop_pos ? in_data[DATA_W-1-:4*32] : in_data[4*32-1:0];
   assign dw0 = hdr[31:0];
@@ -152,20 +128,44 @@ module odr_rx_parse
       .decoded (decoded)
   );
 
+  // Frame the beat, checking the DW count of a TLP that ends in its start beat to drop it before
+  // it is forwarded
+  odr_rx_frame u_frame (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .take          (take),
+      .sop           (in_sop),
+      .sop_pos       (in_sop_pos),
+      .eop           (in_eop),
+      .eop_dw        (in_eop_dw),
+      .hdr_4dw       (decoded.hdr_4dw),
+      .td            (decoded.td),
+      .payload_dws   (decoded.payload_dws),
+      .in_tlp        (in_tlp),
+      .eop_old       (eop_old),
+      .old_end       (old_end),
+      .old_dws       (old_dws),
+      .old_length_bad(old_length_bad),
+      .eop_new       (eop_new),
+      .start_dw      (start_dw),
+      .new_dws       (new_dws),
+      .new_length_bad(new_length_bad)
+  );
+
+  // Drop the digest and any DWs past the header length
+  assign old_kept = old_dws - BEAT_DW_W'(in_tlp && eop_old && open_td);
+  assign old_count = (payload_left < TLP_DW_W'(old_kept)) ? BEAT_DW_W'(payload_left) : old_kept;
+
   // Classify the new TLP
   assign new_cls = contained ? RX_CLS_DROP : rx_classify(decoded);
 
   // Count the new TLP's payload in this beat
-  assign start_dw = in_sop_pos ? BEAT_DW_W'(HALF_BEAT_DWS) : '0;
   assign hdr_dws = decoded.hdr_4dw ? BEAT_DW_W'(4) : BEAT_DW_W'(3);
-  assign new_dws = (eop_new ? BEAT_DW_W'(in_eop_dw) + 1'b1 : BEAT_DWS) - start_dw;
   assign new_kept = new_dws - BEAT_DW_W'(eop_new && decoded.td);
   assign new_payload = (new_kept > hdr_dws) ? new_kept - hdr_dws : '0;
   assign new_count = (decoded.payload_dws < TLP_DW_W'(new_payload)) ? BEAT_DW_W'(decoded.payload_dws) :
       new_payload;
 
-  // Check the DW count of a TLP that ends in its start beat, to drop it before it is forwarded
-  assign new_length_bad = eop_new && (TLP_DW_W'(new_dws) != decoded.tlp_dws);
   assign new_cpl_data = (new_cls == RX_CLS_CPL) && (decoded.payload_dws != '0);
   assign new_wr = ((new_cls == RX_CLS_WRITE) || new_cpl_data) && !new_length_bad;
 
@@ -290,28 +290,21 @@ module odr_rx_parse
   // Track the open TLP
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_tlp        <= 1'b0;
       open_wr       <= 1'b0;
       open_td       <= 1'b0;
       open_cls      <= RX_CLS_DROP;
       open_msi_next <= 1'b0;
       payload_left  <= '0;
-      dws_left      <= '0;
     end else if (take) begin
       if (in_sop) begin
-        in_tlp <= !eop_new;
-        open_wr <= new_wr && !contained;
-        open_td <= decoded.td;
-        open_cls <= new_cls;
+        open_wr       <= new_wr && !contained;
+        open_td       <= decoded.td;
+        open_cls      <= new_cls;
         open_msi_next <= first_dw >= BEAT_DWS;
-        payload_left <= decoded.payload_dws - TLP_DW_W'(new_count);
-        dws_left      <= (decoded.tlp_dws > TLP_DW_W'(new_dws)) ? decoded.tlp_dws - TLP_DW_W'(new_dws) : '0;
-      end else if (old_end) begin
-        in_tlp <= 1'b0;
-      end else if (in_tlp) begin
+        payload_left  <= decoded.payload_dws - TLP_DW_W'(new_count);
+      end else if (in_tlp && !old_end) begin
         open_msi_next <= 1'b0;
         payload_left  <= payload_left - TLP_DW_W'(old_count);
-        dws_left      <= (dws_left > TLP_DW_W'(BEAT_DWS)) ? dws_left - TLP_DW_W'(BEAT_DWS) : '0;
       end
       if (contained) begin
         open_wr <= 1'b0;

@@ -1,6 +1,7 @@
 odr_rx_pkg.sv
 odr_rx_fifo2.sv
 odr_rx_hdr.sv
+odr_rx_frame.sv
 odr_rx_screen.sv
 odr_rx_parse.sv
 odr_rx_dma.sv
