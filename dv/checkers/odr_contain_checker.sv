@@ -13,6 +13,8 @@ module odr_contain_checker
     input logic      [ERR_TYPES-1:0] evt_cpl,
     input logic      [ERR_TYPES-1:0] evt_rx,
     input logic      [ERR_TYPES-1:0] rx_detect,
+    input logic      [ERR_TYPES-1:0] rx_second,
+    input logic                      cpl_repeat,
     input logic                      wcb_idle,
     input logic                      tx_idle,
     input logic                      cpl_idle,
@@ -22,8 +24,8 @@ module odr_contain_checker
     input logic                      release_pulse,
     input logic                      drained,
     input logic                      armed,
-    input logic      [ERR_TYPES-1:0] err_evt,
-    input logic      [ERR_TYPES-1:0] err_status,
+    input logic      [ERR_TYPES-1:0][ERR_STEP_W-1:0] err_evt,
+    input logic      [ERR_TYPES-1:0]                 err_status,
     input err_log_t                  err_log
 );
 
@@ -31,16 +33,17 @@ module odr_contain_checker
   localparam logic [ERR_TYPES-1:0] SW_CODE = 1 << ERR_SW_TRIGGER;
   localparam logic [ERR_TYPES-1:0] AXI_CODE = 1 << ERR_AXI_RESP;
   localparam logic [ERR_TYPES-1:0] TIMEOUT_CODE = 1 << ERR_CPL_TIMEOUT;
-  localparam int COUNT_LAG_MAX = 8;
 
   logic                      link_up_q;
   logic                      link_fall;
+  logic [ERR_TYPES-1:0]      cpl_new;
   logic [ERR_TYPES-1:0]      events;
   logic                      trigger;
   logic [ERR_TYPES-1:0]      early_events;
   logic [ERR_TYPES-1:0]      early_q;
   logic [ERR_TYPES-1:0]      early_qq;
   logic [ERR_TYPES-1:0]      axi_q;
+  logic [ERR_TYPES-1:0]      axi_second_q;
   logic [ERR_TYPES-1:0]      rx_report;
   logic [ERR_TYPES-1:0]      cpl_report;
   logic [ERR_TYPES-1:0]      reports;
@@ -54,8 +57,6 @@ module odr_contain_checker
   logic [          3:0]      log_code_model;
   logic [          3:0]      first_code;
   logic [ERR_TYPES-1:0][3:0] events_per_code;
-  int                        count_lag       [ERR_TYPES];
-  int                        count_lag_next  [ERR_TYPES];
   logic                      count_ok;
 
   // Follow the link and the events
@@ -70,8 +71,11 @@ module odr_contain_checker
   assign link_fall = link_up_q && !link_up;
 
   // Receive-side errors trigger from their detection, and are reported later
+  // A completion check report that repeats a receive report neither triggers nor counts.
+  assign cpl_new = cpl_repeat ? (evt_cpl & TIMEOUT_CODE) : evt_cpl;
+
   always_comb begin
-    events = (evt_tx | evt_cpl | rx_detect) & ~LOCAL_CODES;
+    events = (evt_tx | cpl_new | rx_detect) & ~LOCAL_CODES;
     events[ERR_SW_TRIGGER] = ctl_in.sw_trigger;
     events[ERR_LINK_DOWN] = link_fall;
   end
@@ -87,20 +91,22 @@ module odr_contain_checker
   // their error cycle. The completion checks are taken as they arrive.
   assign early_events = (evt_tx & ~LOCAL_CODES) | (evt_cpl & TIMEOUT_CODE) | (events & LOCAL_CODES);
   assign rx_report = evt_rx & ~(AXI_CODE | LOCAL_CODES);
-  assign cpl_report = evt_cpl & ~(TIMEOUT_CODE | LOCAL_CODES);
+  assign cpl_report = cpl_new & ~(TIMEOUT_CODE | LOCAL_CODES);
   assign reports = rx_report | cpl_report | axi_q | early_qq;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       early_q     <= '0;
       early_qq    <= '0;
-      axi_q       <= '0;
-      err_clear_q <= '0;
+      axi_q        <= '0;
+      axi_second_q <= '0;
+      err_clear_q  <= '0;
       log_clear_q <= 1'b0;
     end else begin
       early_q     <= early_events;
       early_qq    <= early_q;
-      axi_q       <= evt_rx & AXI_CODE;
+      axi_q        <= evt_rx & AXI_CODE;
+      axi_second_q <= rx_second & AXI_CODE;
       err_clear_q <= ctl_in.err_clear;
       log_clear_q <= ctl_in.log_clear;
     end
@@ -140,27 +146,18 @@ module odr_contain_checker
     end
   end
 
-  // Track the counter pulses still owed for each code
+  // Count every report of each code in its report cycle
   always_comb begin
     count_ok = 1'b1;
     for (int c = 0; c < ERR_TYPES; c++) begin
-      events_per_code[c] = 4'(rx_report[c]) + 4'(cpl_report[c]) + 4'(axi_q[c]) + 4'(early_qq[c]);
+      events_per_code[c] = 4'(rx_report[c]) + 4'(cpl_report[c]) + 4'(axi_q[c]) + 4'(early_qq[c]) +
+          4'(rx_second[c] && rx_report[c]) + 4'(axi_second_q[c]);
       if (c == ERR_SW_TRIGGER) begin
         events_per_code[c] = 4'(events[c]);
       end
-      count_lag_next[c] = count_lag[c] + int'(events_per_code[c]) - int'(err_evt[c]);
-      if ((count_lag_next[c] < 0) || (count_lag_next[c] > COUNT_LAG_MAX)) begin
+      if (events_per_code[c] != 4'(err_evt[c])) begin
         count_ok = 1'b0;
       end
-      if ((count_lag[c] == 0) && (events_per_code[c] != '0) && !err_evt[c]) begin
-        count_ok = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < ERR_TYPES; c++) begin
-      count_lag[c] <= rst_n ? count_lag_next[c] : 0;
     end
   end
 
@@ -279,9 +276,15 @@ module odr_contain_checker
 
   a_contain_count :
   assert property (@(posedge clk) disable iff (!rst_n) count_ok)
-  else $error("odr_contain: error counter pulses out of step with the reports");
+  else $error("odr_contain: error counts out of step with the reports");
   c_contain_count :
   cover property (@(posedge clk) disable iff (!rst_n) (events_per_code[ERR_POISONED] > 4'd1));
+
+  a_contain_count_second :
+  assert property (@(posedge clk) disable iff (!rst_n) ((rx_second & ~AXI_CODE) & ~rx_report) == '0)
+  else $error("odr_contain: second receive report %0h without a first", rx_second);
+  c_contain_count_second :
+  cover property (@(posedge clk) disable iff (!rst_n) (err_evt[ERR_AXI_RESP] > ERR_STEP_W'(1)));
 
 endmodule
 
@@ -295,6 +298,7 @@ module odr_contain_tx_checker
     input logic      [ERR_TYPES-1:0] rx_detect,
     input logic      [ERR_TYPES-1:0] evt_tx,
     input logic      [ERR_TYPES-1:0] evt_cpl,
+    input logic                      cpl_repeat,
     input logic                      contained,
     input logic                      tx_block,
     input logic                      release_pulse,
@@ -315,6 +319,7 @@ module odr_contain_tx_checker
 );
 
   localparam logic [ERR_TYPES-1:0] LOCAL_CODES = (1 << ERR_SW_TRIGGER) | (1 << ERR_LINK_DOWN);
+  localparam logic [ERR_TYPES-1:0] TIMEOUT_CODE = 1 << ERR_CPL_TIMEOUT;
   localparam logic [ERR_TYPES-1:0] AXI_CODE = 1 << ERR_AXI_RESP;
   localparam int KINDS = 6;
   localparam int KIND_RX = 0;
@@ -358,7 +363,8 @@ module odr_contain_tx_checker
   assign kind_trigger[KIND_SW] = ctl_in.sw_trigger;
   assign kind_trigger[KIND_LINK] = link_up_q && !link_up;
   assign kind_trigger[KIND_TX] = (evt_tx & ~LOCAL_CODES & trigger_mask) != '0;
-  assign kind_trigger[KIND_CPL] = (evt_cpl & ~LOCAL_CODES & trigger_mask) != '0;
+  assign kind_trigger[KIND_CPL] = ((cpl_repeat ? (evt_cpl & TIMEOUT_CODE) : evt_cpl) & ~LOCAL_CODES
+      & trigger_mask) != '0;
   assign any_trigger = kind_trigger != '0;
   assign leave = release_pulse && !any_trigger;
 
@@ -476,6 +482,8 @@ bind odr_contain odr_contain_checker u_contain_checker (
     .evt_cpl      (err_cpl.evt),
     .evt_rx       (err_rx.evt),
     .rx_detect    (ctl.rx_detect),
+    .rx_second    (ctl.rx_second),
+    .cpl_repeat   (ctl.cpl_repeat),
     .wcb_idle     (ctl.wcb_idle),
     .tx_idle      (ctl.tx_idle),
     .cpl_idle     (ctl.cpl_idle),
@@ -498,6 +506,7 @@ bind odr_port odr_contain_tx_checker u_contain_tx_checker (
     .rx_detect    (ctl_if.rx_detect),
     .evt_tx       (err_tx_if.evt),
     .evt_cpl      (err_cpl_if.evt),
+    .cpl_repeat   (ctl_if.cpl_repeat),
     .contained    (ctl_if.contained),
     .tx_block     (ctl_if.tx_block),
     .release_pulse(ctl_if.release_pulse),

@@ -49,6 +49,8 @@ module odr_rx_checker
     input logic [ ERR_TYPES-1:0] parse_evt,
     input logic                  parse_hdr_valid,
     input logic [ ERR_TYPES-1:0] rx_detect,
+    input logic [ ERR_TYPES-1:0] screen_detect,
+    input logic [ ERR_TYPES-1:0] cpl_detect,
     // Write engine
     input logic                  old_go,
     input logic                  write_open,
@@ -246,7 +248,7 @@ module odr_rx_checker
   always_comb begin
     detect_ok = 1'b1;
     for (int c = 0; c < ERR_TYPES; c++) begin
-      detect_lag_next[c] = detect_lag[c] + int'(rx_detect[c] && (c != ERR_AXI_RESP)) -
+      detect_lag_next[c] = detect_lag[c] + int'(screen_detect[c] || cpl_detect[c]) -
           int'(parse_evt[c]);
       if ((detect_lag_next[c] < 0) || (detect_lag_next[c] > DETECT_IN_FLIGHT)) begin
         detect_ok = 1'b0;
@@ -541,6 +543,24 @@ module odr_rx_checker
   c_rx_detect_beat :
   cover property (@(posedge clk) disable iff (!rst_n) rx_detect[ERR_MALFORMED] && !rx_eop);
 
+  a_rx_detect_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rx_detect & ~AXI_CODE) == ((screen_detect | cpl_detect) & ~AXI_CODE))
+  else $error("odr_rx: trigger codes %0h, screen %0h and completion codes %0h", rx_detect,
+               screen_detect, cpl_detect);
+  c_rx_detect_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) screen_detect[ERR_POISONED] &&
+      cpl_detect[ERR_POISONED]);
+
+  // Judge a completion only in its start beat, with one outcome
+  a_rx_detect_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n) (cpl_detect != '0) |->
+      rx_valid && rx_ready && rx_sop && (!cpl_detect[ERR_CPL_UNEXP] ||
+      (cpl_detect == (ERR_TYPES'(1) << ERR_CPL_UNEXP))))
+  else $error("odr_rx: completion codes %0h outside a start beat or with unexpected", cpl_detect);
+  c_rx_detect_cpl :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_detect[ERR_CPL_UR] && rx_eop);
+
   a_rx_detect_axi :
   assert property (@(posedge clk) disable iff (!rst_n) rx_detect[ERR_AXI_RESP] == axi_error)
   else $error("odr_rx: AXI error detect %0b with error handshake %0b", rx_detect[ERR_AXI_RESP],
@@ -612,6 +632,8 @@ bind odr_rx odr_rx_checker u_rx_checker (
     .parse_evt      (u_parse.err_evt),
     .parse_hdr_valid(u_parse.err_hdr_valid),
     .rx_detect      (ctl.rx_detect),
+    .screen_detect  (u_screen.detect),
+    .cpl_detect     (u_screen.cpl_detect),
     .old_go         (u_dma.old_go),
     .write_open     (u_dma.write_open),
     .write_filled   (u_dma.write_filled),

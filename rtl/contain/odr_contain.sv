@@ -3,20 +3,20 @@
 module odr_contain
   import odr_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          link_up,
-    input  port_ctl_t                     ctl_in,
-           odr_ctl_if.ctl                 ctl,
-           odr_err_if.snk                 err_tx,
-           odr_err_if.snk                 err_cpl,
-           odr_err_if.snk                 err_rx,
-    output logic          [ERR_TYPES-1:0] err_evt,
-    output logic          [ERR_TYPES-1:0] err_status,
-    output err_log_t                      err_log,
-    output logic                          contained,
-    output logic                          drained,
-    output logic                          armed
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          link_up,
+    input  port_ctl_t                                     ctl_in,
+           odr_ctl_if.ctl                                 ctl,
+           odr_err_if.snk                                 err_tx,
+           odr_err_if.snk                                 err_cpl,
+           odr_err_if.snk                                 err_rx,
+    output logic          [ERR_TYPES-1:0][ERR_STEP_W-1:0] err_evt,
+    output logic          [ERR_TYPES-1:0]                 err_status,
+    output err_log_t                                      err_log,
+    output logic                                          contained,
+    output logic                                          drained,
+    output logic                                          armed
 );
 
   // Report sources in header priority order
@@ -31,10 +31,6 @@ module odr_contain
   localparam int SRC_CPL = 1;
   localparam int SRC_AXI = 2;
   localparam int SRC_DIRECT = 3;
-  localparam int SRC_CNT_W = $clog2(SOURCES + 1);
-  localparam int BACKLOG_W = 3;
-  localparam int TOTAL_W = BACKLOG_W + 1;
-  localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = '1;
   localparam logic [ERR_TYPES-1:0] AXI_CODES = ERR_TYPES'(1) << ERR_AXI_RESP;
   localparam logic [ERR_TYPES-1:0] TIMER_CODES = ERR_TYPES'(1) << ERR_CPL_TIMEOUT;
   localparam logic [ERR_TYPES-1:0] SW_CODES = ERR_TYPES'(1) << ERR_SW_TRIGGER;
@@ -42,10 +38,13 @@ module odr_contain
   logic                                            link_up_q;
   logic                                            link_down;
   logic      [ ERR_TYPES-1:0]                      local_evt;
+  logic      [ ERR_TYPES-1:0]                      cpl_evt;
   logic      [ ERR_TYPES-1:0]                      evt_all;
   logic                                            trigger;
 
   logic      [ ERR_TYPES-1:0]                      axi_evt_q;
+  logic      [ ERR_TYPES-1:0]                      axi_second_q;
+  logic      [ ERR_TYPES-1:0]                      rx_second;
   logic      [ ERR_TYPES-1:0]                      direct_evt;
   logic      [REPORT_LAG-1:0][ERR_TYPES-1:0]       direct_evt_q;
   logic      [   SOURCES-1:0][ERR_TYPES-1:0]       report_evt;
@@ -61,10 +60,6 @@ module odr_contain
   logic                                            first_has_hdr;
   logic      [           3:0][         31:0]       first_hdr;
   logic                                            log_capture;
-
-  logic      [ ERR_TYPES-1:0][SRC_CNT_W-1:0]       evt_count;
-  logic      [ ERR_TYPES-1:0][  TOTAL_W-1:0]       evt_total;
-  logic      [ ERR_TYPES-1:0][BACKLOG_W-1:0]       backlog;
 
   logic                                            contained_next;
   logic                                            contained_q;
@@ -95,20 +90,25 @@ module odr_contain
     local_evt[ERR_LINK_DOWN]  = link_down;
   end
 
-  assign evt_all = ((ctl.rx_detect | err_cpl.evt | err_tx.evt) & ~ERR_TRIGGER_ALWAYS) | local_evt;
+  // Drop the completion errors that the receive unit found at the header
+  assign cpl_evt = err_cpl.evt & (ctl.cpl_repeat ? TIMER_CODES : '1);
+
+  assign evt_all = ((ctl.rx_detect | cpl_evt | err_tx.evt) & ~ERR_TRIGGER_ALWAYS) | local_evt;
   assign trigger = |(evt_all & (ctl_in.err_trigger | ERR_TRIGGER_ALWAYS));
 
   // Delay the early sources to the report stage
-  assign direct_evt = (err_tx.evt & ~ERR_TRIGGER_ALWAYS) | (err_cpl.evt & TIMER_CODES) | local_evt;
+  assign direct_evt = (err_tx.evt & ~ERR_TRIGGER_ALWAYS) | (cpl_evt & TIMER_CODES) | local_evt;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       axi_evt_q    <= '0;
+      axi_second_q <= '0;
       direct_evt_q <= '0;
       err_clear_q  <= '0;
       log_clear_q  <= 1'b0;
     end else begin
       axi_evt_q    <= err_rx.evt & AXI_CODES;
+      axi_second_q <= ctl.rx_second & AXI_CODES;
       direct_evt_q <= {direct_evt_q[REPORT_LAG-2:0], direct_evt};
       err_clear_q  <= ctl_in.err_clear;
       log_clear_q  <= ctl_in.log_clear;
@@ -117,10 +117,10 @@ module odr_contain
 
   // Gather the reports
   assign report_evt[SRC_RX] = err_rx.evt & ~(AXI_CODES | ERR_TRIGGER_ALWAYS);
-  assign report_evt[SRC_CPL] = err_cpl.evt & ~(TIMER_CODES | ERR_TRIGGER_ALWAYS);
+  assign report_evt[SRC_CPL] = cpl_evt & ~(TIMER_CODES | ERR_TRIGGER_ALWAYS);
   assign report_evt[SRC_AXI] = axi_evt_q;
   assign report_evt[SRC_DIRECT] = direct_evt_q[REPORT_LAG-1];
-  assign report_hdr_valid = {2'b00, err_cpl.hdr_valid, err_rx.hdr_valid};
+  assign report_hdr_valid = {2'b00, err_cpl.hdr_valid && !ctl.cpl_repeat, err_rx.hdr_valid};
   assign report_hdr = {{2{128'd0}}, err_cpl.hdr, err_rx.hdr};
   assign report_all = report_evt[SRC_RX] | report_evt[SRC_CPL] | report_evt[SRC_AXI]
       | report_evt[SRC_DIRECT];
@@ -187,48 +187,19 @@ module odr_contain
     end
   end
 
-  // Count the reports of each code
+  // Count the reports of each code, with the second reports of the receive unit
+  // The software trigger is counted in the cycle of its write, like its status bit.
+  assign rx_second = ctl.rx_second & ~(AXI_CODES | ERR_TRIGGER_ALWAYS);
+
   always_comb begin
     for (int c = 0; c < ERR_TYPES; c++) begin
-      evt_count[c] = '0;
+      err_evt[c] = '0;
       for (int s = 0; s < SOURCES; s++) begin
-        evt_count[c] = evt_count[c] + SRC_CNT_W'(report_evt[s][c]);
+        err_evt[c] = err_evt[c] + ERR_STEP_W'(report_evt[s][c]);
       end
+      err_evt[c] = err_evt[c] + ERR_STEP_W'(rx_second[c]) + ERR_STEP_W'(axi_second_q[c]);
     end
-    evt_count[ERR_SW_TRIGGER] = '0;
-  end
-
-  // Pulse each counter in the cycle of the report
-  // Two units can report one code in the same cycle (a poisoned MWr and a poisoned completion),
-  // so the extra reports wait in a small backlog and are counted in the following cycles.
-  always_comb begin
-    for (int c = 0; c < ERR_TYPES; c++) begin
-      evt_total[c] = TOTAL_W'(backlog[c]) + TOTAL_W'(evt_count[c]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      backlog <= '0;
-    end else begin
-      for (int c = 0; c < ERR_TYPES; c++) begin
-        if (evt_total[c] == '0) begin
-          backlog[c] <= '0;
-        end else if (evt_total[c] - 1'b1 > TOTAL_W'(BACKLOG_MAX)) begin
-          backlog[c] <= BACKLOG_MAX;
-        end else begin
-          backlog[c] <= BACKLOG_W'(evt_total[c] - 1'b1);
-        end
-      end
-    end
-  end
-
-  // Count the software trigger in the cycle of its write, like its status bit
-  always_comb begin
-    for (int c = 0; c < ERR_TYPES; c++) begin
-      err_evt[c] = (evt_total[c] != '0);
-    end
-    err_evt[ERR_SW_TRIGGER] = ctl_in.sw_trigger;
+    err_evt[ERR_SW_TRIGGER] = ERR_STEP_W'(ctl_in.sw_trigger);
   end
 
   // Decide on release

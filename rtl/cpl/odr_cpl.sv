@@ -78,6 +78,9 @@ module odr_cpl
   logic       [    TAG_IDX_W-1:0]       live_idx;
   logic       [        TAG_W-1:0]       live_slot;
   logic                                 live_known;
+  logic       [    TAG_IDX_W-1:0]       screen_idx;
+  logic       [        TAG_W-1:0]       screen_slot;
+  logic                                 screen_known;
   logic                                 apply_valid;
   logic       [    TAG_IDX_W-1:0]       apply_idx;
   logic       [        TAG_W-1:0]       apply_slot;
@@ -96,6 +99,7 @@ module odr_cpl
   logic       [              7:0]       wq_addr;
   logic       [       LINE_W-1:0]       wq_data;
   logic       [    ERR_TYPES-1:0]       check_evt;
+  logic                                 check_repeat;
   logic                                 check_hdr_valid;
   logic       [              3:0][31:0] check_hdr;
 
@@ -263,6 +267,8 @@ module odr_cpl
   assign look_slot = look_idx[TAG_W-1:0];
   assign live_slot = live_idx[TAG_W-1:0];
   assign live_known = 32'(live_idx) < TAGS;
+  assign screen_slot = screen_idx[TAG_W-1:0];
+  assign screen_known = 32'(screen_idx) < TAGS;
   assign apply_slot = apply_idx[TAG_W-1:0];
   assign done_slot = wq_done_idx[TAG_W-1:0];
   assign out_look_slot = out_look_tag[TAG_W-1:0];
@@ -284,6 +290,9 @@ module odr_cpl
       .live_idx    (live_idx),
       .live_wait   (live_known && (state_q[live_slot] == TAG_WAIT)),
       .live_gen    (gen_q[live_slot]),
+      .screen_idx  (screen_idx),
+      .screen_wait (screen_known && (state_q[screen_slot] == TAG_WAIT)),
+      .screen_gen  (gen_q[screen_slot]),
       .apply_valid (apply_valid),
       .apply_idx   (apply_idx),
       .apply_next  (apply_next),
@@ -300,6 +309,7 @@ module odr_cpl
       .wq_wr_fence (wq_wr_fence),
       .wq_msi_fence(wq_msi_fence),
       .evt         (check_evt),
+      .evt_repeat  (check_repeat),
       .hdr_valid   (check_hdr_valid),
       .hdr         (check_hdr)
   );
@@ -519,12 +529,14 @@ module odr_cpl
   // Report errors
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err.evt       <= '0;
-      err.hdr_valid <= 1'b0;
+      err.evt        <= '0;
+      err.hdr_valid  <= 1'b0;
+      ctl.cpl_repeat <= 1'b0;
     end else begin
       err.evt <= check_evt;
       err.evt[ERR_CPL_TIMEOUT] <= timeout_fire;
       err.hdr_valid <= check_hdr_valid;
+      ctl.cpl_repeat <= check_repeat;
     end
   end
 

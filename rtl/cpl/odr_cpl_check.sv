@@ -21,6 +21,9 @@ module odr_cpl_check
     output logic            [ TAG_IDX_W-1:0]       live_idx,
     input  logic                                   live_wait,
     input  logic            [ TAG_GEN_W-1:0]       live_gen,
+    output logic            [ TAG_IDX_W-1:0]       screen_idx,
+    input  logic                                   screen_wait,
+    input  logic            [ TAG_GEN_W-1:0]       screen_gen,
     // Tag table update
     output logic                                   apply_valid,
     output logic            [ TAG_IDX_W-1:0]       apply_idx,
@@ -41,6 +44,7 @@ module odr_cpl_check
     output logic            [UP_FENCE_W-1:0]       wq_msi_fence,
     // Errors of this cycle
     output logic            [ ERR_TYPES-1:0]       evt,
+    output logic                                   evt_repeat,
     output logic                                   hdr_valid,
     output logic            [           3:0][31:0] hdr
 );
@@ -54,6 +58,7 @@ module odr_cpl_check
   typedef struct packed {
     logic                  sop;
     logic                  eop;
+    logic                  waiting;
     cpl_hdr_t              hdr;
     logic [3:0][31:0]      raw;
     logic [DATA_W-1:0]     data;
@@ -84,7 +89,9 @@ module odr_cpl_check
   // verilator lint_off UNUSEDSIGNAL
   cpl_hdr_t                  h;
   // verilator lint_on UNUSEDSIGNAL
+  logic                      rid_match;
   logic                      match;
+  logic                      clean;
   logic                      status_sc;
   logic                      status_fail;
   logic     [           8:0] remaining;
@@ -147,6 +154,7 @@ module odr_cpl_check
       s1_q <= '{
           sop: cplin.sop,
           eop: cplin.eop,
+          waiting: cplin.waiting,
           hdr: cplin.hdr,
           raw: cplin.raw,
           data: cplin.data,
@@ -155,6 +163,10 @@ module odr_cpl_check
       };
     end
   end
+
+  // Tell the receive screen whether the tag of a completion at the port's input waits
+  assign screen_idx = cplin.look_tag[TAG_IDX_W-1:0];
+  assign cplin.look_waiting = screen_wait && (screen_gen == cplin.look_tag[7:6]);
 
   // Look up the tag, taking the next address from an update in flight
   assign look_idx = s1_q.hdr.tag[TAG_IDX_W-1:0];
@@ -181,9 +193,11 @@ module odr_cpl_check
   end
 
   // Check the header against the request
+  // The tag must be waiting both when the completion was received and now.
   assign h = s2_q.hdr;
   assign live_idx = h.tag[TAG_IDX_W-1:0];
-  assign match = live_wait && (live_gen == h.tag[7:6]) && (h.requester_id == cfg.requester_id);
+  assign rid_match = h.requester_id == cfg.requester_id;
+  assign match = s2_q.waiting && live_wait && (live_gen == h.tag[7:6]) && rid_match;
   assign status_sc = h.status == CPL_SC;
   assign status_fail = (h.status == CPL_UR) || (h.status == CPL_CA) || (h.status == CPL_CRS);
 
@@ -228,6 +242,14 @@ module odr_cpl_check
   end
 
   assign hdr_valid = judge && (!good || h.poisoned || status_fail);
+
+  // Mark the errors that the receive side has already reported from the header
+  // It reports a completion whose tag was not waiting at receipt, whose requester ID or status
+  // is wrong, or which is poisoned, UR, CA or CRS. Only a clean header leaves a new error here,
+  // a successful completion that fails the check of its request type or whose tag has ended or
+  // timed out since receipt.
+  assign clean = s2_q.waiting && rid_match && status_sc && !h.poisoned;
+  assign evt_repeat = judge && !clean;
   assign hdr = s2_q.raw;
 
   // Follow the completion's beats into its slot

@@ -17,32 +17,40 @@ interface odr_cplin_if;
   // verilator lint_on UNUSEDSIGNAL
   logic [UP_FENCE_W-1:0] wr_fence;
   logic [UP_FENCE_W-1:0] msi_fence;
+  logic                  waiting;
+
+  // Tag lookup for the receive screen
+  logic [7:0]            look_tag;
+  logic                  look_waiting;
 
   // Upstream fence counters, free running
   logic [UP_FENCE_W-1:0] bresp_count;
   logic [UP_FENCE_W-1:0] msi_count;
 
-  // hdr, raw and the two fences are valid on the sop beat. Payload DW n of the completion
+  // hdr, raw, waiting and the two fences are valid on the sop beat. Payload DW n of the completion
   // is on lane (lower_addr[4:2] + n) mod 8, so beat k covers the 32-byte block at
   // (lower_addr & ~31) + 32 k, and dw_en marks the lanes that carry payload. A completion
   // without data is one beat with dw_en clear. The completion may be released to the host
   // once bresp_count has reached wr_fence and msi_count has reached msi_fence.
+  // look_tag is the tag field of a completion header at the port's input, and look_waiting tells
+  // in the same cycle whether that tag's request waits for a completion at that generation.
+  // waiting carries look_waiting of the completion's start beat.
 
   modport src(
-      output valid, sop, eop, hdr, raw, data, dw_en, wr_fence, msi_fence, bresp_count,
-      output msi_count,
-      input ready
+      output valid, sop, eop, hdr, raw, data, dw_en, wr_fence, msi_fence, waiting, bresp_count,
+      output msi_count, look_tag,
+      input ready, look_waiting
   );
 
   modport snk(
-      input valid, sop, eop, hdr, raw, data, dw_en, wr_fence, msi_fence, bresp_count,
-      input msi_count,
-      output ready
+      input valid, sop, eop, hdr, raw, data, dw_en, wr_fence, msi_fence, waiting, bresp_count,
+      input msi_count, look_tag,
+      output ready, look_waiting
   );
 
   modport mon(
-      input valid, ready, sop, eop, hdr, raw, data, dw_en, wr_fence, msi_fence, bresp_count,
-      input msi_count
+      input valid, ready, sop, eop, hdr, raw, data, dw_en, wr_fence, msi_fence, waiting,
+      input bresp_count, msi_count, look_tag, look_waiting
   );
 
 endinterface

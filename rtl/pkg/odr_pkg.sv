@@ -191,6 +191,10 @@ package odr_pkg;
 
   localparam int ERR_TYPES = 16;
 
+  // Errors of one code in one cycle, up to two from the receive report, one from the completion
+  // checks and two from the DMA responses
+  localparam int ERR_STEP_W = 3;
+
   // Reset values of the class and trigger registers, 1 is fatal or containing
   localparam logic [ERR_TYPES-1:0] ERR_CLASS_RESET = 16'h6033;
   localparam logic [ERR_TYPES-1:0] ERR_TRIGGER_RESET = 16'h6033;
@@ -275,19 +279,19 @@ package odr_pkg;
 
   // Status of one port for the register file
   typedef struct packed {
-    wcb_evt_t             wcb_evt;
-    tx_evt_t              tx_evt;
-    credit_stat_t         credit_p;
-    credit_stat_t         credit_np;
-    credit_stat_t         credit_cpl;
-    logic                 link_up;
-    logic [ERR_TYPES-1:0] err_evt;
-    logic [ERR_TYPES-1:0] err_status;
-    err_log_t             err_log;
-    logic                 contained;
-    logic                 drained;
-    logic                 armed;
-    logic [TAG_IDX_W:0]   tags_used;
+    wcb_evt_t                             wcb_evt;
+    tx_evt_t                              tx_evt;
+    credit_stat_t                         credit_p;
+    credit_stat_t                         credit_np;
+    credit_stat_t                         credit_cpl;
+    logic                                 link_up;
+    logic [ERR_TYPES-1:0][ERR_STEP_W-1:0] err_evt;
+    logic [ERR_TYPES-1:0]                 err_status;
+    err_log_t                             err_log;
+    logic                                 contained;
+    logic                                 drained;
+    logic                                 armed;
+    logic [TAG_IDX_W:0]                   tags_used;
   } port_stat_t;
 
 endpackage

@@ -235,7 +235,7 @@ module odr_regs_port
     end
   end
 
-  // Count errors
+  // Count errors, several of one code in a cycle
   // The error reports lag their error cycle by two cycles, so a counter write drops the reports of
   // its own cycle and the next one, and counts from the report of an error in the write's cycle.
   always_ff @(posedge clk) begin

@@ -22,7 +22,7 @@ module odr_rx
            odr_err_if.src    err
 );
 
-  localparam int IN_W = DATA_W + 4 + DW_IDX_W + 3;
+  localparam int IN_W = DATA_W + 4 + DW_IDX_W + 4 + ERR_TYPES;
 
   logic                              in_valid;
   logic                              in_ready;
@@ -33,8 +33,14 @@ module odr_rx
   logic                              beat_eop;
   logic      [   DW_IDX_W-1:0]       beat_eop_dw;
   logic                              beat_contained;
+  logic                              beat_waiting;
+  logic      [  ERR_TYPES-1:0]       beat_cpl_evt;
   logic      [            2:0]       beat_mps;
   logic      [  ERR_TYPES-1:0]       screen_detect;
+  logic      [  ERR_TYPES-1:0]       screen_cpl_detect;
+  logic                              screen_waiting;
+  logic      [            7:0]       screen_look_tag;
+  logic                              screen_look_waiting;
   logic                              parsed_valid;
   logic                              parsed_ready;
   rx_beat_t                          parsed_beat;
@@ -51,6 +57,7 @@ module odr_rx
   rx_cplin_t                         cplin_entry;
   logic                              cplin_hdr_ready;
   logic      [  ERR_TYPES-1:0]       parse_evt;
+  logic      [  ERR_TYPES-1:0]       parse_second;
   logic                              parse_hdr_valid;
   logic      [            3:0][31:0] parse_hdr;
   // The sequence numbers run ahead of the counts and are only stamped into fences.
@@ -90,9 +97,9 @@ module odr_rx
   // verilator lint_on UNUSEDSIGNAL
 
   // Receive register
-  // Each beat carries the containment state and MPS of its receive cycle, so that a TLP whose
-  // last beat is in the trigger cycle is still processed and reported, and the parser judges
-  // every TLP as the receive screen did.
+  // Each beat carries the containment state, MPS, tag state and completion codes of its receive
+  // cycle, so that a TLP whose last beat is in the trigger cycle is still processed and reported,
+  // and the parser and the completion checks judge every TLP as the receive screen did.
   odr_skid #(
       .WIDTH(IN_W)
   ) u_in (
@@ -100,28 +107,52 @@ module odr_rx
       .rst_n    (rst_n),
       .in_valid (rx.valid),
       .in_ready (rx.ready),
-      .in_data  ({rx.data, rx.sop, rx.sop_pos, rx.eop, rx.eop_dw, ctl.contained, cfg.mps}),
+      .in_data  ({
+        rx.data,
+        rx.sop,
+        rx.sop_pos,
+        rx.eop,
+        rx.eop_dw,
+        ctl.contained,
+        screen_waiting,
+        screen_cpl_detect,
+        cfg.mps
+      }),
       .out_valid(in_valid),
       .out_ready(in_ready),
       .out_data (in_data)
   );
 
-  assign {beat_data, beat_sop, beat_sop_pos, beat_eop, beat_eop_dw, beat_contained, beat_mps} =
-      in_data;
+  assign {
+    beat_data,
+    beat_sop,
+    beat_sop_pos,
+    beat_eop,
+    beat_eop_dw,
+    beat_contained,
+    beat_waiting,
+    beat_cpl_evt,
+    beat_mps
+  } = in_data;
 
   // Screen each beat for errors as it is received, for the trigger
   odr_rx_screen u_screen (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .mps       (cfg.mps),
-      .contained (ctl.contained),
-      .in_take   (rx.valid && rx.ready),
-      .in_data   (rx.data),
-      .in_sop    (rx.sop),
-      .in_sop_pos(rx.sop_pos),
-      .in_eop    (rx.eop),
-      .in_eop_dw (rx.eop_dw),
-      .detect    (screen_detect)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mps         (cfg.mps),
+      .requester_id(cfg.requester_id),
+      .contained   (ctl.contained),
+      .in_take     (rx.valid && rx.ready),
+      .in_data     (rx.data),
+      .in_sop      (rx.sop),
+      .in_sop_pos  (rx.sop_pos),
+      .in_eop      (rx.eop),
+      .in_eop_dw   (rx.eop_dw),
+      .detect      (screen_detect),
+      .look_tag    (screen_look_tag),
+      .look_waiting(screen_look_waiting),
+      .cpl_waiting (screen_waiting),
+      .cpl_detect  (screen_cpl_detect)
   );
 
   // Parser
@@ -133,6 +164,8 @@ module odr_rx
       .msi_base     (glb_cfg.msi_base),
       .msi_mask     (glb_cfg.msi_mask),
       .contained    (beat_contained),
+      .in_waiting   (beat_waiting),
+      .in_cpl_evt   (beat_cpl_evt),
       .in_valid     (in_valid),
       .in_ready     (in_ready),
       .in_data      (beat_data),
@@ -154,6 +187,7 @@ module odr_rx
       .cplin_ready  (cplin_hdr_ready),
       .np_drop      (np_drop),
       .err_evt      (parse_evt),
+      .err_second   (parse_second),
       .err_hdr_valid(parse_hdr_valid),
       .err_hdr      (parse_hdr),
       .wr_seq       (wr_seq),
@@ -196,20 +230,22 @@ module odr_rx
 
   // Completions to the tracker
   odr_rx_cplin u_cplin (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (ctl.release_pulse),
-      .hdr_push   (cplin_push),
-      .hdr_entry  (cplin_entry),
-      .hdr_ready  (cplin_hdr_ready),
-      .data_push  (cpl_data_push),
-      .data_final (cpl_data_final),
-      .data       (cpl_data),
-      .dw_en      (cpl_dw_en),
-      .data_ready (cpl_data_ready),
-      .bresp_count(bresp_count),
-      .msi_count  (msi_count),
-      .cplin      (cplin)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (ctl.release_pulse),
+      .hdr_push    (cplin_push),
+      .hdr_entry   (cplin_entry),
+      .hdr_ready   (cplin_hdr_ready),
+      .data_push   (cpl_data_push),
+      .data_final  (cpl_data_final),
+      .data        (cpl_data),
+      .dw_en       (cpl_dw_en),
+      .data_ready  (cpl_data_ready),
+      .bresp_count (bresp_count),
+      .msi_count   (msi_count),
+      .look_tag    (screen_look_tag),
+      .look_waiting(screen_look_waiting),
+      .cplin       (cplin)
   );
 
   // MSI-X queue
@@ -300,7 +336,7 @@ module odr_rx
   // The report below comes from the parser and the engines a cycle or more later, so the trigger
   // takes the receive screen and the AXI response handshakes instead.
   always_comb begin
-    ctl.rx_detect = screen_detect;
+    ctl.rx_detect = screen_detect | screen_cpl_detect;
     ctl.rx_detect[ERR_AXI_RESP] = (dma.bvalid && dma.bready && (dma.bresp != AXI_OKAY)) ||
         (dma.rvalid && dma.rready && (dma.rresp != AXI_OKAY));
   end
@@ -309,6 +345,11 @@ module odr_rx
   always_comb begin
     err.evt = parse_evt;
     err.evt[ERR_AXI_RESP] = err_b_resp || err_r_resp;
+  end
+
+  always_comb begin
+    ctl.rx_second = parse_second;
+    ctl.rx_second[ERR_AXI_RESP] = err_b_resp && err_r_resp;
   end
 
   assign err.hdr_valid = parse_hdr_valid;

@@ -17,6 +17,8 @@ module odr_rx_cplin
     output logic                              data_ready,
     input  logic            [ UP_FENCE_W-1:0] bresp_count,
     input  logic            [ UP_FENCE_W-1:0] msi_count,
+    input  logic            [            7:0] look_tag,
+    output logic                              look_waiting,
            odr_cplin_if.src                   cplin
 );
 
@@ -97,8 +99,11 @@ module odr_rx_cplin
   assign cplin.raw = head.raw;
   assign cplin.wr_fence = head.wr_fence;
   assign cplin.msi_fence = head.msi_fence;
+  assign cplin.waiting = head.waiting;
   assign cplin.data = (!mid && head.no_data) ? '0 : beat_data;
   assign cplin.dw_en = (!mid && head.no_data) ? '0 : beat_dw_en;
+  assign cplin.look_tag = look_tag;
+  assign look_waiting = cplin.look_waiting;
   assign cplin.bresp_count = bresp_count;
   assign cplin.msi_count = msi_count;
 

@@ -11,6 +11,8 @@ module odr_rx_parse
     input  logic      [    ADDR_W-1:2]       msi_base,
     input  logic      [    ADDR_W-1:2]       msi_mask,
     input  logic                             contained,
+    input  logic                             in_waiting,
+    input  logic      [ ERR_TYPES-1:0]       in_cpl_evt,
     input  logic                             in_valid,
     output logic                             in_ready,
     input  logic      [    DATA_W-1:0]       in_data,
@@ -32,6 +34,7 @@ module odr_rx_parse
     input  logic                             cplin_ready,
     output logic      [           1:0]       np_drop,
     output logic      [ ERR_TYPES-1:0]       err_evt,
+    output logic      [ ERR_TYPES-1:0]       err_second,
     output logic                             err_hdr_valid,
     output logic      [           3:0][31:0] err_hdr,
     output logic      [UP_FENCE_W-1:0]       wr_seq,
@@ -228,7 +231,8 @@ module odr_rx_parse
   assign new_msi_push = new_settle && !new_length_bad && (new_cls == RX_CLS_MSI);
   assign new_malformed = in_sop && ((new_cls == RX_CLS_BAD) || (new_length_bad &&
       (new_cls != RX_CLS_DROP)));
-  assign new_evt = (new_settle && !new_length_bad) ? rx_cls_events(new_cls) : '0;
+  assign new_evt = ((new_settle && !new_length_bad) ? rx_cls_events(new_cls) : '0) |
+      (in_sop ? in_cpl_evt : '0);
 
   // Hand over to the queues, oldest first
   assign np_push = {new_np_push && take, old_np_push && take};
@@ -263,7 +267,8 @@ module odr_rx_parse
           },
           raw: hdr,
           wr_fence: wr_seq,
-          msi_fence: msi_seq + UP_FENCE_W'(old_msi_push)
+          msi_fence: msi_seq + UP_FENCE_W'(old_msi_push),
+          waiting: in_waiting
       };
 
   // Take a beat only when every queue it feeds has room
@@ -369,14 +374,18 @@ module odr_rx_parse
     if (!rst_n) begin
       np_drop       <= '0;
       err_evt       <= '0;
+      err_second    <= '0;
       err_hdr_valid <= 1'b0;
     end else begin
       np_drop <= {1'b0, take && old_np_drop} + {1'b0, take && new_np_drop};
       err_evt <= '0;
+      err_second <= '0;
       err_hdr_valid <= 1'b0;
       if (take) begin
         err_evt <= old_evt | new_evt;
         err_evt[ERR_MALFORMED] <= old_malformed || new_malformed;
+        err_second <= old_evt & new_evt;
+        err_second[ERR_MALFORMED] <= old_malformed && new_malformed;
         err_hdr_valid <= old_malformed || new_malformed || (old_evt != '0) || (new_evt != '0);
       end
     end

@@ -138,6 +138,7 @@ package odr_rx_pkg;
     logic [3:0][31:0]      raw;
     logic [UP_FENCE_W-1:0] wr_fence;
     logic [UP_FENCE_W-1:0] msi_fence;
+    logic                  waiting;
   } rx_cplin_t;
 
   // Request handed from the read engine to CplD formation

@@ -7,6 +7,7 @@ module odr_rx_screen
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic [          2:0] mps,
+    input  logic [         15:0] requester_id,
     input  logic                 contained,
     input  logic                 in_take,
     // Only the header DWs at the two start positions are decoded here.
@@ -17,7 +18,12 @@ module odr_rx_screen
     input  logic                 in_sop_pos,
     input  logic                 in_eop,
     input  logic [ DW_IDX_W-1:0] in_eop_dw,
-    output logic [ERR_TYPES-1:0] detect
+    output logic [ERR_TYPES-1:0] detect,
+    // Completion header against the tag table
+    output logic [          7:0] look_tag,
+    input  logic                 look_waiting,
+    output logic                 cpl_waiting,
+    output logic [ERR_TYPES-1:0] cpl_detect
 );
 
   // Open TLP
@@ -49,6 +55,17 @@ module odr_rx_screen
   rx_cls_e                      new_cls;
   logic                         new_malformed;
   logic         [ERR_TYPES-1:0] new_evt;
+
+  // Completion starting in this beat
+  // Only the status, requester ID, tag and EP bit are judged here.
+  // verilator lint_off UNUSEDSIGNAL
+  tlp_dw0_t                     dw0;
+  tlp_cpl_dw1_t                 cpl_dw1;
+  tlp_cpl_dw2_t                 cpl_dw2;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                         cpl_start;
+  logic                         status_known;
+  logic                         cpl_good;
 
   // Decode the header at the start position
   assign hdr = in_sop_pos ? in_data[DATA_W-1-:4*32] : in_data[4*32-1:0];
@@ -105,6 +122,30 @@ module odr_rx_screen
     end else if (in_take && in_sop) begin
       open_cls <= new_cls;
     end
+  end
+
+  // Judge a completion on its header and its tag's state at receipt
+  // The parser reports these codes with the beat. The completion checks find the rest later: a
+  // completion that fails the check of its request type, or whose tag ends or times out before
+  // the check.
+  assign dw0 = hdr[31:0];
+  assign cpl_dw1 = hdr[63:32];
+  assign cpl_dw2 = hdr[95:64];
+  assign look_tag = cpl_dw2.tag;
+  assign cpl_waiting = look_waiting;
+
+  assign cpl_start = in_take && in_sop && (new_cls == RX_CLS_CPL) && !new_length_bad;
+  assign status_known = (cpl_dw1.status == CPL_SC) || (cpl_dw1.status == CPL_UR) ||
+      (cpl_dw1.status == CPL_CA) || (cpl_dw1.status == CPL_CRS);
+  assign cpl_good = look_waiting && (cpl_dw2.requester_id == requester_id) && status_known;
+
+  always_comb begin
+    cpl_detect                = '0;
+    cpl_detect[ERR_CPL_UNEXP] = cpl_start && !cpl_good;
+    cpl_detect[ERR_POISONED]  = cpl_start && cpl_good && dw0.ep;
+    cpl_detect[ERR_CPL_UR]    = cpl_start && cpl_good && (cpl_dw1.status == CPL_UR);
+    cpl_detect[ERR_CPL_CA]    = cpl_start && cpl_good && (cpl_dw1.status == CPL_CA);
+    cpl_detect[ERR_CPL_CRS]   = cpl_start && cpl_good && (cpl_dw1.status == CPL_CRS);
   end
 
   // Raise the codes of this beat

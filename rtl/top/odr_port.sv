@@ -40,7 +40,7 @@ module odr_port
   credit_stat_t         credit_p;
   credit_stat_t         credit_np;
   credit_stat_t         credit_cpl;
-  logic [ERR_TYPES-1:0] err_evt;
+  logic [ERR_TYPES-1:0][ERR_STEP_W-1:0] err_evt;
   logic [ERR_TYPES-1:0] err_status;
   err_log_t             err_log;
   logic                 contained;

@@ -182,6 +182,10 @@ module tb_cpl
   assign cplin_if.bresp_count = bresp_count;
   assign cplin_if.msi_count = msi_count;
 
+  // Offer every completion as one whose tag the receive screen found waiting
+  assign cplin_if.look_tag = cpl_tag;
+  assign cplin_if.waiting = 1'b1;
+
   // Read order and R
   assign rdord_if.valid = ord_valid;
   assign ord_ready = rdord_if.ready;
