@@ -367,9 +367,13 @@ Completions of host requests
 
 A completion is unexpected, and is dropped and reported with its header, when
 its tag is not waiting for a completion (free, already ended, or of another
-generation), its requester ID differs from ``PORT_CFG.REQUESTER_ID``, its
-status is reserved, or a successful completion fails the check of its request
-type below. Completer ID and BCM are not checked.
+generation) when its first beat is received or when it is checked, its
+requester ID differs from ``PORT_CFG.REQUESTER_ID``, its status is reserved,
+or a successful completion fails the check of its request type below.
+Completer ID and BCM are not checked. A poisoned, UR, CA or CRS completion is
+reported as such when its tag was waiting as its first beat was received, even
+if the tag ends or times out before the completion is checked, and it is then
+dropped.
 
 =======================  ====================================================
 Request                  Successful completion must have
@@ -683,11 +687,14 @@ logged, and when two TLPs of one beat raise errors the older TLP's header is
 taken. Transmit stall, software trigger and link down carry no header. The
 log, ``ERR_STATUS`` and the error counters take an error 2 cycles after its
 error cycle, so that errors of one cycle are ordered as they arrived. The
+exception is an unexpected completion that only the completion checks find
+(see the trigger cycles below), which is taken in its error cycle. The
 software trigger sets its status bit and its count in the cycle of its write,
 and ERR_LOG shows it from the second APB access after that write. An
 error in the cycle of a W1C of its status bit leaves the bit set, and an error
 in the cycle of a log clear is logged. Every error is counted, including
-errors of one code reported by two units in one cycle. ``ERR_CLASS`` is read
+several errors of one code in one cycle, whether from two TLPs of one beat,
+from two units, or from a B and an R error response together. ``ERR_CLASS`` is read
 by software only and changes no behaviour. ``err_irq`` is high while any port
 has a status bit set whose ``ERR_IRQ_EN`` bit is set, and follows a change of
 status or enable one cycle later. Link down is a fall of ``link_up`` after
@@ -729,8 +736,28 @@ completes its handshake, and a CplD already being formed is finished with zero
 data and ``tx_nullify``. Host writes whose AW handshake is within 2 cycles of
 the trigger can still be answered OKAY, because a bufferable write is answered
 once it is in the buffer. Completions received in containment are dropped
-without a report. A further trigger while contained sets its status bit, is
+without a report. A completion received before the trigger is reported for the
+errors of its header, but one that reaches the completion checks after the
+trigger is not checked against its request type, because every tag fails at
+the trigger. A further trigger while contained sets its status bit, is
 counted and is logged if the log is empty, and changes nothing else.
+
+A completion error is detected from the completion's header and its tag's
+state, so its trigger cycle is the handshake of the completion's first beat on
+the receive stream, except where only the completion checks can find it.
+
+=======================  ======================================================
+Completion error         Trigger cycle
+=======================  ======================================================
+poisoned, UR, CA, CRS    the first beat
+unexpected, by header    the first beat, when the tag was not waiting then, the
+                         requester ID differs or the status is reserved
+unexpected, by checks    the cycle in which the completion checks judge it, 5
+                         or more cycles after the first beat, when a
+                         successful completion fails the check of its request
+                         type or its tag has ended or timed out since the first
+                         beat
+=======================  ======================================================
 
 When nothing of the port is outstanding on either AXI interface, the port
 reports drained. Release needs the link up, the port drained, and two
