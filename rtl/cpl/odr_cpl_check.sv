@@ -242,6 +242,7 @@ module odr_cpl_check
   end
 
   assign hdr_valid = judge && (!good || h.poisoned || status_fail);
+  assign hdr = s2_q.raw;
 
   // Mark the errors that the receive side has already reported from the header
   // It reports a completion whose tag was not waiting at receipt, whose requester ID or status
@@ -250,7 +251,6 @@ module odr_cpl_check
   // timed out since receipt.
   assign clean = s2_q.waiting && rid_match && status_sc && !h.poisoned;
   assign evt_repeat = judge && !clean;
-  assign hdr = s2_q.raw;
 
   // Follow the completion's beats into its slot
   assign write_beat = s2_valid_q && !contained &&

@@ -51,6 +51,7 @@ module odr_rx_parse
   logic                         open_wr;
   logic                         open_td;
   rx_cls_e                      open_cls;
+  rx_cls_e                      open_seen_cls;
   logic         [     4*32-1:0] open_hdr;
   rx_np_t                       open_np;
   logic         [   ADDR_W-1:2] open_msi_addr;
@@ -78,6 +79,7 @@ module odr_rx_parse
   // verilator lint_on UNUSEDSIGNAL
   rx_hdr_t                      decoded;
   rx_cls_e                      new_cls;
+  rx_cls_e                      seen_cls;
   logic         [BEAT_DW_W-1:0] start_dw;
   logic         [BEAT_DW_W-1:0] hdr_dws;
   logic         [BEAT_DW_W-1:0] new_dws;
@@ -159,8 +161,11 @@ module odr_rx_parse
   assign old_kept = old_dws - BEAT_DW_W'(in_tlp && eop_old && open_td);
   assign old_count = (payload_left < TLP_DW_W'(old_kept)) ? BEAT_DW_W'(payload_left) : old_kept;
 
-  // Classify the new TLP
-  assign new_cls = contained ? RX_CLS_DROP : rx_classify(decoded);
+  // Classify the new TLP, and as outside containment for its errors
+  // A TLP dropped in containment still reports its errors, as the receive screen judged it, and
+  // only a completion then goes without a report.
+  assign seen_cls = rx_classify(decoded);
+  assign new_cls = contained ? RX_CLS_DROP : seen_cls;
 
   // Count the new TLP's payload in this beat
   assign hdr_dws = decoded.hdr_4dw ? BEAT_DW_W'(4) : BEAT_DW_W'(3);
@@ -215,9 +220,8 @@ module odr_rx_parse
   assign old_np_push = old_settle && !old_length_bad && is_np_cls(old_cls);
   assign old_np_drop = old_settle && old_np && (old_length_bad || contained);
   assign old_msi_push = old_settle && !old_length_bad && (old_cls == RX_CLS_MSI);
-  assign old_malformed = old_settle && old_length_bad && (old_cls != RX_CLS_DROP) &&
-      (old_cls != RX_CLS_BAD);
-  assign old_evt = (old_settle && !old_length_bad) ? rx_cls_events(old_cls) : '0;
+  assign old_malformed = old_settle && old_length_bad && (open_seen_cls != RX_CLS_BAD);
+  assign old_evt = (old_settle && !old_length_bad) ? rx_cls_events(open_seen_cls) : '0;
   assign old_msi_data = open_msi_next ? in_data[31:0] : open_msi_data;
 
   // Settle the new TLP in its start beat, or record it
@@ -229,9 +233,8 @@ module odr_rx_parse
       new_cls
   )));
   assign new_msi_push = new_settle && !new_length_bad && (new_cls == RX_CLS_MSI);
-  assign new_malformed = in_sop && ((new_cls == RX_CLS_BAD) || (new_length_bad &&
-      (new_cls != RX_CLS_DROP)));
-  assign new_evt = ((new_settle && !new_length_bad) ? rx_cls_events(new_cls) : '0) |
+  assign new_malformed = in_sop && ((seen_cls == RX_CLS_BAD) || new_length_bad);
+  assign new_evt = ((new_settle && !new_length_bad) ? rx_cls_events(seen_cls) : '0) |
       (in_sop ? in_cpl_evt : '0);
 
   // Hand over to the queues, oldest first
@@ -298,6 +301,7 @@ module odr_rx_parse
       open_wr       <= 1'b0;
       open_td       <= 1'b0;
       open_cls      <= RX_CLS_DROP;
+      open_seen_cls <= RX_CLS_DROP;
       open_msi_next <= 1'b0;
       payload_left  <= '0;
     end else if (take) begin
@@ -305,6 +309,7 @@ module odr_rx_parse
         open_wr       <= new_wr && !contained;
         open_td       <= decoded.td;
         open_cls      <= new_cls;
+        open_seen_cls <= seen_cls;
         open_msi_next <= first_dw >= BEAT_DWS;
         payload_left  <= decoded.payload_dws - TLP_DW_W'(new_count);
       end else if (in_tlp && !old_end) begin

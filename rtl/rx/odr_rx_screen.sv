@@ -79,7 +79,9 @@ module odr_rx_screen
       .decoded (decoded)
   );
 
-  assign new_cls = contained ? RX_CLS_DROP : rx_classify(decoded);
+  // Classify as outside containment, because a TLP dropped in containment still reports its
+  // errors, and only a completion then goes without a report
+  assign new_cls = rx_classify(decoded);
 
   // Frame the beat as the parser does
   odr_rx_frame u_frame (
@@ -105,14 +107,12 @@ module odr_rx_screen
   );
 
   // Settle the old TLP at its end
-  assign old_cls = contained ? RX_CLS_DROP : open_cls;
-  assign old_malformed = old_end && old_length_bad && (old_cls != RX_CLS_DROP) &&
-      (old_cls != RX_CLS_BAD);
+  assign old_cls = open_cls;
+  assign old_malformed = old_end && old_length_bad && (old_cls != RX_CLS_BAD);
   assign old_evt = (old_end && !old_length_bad) ? rx_cls_events(old_cls) : '0;
 
   // Judge the new TLP in its start beat
-  assign new_malformed = in_sop && ((new_cls == RX_CLS_BAD) || (new_length_bad &&
-      (new_cls != RX_CLS_DROP)));
+  assign new_malformed = in_sop && ((new_cls == RX_CLS_BAD) || new_length_bad);
   assign new_evt = (in_sop && eop_new && !new_length_bad) ? rx_cls_events(new_cls) : '0;
 
   // Keep the class of the open TLP
@@ -134,7 +134,7 @@ module odr_rx_screen
   assign look_tag = cpl_dw2.tag;
   assign cpl_waiting = look_waiting;
 
-  assign cpl_start = in_take && in_sop && (new_cls == RX_CLS_CPL) && !new_length_bad;
+  assign cpl_start = in_take && in_sop && !contained && (new_cls == RX_CLS_CPL) && !new_length_bad;
   assign status_known = (cpl_dw1.status == CPL_SC) || (cpl_dw1.status == CPL_UR) ||
       (cpl_dw1.status == CPL_CA) || (cpl_dw1.status == CPL_CRS);
   assign cpl_good = look_waiting && (cpl_dw2.requester_id == requester_id) && status_known;
