@@ -736,7 +736,8 @@ completes its handshake, and a CplD already being formed is finished with zero
 data and ``tx_nullify``. Host writes whose AW handshake is within 2 cycles of
 the trigger can still be answered OKAY, because a bufferable write is answered
 once it is in the buffer. Completions received in containment are dropped
-without a report. A completion received before the trigger is reported for the
+without a report, and every other TLP received in containment is dropped
+after its errors are reported. A completion received before the trigger is reported for the
 errors of its header, but one that reaches the completion checks after the
 trigger is not checked against its request type, because every tag fails at
 the trigger. A further trigger while contained sets its status bit, is
