@@ -64,6 +64,8 @@ module tb_cpl
     input  logic [   UP_FENCE_W-1:0] cpl_msi_fence,
     input  logic [   UP_FENCE_W-1:0] bresp_count,
     input  logic [   UP_FENCE_W-1:0] msi_count,
+    input  logic [              7:0] look_tag,
+    output logic                     look_waiting,
     // Read order and R
     input  logic                     ord_valid,
     output logic                     ord_ready,
@@ -80,6 +82,7 @@ module tb_cpl
     input  logic                     rready,
     // Status
     output logic [    ERR_TYPES-1:0] err_evt,
+    output logic                     err_repeat,
     output logic                     err_hdr_valid,
     output logic [             31:0] err_hdr2,
     output logic [      TAG_IDX_W:0] tags_used,
@@ -183,7 +186,8 @@ module tb_cpl
   assign cplin_if.msi_count = msi_count;
 
   // Offer every completion as one whose tag the receive screen found waiting
-  assign cplin_if.look_tag = cpl_tag;
+  assign cplin_if.look_tag = look_tag;
+  assign look_waiting = cplin_if.look_waiting;
   assign cplin_if.waiting = 1'b1;
 
   // Read order and R
@@ -208,6 +212,7 @@ module tb_cpl
   assign ctl_if.tx_block = contained;
   assign cpl_idle = ctl_if.cpl_idle;
   assign err_evt = err_if.evt;
+  assign err_repeat = ctl_if.cpl_repeat;
   assign err_hdr_valid = err_if.hdr_valid;
   assign err_hdr2 = err_if.hdr[2];
 

@@ -1,5 +1,6 @@
 """Unit tests for the completion tracker and the read return."""
 
+import copy
 import os
 import random
 
@@ -47,6 +48,7 @@ class Tracker:
         self.r_beats = []
         self.wdones = []
         self.errors = []
+        self.repeats = []
         self.err_headers = []
         self.flushes = 0
         self.bresp_count = 0
@@ -72,7 +74,7 @@ class Tracker:
             "cpl_length": 0, "cpl_has_data": 0, "cpl_poisoned": 0, "cpl_data": 0,
             "cpl_wr_fence": 0, "cpl_msi_fence": 0, "bresp_count": 0, "msi_count": 0,
             "ord_valid": 0, "ord_id": 0, "ord_local": 0, "ord_len": 0, "ord_resp": 0,
-            "ord_ones": 0, "rready": 1,
+            "ord_ones": 0, "rready": 1, "look_tag": 0,
         }
         for name, value in settings.items():
             getattr(dut, name).value = value
@@ -157,6 +159,8 @@ class Tracker:
         for code in range(16):
             if evt >> code & 1:
                 self.errors.append((self.cycle, code))
+        if int(dut.err_repeat.value):
+            self.repeats.append((self.cycle, evt))
         if int(dut.err_hdr_valid.value):
             self.err_headers.append(int(dut.err_hdr2.value))
 
@@ -503,6 +507,55 @@ async def test_fence(dut):
     env.msi_count = 0x0006
     await finish(env, [read], limit=200)
     check_reads(env, [read])
+
+
+@cocotb.test()
+async def test_header_lookup(dut):
+    """The screen lookup follows the tag table, and header errors are marked as repeats."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    reads = [Read(1, 0x48000, 5, 7), Read(2, 0x48100, 5, 3)]
+    for read in reads:
+        env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) == 2, 300, "the requests")
+    await env.cycles(10)
+    waiting_tag, other_tag = env.forwarded[0]["tag"], env.forwarded[1]["tag"]
+
+    # Look up a waiting tag, the same index at another generation, and a free index
+    free_index = next(index for index in range(64) if index not in (waiting_tag & 0x3F, other_tag & 0x3F))
+    cases = [(waiting_tag, 1), (waiting_tag ^ 0x40, 0), (waiting_tag ^ 0xC0, 0), (free_index, 0)]
+    for tag, expected in cases:
+        dut.look_tag.value = tag
+        await FallingEdge(dut.clk)
+        seen = int(dut.look_waiting.value)
+        dut._log.info("cpl: lookup of tag %#04x gives waiting %d", tag, seen)
+        assert seen == expected, f"lookup of tag {tag:#04x} gave {seen}, expected {expected}"
+
+    # A UR completion is a repeat of the header's report, a wrong byte count is not
+    env.send_completion(Completion(waiting_tag, UR, byte_count=256, lower_addr=0))
+    parts = mrd_completions(env.rng, other_tag, env.forwarded[1]["addr"], env.forwarded[1]["len"],
+                            env.forwarded[1]["first_be"], env.forwarded[1]["last_be"], 64, 0)
+    wrong = copy.copy(parts[0])
+    wrong.byte_count += 4
+    env.send_completion(wrong)
+    await env.wait_for(lambda: len(env.errors) >= 2, 400, "the reports")
+    await env.cycles(10)
+    dut._log.info("cpl: errors %s, repeats %s", env.errors, env.repeats)
+    assert [code for _, code in env.errors] == [ERR_CPL_UR, ERR_CPL_UNEXP], f"errors {env.errors}"
+    ur_cycle, unexp_cycle = env.errors[0][0], env.errors[1][0]
+    assert [cycle for cycle, _ in env.repeats] == [ur_cycle], \
+        f"repeats at {env.repeats}, expected the UR report at cycle {ur_cycle} only"
+    assert unexp_cycle not in [cycle for cycle, _ in env.repeats], "the byte count error marked as a repeat"
+
+    # The lookup shows the UR's tag no longer waiting
+    dut.look_tag.value = waiting_tag
+    await FallingEdge(dut.clk)
+    assert int(dut.look_waiting.value) == 0, "tag still waiting after its UR completion"
+    dut.look_tag.value = 0
+    for cpl in parts:
+        env.send_completion(cpl)
+    await finish(env, reads)
+    check_reads(env, reads, failed=reads[:1])
 
 
 @cocotb.test()

@@ -21,6 +21,7 @@ TESTS = [
     "test_config",
     "test_unexpected",
     "test_status",
+    "test_header_lookup",
     "test_error_all_ones",
     "test_fence",
     "test_timeout",
