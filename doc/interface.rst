@@ -370,10 +370,11 @@ its tag is not waiting for a completion (free, already ended, or of another
 generation) when its first beat is received or when it is checked, its
 requester ID differs from ``PORT_CFG.REQUESTER_ID``, its status is reserved,
 or a successful completion fails the check of its request type below.
-Completer ID and BCM are not checked. A poisoned, UR, CA or CRS completion is
-reported as such when its tag was waiting as its first beat was received, even
-if the tag ends or times out before the completion is checked, and it is then
-dropped.
+Completer ID and BCM are not checked. A poisoned, UR, CA or CRS completion
+whose tag was waiting when its first beat was received, with the right
+requester ID, is reported with that code only. It is reported so even if it
+fails the check of its request type or its tag ends or times out before it is
+checked, and it is then dropped.
 
 =======================  ====================================================
 Request                  Successful completion must have
@@ -694,8 +695,8 @@ and ERR_LOG shows it from the second APB access after that write. An
 error in the cycle of a W1C of its status bit leaves the bit set, and an error
 in the cycle of a log clear is logged. Every error is counted, including
 several errors of one code in one cycle, whether from two TLPs of one beat,
-from two units, or from a B and an R error response together. ``ERR_CLASS`` is read
-by software only and changes no behaviour. ``err_irq`` is high while any port
+from two units, or from a B and an R error response together. ``ERR_CLASS`` is
+read by software only and changes no behaviour. ``err_irq`` is high while any port
 has a status bit set whose ``ERR_IRQ_EN`` bit is set, and follows a change of
 status or enable one cycle later. Link down is a fall of ``link_up`` after
 reset, recorded on every fall, and a link that is low out of reset raises no
@@ -737,10 +738,10 @@ data and ``tx_nullify``. Host writes whose AW handshake is within 2 cycles of
 the trigger can still be answered OKAY, because a bufferable write is answered
 once it is in the buffer. Completions received in containment are dropped
 without a report, and every other TLP received in containment is dropped
-after its errors are reported. A completion received before the trigger is reported for the
-errors of its header, but one that reaches the completion checks after the
-trigger is not checked against its request type, because every tag fails at
-the trigger. A further trigger while contained sets its status bit, is
+after its errors are reported. A completion received before the trigger is
+reported for the errors of its header, but one that reaches the completion
+checks after the trigger is not checked against its request type, because
+every tag fails at the trigger. A further trigger while contained sets its status bit, is
 counted and is logged if the log is empty, and changes nothing else.
 
 A completion error is detected from the completion's header and its tag's
