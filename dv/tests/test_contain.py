@@ -1311,3 +1311,117 @@ async def test_eight_port_smoke(dut):
         bench.check(errors == 0, f"port {port} ERR_STATUS {errors:#06x} after clean traffic")
         log.info("port %d: %d MWr TLPs, %d merges", port, seen, merged)
     bench.finish()
+
+
+class StartLog:
+    """Every TLP start on one transmit stream, with the cycle in which its first beat was offered."""
+
+    def __init__(self, env, port):
+        self.env = env
+        dut = env.dut
+        self.valid = getattr(dut, f"p{port}_tx_valid")
+        self.ready = getattr(dut, f"p{port}_tx_ready")
+        self.sop = getattr(dut, f"p{port}_tx_sop")
+        self.offered = None
+        self.starts = []
+        env.cycle_listeners.append(self.sample)
+
+    def sample(self, cycle):
+        if self.env.in_reset:
+            self.offered = None
+            return
+        if not int(self.valid.value):
+            return
+        if self.offered is None:
+            self.offered = cycle
+        if int(self.ready.value):
+            if int(self.sop.value):
+                self.starts.append((self.offered, cycle))
+            self.offered = None
+
+    def latest_after(self, trigger, until):
+        """Latest cycle after the trigger in which a TLP start was offered, counted from the trigger."""
+        delays = [offered - trigger for offered, _ in self.starts if trigger < offered <= until]
+        return max(delays, default=None)
+
+
+def failing_completion(kind, request):
+    """A single-beat completion of the host MRd that fails the completion check named by kind."""
+    if kind in ("UR", "CA", "CRS"):
+        return make_completion(request, b"", CplStatus[kind])
+    completion = make_completion(request, answer_data(request.address, 4 * request.length))
+    if kind == "poisoned":
+        completion.ep = True
+    else:
+        completion.tag = request.tag ^ 0x80
+    return completion
+
+
+COMPLETION_ERROR_CODES = {"unexpected": 7, "poisoned": 8, "UR": 9, "CA": 10, "CRS": 11}
+
+
+# A completion error selected in ERR_TRIGGER stops TLP starts from the fourth cycle after the completion's beat
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_completion_error_start_bound(dut):
+    bench = ContainBench(dut)
+    env = bench.env
+    await bench.start()
+    await env.reg_write("CPL_TIMEOUT", 4000)
+    port = 0
+    starts = StartLog(env, port)
+    valid = getattr(dut, f"p{port}_rx_valid")
+    ready = getattr(dut, f"p{port}_rx_ready")
+    eop = getattr(dut, f"p{port}_rx_eop")
+    figures = {}
+
+    for round_number, (kind, code) in enumerate(COMPLETION_ERROR_CODES.items()):
+        await env.reg_write("ERR_TRIGGER", TRIGGER_RESET | 1 << code, port)
+        await bench.clear_errors([port])
+        bench.start_writes(port, size=256, in_flight=6)
+        bench.check(await bench.wait_tlps(port, 8), f"{kind}: no TLPs before the completion")
+
+        # Answer the host read with the failing completion, and take its end beat as the trigger
+        trigger = []
+        requests = []
+
+        def answer(_, record):
+            if record.tlp.fmt_type in MEMORY_READS and not requests:
+                requests.append(record.tlp)
+                env.rx[port].send(failing_completion(kind, record.tlp), start=0)
+
+        def end_beat(cycle):
+            if requests and not trigger and int(valid.value) and int(ready.value) and int(eop.value):
+                trigger.append(cycle)
+                bench.triggered(port, cycle, f"{kind} completion")
+
+        env.devices[port].np_listeners.append(answer)
+        env.cycle_listeners.append(end_beat)
+        result = await env.host_read(axi_base(port) + 0x4000 + 0x100 * round_number, 32, arid=round_number)
+        await env.wait_cycles(100)
+        env.devices[port].np_listeners.remove(answer)
+        env.cycle_listeners.remove(end_beat)
+        bench.check(int(result.resp) == SLVERR, f"{kind}: host read answered {result.resp}, expected SLVERR")
+        if not bench.check(trigger, f"{kind}: the completion never ended on the receive stream"):
+            await bench.stop_writes()
+            break
+
+        latest = starts.latest_after(trigger[0], env.cycle)
+        figures[kind] = latest
+        log.info("%s completion (code %d): latest TLP start %s cycles after its beat, none allowed from cycle %d",
+                 kind, code, "none" if latest is None else latest, START_BOUND)
+        bench.check(latest is None or latest < START_BOUND,
+                    f"{kind} completion: a TLP started {latest} cycles after its beat, none allowed from cycle "
+                    f"{START_BOUND}")
+        status = await bench.status(port)
+        bench.check(status["CONTAINED"] == 1, f"{kind}: not contained with ERR_TRIGGER bit {code} set, {status}")
+        errors = await env.reg_read("ERR_STATUS", port)
+        bench.check(errors >> code & 1, f"{kind}: ERR_STATUS {errors:#06x} without bit {code}")
+        await bench.stop_writes()
+        await bench.quiet()
+        await bench.release(port)
+    await env.reg_write("ERR_TRIGGER", TRIGGER_RESET, port)
+    log.info("latest TLP start after the completion's beat: %s", figures)
+    bench.check(len(figures) == len(COMPLETION_ERROR_CODES), f"measured {len(figures)} of "
+                                                             f"{len(COMPLETION_ERROR_CODES)} completion errors")
+    await bench.check_writes_land(port)
+    bench.finish()

@@ -410,13 +410,18 @@ CONTAIN_TESTS = [
     "test_posted_stall_doorbells",
     "test_nonposted_stall",
     "test_completion_stall",
+    "test_completion_error_start_bound",
 ]
 
 CONTAIN_LARGE_TESTS = [
     "test_eight_port_smoke",
 ]
 
-CONTAIN_ISSUES = {}
+CONTAIN_ISSUES = {
+    "test_completion_error_start_bound": "with the completion error selected in ERR_TRIGGER, a TLP starts 4 cycles "
+                                         "(unexpected, poisoned) or 5 cycles (UR, CA, CRS) after the completion's "
+                                         "beat, where no TLP may start from the fourth cycle",
+}
 
 
 @pytest.mark.parametrize("testcase", with_issues(CONTAIN_TESTS, CONTAIN_ISSUES))

@@ -1,0 +1,510 @@
+# Error counting and logging tests
+
+import logging
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiResp
+from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
+from cocotbext.pcie.core.utils import PcieId
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from odr_device import MEMORY_READS  # noqa: E402
+from odr_error_model import (ERR_AXI, ERR_CA_CPL, ERR_COR_MSG, ERR_CRS_CPL, ERR_FATAL_MSG, ERR_MALFORMED,  # noqa: E402
+                             ERR_POISONED, ERR_SW_TRIGGER, ERR_UNEXPECTED_CPL, ERR_UNSUPPORTED, ERR_UR_CPL,
+                             ERROR_CODES, TRIGGER_RESET, ErrorModel)
+from odr_rx_driver import Message, tlp_to_dws  # noqa: E402
+from test_contain import (ALL_CODES, LOG_VALID, SLVERR, TIMEOUT_US, axi_base, dma_base, make_completion,  # noqa: E402
+                          make_mrd, make_mwr)
+from test_errors import MSG_ERR_COR, MSG_ERR_FATAL, ErrorBench  # noqa: E402
+
+log = logging.getLogger("cocotb.odr.counts")
+
+LOG_CODE_MASK = 0xF
+HAS_HEADER = 1 << 8
+
+# Errors reach the log and the counters 2 cycles after their error cycle, so this is ample
+SETTLE_CYCLES = 40
+
+# Long enough that no read of these tests times out
+CPL_TIMEOUT_US = 4000
+
+DISTANCES = range(1, 6)
+ROUND_TRIES = 6
+
+
+class RxBeats:
+    """Handshakes of one receive stream: the cycle of every TLP end and of every beat shared by two TLPs."""
+
+    def __init__(self, env, port):
+        self.env = env
+        dut = env.dut
+        self.signals = {name: getattr(dut, f"p{port}_rx_{name}")
+                        for name in ("valid", "ready", "sop", "sop_pos", "eop", "eop_dw")}
+        self.ends = []
+        self.shared = []
+        self.callbacks = {}
+        env.cycle_listeners.append(self.sample)
+
+    def at_end(self, index, callback):
+        self.callbacks[index] = callback
+
+    def sample(self, cycle):
+        if self.env.in_reset:
+            return
+        value = {name: int(signal.value) for name, signal in self.signals.items()}
+        if not (value["valid"] and value["ready"]):
+            return
+        if value["eop"]:
+            callback = self.callbacks.pop(len(self.ends), None)
+            self.ends.append(cycle)
+            if callback:
+                callback(cycle)
+        if value["sop"] and value["sop_pos"] and value["eop"] and value["eop_dw"] < 4:
+            self.shared.append(cycle)
+
+
+class CountBench(ErrorBench):
+    """Error bench that keeps the error model and records the cycle of every trigger it sees."""
+
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.errors = ErrorModel(self.env.num_ports)
+        self.beats = RxBeats(self.env, self.port)
+        self.software_triggers = []
+
+    def triggered(self, port, cycle, label):
+        if label == "software trigger":
+            self.software_triggers.append(cycle)
+        super().triggered(port, cycle, label)
+
+    async def start(self):
+        await super().start()
+        await self.env.reg_write("CPL_TIMEOUT", CPL_TIMEOUT_US)
+
+    async def begin_round(self, trigger=TRIGGER_RESET):
+        env = self.env
+        port = self.port
+        await env.reg_write("ERR_TRIGGER", trigger, port)
+        await env.reg_write("ERR_STATUS", ALL_CODES, port)
+        await env.reg_write("ERR_LOG", LOG_VALID, port)
+        for code in range(ERROR_CODES):
+            await env.reg_write(f"ERR_COUNT{code}", 0, port)
+        self.errors.clear(port)
+        self.errors.set_trigger(port, trigger)
+        self.arming = bool(trigger)
+
+    async def compare(self, where):
+        """Compare ERR_STATUS, every ERR_COUNT, ERR_LOG and CONTAINED with the error model."""
+        env = self.env
+        port = self.port
+        model = self.errors
+        await env.wait_cycles(SETTLE_CYCLES)
+        ok = True
+        status = await env.reg_read("ERR_STATUS", port)
+        ok &= self.check(status == model.status(port), f"{where}: ERR_STATUS {status:#06x}, expected "
+                                                       f"{model.status(port):#06x}")
+        counts = [await env.reg_read(f"ERR_COUNT{code}", port) for code in range(ERROR_CODES)]
+        wrong = {code: (seen, model.count(port, code)) for code, seen in enumerate(counts)
+                 if seen != model.count(port, code)}
+        ok &= self.check(not wrong, f"{where}: ERR_COUNT (seen, expected) {wrong}")
+        word = await env.reg_read("ERR_LOG", port)
+        header = [await env.reg_read(f"ERR_LOG_HDR{index}", port) for index in range(4)]
+        expected = model.log(port)
+        if expected is None:
+            ok &= self.check(not word & LOG_VALID, f"{where}: ERR_LOG {word:#010x}, expected empty")
+        else:
+            code, sent = expected
+            ok &= self.check(word & LOG_VALID and word & LOG_CODE_MASK == code,
+                             f"{where}: ERR_LOG {word:#010x}, expected VALID with code {code}")
+            if sent is None:
+                ok &= self.check(not word & HAS_HEADER, f"{where}: ERR_LOG {word:#010x} has a header for code "
+                                                        f"{code}")
+            else:
+                ok &= self.check(word & HAS_HEADER and header[:len(sent)] == sent[:4],
+                                 f"{where}: ERR_LOG {word:#010x} header {[hex(dw) for dw in header]}, expected "
+                                 f"the header {[hex(dw) for dw in sent[:4]]}")
+        contained = (await self.status(port))["CONTAINED"]
+        expected_contained = int(model.contain_cycle(port) is not None)
+        ok &= self.check(contained == expected_contained, f"{where}: CONTAINED {contained}, expected "
+                                                          f"{expected_contained}")
+        log.info("%s: ERR_STATUS %#06x, counts %s, ERR_LOG %#010x, CONTAINED %d, %s", where, status,
+                 {code: count for code, count in enumerate(counts) if count}, word, contained,
+                 "as the model" if ok else "differs from the model")
+        return ok
+
+    async def end_round(self):
+        """Release the port if the round contained it, and clear the model."""
+        await self.quiet()
+        if (await self.status(self.port))["CONTAINED"]:
+            await self.release(self.port)
+        self.errors.release(self.port)
+        self.tx[self.port].close()
+        self.ledger.release(self.port)
+
+    def header_of(self, tlp):
+        return tlp_to_dws(tlp)[:tlp.get_header_size_dw()]
+
+
+# TLP pairs for a shared beat, the first starting at DW4 and ending in DW0 to DW3 of the next beat
+def stray_completion(tag, dws, requester_id=0x0100):
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.CPL_DATA
+    tlp.completer_id = PcieId.from_int(0x0200)
+    tlp.requester_id = PcieId.from_int(requester_id)
+    tlp.tag = tag
+    tlp.status = CplStatus.SC
+    tlp.byte_count = 4 * dws
+    tlp.length = dws
+    tlp.data = bytearray(range(4 * dws))
+    return tlp
+
+
+def fetch_add(tag):
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.FETCH_ADD_64
+    tlp.requester_id = PcieId.from_int(0x0100)
+    tlp.tag = tag
+    tlp.length = 1
+    tlp.first_be = 0xF
+    tlp.address = 0x1_0000_0040 + 8 * tag
+    tlp.data = bytearray(4)
+    return tlp
+
+
+def malformed_pair(bench):
+    # Crosses a 4 KB boundary, then a 4-DW write with Last BE 0000
+    first = make_mwr(bench.rng, dma_base(0) + 0x1FF8, 4)
+    second = make_mwr(bench.rng, dma_base(0) + 0x2400, 4)
+    second.last_be = 0
+    return first, second
+
+
+def length_then_header_pair(bench):
+    # A DW count above the header's length shows only at the end, a 4 KB crossing shows in the header
+    first = make_mwr(bench.rng, dma_base(0) + 0x2800, 2)
+    second = make_mwr(bench.rng, dma_base(0) + 0x2FF8, 4)
+    return (first, tlp_to_dws(first) + [0x5A5A5A5A]), second
+
+
+def cor_pair(bench):
+    return Message(MSG_ERR_COR, requester_id=0x0300, td=True), Message(MSG_ERR_COR, requester_id=0x0301, td=True)
+
+
+def unexpected_pair(bench):
+    return stray_completion(0x2A, 2), stray_completion(0x2B, 3)
+
+
+def poisoned_pair(bench):
+    return (make_mwr(bench.rng, dma_base(0) + 0x3000, 2, ep=True),
+            make_mwr(bench.rng, dma_base(0) + 0x3100, 4, ep=True))
+
+
+def unsupported_pair(bench):
+    return fetch_add(7), fetch_add(8)
+
+
+SHARED_CASES = [
+    ("malformed, trigger cleared", ERR_MALFORMED, TRIGGER_RESET & ~(1 << ERR_MALFORMED), malformed_pair),
+    ("malformed by length then by header, trigger cleared", ERR_MALFORMED, TRIGGER_RESET & ~(1 << ERR_MALFORMED),
+     length_then_header_pair),
+    ("malformed by length then by header, trigger set", ERR_MALFORMED, TRIGGER_RESET, length_then_header_pair),
+    ("ERR_COR messages", ERR_COR_MSG, TRIGGER_RESET, cor_pair),
+    ("unexpected completions", ERR_UNEXPECTED_CPL, TRIGGER_RESET, unexpected_pair),
+    ("poisoned MWrs", ERR_POISONED, TRIGGER_RESET, poisoned_pair),
+    ("unsupported requests", ERR_UNSUPPORTED, TRIGGER_RESET, unsupported_pair),
+]
+
+
+# Two TLPs of one beat with the same error code are both counted, and the older one is logged
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_shared_beat_same_code(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    for label, code, trigger, make in SHARED_CASES:
+        await bench.begin_round(trigger)
+        first, second = make(bench)
+        first, dws = first if isinstance(first, tuple) else (first, None)
+        shared = len(bench.beats.shared)
+        ends = len(bench.beats.ends)
+        rx.send(first, start=4, dws=dws)
+        rx.send(second, start=4)
+        await rx.wait_idle()
+        await env.wait_cycles(8)
+        if not bench.check(len(bench.beats.shared) == shared + 1 and len(bench.beats.ends) == ends + 2,
+                           f"{label}: the two TLPs did not share a beat"):
+            continue
+        cycle = bench.beats.ends[ends]
+        log.info("%s: first TLP ends in the beat of cycle %d, where the second starts at DW4", label, cycle)
+        if bench.errors.contain_cycle(port) is None and trigger >> code & 1:
+            bench.triggered(port, cycle, label)
+        bench.errors.error(port, code, cycle, bench.header_of(first), order=0)
+        bench.errors.error(port, code, bench.beats.ends[ends + 1], bench.header_of(second), order=1)
+        await bench.compare(label)
+        await bench.end_round()
+    bench.finish()
+
+
+class ErrorResponses:
+    """Fail the next B and the next R of a DMA master, and record the handshakes of error responses."""
+
+    def __init__(self, bench, port):
+        self.env = bench.env
+        dut = bench.env.dut
+        prefix = f"p{port}_m_axi_"
+        self.signals = {name: getattr(dut, prefix + name)
+                        for name in ("bvalid", "bready", "bresp", "rvalid", "rready", "rresp")}
+        ram = bench.env.dma[port]
+        self.b_channel = ram.write_if.b_channel
+        self.r_channel = ram.read_if.r_channel
+        self.fail_b = False
+        self.fail_r = False
+        self.b_errors = []
+        self.r_errors = []
+        self._wrap(self.b_channel, "bresp", "fail_b")
+        self._wrap(self.r_channel, "rresp", "fail_r")
+        self.env.cycle_listeners.append(self.sample)
+
+    def _wrap(self, channel, field, flag):
+        send = channel.send
+
+        async def failing_send(beat):
+            if getattr(self, flag):
+                setattr(beat, field, AxiResp.SLVERR)
+                setattr(self, flag, False)
+            await send(beat)
+
+        channel.send = failing_send
+
+    def sample(self, cycle):
+        if self.env.in_reset:
+            return
+        value = {name: int(signal.value) for name, signal in self.signals.items()}
+        if value["bvalid"] and value["bready"] and value["bresp"]:
+            self.b_errors.append(cycle)
+        if value["rvalid"] and value["rready"] and value["rresp"]:
+            self.r_errors.append(cycle)
+
+
+async def wait_for(env, condition, cycles):
+    start = env.cycle
+    while env.cycle - start < cycles:
+        if condition():
+            return True
+        await RisingEdge(env.dut.clk)
+    return condition()
+
+
+# A B error and an R error on the DMA master in one cycle are both counted
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_axi_errors_one_cycle(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    responses = ErrorResponses(bench, port)
+    for trigger, label in ((TRIGGER_RESET & ~(1 << ERR_AXI), "trigger cleared"), (TRIGGER_RESET, "trigger set")):
+        met = False
+        for skew in (0, 1, -1, 2, -2, 3):
+            await bench.begin_round(trigger)
+            bench.arming = False
+            responses.b_channel.pause = True
+            responses.r_channel.pause = True
+            responses.fail_b = responses.fail_r = True
+            b_seen = len(responses.b_errors)
+            r_seen = len(responses.r_errors)
+
+            # The read goes first, because a DMA read is issued only after every earlier write has its BRESP
+            rx.send(make_mrd(dma_base(0) + 0x4000 + 0x40 * (skew + 3), 8, tag=skew + 3), start=0)
+            rx.send(make_mwr(bench.rng, dma_base(0) + 0x5000 + 0x40 * (skew + 3), 8), start=0)
+            queued = await wait_for(env, lambda: responses.b_channel.count() and responses.r_channel.count(), 400)
+            if not bench.check(queued, f"{label}: B or R of the DMA master never queued"):
+                break
+
+            # Let both go in one cycle, or skewed by the given number of cycles
+            if skew >= 0:
+                responses.r_channel.pause = False
+                await env.wait_cycles(skew)
+                responses.b_channel.pause = False
+            else:
+                responses.b_channel.pause = False
+                await env.wait_cycles(-skew)
+                responses.r_channel.pause = False
+            await wait_for(env, lambda: len(responses.b_errors) > b_seen and len(responses.r_errors) > r_seen, 200)
+            if not bench.check(len(responses.b_errors) == b_seen + 1 and len(responses.r_errors) == r_seen + 1,
+                               f"{label}: {len(responses.b_errors) - b_seen} B and {len(responses.r_errors) - r_seen} "
+                               "R error handshakes, expected one each"):
+                break
+            b_cycle = responses.b_errors[-1]
+            r_cycle = responses.r_errors[-1]
+            log.info("%s, skew %d: B error at cycle %d, R error at cycle %d", label, skew, b_cycle, r_cycle)
+            for cycle in sorted({b_cycle, r_cycle}):
+                if trigger >> ERR_AXI & 1 and bench.errors.contain_cycle(port) is None:
+                    bench.arming = True
+                    bench.triggered(port, cycle, "inbound AXI error")
+            bench.errors.error(port, ERR_AXI, b_cycle)
+            bench.errors.error(port, ERR_AXI, r_cycle)
+            await bench.compare(f"{label}, B and R errors {r_cycle - b_cycle} cycles apart")
+            await bench.end_round()
+            if b_cycle == r_cycle:
+                met = True
+                break
+        bench.check(met, f"{label}: no round put the B error and the R error in one cycle")
+    bench.finish()
+
+
+# Completions with each error of the completion checks, and the fault that each one carries
+COMPLETION_KINDS = [
+    ("unexpected", ERR_UNEXPECTED_CPL),
+    ("poisoned", ERR_POISONED),
+    ("UR", ERR_UR_CPL),
+    ("CA", ERR_CA_CPL),
+    ("CRS", ERR_CRS_CPL),
+]
+
+STATUS_OF = {"UR": CplStatus.UR, "CA": CplStatus.CA, "CRS": CplStatus.CRS}
+
+
+def error_completion(kind, request):
+    """A single-beat completion that fails the check named by kind for the request."""
+    if kind in STATUS_OF:
+        return make_completion(request, b"", STATUS_OF[kind])
+    data = bytes(4 * request.length)
+    completion = make_completion(request, data)
+    if kind == "poisoned":
+        completion.ep = True
+    else:
+        # Another generation of the same index is not waiting for a completion
+        completion.tag = request.tag ^ 0x80
+    return completion
+
+
+def filler_write(bench, beats, index):
+    """An MWr that takes exactly the given number of beats from DW0."""
+    return make_mwr(bench.rng, dma_base(0) + 0x8000 + 0x100 * (index % 64), 8 * beats - 3)
+
+
+async def completion_then_trigger(bench, kind, code, trigger, lead, index):
+    """Fail a host read with a completion error, then trigger containment a few cycles after its end.
+
+    lead steers the distance: the number of filler beats before an ERR_FATAL message, or the cycles between
+    sending the completion and starting the TRIGGER write.
+    """
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    requests = []
+    listener = (lambda _, record: requests.append(record)
+                if record.tlp.fmt_type in MEMORY_READS and not requests else None)
+    env.devices[port].np_listeners.append(listener)
+    read = cocotb.start_soon(env.host_read(axi_base(port) + 0x6000 + 0x40 * (index % 64), 32, arid=index % 16))
+    sent = await wait_for(env, lambda: requests, 400)
+    env.devices[port].np_listeners.remove(listener)
+    if not bench.check(sent, f"{kind}: MRd of the host read never reached the device"):
+        return None
+    request = requests[0].tlp
+    completion = error_completion(kind, request)
+    ends = len(bench.beats.ends)
+    triggers = len(bench.software_triggers)
+
+    if trigger == ERR_FATAL_MSG:
+        message = Message(MSG_ERR_FATAL, requester_id=0x0400 + index % 256)
+        count = 3 if lead else 2
+        bench.beats.at_end(ends + count - 1, lambda cycle: bench.triggered(port, cycle, "ERR_FATAL message"))
+        rx.send(completion, start=0)
+        if lead:
+            rx.send(filler_write(bench, lead, index), start=0)
+        rx.send(message, start=0)
+        await wait_for(env, lambda: len(bench.beats.ends) >= ends + count, 400)
+        if not bench.check(len(bench.beats.ends) >= ends + count,
+                           f"{kind}: the completion and the message did not both end"):
+            return None
+        end = bench.beats.ends[ends]
+        trigger_cycle = bench.beats.ends[ends + count - 1]
+        header = tlp_to_dws(message)[:4]
+    else:
+        # Start the TRIGGER write ahead of the completion for a negative lead
+        if lead >= 0:
+            rx.send(completion, start=0)
+            await env.wait_cycles(lead)
+            await bench.software_trigger(port)
+        else:
+            write = cocotb.start_soon(bench.software_trigger(port))
+            await env.wait_cycles(-lead)
+            rx.send(completion, start=0)
+            await write
+        await wait_for(env, lambda: len(bench.beats.ends) > ends and len(bench.software_triggers) > triggers, 400)
+        if not bench.check(len(bench.beats.ends) > ends and len(bench.software_triggers) > triggers,
+                           f"{kind}: the completion or the trigger was not seen"):
+            return None
+        end = bench.beats.ends[ends]
+        trigger_cycle = bench.software_triggers[-1]
+        header = None
+
+    result = await read
+    distance = trigger_cycle - end
+    bench.check(int(result.resp) == SLVERR, f"{kind}: host read answered {result.resp}, expected SLVERR")
+    bench.errors.error(port, code, end, bench.header_of(completion))
+    bench.errors.error(port, trigger, trigger_cycle, header)
+    return distance
+
+
+async def completion_before_trigger(dut, trigger):
+    bench = CountBench(dut)
+    await bench.start()
+    reached = {}
+    index = 0
+    name = "software trigger" if trigger == ERR_SW_TRIGGER else "ERR_FATAL message"
+
+    # Calibrate the lead for one cycle of distance, then steer each round by what it measured
+    for kind, code in COMPLETION_KINDS:
+        offset = None
+        for target in DISTANCES:
+            lead = target - 1 if offset is None else target - offset
+            if trigger == ERR_FATAL_MSG:
+                lead = max(0, lead)
+            for _ in range(ROUND_TRIES):
+                await bench.begin_round()
+                index += 1
+                distance = await completion_then_trigger(bench, kind, code, trigger, lead, index)
+                if distance is None:
+                    await bench.end_round()
+                    break
+                where = f"{kind} completion {distance} cycles before the {name}"
+                if 1 <= distance <= 5:
+                    await bench.compare(where)
+                    reached.setdefault(kind, set()).add(distance)
+                else:
+                    log.info("%s: outside 1 to 5 cycles, not compared", where)
+                await bench.end_round()
+                offset = distance - lead
+                if distance == target:
+                    break
+                lead += target - distance
+                if trigger == ERR_FATAL_MSG:
+                    lead = max(0, lead)
+    for kind, _ in COMPLETION_KINDS:
+        missing = set(DISTANCES) - reached.get(kind, set())
+        log.info("%s completion: distances reached %s", kind, sorted(reached.get(kind, set())))
+        bench.check(not missing, f"{kind} completion: no round at {sorted(missing)} cycles before the {name}")
+    bench.finish()
+
+
+# A completion error 1 to 5 cycles before another trigger is still counted and logged
+@cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+async def test_completion_error_before_software_trigger(dut):
+    await completion_before_trigger(dut, ERR_SW_TRIGGER)
+
+
+@cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+async def test_completion_error_before_fatal_message(dut):
+    await completion_before_trigger(dut, ERR_FATAL_MSG)
