@@ -38,7 +38,10 @@ cocotb-coverage          holds the cover points, whose summary is printed at
 Tests run on fixed seeds from random initial state
 (``+verilator+rand+reset+2``), with random backpressure on every stream, and
 each has a cycle watchdog. Every random test and every reset test runs at
-three seeds (20240607, 11 and 12), each named in the test list. The Murphi models of the ordering protocol are
+three seeds (20240607, 11 and 12), each named in the test list. To sweep more seeds outside CI you set
+``ODR_SEEDS`` (for example ``ODR_SEEDS=1-20`` or ``ODR_SEEDS=5,7,30-32``),
+which replaces the three seeds in the case names of every random and reset
+test for that run and leaves the CI list unchanged. The Murphi models of the ordering protocol are
 described in ``doc/models.rst`` and run with ``make model``, outside CI.
 
 Checkers

@@ -28,6 +28,22 @@ SEED = int(os.environ.get("ODR_SEED", "20240607"))
 
 # Fixed seeds of every random test, which runs once per seed as <name>-seed<n>
 RANDOM_SEEDS = (20240607, 11, 12)
+
+
+def seed_list(text):
+    """Seeds from a list such as 1-20 or 5,7,30-32."""
+    seeds = []
+    for part in text.replace(" ", "").split(","):
+        low, _, high = part.partition("-")
+        if not low.isdigit() or (high and not high.isdigit()):
+            raise ValueError(f"ODR_SEEDS: cannot read {part!r}, expected a seed or a range such as 1-20")
+        seeds.extend(range(int(low), int(high or low) + 1))
+    return tuple(seeds)
+
+
+# ODR_SEEDS replaces the fixed seeds for a sweep outside CI
+if os.environ.get("ODR_SEEDS"):
+    RANDOM_SEEDS = seed_list(os.environ["ODR_SEEDS"])
 RANDOM_NAME = re.compile(r"random|mix")
 RANDOM_BENCHMARKS = {"test_coalescing_benchmark", "test_eight_ports"}
 
