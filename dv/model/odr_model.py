@@ -1022,17 +1022,43 @@ class ReadModel:
         self.contained = {}
         self.suspect = set()
         self.stats = {"reads": 0, "beats": 0, "segments": 0, "config": 0, "errors": 0}
+        self.completion_ends = [[] for _ in devices]
         for device in devices:
             device.request_listeners.append(self.request)
 
     def attach(self, env):
+        from odr_rx_monitor import RxMonitor
+
         monitor = env.monitor
         monitor.ar_listeners.append(self.ar)
         monitor.r_listeners.append(self.r)
         monitor.b_listeners.insert(0, self.b)
         monitor.aw_listeners.append(self.aw)
         self.model.write_listeners.append(self.write_done)
+        self.rx_monitors = [RxMonitor(env, port) for port in range(len(self.devices))]
+        for rx_monitor in self.rx_monitors:
+            rx_monitor.listeners.append(self.received)
         return self
+
+    # Completions accepted on the receive streams, by tag
+    def received(self, port, cycle, dws):
+        from odr_rx_monitor import completion_fields
+
+        fields = completion_fields(dws)
+        if fields is not None:
+            self.completion_ends[port].append((cycle, *fields))
+
+    def completion_received(self, port, request, before):
+        """Cycle in which the block accepted the last beat of a completion for a request, before a cycle."""
+        tag = request.tlp.tag
+        for cycle, seen_tag, _ in self.completion_ends[port]:
+            if request.cycle < cycle < before and seen_tag == tag:
+                return cycle
+        return None
+
+    def recent_completions(self, port, before, count=3):
+        ends = [entry for entry in self.completion_ends[port] if entry[0] < before]
+        return ", ".join(f"tag {tag:#04x} at cycle {cycle}" for cycle, tag, _ in ends[-count:]) or "none"
 
     def error(self, message):
         self.errors.append(message)
@@ -1153,10 +1179,26 @@ class ReadModel:
         if request is None:
             self.error(f"{where} before its CfgWr0 reached the device")
             return
+        # A CfgWr0 that the device never answers ends by completion timeout, with the error response
+        if request.answer.drop or request.answer.drop_all:
+            if bresp != error:
+                self.error(f"{where}: {RESPONSE_NAMES[bresp]} for a CfgWr0 that got no completion (tag "
+                           f"{request.tlp.tag:#04x}, CfgWr0 at cycle {request.cycle}), expected {RESPONSE_NAMES[error]}")
+            else:
+                self.log.info("%s: %s %d cycles after a CfgWr0 that got no completion", where, RESPONSE_NAMES[bresp],
+                              cycle - request.cycle)
+            return
         if not request.sent_cycles:
-            self.error(f"{where} before the device sent the CfgWr0 completion")
+            self.error(f"{where} before the device sent the CfgWr0 completion (tag {request.tlp.tag:#04x}, CfgWr0 at "
+                       f"cycle {request.cycle}), completions received last: "
+                       f"{self.recent_completions(write.port, cycle)}")
             return
         if request.answer.late:
+            return
+        if self.completion_received(write.port, request, cycle) is None:
+            self.error(f"{where} before the block received the CfgWr0 completion (tag {request.tlp.tag:#04x}, handed "
+                       f"to the receive stream at cycle {request.sent_cycles[0]}), completions received last: "
+                       f"{self.recent_completions(write.port, cycle)}")
             return
         failed = request.answer.status != "SC" or request.answer.drop or request.answer.drop_all
         expected = error if failed else OKAY

@@ -525,11 +525,7 @@ SYSTEM_LARGE_TESTS = [
     "test_system_random",
 ]
 
-SYSTEM_ISSUES = {
-    "test_system_random-seed20240607": "at cycle 10000 the B of configuration write 389 (address 0x70105d18) "
-                                      "arrives before the device has sent its CfgWr0 completion, where a "
-                                      "configuration write is answered after its completion",
-}
+SYSTEM_ISSUES = {}
 
 SYSTEM_LARGE_ISSUES = {}
 
