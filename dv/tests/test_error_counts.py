@@ -15,9 +15,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_device import MEMORY_READS  # noqa: E402
-from odr_error_model import (ERR_AXI, ERR_CA_CPL, ERR_COR_MSG, ERR_CRS_CPL, ERR_FATAL_MSG, ERR_MALFORMED,  # noqa: E402
-                             ERR_POISONED, ERR_SW_TRIGGER, ERR_UNEXPECTED_CPL, ERR_UNSUPPORTED, ERR_UR_CPL,
-                             ERROR_CODES, TRIGGER_RESET, ErrorModel)
+from odr_error_model import (ERR_AXI, ERR_CA_CPL, ERR_COR_MSG, ERR_CRS_CPL, ERR_FATAL_MSG, ERR_LINK_DOWN,  # noqa: E402
+                             ERR_MALFORMED, ERR_POISONED, ERR_SW_TRIGGER, ERR_UNEXPECTED_CPL, ERR_UNSUPPORTED,
+                             ERR_UR_CPL, ERROR_CODES, TRIGGER_RESET, ErrorModel)
 from odr_rx_driver import Message, tlp_to_dws  # noqa: E402
 from test_contain import (ALL_CODES, LOG_VALID, SLVERR, TIMEOUT_US, axi_base, dma_base, make_completion,  # noqa: E402
                           make_mrd, make_mwr)
@@ -508,3 +508,158 @@ async def test_completion_error_before_software_trigger(dut):
 @cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
 async def test_completion_error_before_fatal_message(dut):
     await completion_before_trigger(dut, ERR_FATAL_MSG)
+
+
+# A TRIGGER write shows in ERR_STATUS, ERR_COUNT13 and CONTAINED at the next APB access, and in ERR_LOG at the second
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_software_trigger_visibility(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    first_reads = ["ERR_STATUS", "ERR_COUNT13", "CONTAIN_STATUS", "ERR_LOG"]
+    for round_number, first in enumerate(first_reads):
+        await bench.begin_round()
+        count = len(bench.software_triggers)
+        await bench.software_trigger(port)
+
+        # Read one register first, then the log, then the rest
+        order = [first] + [name for name in ("ERR_LOG", "ERR_STATUS", "ERR_COUNT13", "CONTAIN_STATUS")
+                           if name != first]
+        seen = {}
+        for name in order:
+            seen[name] = await env.reg_read(name, port)
+        where = f"round {round_number}, {first} read first"
+        if not bench.check(len(bench.software_triggers) > count, f"{where}: the TRIGGER write was not seen"):
+            break
+        bench.errors.error(port, ERR_SW_TRIGGER, bench.software_triggers[-1])
+        log.info("%s: %s", where, ", ".join(f"{name} {value:#x}" for name, value in seen.items()))
+        bench.check(seen["ERR_STATUS"] == 1 << ERR_SW_TRIGGER, f"{where}: ERR_STATUS {seen['ERR_STATUS']:#06x}")
+        bench.check(seen["ERR_COUNT13"] == 1, f"{where}: ERR_COUNT13 {seen['ERR_COUNT13']}")
+        bench.check(env.regs.decode("CONTAIN_STATUS", seen["CONTAIN_STATUS"], port)["CONTAINED"] == 1,
+                    f"{where}: CONTAIN_STATUS {seen['CONTAIN_STATUS']:#x} without CONTAINED")
+        if order.index("ERR_LOG") >= 1:
+            word = seen["ERR_LOG"]
+            bench.check(word & LOG_VALID and word & LOG_CODE_MASK == ERR_SW_TRIGGER and not word & HAS_HEADER,
+                        f"{where}: ERR_LOG {word:#010x} at access {order.index('ERR_LOG') + 1} after the write")
+        await bench.compare(where)
+        await bench.end_round()
+    bench.finish()
+
+
+async def contain_by_software(bench):
+    env = bench.env
+    port = bench.port
+    await bench.begin_round()
+    await bench.software_trigger(port)
+    await wait_for(env, lambda: bench.software_triggers, 8)
+    bench.errors.error(port, ERR_SW_TRIGGER, bench.software_triggers[-1])
+    await bench.compare("software trigger")
+
+
+async def software_trigger_again(bench, where):
+    env = bench.env
+    count = len(bench.software_triggers)
+    await bench.software_trigger(bench.port)
+    await wait_for(env, lambda: len(bench.software_triggers) > count, 8)
+    bench.errors.error(bench.port, ERR_SW_TRIGGER, bench.software_triggers[-1])
+    await bench.compare(where)
+
+
+async def release_once(bench):
+    """One ARM and RELEASE must still release the port, and writes must land again."""
+    await bench.end_round()
+    status = await bench.status(bench.port)
+    bench.check(status["CONTAINED"] == 0, f"port still contained after one ARM and RELEASE, {status}")
+    await bench.check_writes_land(bench.port)
+
+
+# Triggers while contained set their status bits and are counted, and the log keeps the first until it is cleared
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_triggers_while_contained(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    model = bench.errors
+    await contain_by_software(bench)
+    await software_trigger_again(bench, "second software trigger while contained")
+
+    # Link down and up again while contained
+    await bench.link_down(port)
+    model.error(port, ERR_LINK_DOWN, bench.ledger.contained[port])
+    await env.wait_cycles(20)
+    await bench.link_up(port)
+    await bench.compare("link down while contained")
+
+    # A cleared log takes the next trigger
+    await env.reg_write("ERR_LOG", LOG_VALID, port)
+    model.clear_log(port)
+    await software_trigger_again(bench, "software trigger after the log was cleared")
+    await release_once(bench)
+    bench.finish()
+
+
+# Error TLPs received while contained set their status bits and are counted, as further triggers
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_tlp_errors_while_contained(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    await contain_by_software(bench)
+    await env.reg_write("ERR_LOG", LOG_VALID, port)
+    bench.errors.clear_log(port)
+    for label, code, tlp in (("ERR_FATAL message", ERR_FATAL_MSG, Message(MSG_ERR_FATAL, requester_id=0x0500)),
+                             ("malformed MWr", ERR_MALFORMED, make_mwr(bench.rng, dma_base(0) + 0x1FF8, 4))):
+        ends = len(bench.beats.ends)
+        rx.send(tlp, start=0)
+        await rx.wait_idle()
+        await wait_for(env, lambda: len(bench.beats.ends) > ends, 40)
+        bench.errors.error(port, code, bench.beats.ends[ends], bench.header_of(tlp))
+        await bench.compare(f"{label} while contained")
+    await release_once(bench)
+    bench.finish()
+
+
+# A link that is low out of reset raises no error, and every later fall is recorded
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_link_down_counting(dut):
+    bench = CountBench(dut)
+    env = bench.env
+    port = bench.port
+    model = bench.errors
+    await env.start(link_up=False)
+    await env.wait_cycles(100)
+    for index in bench.ports:
+        status = await env.reg_read("ERR_STATUS", index)
+        count = await env.reg_read(f"ERR_COUNT{ERR_LINK_DOWN}", index)
+        bench.check(status == 0 and count == 0, f"port {index} with link_up low out of reset: ERR_STATUS "
+                                                f"{status:#06x}, ERR_COUNT14 {count}")
+    await env.bring_links_up()
+    await env.wait_cycles(20)
+    for index in bench.ports:
+        status = await env.reg_read("ERR_STATUS", index)
+        bench.check(status == 0, f"port {index}: ERR_STATUS {status:#06x} after link_up first rose")
+        link = (await bench.status(index))["LINK_UP"]
+        bench.check(link == 1, f"port {index}: CONTAIN_STATUS.LINK_UP {link} with link_up high")
+
+    # Three falls, the second while contained and the third after a log clear
+    for fall in range(3):
+        if fall == 2:
+            await env.reg_write("ERR_LOG", LOG_VALID, port)
+            model.clear_log(port)
+        await bench.link_down(port)
+        model.error(port, ERR_LINK_DOWN, bench.ledger.contained[port])
+        await env.wait_cycles(20)
+        link = (await bench.status(port))["LINK_UP"]
+        bench.check(link == 0, f"fall {fall}: CONTAIN_STATUS.LINK_UP {link} with link_up low")
+        await bench.compare(f"link fall {fall + 1}")
+        await bench.link_up(port)
+    other = 1 - port
+    status = await env.reg_read("ERR_STATUS", other)
+    bench.check(status == 0, f"port {other}: ERR_STATUS {status:#06x} after falls of port {port}")
+
+    await bench.end_round()
+    bench.finish()

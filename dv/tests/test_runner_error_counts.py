@@ -15,6 +15,10 @@ ERROR_COUNT_TESTS = [
     "test_axi_errors_one_cycle",
     "test_completion_error_before_software_trigger",
     "test_completion_error_before_fatal_message",
+    "test_software_trigger_visibility",
+    "test_triggers_while_contained",
+    "test_tlp_errors_while_contained",
+    "test_link_down_counting",
 ]
 
 ERROR_COUNT_ISSUES = {
@@ -31,6 +35,10 @@ ERROR_COUNT_ISSUES = {
                                                   "CA or CRS completion ending 1 to 3 cycles, before the last beat of "
                                                   "an ERR_FATAL message sets no status bit, is not counted and is not "
                                                   "logged",
+    "test_tlp_errors_while_contained": "an ERR_FATAL message and a 4 KB-crossing MWr received while the port is "
+                                       "contained by a software trigger set no status bit and are not counted, where "
+                                       "a further trigger while contained is counted and only completions are "
+                                       "dropped without a report",
 }
 
 
