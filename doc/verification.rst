@@ -234,7 +234,10 @@ read data and responses        ``ReadModel``, all-ones or SLVERR as
                                ``ERR_ALL_ONES`` selects
 inbound writes, reads and      ``InboundModel``, compared on the DMA master, the
 completions                    link partner and the interrupt output
-answered exactly once          one B per AW and one R burst per AR, by ID
+answered exactly once          one B per AW and one R burst per AR, by ID, and
+                               a configuration write's B only after the block
+                               took the last beat of its CfgWr0 completion, or
+                               the error response if none was sent
 upstream order                 a DMA AR, an MSI-X write and the R data of a
                                completion after the BRESP of every earlier
                                inbound write, and after every earlier MSI-X
