@@ -179,6 +179,46 @@ of the first ring's deadline may or may not supersede it. A completion must
 arrive 16 cycles before the nominal timeout to be sure to complete, and one
 that arrives more than 66 cycles after ``CPL_TIMEOUT`` + 1 µs must time out.
 
+Error counting and logging
+--------------------------
+
+The tests in ``dv/tests/test_error_counts.py`` compare ``ERR_STATUS``, every
+``ERR_COUNT``, ``ERR_LOG`` and ``CONTAINED`` with the error model in
+``dv/model/odr_error_model.py``. Each test reports an error to the model with
+the cycle that the specification names (the last receive beat, the handshake
+of the error response, the access phase of the TRIGGER write), and the model
+applies the rules of the "Errors" and "Containment" sections. You run them on
+the small build with ``-k test_error_counts``.
+
+=================================================  =========================================
+Test                                               Stimulus and checks
+=================================================  =========================================
+``test_shared_beat_same_code``                     two TLPs of one beat with the same error
+                                                   code (malformed, ERR_COR, unexpected
+                                                   completion, poisoned MWr, unsupported
+                                                   request), counted twice, the older logged
+``test_axi_errors_one_cycle``                      a BRESP and an RRESP error on the DMA
+                                                   master in one cycle, counted twice
+``test_completion_error_before_software_trigger``  each of the five completion errors ending
+                                                   1 to 5 cycles before a TRIGGER write,
+                                                   counted and logged
+``test_completion_error_before_fatal_message``     the same before an ERR_FATAL message
+``test_software_trigger_visibility``               status, count and CONTAINED at the next
+                                                   APB access, the log from the second
+``test_triggers_while_contained``                  a second TRIGGER write and a link down
+                                                   while contained, counted, and logged
+                                                   once the log is cleared
+``test_tlp_errors_while_contained``                an ERR_FATAL message and a malformed MWr
+                                                   received while contained, counted
+``test_link_down_counting``                        no error for a link low out of reset, and
+                                                   one for every later fall
+=================================================  =========================================
+
+``test_completion_error_start_bound`` in ``dv/tests/test_contain.py`` selects
+each completion error in ``ERR_TRIGGER``, answers a host read with it while
+posted writes stream, and logs the latest TLP start after the completion's
+beat, which must be below 4 cycles.
+
 System test
 -----------
 
