@@ -1425,3 +1425,126 @@ async def test_completion_error_start_bound(dut):
                                                              f"{len(COMPLETION_ERROR_CODES)} completion errors")
     await bench.check_writes_land(port)
     bench.finish()
+
+
+class WBeats:
+    """Every W handshake on one DMA master, with the cycle in which the beat was first offered and its strobes."""
+
+    def __init__(self, env, port):
+        self.env = env
+        prefix = f"p{port}_m_axi_"
+        self.signals = {name: getattr(env.dut, prefix + name) for name in ("wvalid", "wready", "wstrb")}
+        self.offered = None
+        self.beats = []
+        env.cycle_listeners.append(self.sample)
+
+    def sample(self, cycle):
+        if self.env.in_reset or not int(self.signals["wvalid"].value):
+            self.offered = None
+            return
+        if self.offered is None:
+            self.offered = cycle
+        if int(self.signals["wready"].value):
+            self.beats.append((self.offered, cycle, int(self.signals["wstrb"].value)))
+            self.offered = None
+
+
+class RxEndCount:
+    """Cycle of every TLP end accepted on one receive stream."""
+
+    def __init__(self, env, port):
+        self.env = env
+        dut = env.dut
+        self.valid = getattr(dut, f"p{port}_rx_valid")
+        self.ready = getattr(dut, f"p{port}_rx_ready")
+        self.eop = getattr(dut, f"p{port}_rx_eop")
+        self.ends = []
+        self.callbacks = {}
+        env.cycle_listeners.append(self.sample)
+
+    def sample(self, cycle):
+        if self.env.in_reset:
+            return
+        if int(self.valid.value) and int(self.ready.value) and int(self.eop.value):
+            callback = self.callbacks.pop(len(self.ends), None)
+            self.ends.append(cycle)
+            if callback:
+                callback(cycle)
+
+
+async def inbound_writes(bench, port, stop, depth=3):
+    """Keep a few 128-byte MWrs queued on the receive stream until stop is set."""
+    env = bench.env
+    index = 0
+    while not stop:
+        driver = env.rx[port]
+        if len(driver.packer.beats) < 4 * depth:
+            driver.send(make_mwr(bench.rng, dma_base(port) + 0x80 * (index % 512), 32), start=0)
+            index += 1
+        await RisingEdge(bench.dut.clk)
+
+
+# A completion error selected in ERR_TRIGGER zeroes the strobes of every DMA W beat offered from the next cycle on
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_completion_error_dma_strobes(dut):
+    bench = ContainBench(dut)
+    env = bench.env
+    await bench.start()
+    await env.reg_write("CPL_TIMEOUT", 4000)
+    port = 0
+    beats = WBeats(env, port)
+    ends = RxEndCount(env, port)
+    ram = env.dma[port]
+    ram.write_if.w_channel.set_pause_generator(pause_pattern(bench.rng, 0.4, 3))
+    reached = 0
+
+    for round_number, (kind, code) in enumerate(COMPLETION_ERROR_CODES.items()):
+        await env.reg_write("ERR_TRIGGER", TRIGGER_RESET | 1 << code, port)
+        await bench.clear_errors([port])
+        stop = []
+        writer = cocotb.start_soon(inbound_writes(bench, port, stop))
+        await env.wait_cycles(60)
+
+        # Queue the failing completion between inbound writes, and take its end beat as the trigger
+        trigger = []
+
+        def answer(_, record):
+            if record.tlp.fmt_type in MEMORY_READS and not trigger and len(ends.callbacks) == 0:
+                driver = env.rx[port]
+                ends.callbacks[len(driver.sent)] = lambda cycle: (trigger.append(cycle),
+                                                                  bench.triggered(port, cycle, f"{kind} completion"))
+                driver.send(failing_completion(kind, record.tlp), start=0)
+
+        env.devices[port].np_listeners.append(answer)
+        result = await env.host_read(axi_base(port) + 0x4000 + 0x100 * round_number, 32, arid=round_number)
+        await env.wait_cycles(100)
+        stop.append(True)
+        await writer
+        env.devices[port].np_listeners.remove(answer)
+        ends.callbacks.clear()
+        bench.check(int(result.resp) == SLVERR, f"{kind}: host read answered {result.resp}, expected SLVERR")
+        if not bench.check(trigger, f"{kind}: the completion never ended on the receive stream"):
+            break
+
+        # Strobes only on beats offered up to the trigger cycle itself
+        late = [(offered - trigger[0], strobe) for offered, _, strobe in beats.beats if offered > trigger[0]]
+        strobed = [(delay, strobe) for delay, strobe in late if strobe]
+        around = sum(1 for offered, _, _ in beats.beats if abs(offered - trigger[0]) <= 4)
+        reached += bool(late)
+        log.info("%s completion: %d W beats offered after its beat, %d of them with strobes (first at %s cycles), "
+                 "%d beats within 4 cycles of it", kind, len(late), len(strobed),
+                 strobed[0][0] if strobed else "none", around)
+        bench.check(not strobed, f"{kind} completion: W beat offered {strobed[0][0] if strobed else 0} cycles after "
+                                 f"its beat with strobes {strobed[0][1] if strobed else 0:#x}")
+        ram.write_if.w_channel.set_pause_generator(None)
+        ram.write_if.w_channel.pause = False
+        await bench.quiet()
+        await bench.release(port)
+        beats.beats.clear()
+        ram.write_if.w_channel.set_pause_generator(pause_pattern(bench.rng, 0.4, 3))
+    ram.write_if.w_channel.set_pause_generator(None)
+    ram.write_if.w_channel.pause = False
+    await env.reg_write("ERR_TRIGGER", TRIGGER_RESET, port)
+    bench.check(reached == len(COMPLETION_ERROR_CODES), f"only {reached} of {len(COMPLETION_ERROR_CODES)} rounds "
+                                                        "had W beats offered after the trigger")
+    bench.finish()

@@ -433,6 +433,7 @@ CONTAIN_TESTS = [
     "test_nonposted_stall",
     "test_completion_stall",
     "test_completion_error_start_bound",
+    "test_completion_error_dma_strobes",
 ]
 
 CONTAIN_LARGE_TESTS = [
@@ -443,6 +444,10 @@ CONTAIN_ISSUES = {
     "test_completion_error_start_bound": "with the completion error selected in ERR_TRIGGER, a TLP starts 4 cycles "
                                          "(unexpected, poisoned) or 5 cycles (UR, CA, CRS) after the completion's "
                                          "beat, where no TLP may start from the fourth cycle",
+    "test_completion_error_dma_strobes": "with the completion error selected in ERR_TRIGGER, DMA W beats first "
+                                         "offered 1 to 5 cycles after the completion's beat still carry strobes, "
+                                         "where every beat first offered from the cycle after the trigger has zero "
+                                         "strobes",
 }
 
 
