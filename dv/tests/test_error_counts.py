@@ -15,13 +15,13 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_device import MEMORY_READS  # noqa: E402
-from odr_error_model import (ERR_AXI, ERR_CA_CPL, ERR_COR_MSG, ERR_CRS_CPL, ERR_FATAL_MSG, ERR_LINK_DOWN,  # noqa: E402
-                             ERR_MALFORMED, ERR_POISONED, ERR_SW_TRIGGER, ERR_UNEXPECTED_CPL, ERR_UNSUPPORTED,
-                             ERR_UR_CPL, ERROR_CODES, TRIGGER_RESET, ErrorModel)
+from odr_error_model import (CLASS_RESET, ERR_AXI, ERR_CA_CPL, ERR_COR_MSG, ERR_CPL_TIMEOUT, ERR_CRS_CPL,  # noqa: E402
+                             ERR_FATAL_MSG, ERR_LINK_DOWN, ERR_MALFORMED, ERR_POISONED, ERR_STALL, ERR_SW_TRIGGER,
+                             ERR_UNEXPECTED_CPL, ERR_UNSUPPORTED, ERR_UR_CPL, ERROR_CODES, TRIGGER_RESET, ErrorModel)
 from odr_rx_driver import Message, tlp_to_dws  # noqa: E402
 from test_contain import (ALL_CODES, LOG_VALID, SLVERR, TIMEOUT_US, axi_base, dma_base, make_completion,  # noqa: E402
                           make_mrd, make_mwr)
-from test_errors import MSG_ERR_COR, MSG_ERR_FATAL, ErrorBench  # noqa: E402
+from test_errors import MSG_ERR_COR, MSG_ERR_FATAL, STALL_TIMEOUT_US, TICK_CYCLES, ErrorBench  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.counts")
 
@@ -33,6 +33,12 @@ SETTLE_CYCLES = 40
 
 # Long enough that no read of these tests times out
 CPL_TIMEOUT_US = 4000
+
+# A timeout of 0 fails a request at the first tick after its send, plus up to 66 cycles
+ZERO_TIMEOUT_SLACK = 66
+
+# The specification leaves open whether these logs carry the request's header
+HEADER_OPTIONAL = (ERR_AXI, ERR_CPL_TIMEOUT)
 
 DISTANCES = range(1, 6)
 ROUND_TRIES = 6
@@ -122,7 +128,9 @@ class CountBench(ErrorBench):
             code, sent = expected
             ok &= self.check(word & LOG_VALID and word & LOG_CODE_MASK == code,
                              f"{where}: ERR_LOG {word:#010x}, expected VALID with code {code}")
-            if sent is None:
+            if code in HEADER_OPTIONAL and not word & HAS_HEADER:
+                pass
+            elif sent is None:
                 ok &= self.check(not word & HAS_HEADER, f"{where}: ERR_LOG {word:#010x} has a header for code "
                                                         f"{code}")
             else:
@@ -661,5 +669,111 @@ async def test_link_down_counting(dut):
     status = await env.reg_read("ERR_STATUS", other)
     bench.check(status == 0, f"port {other}: ERR_STATUS {status:#06x} after falls of port {port}")
 
+    await bench.end_round()
+    bench.finish()
+
+
+# ERR_CLASS changes no behaviour: containment follows ERR_TRIGGER alone
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_class_changes_nothing(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    inverted = CLASS_RESET ^ ALL_CODES
+    for label, code, tlp in (("poisoned MWr", ERR_POISONED, make_mwr(bench.rng, dma_base(0) + 0x3000, 4, ep=True)),
+                             ("malformed MWr", ERR_MALFORMED, make_mwr(bench.rng, dma_base(0) + 0x1FF8, 4))):
+        await bench.begin_round()
+        await env.reg_write("ERR_CLASS", inverted, port)
+        ends = len(bench.beats.ends)
+        rx.send(tlp, start=0)
+        await rx.wait_idle()
+        await wait_for(env, lambda: len(bench.beats.ends) > ends, 40)
+        if bench.errors.contain_cycle(port) is None and TRIGGER_RESET >> code & 1:
+            bench.triggered(port, bench.beats.ends[ends], label)
+        bench.errors.error(port, code, bench.beats.ends[ends], bench.header_of(tlp))
+        errclass = await env.reg_read("ERR_CLASS", port)
+        bench.check(errclass == inverted, f"{label}: ERR_CLASS {errclass:#06x}, written {inverted:#06x}")
+        await bench.compare(f"{label} with ERR_CLASS {inverted:#06x}")
+        await env.reg_write("ERR_CLASS", CLASS_RESET, port)
+        await bench.end_round()
+    bench.finish()
+
+
+# STALL_TIMEOUT 0 turns the stall timers off, and the same stall with a limit raises the error
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_stall_limit_zero(dut):
+    bench = CountBench(dut)
+    env = bench.env
+    port = bench.port
+    env.set_credits(port, "p", 8, 64)
+    await bench.start()
+    device = env.devices[port]
+    limit_cycles = STALL_TIMEOUT_US * TICK_CYCLES
+    for limit in (0, STALL_TIMEOUT_US):
+        await bench.begin_round()
+        await env.reg_write("STALL_TIMEOUT", limit)
+        bench.start_writes(port, size=128, in_flight=2)
+        bench.check(await bench.wait_tlps(port, 4), f"limit {limit}: no TLPs before the credits stopped")
+        device.withhold = True
+        bench.ledger.contain(port, float("inf"))
+        start = env.cycle
+        status = 0
+        while env.cycle - start < 6 * limit_cycles:
+            status = await env.reg_read("ERR_STATUS", port)
+            if status >> ERR_STALL & 1:
+                break
+        elapsed = env.cycle - start
+        log.info("STALL_TIMEOUT %d: ERR_STATUS %#06x after %d cycles with posted credits withheld", limit, status,
+                 elapsed)
+        if limit == 0:
+            bench.check(status == 0, f"STALL_TIMEOUT 0: ERR_STATUS {status:#06x} after {elapsed} cycles of stall")
+        else:
+            bench.check(status >> ERR_STALL & 1, f"STALL_TIMEOUT {limit}: no stall error in {elapsed} cycles")
+        bench.stop.add(port)
+        device.release_credits()
+        await bench.stop_writes()
+        await bench.quiet()
+        if limit:
+            bench.errors.error(port, ERR_STALL, start + limit_cycles)
+        await bench.compare(f"STALL_TIMEOUT {limit}")
+        await bench.end_round()
+        device.withhold = False
+    await bench.check_writes_land(port)
+    bench.finish()
+
+
+# CPL_TIMEOUT 0 fails a request at the first tick after its send
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_completion_timeout_zero(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    await bench.begin_round()
+    await env.reg_write("CPL_TIMEOUT", 0)
+    sent = []
+    listener = (lambda _, record: sent.append(record) if record.tlp.fmt_type in MEMORY_READS else None)
+    env.devices[port].np_listeners.append(listener)
+    answers = []
+    for index in range(4):
+        result = await env.host_read(axi_base(port) + 0x7000 + 0x40 * index, 32, arid=index)
+        answers.append((env.cycle, result))
+    env.devices[port].np_listeners.remove(listener)
+    await env.wait_cycles(20)
+    bench.check(len(sent) == 4, f"{len(sent)} of 4 MRds reached the device")
+    for index, (cycle, result) in enumerate(answers):
+        bench.check(int(result.resp) == SLVERR, f"read {index}: answered {result.resp} with CPL_TIMEOUT 0")
+        if index < len(sent):
+            latency = cycle - sent[index].end_cycle
+            log.info("read %d: answered %d cycles after its MRd was sent, bound %d", index, latency,
+                     TICK_CYCLES + ZERO_TIMEOUT_SLACK)
+            bench.check(latency <= TICK_CYCLES + ZERO_TIMEOUT_SLACK, f"read {index}: answered {latency} cycles "
+                                                                     "after its MRd with CPL_TIMEOUT 0")
+            bench.errors.error(port, ERR_CPL_TIMEOUT, sent[index].end_cycle + TICK_CYCLES,
+                               tlp_to_dws(sent[index].tlp)[:sent[index].tlp.get_header_size_dw()])
+    await env.reg_write("CPL_TIMEOUT", CPL_TIMEOUT_US)
+    await bench.compare("four reads with CPL_TIMEOUT 0")
     await bench.end_round()
     bench.finish()

@@ -19,6 +19,9 @@ ERROR_COUNT_TESTS = [
     "test_triggers_while_contained",
     "test_tlp_errors_while_contained",
     "test_link_down_counting",
+    "test_class_changes_nothing",
+    "test_stall_limit_zero",
+    "test_completion_timeout_zero",
 ]
 
 ERROR_COUNT_ISSUES = {
