@@ -212,12 +212,21 @@ Test                                               Stimulus and checks
                                                    received while contained, counted
 ``test_link_down_counting``                        no error for a link low out of reset, and
                                                    one for every later fall
+``test_class_changes_nothing``                     containment by ERR_TRIGGER alone with
+                                                   ERR_CLASS inverted
+``test_stall_limit_zero``                          no stall error with STALL_TIMEOUT 0, and
+                                                   one for the same stall with a limit
+``test_completion_timeout_zero``                   CPL_TIMEOUT 0 fails each read at the first
+                                                   tick after its MRd
 =================================================  =========================================
 
 ``test_completion_error_start_bound`` in ``dv/tests/test_contain.py`` selects
 each completion error in ``ERR_TRIGGER``, answers a host read with it while
 posted writes stream, and logs the latest TLP start after the completion's
-beat, which must be below 4 cycles.
+beat, which must be below 4 cycles. ``test_completion_error_dma_strobes``
+does the same with inbound writes on the DMA master and checks that every W
+beat first offered from the cycle after the completion's beat has zero
+strobes.
 
 System test
 -----------
