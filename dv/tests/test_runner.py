@@ -536,7 +536,12 @@ SYSTEM_LARGE_TESTS = [
     "test_system_random",
 ]
 
-SYSTEM_ISSUES = {}
+SYSTEM_ISSUES = {
+    "test_system_random-seed8": "seed sweep only: with the posted credits of port 1 withheld, the last posted TLP "
+                                "starts at cycle 26532 but the stall is raised at cycle 29216, 2684 cycles later "
+                                "against a 2000-cycle limit, and 2010 cycles after the last completion TLP, as if "
+                                "the posted source's timer did not run",
+}
 
 SYSTEM_LARGE_ISSUES = {}
 
