@@ -537,10 +537,10 @@ SYSTEM_LARGE_TESTS = [
 ]
 
 SYSTEM_ISSUES = {
-    "test_system_random-seed8": "seed sweep only: with the posted credits of port 1 withheld, the last posted TLP "
-                                "starts at cycle 26532 but the stall is raised at cycle 29216, 2684 cycles later "
-                                "against a 2000-cycle limit, and 2010 cycles after the last completion TLP, as if "
-                                "the posted source's timer did not run",
+    "test_system_random-seed8": "seed sweep only, a testbench fault: the stall load of 32 writes fits the 16 posted "
+                                "header credits of port 1 (16 MWr of 128 bytes), so the posted source is idle when "
+                                "the credits stop, and the stall that a later write raises at cycle 29216 is checked "
+                                "against the last posted start at cycle 26532",
 }
 
 SYSTEM_LARGE_ISSUES = {}
