@@ -128,12 +128,11 @@ class CountBench(ErrorBench):
             code, sent = expected
             ok &= self.check(word & LOG_VALID and word & LOG_CODE_MASK == code,
                              f"{where}: ERR_LOG {word:#010x}, expected VALID with code {code}")
-            if code in HEADER_OPTIONAL and not word & HAS_HEADER:
-                pass
-            elif sent is None:
+            optional = code in HEADER_OPTIONAL and not word & HAS_HEADER
+            if sent is None and not optional:
                 ok &= self.check(not word & HAS_HEADER, f"{where}: ERR_LOG {word:#010x} has a header for code "
                                                         f"{code}")
-            else:
+            elif not optional:
                 ok &= self.check(word & HAS_HEADER and header[:len(sent)] == sent[:4],
                                  f"{where}: ERR_LOG {word:#010x} header {[hex(dw) for dw in header]}, expected "
                                  f"the header {[hex(dw) for dw in sent[:4]]}")
