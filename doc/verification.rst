@@ -220,6 +220,15 @@ Test                                               Stimulus and checks
                                                    tick after its MRd
 =================================================  =========================================
 
+The release sequence has its own tests in ``dv/tests/test_release.py``.
+``test_release_register_rules`` checks that ARM is taken only while the port
+is contained, that a write with ARM and RELEASE is judged on ARMED before it,
+that every RELEASE clears ARMED, that a RELEASE with the link down or with a
+DMA read owed is ignored, and that a TRIGGER in the RELEASE write keeps the
+port contained. ``test_trigger_around_release`` sweeps an ERR_FATAL message
+from 3 cycles before to 4 cycles after the RELEASE write and expects the port
+to stay contained from the cycle of the write on.
+
 ``test_completion_error_start_bound`` in ``dv/tests/test_contain.py`` selects
 each completion error in ``ERR_TRIGGER``, answers a host read with it while
 posted writes stream, and logs the latest TLP start after the completion's

@@ -1,0 +1,27 @@
+# Containment release test runner
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from test_runner import run, with_issues  # noqa: E402
+
+# Release sequence and its meeting with a trigger, on the small build
+RELEASE_TESTS = [
+    "test_release_register_rules",
+    "test_trigger_around_release",
+]
+
+RELEASE_ISSUES = {
+    "test_trigger_around_release": "an ERR_FATAL message whose last beat is in the access-phase cycle of the RELEASE "
+                                   "write or the cycle after it does not keep the port contained, the port is "
+                                   "released",
+}
+
+
+@pytest.mark.parametrize("testcase", with_issues(RELEASE_TESTS, RELEASE_ISSUES))
+def test_release(testcase):
+    run("small", "test_release", testcase)
