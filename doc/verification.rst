@@ -228,6 +228,9 @@ DMA read owed is ignored, and that a TRIGGER in the RELEASE write keeps the
 port contained. ``test_trigger_around_release`` sweeps an ERR_FATAL message
 from 3 cycles before to 4 cycles after the RELEASE write and expects the port
 to stay contained from the cycle of the write on.
+``test_tag_order_after_release`` checks that MRd tags run in index order after
+reset and again from index 0 after a release, and that only the indices that
+containment failed have a new generation.
 
 ``test_completion_error_start_bound`` in ``dv/tests/test_contain.py`` selects
 each completion error in ``ERR_TRIGGER``, answers a host read with it while

@@ -5,7 +5,6 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotbext.pcie.core.tlp import TlpType
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
@@ -13,7 +12,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_error_model import ERR_LINK_DOWN, ERR_SW_TRIGGER  # noqa: E402
 from odr_rx_driver import Message  # noqa: E402
-from test_contain import TIMEOUT_US, dma_base, make_mrd  # noqa: E402
+from odr_device import MEMORY_READS  # noqa: E402
+from test_contain import (OKAY, SLVERR, TIMEOUT_US, answer_data, axi_base, dma_base, make_completion,  # noqa: E402
+                          make_mrd)
 from test_error_counts import CountBench, wait_for  # noqa: E402
 from test_errors import MSG_ERR_FATAL  # noqa: E402
 
@@ -195,4 +196,79 @@ async def test_trigger_around_release(dut):
     missing = set(OFFSETS) - reached
     log.info("message minus RELEASE access phase reached %s", sorted(reached))
     bench.check(not missing, f"offsets {sorted(missing)} were not reached")
+    bench.finish()
+
+
+class HeldCompleter:
+    """Answer host MRds of one port with one CplD each, or hold them while hold is set, and note every tag."""
+
+    def __init__(self, bench, port):
+        self.bench = bench
+        self.port = port
+        self.hold = False
+        self.tags = []
+        bench.env.devices[port].np_listeners.append(self.request)
+
+    def request(self, port, record):
+        tlp = record.tlp
+        if port != self.port or tlp.fmt_type not in MEMORY_READS:
+            return
+        self.tags.append(tlp.tag)
+        if not self.hold:
+            data = answer_data(tlp.address, 4 * tlp.length)
+            self.bench.env.rx[port].send(make_completion(tlp, data), start=0)
+
+
+TAG_INDEX = 0x3F
+GENERATION_SHIFT = 6
+
+
+# Tags run in index order after reset and after release, and containment advances the generation of failed tags
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_tag_order_after_release(dut):
+    bench = ReleaseBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    completer = HeldCompleter(bench, port)
+
+    async def reads(count, base):
+        for index in range(count):
+            result = await env.host_read(axi_base(port) + base + 0x40 * index, 32, arid=index % 16)
+            bench.check(int(result.resp) == OKAY, f"read at {base + 0x40 * index:#x} answered {result.resp}")
+
+    # Six reads one at a time, then three held, all after reset
+    await reads(6, 0x1000)
+    completer.hold = True
+    held = [cocotb.start_soon(env.host_read(axi_base(port) + 0x2000 + 0x40 * index, 32, arid=index))
+            for index in range(3)]
+    await wait_for(env, lambda: len(completer.tags) >= 9, 400)
+    before = list(completer.tags)
+    indices = [tag & TAG_INDEX for tag in before]
+    log.info("tags after reset: %s", [f"{tag:#04x}" for tag in before])
+    bench.check(indices == list(range(9)), f"tag indices after reset {indices}, expected 0 to 8 in order")
+
+    # Contain, which fails the three held reads, then release and read again
+    await bench.begin_round()
+    await bench.ctrl(TRIGGER=1)
+    for task in held:
+        result = await task
+        bench.check(int(result.resp) == SLVERR, f"held read answered {result.resp} in containment")
+    completer.hold = False
+    await bench.quiet()
+    await bench.release(port)
+    bench.released()
+    await reads(10, 0x3000)
+    after = completer.tags[9:]
+    log.info("tags after release: %s", [f"{tag:#04x}" for tag in after])
+    bench.check([tag & TAG_INDEX for tag in after] == list(range(10)),
+                f"tag indices after release {[tag & TAG_INDEX for tag in after]}, expected 0 to 9 in order")
+    for index, tag in enumerate(after[:9]):
+        generation = tag >> GENERATION_SHIFT
+        old = before[index] >> GENERATION_SHIFT
+        expected = (old + 1) % 4 if index >= 6 else old
+        bench.check(generation == expected, f"index {index}: generation {generation} after the release, "
+                                            f"{old} before, expected {expected}")
+    tags = await env.reg_read_fields("TAG_STATUS", port)
+    bench.check(tags["IN_USE"] == 0, f"TAG_STATUS {tags} with every read answered")
     bench.finish()

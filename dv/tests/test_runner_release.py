@@ -13,6 +13,7 @@ from test_runner import run, with_issues  # noqa: E402
 RELEASE_TESTS = [
     "test_release_register_rules",
     "test_trigger_around_release",
+    "test_tag_order_after_release",
 ]
 
 RELEASE_ISSUES = {
