@@ -776,3 +776,69 @@ async def test_completion_timeout_zero(dut):
     await bench.compare("four reads with CPL_TIMEOUT 0")
     await bench.end_round()
     bench.finish()
+
+
+# Long runs of beats that each end one TLP and start the next, every TLP raising the same error
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_error_backlog(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    run_length = 16
+    chains = [
+        ("4 KB-crossing MWrs", ERR_MALFORMED, TRIGGER_RESET & ~(1 << ERR_MALFORMED),
+         lambda index: make_mwr(bench.rng, dma_base(0) + 0x10FF8 + 0x1000 * index, 3)),
+        ("poisoned MWrs", ERR_POISONED, TRIGGER_RESET,
+         lambda index: make_mwr(bench.rng, dma_base(0) + 0x30000 + 0x40 * index, 2, ep=True)),
+    ]
+    for label, code, trigger, make in chains:
+        await bench.begin_round(trigger)
+        shared = len(bench.beats.shared)
+        ends = len(bench.beats.ends)
+        tlps = [make(index) for index in range(run_length)]
+        for index, tlp in enumerate(tlps):
+            rx.send(tlp, start=4 if index == 0 else "dense")
+        await rx.wait_idle()
+        await env.wait_cycles(8)
+        run = len(bench.beats.shared) - shared
+        bench.check(run == run_length - 1, f"{label}: {run} shared beats, expected {run_length - 1}")
+        for index, tlp in enumerate(tlps):
+            bench.errors.error(port, code, bench.beats.ends[ends + index], bench.header_of(tlp))
+        log.info("%s: %d TLPs over %d shared beats in a row", label, run_length, run)
+        await bench.compare(f"{run_length} {label} in consecutive shared beats")
+        await bench.end_round()
+    bench.finish()
+
+
+# The same run with a DW-count fault, seen at the end, and a header fault, seen at the start, in every other beat
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_error_backlog_mixed(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    run_length = 16
+    await bench.begin_round(TRIGGER_RESET & ~(1 << ERR_MALFORMED))
+    shared = len(bench.beats.shared)
+    ends = len(bench.beats.ends)
+    tlps = []
+    for index in range(run_length):
+        if index % 2 == 0:
+            tlp = make_mwr(bench.rng, dma_base(0) + 0x40000 + 0x100 * index, 2)
+            rx.send(tlp, start=4 if index == 0 else "dense", dws=tlp_to_dws(tlp) + [0x5A5A5A5A])
+        else:
+            tlp = make_mwr(bench.rng, dma_base(0) + 0x50FF8 + 0x1000 * index, 3)
+            rx.send(tlp, start="dense")
+        tlps.append(tlp)
+    await rx.wait_idle()
+    await env.wait_cycles(8)
+    run = len(bench.beats.shared) - shared
+    bench.check(run == run_length - 1, f"{run} shared beats, expected {run_length - 1}")
+    for index, tlp in enumerate(tlps):
+        bench.errors.error(port, ERR_MALFORMED, bench.beats.ends[ends + index], bench.header_of(tlp))
+    await bench.compare(f"{run_length} malformed MWrs, DW-count and header faults in turn")
+    await bench.end_round()
+    bench.finish()

@@ -22,6 +22,8 @@ ERROR_COUNT_TESTS = [
     "test_class_changes_nothing",
     "test_stall_limit_zero",
     "test_completion_timeout_zero",
+    "test_error_backlog",
+    "test_error_backlog_mixed",
 ]
 
 ERROR_COUNT_ISSUES = {
@@ -38,6 +40,9 @@ ERROR_COUNT_ISSUES = {
                                                   "CA or CRS completion ending 1 to 3 cycles, before the last beat of "
                                                   "an ERR_FATAL message sets no status bit, is not counted and is not "
                                                   "logged",
+    "test_error_backlog_mixed": "16 malformed MWrs in consecutive shared beats, a DW-count fault and a 4 KB "
+                                "crossing in turn, count 8 in ERR_COUNT0: one of each pair that meets in a beat is "
+                                "lost",
     "test_tlp_errors_while_contained": "an ERR_FATAL message and a 4 KB-crossing MWr received while the port is "
                                        "contained by a software trigger set no status bit and are not counted, where "
                                        "a further trigger while contained is counted and only completions are "
