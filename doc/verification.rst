@@ -232,6 +232,34 @@ to stay contained from the cycle of the write on.
 reset and again from index 0 after a release, and that only the indices that
 containment failed have a new generation.
 
+Inbound edge cases are in ``dv/tests/test_inbound_edges.py``, with expected
+completions from ``dma_completions`` of the inbound model.
+
+=====================================  ==========================================
+Test                                   Stimulus and checks
+=====================================  ==========================================
+``test_np_pairs_in_shared_beats``      8 MRds with 4-DW headers and digests in
+                                       consecutive shared beats, one
+                                       ``rx_np_release`` and the right CplDs each
+``test_msix_pairs_in_shared_beats``    8 MSI-X writes with digests in shared
+                                       beats, offered in order with their
+                                       addresses and data
+``test_rresp_error_completion``        an RRESP error on the first, a middle or
+                                       a later AXI read of an MRd, normal CplDs
+                                       below the failing beat and one CA Cpl
+                                       with the remaining byte count
+``test_np_release_across_link_down``   no ``rx_np_release`` for MRds queued
+                                       when ``link_up`` fell, one for each MRd
+                                       after the release
+``test_beat_outside_tlp``              two beats without ``rx_sop`` outside any
+                                       TLP are ignored
+``test_dma_writes_outstanding``        16 DMA writes issued with the BRESPs held,
+                                       and a DMA read and an MSI-X write behind
+                                       them wait for the last BRESP
+``test_dma_reads_outstanding``         64 DMA reads issued with R held, then 70
+                                       MRds answered in order
+=====================================  ==========================================
+
 ``test_completion_error_start_bound`` in ``dv/tests/test_contain.py`` selects
 each completion error in ``ERR_TRIGGER``, answers a host read with it while
 posted writes stream, and logs the latest TLP start after the completion's
