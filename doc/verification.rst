@@ -218,6 +218,13 @@ Test                                               Stimulus and checks
                                                    one for the same stall with a limit
 ``test_completion_timeout_zero``                   CPL_TIMEOUT 0 fails each read at the first
                                                    tick after its MRd
+``test_error_backlog``                             16 malformed or 16 poisoned MWrs in
+                                                   consecutive shared beats, each counted
+``test_error_backlog_mixed``                       the same with DW-count and header faults
+                                                   in turn
+``test_poisoned_completion_and_write``             a poisoned CplD ending 1 or 2 cycles
+                                                   before a poisoned MWr, both counted, the
+                                                   CplD logged
 =================================================  =========================================
 
 The release sequence has its own tests in ``dv/tests/test_release.py``.

@@ -842,3 +842,44 @@ async def test_error_backlog_mixed(dut):
     await bench.compare(f"{run_length} malformed MWrs, DW-count and header faults in turn")
     await bench.end_round()
     bench.finish()
+
+
+# A poisoned completion and a poisoned MWr right after it are both counted, and the completion is logged
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_poisoned_completion_and_write(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+
+    # A 2-DW CplD from DW4 shares its last beat with the MWr, an 8-DW CplD ends a beat ahead of it
+    for label, size in (("2-DW CplD sharing a beat with the MWr", 3), ("8-DW CplD ending a beat before the MWr", 5)):
+        await bench.begin_round()
+        requests = []
+        listener = (lambda _, record: requests.append(record.tlp) if record.tlp.fmt_type in MEMORY_READS else None)
+        env.devices[port].np_listeners.append(listener)
+        read = cocotb.start_soon(env.host_read(axi_base(port) + 0x6000 + 0x100 * size, 8, arid=3, size=size))
+        await wait_for(env, lambda: requests, 400)
+        env.devices[port].np_listeners.remove(listener)
+        if not bench.check(requests, f"{label}: the host read never reached the device"):
+            break
+        completion = make_completion(requests[0], bytes(4 * requests[0].length))
+        completion.ep = True
+        write = make_mwr(bench.rng, dma_base(0) + 0x7000 + 0x100 * size, 2, ep=True)
+        shared = len(bench.beats.shared)
+        ends = len(bench.beats.ends)
+        rx.send(completion, start=4)
+        rx.send(write, start=4)
+        result = await read
+        await rx.wait_idle()
+        await env.wait_cycles(8)
+        bench.check(int(result.resp) == SLVERR, f"{label}: read returned {result.resp}")
+        gap = bench.beats.ends[ends + 1] - bench.beats.ends[ends]
+        log.info("%s: CplD of %d DW ends %d cycles before the MWr, %d shared beats", label, completion.length, gap,
+                 len(bench.beats.shared) - shared)
+        bench.errors.error(port, ERR_POISONED, bench.beats.ends[ends], bench.header_of(completion), order=0)
+        bench.errors.error(port, ERR_POISONED, bench.beats.ends[ends + 1], bench.header_of(write), order=1)
+        await bench.compare(label)
+        await bench.end_round()
+    bench.finish()

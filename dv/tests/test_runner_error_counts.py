@@ -24,6 +24,7 @@ ERROR_COUNT_TESTS = [
     "test_completion_timeout_zero",
     "test_error_backlog",
     "test_error_backlog_mixed",
+    "test_poisoned_completion_and_write",
 ]
 
 ERROR_COUNT_ISSUES = {
@@ -43,6 +44,10 @@ ERROR_COUNT_ISSUES = {
     "test_error_backlog_mixed": "16 malformed MWrs in consecutive shared beats, a DW-count fault and a 4 KB "
                                 "crossing in turn, count 8 in ERR_COUNT0: one of each pair that meets in a beat is "
                                 "lost",
+    "test_poisoned_completion_and_write": "a poisoned CplD that ends 1 or 2 cycles before a poisoned MWr, in the "
+                                          "beat where the MWr starts or the one before, is counted but the log "
+                                          "holds the later MWr's header, where the first error is logged and the "
+                                          "older TLP of a beat is taken",
     "test_tlp_errors_while_contained": "an ERR_FATAL message and a 4 KB-crossing MWr received while the port is "
                                        "contained by a software trigger set no status bit and are not counted, where "
                                        "a further trigger while contained is counted and only completions are "
