@@ -267,6 +267,13 @@ Test                                   Stimulus and checks
                                        MRds answered in order
 =====================================  ==========================================
 
+``dv/tests/test_host_edges.py`` checks that a doorbell rung again after its
+line has left supersedes nothing (``test_ring_after_line_left``), that writes
+beyond a full ring wait while the posted credits are withheld and all arrive
+in order afterwards (``test_ring_fill_with_credits_withheld``), and that AWs
+of several IDs accepted back to back with W held are all answered
+(``test_aw_burst_with_w_held``), each against the downstream model.
+
 ``test_completion_error_start_bound`` in ``dv/tests/test_contain.py`` selects
 each completion error in ``ERR_TRIGGER``, answers a host read with it while
 posted writes stream, and logs the latest TLP start after the completion's
