@@ -237,7 +237,9 @@ from 3 cycles before to 4 cycles after the RELEASE write and expects the port
 to stay contained from the cycle of the write on.
 ``test_tag_order_after_release`` checks that MRd tags run in index order after
 reset and again from index 0 after a release, and that only the indices that
-containment failed have a new generation.
+containment failed have a new generation. ``test_link_down_around_release``
+drops ``link_up`` 1 to 4 cycles after the RELEASE write and expects the port
+contained in every case.
 
 Inbound edge cases are in ``dv/tests/test_inbound_edges.py``, with expected
 completions from ``dma_completions`` of the inbound model.

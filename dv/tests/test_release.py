@@ -5,6 +5,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
@@ -271,4 +272,48 @@ async def test_tag_order_after_release(dut):
                                             f"{old} before, expected {expected}")
     tags = await env.reg_read_fields("TAG_STATUS", port)
     bench.check(tags["IN_USE"] == 0, f"TAG_STATUS {tags} with every read answered")
+    bench.finish()
+
+
+# A link fall in the cycle after the RELEASE write, or later, keeps or makes the port contained
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_link_down_around_release(dut):
+    bench = ReleaseBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    device = env.devices[port]
+    watch = ReleaseWatch(env, port)
+    falls = {}
+    for delay in range(1, 5):
+        await bench.begin_round()
+        await bench.ctrl(TRIGGER=1)
+        status = await bench.ctrl(ARM=1)
+        if not bench.check(status["ARMED"] == 1, f"not armed, {status}"):
+            break
+
+        # Drive link_up low so that it is first sampled low delay cycles after the access phase
+        releases = len(watch.cycles)
+        write = cocotb.start_soon(env.reg_write_fields("CONTAIN_CTRL", port, RELEASE=1))
+        await wait_for(env, lambda: len(watch.cycles) > releases, 40)
+        access = watch.cycles[-1]
+        while env.cycle < access + delay - 1:
+            await RisingEdge(dut.clk)
+        device.link_up.value = 0
+        device.link = False
+        await RisingEdge(dut.clk)
+        falls[delay] = env.cycle - access
+        await write
+        bench.triggered(port, env.cycle, "link down")
+        await env.wait_cycles(8)
+        device.take_link_down()
+        await env.wait_cycles(SETTLE_CYCLES)
+        status = await bench.status(port)
+        bench.expect(status, f"link_up first low {falls[delay]} cycles after the RELEASE write", CONTAINED=1,
+                     LINK_UP=0)
+        await bench.link_up(port)
+        await bench.release(port)
+        bench.released()
+    log.info("link falls after the RELEASE access phase: %s", falls)
+    bench.check(sorted(falls.values()) == list(range(1, 5)), f"link falls reached {falls}")
     bench.finish()

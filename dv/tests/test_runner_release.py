@@ -14,6 +14,7 @@ RELEASE_TESTS = [
     "test_release_register_rules",
     "test_trigger_around_release",
     "test_tag_order_after_release",
+    "test_link_down_around_release",
 ]
 
 RELEASE_ISSUES = {
