@@ -220,7 +220,7 @@ Test                                               Stimulus and checks
                                                    tick after its MRd
 ``test_error_backlog``                             16 malformed or 16 poisoned MWrs in
                                                    consecutive shared beats, each counted
-``test_error_backlog_mixed``                       the same with DW-count and header faults
+``test_error_backlog_alternating``                 the same with DW-count and header faults
                                                    in turn
 ``test_poisoned_completion_and_write``             a poisoned CplD ending 1 or 2 cycles
                                                    before a poisoned MWr, both counted, the

@@ -814,7 +814,7 @@ async def test_error_backlog(dut):
 
 # The same run with a DW-count fault, seen at the end, and a header fault, seen at the start, in every other beat
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def test_error_backlog_mixed(dut):
+async def test_error_backlog_alternating(dut):
     bench = CountBench(dut)
     await bench.start()
     env = bench.env

@@ -23,7 +23,7 @@ ERROR_COUNT_TESTS = [
     "test_stall_limit_zero",
     "test_completion_timeout_zero",
     "test_error_backlog",
-    "test_error_backlog_mixed",
+    "test_error_backlog_alternating",
     "test_poisoned_completion_and_write",
 ]
 
@@ -41,7 +41,7 @@ ERROR_COUNT_ISSUES = {
                                                   "CA or CRS completion ending 1 to 3 cycles, before the last beat of "
                                                   "an ERR_FATAL message sets no status bit, is not counted and is not "
                                                   "logged",
-    "test_error_backlog_mixed": "16 malformed MWrs in consecutive shared beats, a DW-count fault and a 4 KB "
+    "test_error_backlog_alternating": "16 malformed MWrs in consecutive shared beats, a DW-count fault and a 4 KB "
                                 "crossing in turn, count 8 in ERR_COUNT0: one of each pair that meets in a beat is "
                                 "lost",
     "test_poisoned_completion_and_write": "a poisoned CplD that ends 1 or 2 cycles before a poisoned MWr, in the "
