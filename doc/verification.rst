@@ -38,7 +38,10 @@ cocotb-coverage          holds the cover points, whose summary is printed at
 Tests run on fixed seeds from random initial state
 (``+verilator+rand+reset+2``), with random backpressure on every stream, and
 each has a cycle watchdog. Every random test and every reset test runs at
-three seeds (20240607, 11 and 12), each named in the test list. The Murphi models of the ordering protocol are
+three seeds (20240607, 11 and 12), each named in the test list. To sweep more seeds outside CI you set
+``ODR_SEEDS`` (for example ``ODR_SEEDS=1-20`` or ``ODR_SEEDS=5,7,30-32``),
+which replaces the three seeds in the case names of every random and reset
+test for that run and leaves the CI list unchanged. The Murphi models of the ordering protocol are
 described in ``doc/models.rst`` and run with ``make model``, outside CI.
 
 Checkers
@@ -176,6 +179,111 @@ of the first ring's deadline may or may not supersede it. A completion must
 arrive 16 cycles before the nominal timeout to be sure to complete, and one
 that arrives more than 66 cycles after ``CPL_TIMEOUT`` + 1 µs must time out.
 
+Error counting and logging
+--------------------------
+
+The tests in ``dv/tests/test_error_counts.py`` compare ``ERR_STATUS``, every
+``ERR_COUNT``, ``ERR_LOG`` and ``CONTAINED`` with the error model in
+``dv/model/odr_error_model.py``. Each test reports an error to the model with
+the cycle that the specification names (the last receive beat, the handshake
+of the error response, the access phase of the TRIGGER write), and the model
+applies the rules of the "Errors" and "Containment" sections. You run them on
+the small build with ``-k test_error_counts``.
+
+=================================================  =========================================
+Test                                               Stimulus and checks
+=================================================  =========================================
+``test_shared_beat_same_code``                     two TLPs of one beat with the same error
+                                                   code (malformed, ERR_COR, unexpected
+                                                   completion, poisoned MWr, unsupported
+                                                   request), counted twice, the older logged
+``test_axi_errors_one_cycle``                      a BRESP and an RRESP error on the DMA
+                                                   master in one cycle, counted twice
+``test_completion_error_before_software_trigger``  each of the five completion errors ending
+                                                   1 to 5 cycles before a TRIGGER write,
+                                                   counted and logged
+``test_completion_error_before_fatal_message``     the same before an ERR_FATAL message
+``test_software_trigger_visibility``               status, count and CONTAINED at the next
+                                                   APB access, the log from the second
+``test_triggers_while_contained``                  a second TRIGGER write and a link down
+                                                   while contained, counted, and logged
+                                                   once the log is cleared
+``test_tlp_errors_while_contained``                an ERR_FATAL message and a malformed MWr
+                                                   received while contained, counted
+``test_link_down_counting``                        no error for a link low out of reset, and
+                                                   one for every later fall
+``test_class_changes_nothing``                     containment by ERR_TRIGGER alone with
+                                                   ERR_CLASS inverted
+``test_stall_limit_zero``                          no stall error with STALL_TIMEOUT 0, and
+                                                   one for the same stall with a limit
+``test_completion_timeout_zero``                   CPL_TIMEOUT 0 fails each read at the first
+                                                   tick after its MRd
+``test_error_backlog``                             16 malformed or 16 poisoned MWrs in
+                                                   consecutive shared beats, each counted
+``test_error_backlog_alternating``                 the same with DW-count and header faults
+                                                   in turn
+``test_poisoned_completion_and_write``             a poisoned CplD ending 1 or 2 cycles
+                                                   before a poisoned MWr, both counted, the
+                                                   CplD logged
+=================================================  =========================================
+
+The release sequence has its own tests in ``dv/tests/test_release.py``.
+``test_release_register_rules`` checks that ARM is taken only while the port
+is contained, that a write with ARM and RELEASE is judged on ARMED before it,
+that every RELEASE clears ARMED, that a RELEASE with the link down or with a
+DMA read owed is ignored, and that a TRIGGER in the RELEASE write keeps the
+port contained. ``test_trigger_around_release`` sweeps an ERR_FATAL message
+from 3 cycles before to 4 cycles after the RELEASE write and expects the port
+to stay contained from the cycle of the write on.
+``test_tag_order_after_release`` checks that MRd tags run in index order after
+reset and again from index 0 after a release, and that only the indices that
+containment failed have a new generation. ``test_link_down_around_release``
+drops ``link_up`` 1 to 4 cycles after the RELEASE write and expects the port
+contained in every case.
+
+Inbound edge cases are in ``dv/tests/test_inbound_edges.py``, with expected
+completions from ``dma_completions`` of the inbound model.
+
+=====================================  ==========================================
+Test                                   Stimulus and checks
+=====================================  ==========================================
+``test_np_pairs_in_shared_beats``      8 MRds with 4-DW headers and digests in
+                                       consecutive shared beats, one
+                                       ``rx_np_release`` and the right CplDs each
+``test_msix_pairs_in_shared_beats``    8 MSI-X writes with digests in shared
+                                       beats, offered in order with their
+                                       addresses and data
+``test_rresp_error_completion``        an RRESP error on the first, a middle or
+                                       a later AXI read of an MRd, normal CplDs
+                                       below the failing beat and one CA Cpl
+                                       with the remaining byte count
+``test_np_release_across_link_down``   no ``rx_np_release`` for MRds queued
+                                       when ``link_up`` fell, one for each MRd
+                                       after the release
+``test_beat_outside_tlp``              two beats without ``rx_sop`` outside any
+                                       TLP are ignored
+``test_dma_writes_outstanding``        16 DMA writes issued with the BRESPs held,
+                                       and a DMA read and an MSI-X write behind
+                                       them wait for the last BRESP
+``test_dma_reads_outstanding``         64 DMA reads issued with R held, then 70
+                                       MRds answered in order
+=====================================  ==========================================
+
+``dv/tests/test_host_edges.py`` checks that a doorbell rung again after its
+line has left supersedes nothing (``test_ring_after_line_left``), that writes
+beyond a full ring wait while the posted credits are withheld and all arrive
+in order afterwards (``test_ring_fill_with_credits_withheld``), and that AWs
+of several IDs accepted back to back with W held are all answered
+(``test_aw_burst_with_w_held``), each against the downstream model.
+
+``test_completion_error_start_bound`` in ``dv/tests/test_contain.py`` selects
+each completion error in ``ERR_TRIGGER``, answers a host read with it while
+posted writes stream, and logs the latest TLP start after the completion's
+beat, which must be below 4 cycles. ``test_completion_error_dma_strobes``
+does the same with inbound writes on the DMA master and checks that every W
+beat first offered from the cycle after the completion's beat has zero
+strobes.
+
 System test
 -----------
 
@@ -231,7 +339,10 @@ read data and responses        ``ReadModel``, all-ones or SLVERR as
                                ``ERR_ALL_ONES`` selects
 inbound writes, reads and      ``InboundModel``, compared on the DMA master, the
 completions                    link partner and the interrupt output
-answered exactly once          one B per AW and one R burst per AR, by ID
+answered exactly once          one B per AW and one R burst per AR, by ID, and
+                               a configuration write's B only after the block
+                               took the last beat of its CfgWr0 completion, or
+                               the error response if none was sent
 upstream order                 a DMA AR, an MSI-X write and the R data of a
                                completion after the BRESP of every earlier
                                inbound write, and after every earlier MSI-X

@@ -28,6 +28,22 @@ SEED = int(os.environ.get("ODR_SEED", "20240607"))
 
 # Fixed seeds of every random test, which runs once per seed as <name>-seed<n>
 RANDOM_SEEDS = (20240607, 11, 12)
+
+
+def seed_list(text):
+    """Seeds from a list such as 1-20 or 5,7,30-32."""
+    seeds = []
+    for part in text.replace(" ", "").split(","):
+        low, _, high = part.partition("-")
+        if not low.isdigit() or (high and not high.isdigit()):
+            raise ValueError(f"ODR_SEEDS: cannot read {part!r}, expected a seed or a range such as 1-20")
+        seeds.extend(range(int(low), int(high or low) + 1))
+    return tuple(seeds)
+
+
+# ODR_SEEDS replaces the fixed seeds for a sweep outside CI
+if os.environ.get("ODR_SEEDS"):
+    RANDOM_SEEDS = seed_list(os.environ["ODR_SEEDS"])
 RANDOM_NAME = re.compile(r"random|mix")
 RANDOM_BENCHMARKS = {"test_coalescing_benchmark", "test_eight_ports"}
 
@@ -358,7 +374,13 @@ DOORBELL_LARGE_TESTS = [
     "test_coalescing_benchmark",
 ]
 
-DOORBELL_ISSUES = {}
+DOORBELL_ISSUES = {
+    "test_random_doorbell_mix-seed15": "seed sweep only: two full-cover rings of port 1 doorbell 3 whose top bytes "
+                                       "are both 0x9b arrive in order in two MWr TLPs (cycles 2286 and 2292), which is "
+                                       "legal, but the model matches the first ring's byte 0x9100800f to the second "
+                                       "ring, which it placed in the same line, and then finds no pending write for "
+                                       "the second",
+}
 
 
 @pytest.mark.parametrize("testcase", with_issues(DOORBELL_TESTS, DOORBELL_ISSUES))
@@ -430,13 +452,23 @@ CONTAIN_TESTS = [
     "test_posted_stall_doorbells",
     "test_nonposted_stall",
     "test_completion_stall",
+    "test_completion_error_start_bound",
+    "test_completion_error_dma_strobes",
 ]
 
 CONTAIN_LARGE_TESTS = [
     "test_eight_port_smoke",
 ]
 
-CONTAIN_ISSUES = {}
+CONTAIN_ISSUES = {
+    "test_completion_error_start_bound": "with the completion error selected in ERR_TRIGGER, a TLP starts 4 cycles "
+                                         "(unexpected, poisoned) or 5 cycles (UR, CA, CRS) after the completion's "
+                                         "beat, where no TLP may start from the fourth cycle",
+    "test_completion_error_dma_strobes": "with the completion error selected in ERR_TRIGGER, DMA W beats first "
+                                         "offered 1 to 5 cycles after the completion's beat still carry strobes, "
+                                         "where every beat first offered from the cycle after the trigger has zero "
+                                         "strobes",
+}
 
 
 @pytest.mark.parametrize("testcase", with_issues(CONTAIN_TESTS, CONTAIN_ISSUES))
@@ -524,7 +556,12 @@ SYSTEM_LARGE_TESTS = [
     "test_system_random",
 ]
 
-SYSTEM_ISSUES = {}
+SYSTEM_ISSUES = {
+    "test_system_random-seed8": "seed sweep only, a testbench fault: the stall load of 32 writes fits the 16 posted "
+                                "header credits of port 1 (16 MWr of 128 bytes), so the posted source is idle when "
+                                "the credits stop, and the stall that a later write raises at cycle 29216 is checked "
+                                "against the last posted start at cycle 26532",
+}
 
 SYSTEM_LARGE_ISSUES = {}
 
