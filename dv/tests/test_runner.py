@@ -64,6 +64,12 @@ BUILD_ARGS = [
     "-O2",
 ]
 
+# Collect line, branch and cover property counts in the same runs that check the design, so that make coverage
+# only merges them. ODR_COVERAGE=0 builds without them, for runs that need no figures (mutants).
+COVERAGE = os.environ.get("ODR_COVERAGE", "1") != "0"
+if COVERAGE:
+    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
+
 for folder in (TESTS, REPO / "dv" / "tb", REPO / "dv" / "model"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))

@@ -58,6 +58,9 @@ SOURCES = [
     "dv/unit/cpl/tb_cpl.sv",
 ]
 
+# Count lines, branches and cover properties in every run, unless ODR_COVERAGE is 0
+COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("ODR_COVERAGE", "1") != "0" else []
+
 _runner = {}
 
 
@@ -75,7 +78,7 @@ def build():
             runner.build(
                 sources=[ROOT / source for source in SOURCES],
                 hdl_toplevel="tb_cpl",
-                build_args=["--assert", "-Wno-fatal", "-CFLAGS", "-O2"],
+                build_args=["--assert", "-Wno-fatal", *COVERAGE, "-CFLAGS", "-O2"],
                 build_dir=directory,
             )
         _runner["tb"] = runner

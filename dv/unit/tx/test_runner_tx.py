@@ -13,6 +13,7 @@ REPO = Path(__file__).resolve().parents[3]
 UNIT = Path(__file__).resolve().parent
 BUILD_DIR = Path(os.environ.get("ODR_BUILD_DIR", REPO / "build" / "sim")).resolve() / "unit_tx"
 SEED = int(os.environ.get("ODR_SEED", "1"))
+COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("ODR_COVERAGE", "1") != "0" else []
 
 # Tests with random stimulus run once per seed in this list, as <name>-seed<n>
 RANDOM_SEEDS = (1, 2, 3)
@@ -66,7 +67,7 @@ def build():
             hdl_toplevel="odr_tx_tb",
             build_dir=BUILD_DIR,
             build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-                        "--x-initial", "unique", "-CFLAGS", "-O2"],
+                        "--x-initial", "unique", *COVERAGE, "-CFLAGS", "-O2"],
         )
     return runner
 
@@ -78,13 +79,12 @@ def test_unit_tx(module, testcase, stimulus):
     results = runner.test(
         hdl_toplevel="odr_tx_tb",
         test_module=module,
-        test_dir=UNIT,
+        test_dir=BUILD_DIR / "runs" / f"{testcase}-{stimulus}",
         build_dir=BUILD_DIR,
         testcase=testcase,
         seed=SEED,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
-        extra_env={"ODR_TX_STIMULUS": str(stimulus)},
-        results_xml=str(BUILD_DIR / f"{testcase}-{stimulus}.xml"),
+        extra_env={"ODR_TX_STIMULUS": str(stimulus), "PYTHONPATH": str(UNIT)},
     )
 
     # Fail a run that executed no test, e.g. after a renamed testcase

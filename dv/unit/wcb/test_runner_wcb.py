@@ -60,6 +60,9 @@ SOURCES = [
     "dv/unit/wcb/tb_wcb.sv",
 ]
 
+# Count lines, branches and cover properties in every run, unless ODR_COVERAGE is 0
+COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("ODR_COVERAGE", "1") != "0" else []
+
 _runners = {}
 
 
@@ -78,7 +81,7 @@ def build(config):
                 sources=[ROOT / source for source in SOURCES],
                 hdl_toplevel="tb_wcb",
                 parameters={"WCB_LINES": BUILDS[config]},
-                build_args=["--assert", "-Wno-fatal", "-CFLAGS", "-O2"],
+                build_args=["--assert", "-Wno-fatal", *COVERAGE, "-CFLAGS", "-O2"],
                 build_dir=directory,
             )
         _runners[config] = runner
