@@ -6,7 +6,7 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 BUILDS := small large
 
-.PHONY: all lint lint-verilator lint-slang elab test model formal synth mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage model formal synth mutants clean
 
 all: lint elab test
 
@@ -33,8 +33,16 @@ elab:
 	  echo "elab: $$b build clean"; \
 	done
 
+# Every run also writes its line, branch and cover counts, which make coverage merges. Pytest exits with 5 when
+# it collected no test, which fails here like any other non-zero status.
 test:
-	ODR_BUILD_DIR=$(abspath $(BUILD))/sim $(PYTHON) -m pytest -v -rxXs -n $(JOBS)
+	@find $(BUILD)/sim \( -name coverage.dat -o -name coverage.json \) -delete 2>/dev/null; \
+	ODR_BUILD_DIR=$(abspath $(BUILD))/sim $(PYTHON) -m pytest -v -rxXs -n $(JOBS); status=$$?; \
+	if [ $$status -eq 5 ]; then echo "test: pytest collected no tests"; fi; \
+	exit $$status
+
+coverage:
+	$(PYTHON) dv/coverage_report.py $(abspath $(BUILD))/sim $(abspath $(BUILD))/coverage
 
 SYNTH_BUILDS ?= small
 FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk

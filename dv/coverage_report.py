@@ -1,0 +1,250 @@
+#!/usr/bin/env python3
+# RTL coverage report
+
+import argparse
+import json
+import os
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[1]
+TARGET = 90.0
+
+# Folders under rtl/ that make up each unit
+UNITS = {
+    "mmio": ["mmio"],
+    "wcb": ["wcb"],
+    "tx": ["tx"],
+    "cpl": ["cpl"],
+    "rx": ["rx"],
+    "contain": ["contain"],
+    "regs": ["regs"],
+    "lib": ["lib", "pkg", "if"],
+    "top": ["top"],
+}
+
+# Points left out of the figures, as (file, regular expression on the source line, reason)
+EXCLUSIONS = []
+
+POINT = re.compile(r"^C '(?P<key>[^']*)' (?P<count>\d+)$")
+
+
+def parse(path):
+    """Read a Verilator coverage data file into a list of (fields, count)."""
+    points = []
+    for line in path.read_text().splitlines():
+        match = POINT.match(line)
+        if not match:
+            if line.startswith("C "):
+                sys.exit(f"coverage: cannot parse a point of {path}: {line[:120]}")
+            continue
+        fields = dict(item.split("\x02", 1) for item in match["key"].split("\x01") if item)
+        points.append((fields, int(match["count"])))
+    return points
+
+
+def repo_path(name):
+    path = Path(name)
+    if not path.is_absolute():
+        return None
+    try:
+        return path.resolve().relative_to(REPO).as_posix()
+    except ValueError:
+        return None
+
+
+def find_data(sim):
+    """Return every coverage file of the last test run, failing on missing or stale data."""
+    results = sorted({path.parent for pattern in ("**/*.result.xml", "**/results.xml") for path in sim.glob(pattern)})
+    if not results:
+        sys.exit(f"coverage: no test results under {sim}, run make test first")
+    sources = [path for path in (REPO / "rtl").rglob("*.sv")]
+    sources += [*(REPO / "dv" / "checkers").glob("*.sv"), REPO / "dv" / "tb" / "odr_tb.sv"]
+    newest_source = max(sources, key=lambda path: path.stat().st_mtime)
+    files = []
+    for folder in results:
+        data = folder / "coverage.dat"
+        if not data.exists():
+            sys.exit(f"coverage: {folder} has test results but no coverage.dat, run make test")
+        build = next((parent for parent in data.parents if (parent / "Vtop.mk").exists()), None)
+        binary = build and next((path for path in build.iterdir() if path.is_file() and os.access(path, os.X_OK)), None)
+        if binary is None:
+            sys.exit(f"coverage: no simulator binary above {data}")
+        stamp = data.stat().st_mtime
+        if stamp < binary.stat().st_mtime:
+            sys.exit(f"coverage: {data} is older than its simulator {binary}, run make test")
+        if stamp < newest_source.stat().st_mtime:
+            sys.exit(f"coverage: {newest_source.relative_to(REPO)} is newer than {data}, run make test")
+        files.append(data)
+    return files
+
+
+def merge(files, output):
+    output.mkdir(parents=True, exist_ok=True)
+    merged = output / "merged.dat"
+    listing = output / "inputs.txt"
+    listing.write_text("".join(f"{path}\n" for path in files))
+    print(f"coverage: merging {len(files)} data files with verilator_coverage", flush=True)
+    command = ["verilator_coverage", "--write", str(merged), *map(str, files)]
+    subprocess.run(command, check=True, stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--annotate", str(output / "annotated"), "--annotate-min", "1", str(merged)],
+                   check=True, stdout=subprocess.DEVNULL)
+    return merged
+
+
+def source_line(path, number, cache={}):
+    if path not in cache:
+        cache[path] = (REPO / path).read_text().splitlines()
+    lines = cache[path]
+    return lines[number - 1].strip() if 0 < number <= len(lines) else ""
+
+
+def excluded(path, number):
+    text = source_line(path, number)
+    for file, pattern, reason in EXCLUSIONS:
+        if path == file and re.search(pattern, text):
+            return reason
+    return None
+
+
+def unit_of(path):
+    folder = path.split("/")[1]
+    return next((unit for unit, folders in UNITS.items() if folder in folders), None)
+
+
+def collect(points):
+    """Sum every RTL point over instances and builds, and every checker cover property."""
+    rtl = defaultdict(int)
+    covers = defaultdict(int)
+    for fields, count in points:
+        path = repo_path(fields.get("f", ""))
+        if path is None:
+            continue
+        kind = fields.get("t")
+        line = int(fields.get("l", 0))
+        if path.startswith("rtl/") and kind in ("line", "branch"):
+            key = (path, line, fields.get("n", ""), kind, fields.get("o", ""), fields.get("S", str(line)))
+            rtl[key] += count
+        elif path.startswith("dv/checkers/") and kind == "user":
+            covers[(path, line, fields.get("o", ""))] += count
+    return rtl, covers
+
+
+def lines_of(span):
+    for part in span.split(","):
+        first, _, last = part.partition("-")
+        yield from range(int(first), int(last or first) + 1)
+
+
+def unit_figures(rtl):
+    """Count source lines and branch points of every unit, with the holes of each."""
+    lines = defaultdict(dict)
+    branches = defaultdict(dict)
+    for (path, line, column, kind, name, span), count in rtl.items():
+        unit = unit_of(path)
+        for number in lines_of(span):
+            if excluded(path, number) is None:
+                key = (path, number)
+                lines[unit][key] = lines[unit].get(key, 0) + count
+        if kind == "branch" and excluded(path, line) is None:
+            key = (path, line, column, name)
+            branches[unit][key] = branches[unit].get(key, 0) + count
+    return lines, branches
+
+
+def percent(hits, total):
+    return 100.0 * hits / total if total else 0.0
+
+
+def report_unit(output, unit, lines, branches):
+    missed_lines = sorted(key for key, count in lines.items() if not count)
+    missed_branches = sorted(key for key, count in branches.items() if not count)
+    with open(output / f"{unit}.txt", "w") as report:
+        report.write(f"{unit}: {len(lines) - len(missed_lines)} of {len(lines)} lines, "
+                     f"{len(branches) - len(missed_branches)} of {len(branches)} branches\n\n")
+        report.write("lines never run\n")
+        for path, number in missed_lines:
+            report.write(f"  {path}:{number}  {source_line(path, number)}\n")
+        report.write("\nbranches never taken\n")
+        for path, number, _, name in missed_branches:
+            report.write(f"  {path}:{number}  {name:9}  {source_line(path, number)}\n")
+    return len(lines) - len(missed_lines), len(lines), len(branches) - len(missed_branches), len(branches)
+
+
+def cover_points(files):
+    """Merge the testbench cover points that runs write to coverage.json beside their coverage data."""
+    merged = {}
+    for path in (data.parent / "coverage.json" for data in files):
+        if not path.exists():
+            continue
+        for name, bins in json.loads(path.read_text()).items():
+            total = merged.setdefault(name, {})
+            for key, hits in bins.items():
+                total[key] = total.get(key, 0) + hits
+    return merged
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Merge and report the coverage of make test.")
+    parser.add_argument("sim", type=Path, help="simulation build folder of make test")
+    parser.add_argument("output", type=Path, help="report folder")
+    args = parser.parse_args()
+
+    # Merge the runs
+    files = find_data(args.sim)
+    rtl, covers = collect(parse(merge(files, args.output)))
+    if not rtl:
+        sys.exit("coverage: the data holds no RTL line or branch points")
+    lines, branches = unit_figures(rtl)
+
+    # Report every unit against the target
+    failed = []
+    print(f"coverage: RTL lines and branches per unit, target {TARGET:.0f}% of each, holes in {args.output}/<unit>.txt")
+    print(f"  {'unit':8} {'lines':>17} {'branches':>17}")
+    totals = [0, 0, 0, 0]
+    for unit in UNITS:
+        figures = report_unit(args.output, unit, lines[unit], branches[unit])
+        totals = [total + figure for total, figure in zip(totals, figures)]
+        line_percent, branch_percent = percent(*figures[:2]), percent(*figures[2:])
+        below = line_percent < TARGET or branch_percent < TARGET
+        if below:
+            failed.append(unit)
+        print(f"  {unit:8} {figures[0]:5}/{figures[1]:5} {line_percent:5.1f}% "
+              f"{figures[2]:5}/{figures[3]:5} {branch_percent:5.1f}%{'  below target' if below else ''}")
+    print(f"  {'all':8} {totals[0]:5}/{totals[1]:5} {percent(*totals[:2]):5.1f}% "
+          f"{totals[2]:5}/{totals[3]:5} {percent(*totals[2:]):5.1f}%")
+
+    # List the exclusions
+    if EXCLUSIONS:
+        print("coverage: excluded from the figures")
+        for file, pattern, reason in EXCLUSIONS:
+            print(f"  {file} /{pattern}/: {reason}")
+
+    # Report the checker cover properties
+    never = sorted(key for key, count in covers.items() if not count)
+    print(f"coverage: {len(covers) - len(never)} of {len(covers)} checker cover properties reached")
+    for path, line, name in never:
+        print(f"  never reached: {name} ({path}:{line})")
+    if not covers:
+        failed.append("checker covers")
+
+    # Report the testbench cover points
+    bins = cover_points(files)
+    print(f"coverage: testbench cover points of {len(bins)} groups")
+    for name, hits in sorted(bins.items()):
+        missed = [key for key, count in hits.items() if not count]
+        print(f"  {name:32} {len(hits) - len(missed):3} of {len(hits):3} bins"
+              + (f", missing {', '.join(missed)}" if missed else ""))
+    if not bins:
+        failed.append("cover points")
+
+    if failed:
+        sys.exit(f"coverage: below target or missing: {', '.join(failed)}")
+    print("coverage: every unit at or above target")
+
+
+if __name__ == "__main__":
+    main()
