@@ -26,8 +26,32 @@ UNITS = {
     "top": ["top"],
 }
 
-# Points left out of the figures, as (file, regular expression on the source line, reason)
-EXCLUSIONS = []
+FUNCTION = re.compile(r"^\s*function\b")
+END_FUNCTION = re.compile(r"\bendfunction\b")
+RETURN = re.compile(r"\breturn\b")
+
+
+def early_returns(lines):
+    """Line numbers of every function body that returns from more than one place."""
+    found = set()
+    start = None
+    for number, text in enumerate(lines, 1):
+        if FUNCTION.search(text):
+            start = number
+        elif start and END_FUNCTION.search(text):
+            body = range(start, number + 1)
+            if sum(bool(RETURN.search(lines[index - 1])) for index in body) > 1:
+                found.update(body)
+            start = None
+    return found
+
+
+# Points left out of the figures, each as a rule that finds its lines in a source and the reason
+EXCLUSIONS = [
+    ("functions that return from more than one place", early_returns,
+     "Verilator 5.052 does not count a case item or if arm that ends in a return inside a function, which "
+     "read zero in every cycle in which it ran in a small example"),
+]
 
 POINT = re.compile(r"^C '(?P<key>[^']*)' (?P<count>\d+)$")
 
@@ -95,18 +119,23 @@ def merge(files, output):
     return merged
 
 
-def source_line(path, number, cache={}):
+def source_lines(path, cache={}):
     if path not in cache:
         cache[path] = (REPO / path).read_text().splitlines()
-    lines = cache[path]
+    return cache[path]
+
+
+def source_line(path, number):
+    lines = source_lines(path)
     return lines[number - 1].strip() if 0 < number <= len(lines) else ""
 
 
-def excluded(path, number):
-    text = source_line(path, number)
-    for file, pattern, reason in EXCLUSIONS:
-        if path == file and re.search(pattern, text):
-            return reason
+def excluded(path, number, cache={}):
+    for name, rule, _ in EXCLUSIONS:
+        if (path, name) not in cache:
+            cache[(path, name)] = rule(source_lines(path))
+        if number in cache[(path, name)]:
+            return name
     return None
 
 
@@ -159,6 +188,19 @@ def percent(hits, total):
     return 100.0 * hits / total if total else 0.0
 
 
+def ranges(missed, lines):
+    """Group missed lines into runs that no counted line interrupts."""
+    runs = []
+    for path, number in missed:
+        last = runs[-1] if runs else None
+        if last and last[0] == path and all(lines.get((path, between), 0) == 0
+                                            for between in range(last[2] + 1, number)):
+            last[2] = number
+        else:
+            runs.append([path, number, number])
+    return runs
+
+
 def report_unit(output, unit, lines, branches):
     missed_lines = sorted(key for key, count in lines.items() if not count)
     missed_branches = sorted(key for key, count in branches.items() if not count)
@@ -166,8 +208,9 @@ def report_unit(output, unit, lines, branches):
         report.write(f"{unit}: {len(lines) - len(missed_lines)} of {len(lines)} lines, "
                      f"{len(branches) - len(missed_branches)} of {len(branches)} branches\n\n")
         report.write("lines never run\n")
-        for path, number in missed_lines:
-            report.write(f"  {path}:{number}  {source_line(path, number)}\n")
+        for path, first, last in ranges(missed_lines, lines):
+            span = f"{first}" if first == last else f"{first}-{last}"
+            report.write(f"  {path}:{span}  {source_line(path, first)}\n")
         report.write("\nbranches never taken\n")
         for path, number, _, name in missed_branches:
             report.write(f"  {path}:{number}  {name:9}  {source_line(path, number)}\n")
@@ -217,11 +260,13 @@ def main():
     print(f"  {'all':8} {totals[0]:5}/{totals[1]:5} {percent(*totals[:2]):5.1f}% "
           f"{totals[2]:5}/{totals[3]:5} {percent(*totals[2:]):5.1f}%")
 
-    # List the exclusions
-    if EXCLUSIONS:
-        print("coverage: excluded from the figures")
-        for file, pattern, reason in EXCLUSIONS:
-            print(f"  {file} /{pattern}/: {reason}")
+    # List the exclusions and the lines they removed
+    for name, rule, reason in EXCLUSIONS:
+        hits = sorted({(path, number) for (path, number, *_) in rtl if excluded(path, number) == name})
+        print(f"coverage: excluded {name}")
+        print(f"  {reason}")
+        for path, first, last in ranges(hits, {}):
+            print(f"  {path}:{first}-{last}")
 
     # Report the checker cover properties
     never = sorted(key for key, count in covers.items() if not count)
