@@ -53,6 +53,9 @@ EXCLUSIONS = [
      "read zero in every cycle in which it ran in a small example"),
 ]
 
+# Units that hold only instances and plain assigns, which carry no line or branch points
+STRUCTURAL = {"top"}
+
 POINT = re.compile(r"^C '(?P<key>[^']*)' (?P<count>\d+)$")
 
 
@@ -251,6 +254,9 @@ def main():
     for unit in UNITS:
         figures = report_unit(args.output, unit, lines[unit], branches[unit])
         totals = [total + figure for total, figure in zip(totals, figures)]
+        if unit in STRUCTURAL and figures == (0, 0, 0, 0):
+            print(f"  {unit:8} no line or branch points, only instances and assigns")
+            continue
         line_percent, branch_percent = percent(*figures[:2]), percent(*figures[2:])
         below = line_percent < TARGET or branch_percent < TARGET
         if below:
