@@ -64,11 +64,12 @@ BUILD_ARGS = [
     "-O2",
 ]
 
-# Collect line, branch and cover property counts in the same runs that check the design, so that make coverage
-# only merges them. ODR_COVERAGE=0 builds without them, for runs that need no figures (mutants).
+# Count lines, branches and cover properties in the runs that check the design, so that make coverage only
+# merges the counts. ODR_COVERAGE=0 builds without them, for runs that need no figures (mutants).
 COVERAGE = os.environ.get("ODR_COVERAGE", "1") != "0"
+COVERAGE_CONFIG = REPO / "dv" / "coverage.vlt"
 if COVERAGE:
-    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
+    BUILD_ARGS = [str(COVERAGE_CONFIG), "--coverage-line", "--coverage-user", *BUILD_ARGS]
 
 for folder in (TESTS, REPO / "dv" / "tb", REPO / "dv" / "model"):
     if str(folder) not in sys.path:
@@ -102,7 +103,7 @@ def up_to_date(config):
     stamp = BUILD_ROOT / config / "build_stamp.json"
     if not binary.exists() or not stamp.exists() or stamp.read_text() != build_stamp(config):
         return False
-    sources = [*design_files(FILELIST), HARNESS, *CHECKERS]
+    sources = [*design_files(FILELIST), HARNESS, *CHECKERS, *([COVERAGE_CONFIG] if COVERAGE else [])]
     return all(source.stat().st_mtime < binary.stat().st_mtime for source in sources if source.exists())
 
 

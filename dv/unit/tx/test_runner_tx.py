@@ -13,7 +13,8 @@ REPO = Path(__file__).resolve().parents[3]
 UNIT = Path(__file__).resolve().parent
 BUILD_DIR = Path(os.environ.get("ODR_BUILD_DIR", REPO / "build" / "sim")).resolve() / "unit_tx"
 SEED = int(os.environ.get("ODR_SEED", "1"))
-COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("ODR_COVERAGE", "1") != "0" else []
+COVERAGE = [str(REPO / "dv" / "coverage.vlt"), "--coverage-line", "--coverage-user"] \
+    if os.environ.get("ODR_COVERAGE", "1") != "0" else []
 
 # Tests with random stimulus run once per seed in this list, as <name>-seed<n>
 RANDOM_SEEDS = (1, 2, 3)
@@ -66,8 +67,8 @@ def build():
             sources=sources(),
             hdl_toplevel="odr_tx_tb",
             build_dir=BUILD_DIR,
-            build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-                        "--x-initial", "unique", *COVERAGE, "-CFLAGS", "-O2"],
+            build_args=[*COVERAGE, "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+                        "--x-initial", "unique", "-CFLAGS", "-O2"],
         )
     return runner
 

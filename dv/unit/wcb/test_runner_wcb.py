@@ -61,7 +61,8 @@ SOURCES = [
 ]
 
 # Count lines, branches and cover properties in every run, unless ODR_COVERAGE is 0
-COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("ODR_COVERAGE", "1") != "0" else []
+COVERAGE = [str(ROOT / "dv" / "coverage.vlt"), "--coverage-line", "--coverage-user"] \
+    if os.environ.get("ODR_COVERAGE", "1") != "0" else []
 
 _runners = {}
 
@@ -81,7 +82,7 @@ def build(config):
                 sources=[ROOT / source for source in SOURCES],
                 hdl_toplevel="tb_wcb",
                 parameters={"WCB_LINES": BUILDS[config]},
-                build_args=["--assert", "-Wno-fatal", *COVERAGE, "-CFLAGS", "-O2"],
+                build_args=[*COVERAGE, "--assert", "-Wno-fatal", "-CFLAGS", "-O2"],
                 build_dir=directory,
             )
         _runners[config] = runner
