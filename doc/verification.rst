@@ -314,6 +314,193 @@ Cover point                        Bins
                                    and a TLP received in containment
 =================================  ===============================================
 
+Coverage
+--------
+
+Every simulator that ``make test`` builds, for the top level and for the three
+unit testbenches, counts lines, branches and cover properties (Verilator
+``--coverage-line`` and ``--coverage-user``). Each run writes
+``coverage.dat`` to its run folder beside its results, so one run of the
+suite, with assertions on, gives both the test results and the coverage.
+``make test`` deletes the data of earlier runs before it starts. You then run
+``make coverage``, which merges the data with ``verilator_coverage`` into
+``build/coverage/merged.dat``, writes an annotated copy of every source with
+a missed point to ``build/coverage/annotated``, lists the lines and branches
+never reached in ``build/coverage/<unit>.txt`` and prints the figures.
+
+``make coverage`` fails when a unit is below 90% of its lines or of its
+branches. It also fails when a run folder holds results but no coverage
+data, when the data is older than its simulator or than any RTL, checker or
+harness source, and when the data holds no RTL point, no checker cover
+property or no testbench cover point. You can build without counting by
+setting ``ODR_COVERAGE=0``, for example for mutation runs, and
+``make coverage`` then fails for want of data.
+
+Only the RTL under ``rtl/`` is counted. The configuration file
+``dv/coverage.vlt`` turns line and branch counting off in the harness, the
+unit testbenches and the checkers, and it leaves the checkers' cover
+properties counted. A line is a source line that carries at least one of
+Verilator's line or branch points, and it is covered when one of them was
+reached in any run of any build. A branch is one of Verilator's branch
+points, which are the two arms of an ``if`` that has an ``else`` and the two
+arms of a ``?:``. Case items and ``if`` arms without an ``else`` are counted
+as lines. Points of every instance and every build are added together, and
+the runs of known issues count like the others. Code in a generate branch
+that no simulated build selects carries no points and is not counted, such
+as the ASAP7 macro columns of ``odr_spram``, which exist only when
+``ODR_ASAP7`` is defined.
+
+Note that most decisions in this RTL are continuous assignments of boolean
+expressions, which carry no line or branch point, so the figures say little
+about them. The checker cover properties below are the better measure there.
+
+=========  =========================================
+Unit       Folders under ``rtl/``
+=========  =========================================
+mmio       ``mmio``
+wcb        ``wcb``
+tx         ``tx``
+cpl        ``cpl`` (tracker and read return)
+rx         ``rx``
+contain    ``contain``
+regs       ``regs``
+lib        ``lib``, ``pkg`` and ``if``
+top        ``top``
+=========  =========================================
+
+One rule excludes points, and it is held in ``EXCLUSIONS`` in
+``dv/coverage_report.py``, which prints every exclusion with its reason and
+the lines that it removed.
+
+=================================  ==============================================
+Excluded                           Reason
+=================================  ==============================================
+bodies of functions that return    Verilator 5.052 does not count a case item or
+from more than one place           ``if`` arm that ends in a ``return`` inside a
+(``first_byte`` and ``last_byte``  function. In a small example such items read
+in ``odr_cpl``, ``next_ptr`` in    zero in every cycle in which they ran. A
+``odr_fifo``, ``low_byte`` and     function written with one result variable and
+``high_end`` in ``odr_rx_rd``)     one ``return`` is counted normally.
+=================================  ==============================================
+
+The top unit (``odr_top`` and ``odr_port``) holds only instances and plain
+assignments, so it has no line or branch point, and ``make coverage`` reports
+it as such instead of as a figure. Any other unit without points fails.
+
+Results
+~~~~~~~
+
+These figures come from one run of ``make test`` followed by
+``make coverage``, with 285 tests passed and 4 known issues.
+
+=========  ==================  ==================
+Unit       Lines               Branches
+=========  ==================  ==================
+mmio       469 of 471, 99.6%   106 of 106, 100%
+wcb        300 of 300, 100%    78 of 78, 100%
+tx         530 of 530, 100%    196 of 196, 100%
+cpl        423 of 423, 100%    168 of 168, 100%
+rx         652 of 660, 98.8%   266 of 270, 98.5%
+contain    92 of 94, 97.9%     22 of 22, 100%
+regs       199 of 199, 100%    38 of 38, 100%
+lib        97 of 97, 100%      56 of 56, 100%
+top        no points           no points
+=========  ==================  ==================
+
+The lines and branches that were never reached are these.
+
+================================  =============================================
+Location                          Behaviour
+================================  =============================================
+``odr_mmio_window``, stride       a ``DB_CTRL.STRIDE_LOG2`` above 12, which the
+clamp                             register can hold and for which the
+                                  specification gives no outcome
+``odr_rx_parse``, two NP or two   two non-posted requests, or two MSI-X writes,
+MSI-X pushes                      pushed from one beat (one ending in DW0 to
+                                  DW3, the next starting at DW4)
+``odr_rx_parse`` and              a beat taken outside any TLP, whose DWs must
+``odr_rx_screen``, else arm       be ignored
+``odr_rx_pkg``, ``rx_classify``   a header of kind ``RX_KIND_BAD`` that is not
+default arm                       malformed, which ``odr_rx_hdr`` never
+                                  produces
+``odr_rx_rd``, stale release      a request received before ``link_up`` fell
+                                  that leaves the NP queue after it rose
+``odr_rx_rd``, RRESP error        an RRESP error on a DMA read, which must
+                                  turn the rest of the request into one CA
+                                  completion
+``odr_contain``, backlog limit    more than 7 errors of one code waiting to be
+                                  counted
+================================  =============================================
+
+Cover points and cover properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` also merges the testbench cover points that each run
+writes to ``coverage.json`` and prints every group with its missed bins. In
+the run above every bin of every group was hit.
+
+=================================  ====  =====================================
+Group                              Bins  Sampled in
+=================================  ====  =====================================
+``doorbell.write.kind``            4     doorbell tests, each doorbell write
+``doorbell.write.combinable``      2
+``inbound.header_dws``             2     inbound tests, each received request
+``inbound.start_dw``               2
+``inbound.alignment``              8
+``inbound.length``                 7
+``inbound.be_class``               4
+``inbound.digest``                 2
+``inbound.poisoned``               2
+``inbound.outcome``                9     inbound tests, each outcome
+``irq.event``                      4     error interrupt tests
+``irq.log_capture``                4
+``mmio.write.size``                6     MMIO write tests, each host write
+``mmio.write.alignment``           3
+``mmio.write.strobes``             4
+``mmio.write.beats``               4
+``mmio.write.combinable``          2
+``mmio.write.barrier``             2
+``mmio.write.target``              3
+``mmio.tlp.header_dws``            2     MMIO write tests, each MWr sent
+``mmio.tlp.mps``                   6
+``mmio.tlp.length``                4
+``system.*`` (7 groups)            48    system test, see its table above
+=================================  ====  =====================================
+
+The checkers' cover properties are read from the same coverage data, and
+``make coverage`` lists every one that never fired, because its assertion may
+then have passed without ever being tested. In the run above 215 of 230 were
+reached. These were not, and the table gives what would reach each of them.
+
+===============================  ===============================================
+Cover property                   Condition and what reaches it
+===============================  ===============================================
+``c_contain_pulse_contained``    a trigger in the cycle of the release, which
+                                 must keep the port contained
+``c_contain_armed``              RELEASE with ARMED set while the port is not
+                                 drained
+``c_contain_count``              two poisoned reports in one cycle (an inbound
+                                 MWr and a completion)
+``c_contain_start_cpl``          a completion error selected in ``ERR_TRIGGER``
+                                 while the transmit stream is busy
+``c_cpl_return_once``            a read's tag return and a configuration write's
+                                 end in one cycle
+``c_mmio_aw_slice``              three AWs between handshake and decode
+``c_rx_b_hold``,                 ``bvalid`` while ``bready`` is low on a DMA
+``c_rx_b_stable``                master, which a legal slave cannot cause,
+                                 because ``bready`` is high whenever a write is
+                                 outstanding
+``c_rx_outstanding``             16 DMA writes outstanding, with BRESPs held
+``c_rx_reads_out``               more than 8 DMA reads outstanding, with R data
+                                 held
+``c_rx_bresp_count``             more than 8 BRESPs owed
+``c_rx_np_room``                 two NP requests pushed from one beat
+``c_rx_detect_axi``              an RRESP error on a DMA read
+``c_wcb_table_live``             a doorbell table entry while the ring is empty
+``c_wcb_slot_reuse``             a line opened into the last free slot of the
+                                 ring
+===============================  ===============================================
+
 Formal proofs
 -------------
 
