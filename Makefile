@@ -34,11 +34,11 @@ elab:
 	done
 
 # Every run also writes its line, branch and cover counts, which make coverage merges. Pytest exits with 5 when
-# it collected no test, which fails here like any other non-zero status.
+# it ran no test, which fails here like any other non-zero status.
 test:
 	@find $(BUILD)/sim \( -name coverage.dat -o -name coverage.json \) -delete 2>/dev/null; \
 	ODR_BUILD_DIR=$(abspath $(BUILD))/sim $(PYTHON) -m pytest -v -rxXs -n $(JOBS); status=$$?; \
-	if [ $$status -eq 5 ]; then echo "test: pytest collected no tests"; fi; \
+	if [ $$status -eq 5 ]; then echo "test: pytest ran no tests"; fi; \
 	exit $$status
 
 coverage:
