@@ -177,6 +177,8 @@ def unit_figures(rtl):
     branches = defaultdict(dict)
     for (path, line, column, kind, name, span), count in rtl.items():
         unit = unit_of(path)
+        if unit is None:
+            sys.exit(f"coverage: {path} belongs to no unit, add its folder to UNITS")
         for number in lines_of(span):
             if excluded(path, number) is None:
                 key = (path, number)
