@@ -33,10 +33,12 @@ elab:
 	  echo "elab: $$b build clean"; \
 	done
 
-# Every run also writes its line, branch and cover counts, which make coverage merges. Pytest exits with 5 when
-# it ran no test, which fails here like any other non-zero status.
+# Every run also writes its line, branch and cover counts, which make coverage merges. The results and counts of
+# earlier runs are removed first, so that a renamed test leaves nothing behind. Pytest exits with 5 when it ran no
+# test, which fails here like any other non-zero status.
 test:
-	@find $(BUILD)/sim \( -name coverage.dat -o -name coverage.json \) -delete 2>/dev/null; \
+	@find $(BUILD)/sim \( -name coverage.dat -o -name coverage.json -o -name '*.result.xml' -o -name results.xml \) \
+	  -delete 2>/dev/null; \
 	ODR_BUILD_DIR=$(abspath $(BUILD))/sim $(PYTHON) -m pytest -v -rxXs -n $(JOBS); status=$$?; \
 	if [ $$status -eq 5 ]; then echo "test: pytest ran no tests"; fi; \
 	exit $$status
