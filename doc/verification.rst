@@ -322,7 +322,8 @@ unit testbenches, counts lines, branches and cover properties (Verilator
 ``--coverage-line`` and ``--coverage-user``). Each run writes
 ``coverage.dat`` to its run folder beside its results, so one run of the
 suite, with assertions on, gives both the test results and the coverage.
-``make test`` deletes the data of earlier runs before it starts. You then run
+``make test`` deletes the results and data of earlier runs before it
+starts. You then run
 ``make coverage``, which merges the data with ``verilator_coverage`` into
 ``build/coverage/merged.dat``, writes an annotated copy of every source with
 a missed point to ``build/coverage/annotated``, lists the lines and branches
@@ -342,9 +343,9 @@ unit testbenches and the checkers, and it leaves the checkers' cover
 properties counted. A line is a source line that carries at least one of
 Verilator's line or branch points, and it is covered when one of them was
 reached in any run of any build. A branch is one of Verilator's branch
-points, which are the two arms of an ``if`` that has an ``else`` and the two
-arms of a ``?:``. Case items and ``if`` arms without an ``else`` are counted
-as lines. Points of every instance and every build are added together, and
+points, which are the taken and the not-taken arm of an ``if``, whether or
+not it has an ``else``, and the two arms of a ``?:``. Verilator counts the
+arms of an ``if`` with an ``else if`` and the items of a ``case`` as lines. Points of every instance and every build are added together, and
 the runs of known issues count like the others. Code in a generate branch
 that no simulated build selects carries no points and is not counted, such
 as the ASAP7 macro columns of ``odr_spram``, which exist only when
