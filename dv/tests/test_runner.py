@@ -467,15 +467,7 @@ CONTAIN_LARGE_TESTS = [
     "test_eight_port_smoke",
 ]
 
-CONTAIN_ISSUES = {
-    "test_completion_error_start_bound": "with the completion error selected in ERR_TRIGGER, a TLP starts 4 cycles "
-                                         "(unexpected, poisoned) or 5 cycles (UR, CA, CRS) after the completion's "
-                                         "beat, where no TLP may start from the fourth cycle",
-    "test_completion_error_dma_strobes": "with the completion error selected in ERR_TRIGGER, DMA W beats first "
-                                         "offered 1 to 5 cycles after the completion's beat still carry strobes, "
-                                         "where every beat first offered from the cycle after the trigger has zero "
-                                         "strobes",
-}
+CONTAIN_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(CONTAIN_TESTS, CONTAIN_ISSUES))

@@ -27,32 +27,7 @@ ERROR_COUNT_TESTS = [
     "test_poisoned_completion_and_write",
 ]
 
-ERROR_COUNT_ISSUES = {
-    "test_shared_beat_same_code": "an MWr one DW longer than its length field, ending in DW1 of the beat in which a "
-                                  "4 KB-crossing MWr starts at DW4, and that MWr raise two malformed errors, but "
-                                  "ERR_COUNT0 counts 1, with and without containment",
-    "test_axi_errors_one_cycle": "a BRESP SLVERR and an RRESP SLVERR in one cycle on the DMA master of port 0 count 1 "
-                                 "in ERR_COUNT4, with and without containment",
-    "test_completion_error_before_software_trigger": "an unexpected or poisoned completion ending 1 to 4 cycles, or a "
-                                                     "UR, CA or CRS completion ending 1 to 3 cycles, before the access "
-                                                     "phase of a TRIGGER write sets no status bit, is not counted and "
-                                                     "is not logged",
-    "test_completion_error_before_fatal_message": "an unexpected or poisoned completion ending 1 to 4 cycles, or a UR, "
-                                                  "CA or CRS completion ending 1 to 3 cycles, before the last beat of "
-                                                  "an ERR_FATAL message sets no status bit, is not counted and is not "
-                                                  "logged",
-    "test_error_backlog_alternating": "16 malformed MWrs in consecutive shared beats, a DW-count fault and a 4 KB "
-                                "crossing in turn, count 8 in ERR_COUNT0: one of each pair that meets in a beat is "
-                                "lost",
-    "test_poisoned_completion_and_write": "a poisoned CplD that ends 1 or 2 cycles before a poisoned MWr, in the "
-                                          "beat where the MWr starts or the one before, is counted but the log "
-                                          "holds the later MWr's header, where the first error is logged and the "
-                                          "older TLP of a beat is taken",
-    "test_tlp_errors_while_contained": "an ERR_FATAL message and a 4 KB-crossing MWr received while the port is "
-                                       "contained by a software trigger set no status bit and are not counted, where "
-                                       "a further trigger while contained is counted and only completions are "
-                                       "dropped without a report",
-}
+ERROR_COUNT_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(ERROR_COUNT_TESTS, ERROR_COUNT_ISSUES))
