@@ -26,7 +26,9 @@ package odr_rx_pkg;
   localparam int CBUF_PTR_W = $clog2(CBUF_WORDS);
   localparam int CBUF_CNT_W = CBUF_PTR_W + 1;
   localparam int RD_OUT_W = $clog2(DMA_RD_OUTSTANDING + 1);
-  localparam int JOB_DEPTH = 32;
+  // Keep a request for every read that can be outstanding, because a request of up to 256 bytes
+  // takes exactly one read and its entry stays until its CplDs are formed.
+  localparam int JOB_DEPTH = DMA_RD_OUTSTANDING;
   localparam int MSI_DEPTH = 4;
   localparam int CPLIN_HDR_DEPTH = 4;
   localparam int CPLIN_DATA_DEPTH = 4;
