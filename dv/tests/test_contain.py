@@ -294,6 +294,7 @@ class DmaWatch:
         self.trigger = None
         self.offered = None
         self.owed = []
+        self.early = []
         self.aw_count = 0
         self.b_count = 0
         self.ar_count = 0
@@ -311,10 +312,12 @@ class DmaWatch:
         if self.env.in_reset:
             self.offered = None
             self.owed.clear()
+            self.early.clear()
             return
         if self.value("awvalid") and self.value("awready"):
             self.aw_count += 1
             self.owed.append(self.value("awlen") + 1)
+            self.match_early(cycle)
         if self.value("bvalid") and self.value("bready"):
             self.b_count += 1
             if self.on_error_b and int(getattr(self.env.dut, f"p{self.port}_m_axi_bresp").value):
@@ -335,19 +338,25 @@ class DmaWatch:
             self.strobed_after += 1
             self.errors.append(f"port {self.port} cycle {cycle}: W beat offered {offered - self.trigger} cycles "
                                f"after the trigger with strobes {self.value('wstrb'):#x}")
-        if not self.owed:
-            self.errors.append(f"port {self.port} cycle {cycle}: W beat ahead of its AW")
-            return
-        self.owed[0] -= 1
-        if bool(self.value("wlast")) != (self.owed[0] == 0):
-            self.errors.append(f"port {self.port} cycle {cycle}: WLAST {self.value('wlast')} with "
-                               f"{self.owed[0]} beats left")
-        if self.owed[0] <= 0:
-            self.owed.pop(0)
+        # Keep a W beat taken before its AW until the AW arrives, since AXI lets a slave do so
+        self.early.append((cycle, self.value("wlast")))
+        self.match_early(cycle)
+
+    def match_early(self, cycle):
+        while self.owed and self.early:
+            beat_cycle, last = self.early.pop(0)
+            self.owed[0] -= 1
+            if bool(last) != (self.owed[0] == 0):
+                self.errors.append(f"port {self.port} cycle {beat_cycle}: WLAST {last} with {self.owed[0]} beats "
+                                   f"left, matched to its AW in cycle {cycle}")
+            if self.owed[0] <= 0:
+                self.owed.pop(0)
 
     def check_finished(self):
         if self.owed:
             self.errors.append(f"port {self.port}: {len(self.owed)} DMA writes still owe W beats")
+        if self.early:
+            self.errors.append(f"port {self.port}: {len(self.early)} W beats without an AW")
         if self.aw_count != self.b_count:
             self.errors.append(f"port {self.port}: {self.aw_count} DMA AWs, {self.b_count} Bs")
 
@@ -597,6 +606,8 @@ class ContainBench:
                          "none" if delay is None else delay)
         for watch in self.dma:
             errors.extend(watch.errors)
+            if watch.early:
+                errors.append(f"port {watch.port}: {len(watch.early)} W beats taken with no AW by the end")
         errors.extend(self.ledger.errors)
         for device in self.env.devices:
             errors.extend(device.errors)
