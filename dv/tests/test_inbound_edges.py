@@ -328,6 +328,10 @@ async def test_dma_writes_outstanding(dut):
     await env.reg_write_address("MSI_MASK", MSI_MASK | 0xFFFF_FFFF << 32)
     await env.set_error_mode(False, msi_enable=True)
     watch = MsiWatch(env)
+
+    # Let the memory queue every held BRESP. Its default B queue of 2 blocks its write process, so
+    # AWREADY and WREADY would fall after 5 writes and the memory, not the port, would set the limit.
+    ram.write_if.b_channel.queue_occupancy_limit = 32
     ram.write_if.b_channel.pause = True
     writes = [make_mwr(bench.rng, dma_base(port) + 0x80 * index, 32) for index in range(20)]
     for tlp in writes:
@@ -369,9 +373,13 @@ async def test_dma_reads_outstanding(dut):
     rx = env.rx[port]
     ram = env.dma[port]
     ram.write(dma_base(port), bench.rng.randbytes(0x8000))
+    requests = [make_mrd(dma_base(port) + 0x100 * index, 64, tag=index) for index in range(70)]
+
+    # Let the memory queue the R beats of every read, 8 per MRd. Its default R queue of 2 blocks
+    # its read process, so ARREADY would fall after 3 reads and the memory would set the limit.
+    ram.read_if.r_channel.queue_occupancy_limit = 8 * len(requests)
     ram.read_if.r_channel.pause = True
     since = len(env.devices[port].received)
-    requests = [make_mrd(dma_base(port) + 0x100 * index, 64, tag=index) for index in range(70)]
     for tlp in requests:
         rx.send(tlp, start=0)
     await env.wait_cycles(1500)

@@ -20,12 +20,7 @@ INBOUND_EDGE_TESTS = [
     "test_dma_reads_outstanding",
 ]
 
-INBOUND_EDGE_ISSUES = {
-    "test_dma_writes_outstanding": "with the BRESPs of port 0 held, the port issues 5 DMA writes and stops taking "
-                                   "receive beats after 26, where at least 16 writes can be outstanding",
-    "test_dma_reads_outstanding": "with the R data of port 0 held and 70 MRds of 256 bytes sent, 3 DMA reads are "
-                                  "outstanding, where up to 64 can be",
-}
+INBOUND_EDGE_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(INBOUND_EDGE_TESTS, INBOUND_EDGE_ISSUES))
