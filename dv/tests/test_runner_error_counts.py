@@ -41,13 +41,6 @@ ERROR_COUNT_ISSUES = {
                                                   "CA or CRS completion ending 1 to 3 cycles, before the last beat of "
                                                   "an ERR_FATAL message sets no status bit, is not counted and is not "
                                                   "logged",
-    "test_error_backlog_alternating": "16 malformed MWrs in consecutive shared beats, a DW-count fault and a 4 KB "
-                                "crossing in turn, count 8 in ERR_COUNT0: one of each pair that meets in a beat is "
-                                "lost",
-    "test_poisoned_completion_and_write": "a poisoned CplD that ends 1 or 2 cycles before a poisoned MWr, in the "
-                                          "beat where the MWr starts or the one before, is counted but the log "
-                                          "holds the later MWr's header, where the first error is logged and the "
-                                          "older TLP of a beat is taken",
     "test_tlp_errors_while_contained": "an ERR_FATAL message and a 4 KB-crossing MWr received while the port is "
                                        "contained by a software trigger set no status bit and are not counted, where "
                                        "a further trigger while contained is counted and only completions are "

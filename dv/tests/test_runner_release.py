@@ -17,11 +17,7 @@ RELEASE_TESTS = [
     "test_link_down_around_release",
 ]
 
-RELEASE_ISSUES = {
-    "test_trigger_around_release": "an ERR_FATAL message whose last beat is in the access-phase cycle of the RELEASE "
-                                   "write or the cycle after it does not keep the port contained, the port is "
-                                   "released",
-}
+RELEASE_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(RELEASE_TESTS, RELEASE_ISSUES))
