@@ -19,6 +19,7 @@ module odr_contain_checker
     input logic                      tx_idle,
     input logic                      cpl_idle,
     input logic                      rx_idle,
+    input logic                      host_busy,
     input logic                      contained,
     input logic                      tx_block,
     input logic                      release_pulse,
@@ -81,7 +82,7 @@ module odr_contain_checker
   end
 
   assign trigger = |(events & (ctl_in.err_trigger | LOCAL_CODES));
-  assign idle = wcb_idle && tx_idle && cpl_idle && rx_idle;
+  assign idle = wcb_idle && tx_idle && cpl_idle && rx_idle && !host_busy;
   assign release_allowed = ctl_in.release_req && armed_model && contained && idle && link_up
       && !trigger;
 
@@ -488,6 +489,7 @@ bind odr_contain odr_contain_checker u_contain_checker (
     .tx_idle      (ctl.tx_idle),
     .cpl_idle     (ctl.cpl_idle),
     .rx_idle      (ctl.rx_idle),
+    .host_busy    (host_busy),
     .contained    (ctl.contained),
     .tx_block     (ctl.tx_block),
     .release_pulse(ctl.release_pulse),

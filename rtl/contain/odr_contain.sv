@@ -11,6 +11,7 @@ module odr_contain
            odr_err_if.snk                                 err_tx,
            odr_err_if.snk                                 err_cpl,
            odr_err_if.snk                                 err_rx,
+    input  logic                                          host_busy,
     output logic          [ERR_TYPES-1:0][ERR_STEP_W-1:0] err_evt,
     output logic          [ERR_TYPES-1:0]                 err_status,
     output err_log_t                                      err_log,
@@ -203,8 +204,10 @@ module odr_contain
   end
 
   // Decide on release
+  // host_busy covers the host requests that the MMIO slave holds for the port, such as a write
+  // that still owes its W beats, which no unit of the port sees.
   assign units_idle = ctl.wcb_idle && ctl.tx_idle && ctl.cpl_idle && ctl.rx_idle;
-  assign drained = contained_q && units_idle;
+  assign drained = contained_q && units_idle && !host_busy;
   assign release_ok = ctl_in.release_req && armed_q && drained && link_up && !trigger;
 
   // Track the containment state

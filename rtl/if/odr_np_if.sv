@@ -26,6 +26,9 @@ interface odr_np_if;
   // The port is contained, so new requests to it are answered without forwarding
   logic                    contained;
 
+  // A host request of the port is outstanding on the MMIO slave
+  logic                    host_busy;
+
   // One request is one MRd segment of at most 256 bytes that never crosses 256 bytes, or
   // one configuration access. addr is the PCIe DW address of an MRd and carries the
   // register number in bits 11:2 for a configuration access, whose bus, device and function
@@ -35,20 +38,24 @@ interface odr_np_if;
   // issued, so the tracker applies ERR_ALL_ONES to a failed write. Requests that were queued
   // before contained rose are still presented. The tracker must take them and answer each one
   // with the error response, because the target has already sent their read order entry.
+  //
+  // host_busy is high from the decode of a host write to the port until the cycle after its B
+  // handshake, and from the decode of a host read until the cycle after its last R handshake.
+  // A request still in the address slices belongs to no port yet.
 
   modport src(
-      output valid, kind, addr, bdf, len, first_be, last_be, wdata, id, b_slot, shape,
+      output valid, kind, addr, bdf, len, first_be, last_be, wdata, id, b_slot, shape, host_busy,
       input ready, wdone_valid, wdone_id, wdone_slot, wdone_resp, contained
   );
 
   modport snk(
-      input valid, kind, addr, bdf, len, first_be, last_be, wdata, id, b_slot, shape,
+      input valid, kind, addr, bdf, len, first_be, last_be, wdata, id, b_slot, shape, host_busy,
       output ready, wdone_valid, wdone_id, wdone_slot, wdone_resp, contained
   );
 
   modport mon(
       input valid, ready, kind, addr, bdf, len, first_be, last_be, wdata, id, b_slot, shape,
-      input wdone_valid, wdone_id, wdone_slot, wdone_resp, contained
+      input wdone_valid, wdone_id, wdone_slot, wdone_resp, contained, host_busy
   );
 
 endinterface

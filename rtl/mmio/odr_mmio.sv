@@ -105,6 +105,11 @@ module odr_mmio
   logic     [   NUM_PORTS-1:0]                  np_ready;
   np_req_t  [   NUM_PORTS-1:0]                  np_req;
 
+  // Host requests held per port
+  logic     [   NUM_PORTS-1:0]                  write_busy;
+  logic     [   NUM_PORTS-1:0]                  read_busy;
+  logic     [   NUM_PORTS-1:0]                  host_busy;
+
   // Occupancy of the request queues, read by the bound checker
   // verilator lint_off UNUSEDSIGNAL
   logic     [   NUM_PORTS-1:0][NPQ_COUNT_W-1:0] npq_count;
@@ -114,6 +119,8 @@ module odr_mmio
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_state
     assign contained[p] = np[p].contained;
   end
+
+  assign host_busy = write_busy | read_busy;
 
   assign err_resp = glb_cfg.err_all_ones ? AXI_OKAY : AXI_SLVERR;
 
@@ -247,7 +254,8 @@ module odr_mmio
       .b_valid        (host.bvalid),
       .b_ready        (host.bready),
       .b_id           (host.bid),
-      .b_resp         (host.bresp)
+      .b_resp         (host.bresp),
+      .port_busy      (write_busy)
   );
 
   odr_mmio_rdec #(
@@ -287,7 +295,8 @@ module odr_mmio
       .rd_size    (rd_size),
       .rd_id      (rd_id),
       .rd_bdf     (rd_bdf),
-      .rd_first_be(rd_first_be)
+      .rd_first_be(rd_first_be),
+      .port_busy  (read_busy)
   );
 
   odr_mmio_rseg #(
@@ -352,6 +361,7 @@ module odr_mmio
     assign cfg_done_id[p]    = np[p].wdone_id;
     assign cfg_done_slot[p]  = np[p].wdone_slot;
     assign cfg_done_resp[p]  = np[p].wdone_resp;
+    assign np[p].host_busy   = host_busy[p];
   end
 
   // Sink WLAST and the AR cache attributes

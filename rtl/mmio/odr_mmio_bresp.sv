@@ -51,8 +51,13 @@ module odr_mmio_bresp
     output logic                b_valid,
     input  logic                b_ready,
     output logic [AXI_ID_W-1:0] b_id,
-    output logic [         1:0] b_resp
+    output logic [         1:0] b_resp,
+
+    // Writes of each port from their decode to their B handshake
+    output logic [NUM_PORTS-1:0] port_busy
 );
+
+  localparam int PORT_COUNT_W = $clog2(AXI_IDS * B_DEPTH + 1);
 
   // Queue pointers per ID
   logic [    AXI_IDS-1:0][   B_SLOT_W-1:0] wr_ptr;
@@ -68,6 +73,7 @@ module odr_mmio_bresp
   logic                                    entry_fence_wait[AXI_IDS][B_DEPTH];
   logic [     PORT_W-1:0]                  entry_port      [AXI_IDS][B_DEPTH];
   logic [FENCE_SEQ_W-1:0]                  entry_seq       [AXI_IDS][B_DEPTH];
+  logic                                    entry_counted   [AXI_IDS][B_DEPTH];
 
   // Barrier order per port
   logic [  NUM_PORTS-1:0]                  fence_pulse;
@@ -89,6 +95,18 @@ module odr_mmio_bresp
   logic [    AXI_IDS-1:0][    B_DEPTH-1:0] fail_hit;
   logic [    AXI_IDS-1:0][    B_DEPTH-1:0] cfg_hit;
   logic [            1:0]                  cfg_code        [AXI_IDS][B_DEPTH];
+
+  // Writes held per port
+  logic                                    resp_counted;
+  logic [    AXI_IDS-1:0][     PORT_W-1:0] head_port;
+  logic [    AXI_IDS-1:0]                  head_counted;
+  logic [     PORT_W-1:0]                  grant_port;
+  logic                                    grant_counted;
+  logic [     PORT_W-1:0]                  b_port;
+  logic                                    b_counted;
+  logic [  NUM_PORTS-1:0][PORT_COUNT_W-1:0] port_count;
+  logic [  NUM_PORTS-1:0][PORT_COUNT_W-1:0] port_next;
+  logic [  NUM_PORTS-1:0]                   port_held;
 
   // Decode handshakes per ID
   always_comb begin
@@ -145,6 +163,8 @@ module odr_mmio_bresp
       head_ready[i] = (queued[i] != '0) && entry_data_done[i][rd_ptr[i]] &&
           !entry_fence_wait[i][rd_ptr[i]];
       head_code[i] = entry_code[i][rd_ptr[i]];
+      head_port[i] = entry_port[i][rd_ptr[i]];
+      head_counted[i] = entry_counted[i][rd_ptr[i]];
     end
   end
 
@@ -237,9 +257,10 @@ module odr_mmio_bresp
         port = entry_port[i][s];
 
         if (resp_valid && (resp_id == AXI_ID_W'(i)) && (resp_slot == B_SLOT_W'(s))) begin
-          entry_code[i][s] <= resp_code;
-          entry_port[i][s] <= resp_port;
-          entry_seq[i][s]  <= fence_issue[resp_port];
+          entry_code[i][s]    <= resp_code;
+          entry_port[i][s]    <= resp_port;
+          entry_seq[i][s]     <= fence_issue[resp_port];
+          entry_counted[i][s] <= resp_counted;
         end else if (cfg_hit[i][s]) begin
           entry_code[i][s] <= cfg_code[i][s];
         end else if (fail_hit[i][s]) begin
@@ -267,9 +288,13 @@ module odr_mmio_bresp
   assign b_load = (!b_valid || b_ready) && (head_ready != '0);
 
   always_comb begin
-    grant_code = '0;
+    grant_code    = '0;
+    grant_port    = '0;
+    grant_counted = 1'b0;
     for (int i = 0; i < AXI_IDS; i++) begin
       grant_code |= grant[i] ? head_code[i] : '0;
+      grant_port |= grant[i] ? head_port[i] : '0;
+      grant_counted |= grant[i] && head_counted[i];
     end
   end
 
@@ -285,8 +310,41 @@ module odr_mmio_bresp
 
   always_ff @(posedge clk) begin
     if (b_load) begin
-      b_id   <= grant_id;
-      b_resp <= grant_code;
+      b_id      <= grant_id;
+      b_resp    <= grant_code;
+      b_port    <= grant_port;
+      b_counted <= grant_counted;
+    end
+  end
+
+  // Count the writes of each port from decode to the B handshake
+  // A write answered DECERR hit no window, so it belongs to no port.
+  assign resp_counted = resp_code != AXI_DECERR;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_next[p] = port_count[p]
+          + PORT_COUNT_W'(resp_valid && resp_counted && (resp_port == PORT_W'(p)))
+          - PORT_COUNT_W'(b_valid && b_ready && b_counted && (b_port == PORT_W'(p)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_count <= '0;
+      port_held  <= '0;
+    end else begin
+      port_count <= port_next;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_held[p] <= port_next[p] != '0;
+      end
+    end
+  end
+
+  // Flag every port that holds a write, the one in decode included
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_busy[p] = port_held[p] || (resp_valid && resp_counted && (resp_port == PORT_W'(p)));
     end
   end
 

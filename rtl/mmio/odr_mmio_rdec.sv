@@ -53,13 +53,18 @@ module odr_mmio_rdec
     output logic     [           2:0] rd_size,
     output logic     [  AXI_ID_W-1:0] rd_id,
     output logic     [          15:0] rd_bdf,
-    output logic     [           3:0] rd_first_be
+    output logic     [           3:0] rd_first_be,
+
+    // Reads of each port from their decode to their last R handshake
+    output logic [NUM_PORTS-1:0] port_busy
 );
 
   localparam int AR_W = AXI_ID_W + ADDR_W + AXI_LEN_W + 3 + 2;
   localparam int END_W = PAGE_OFF_W + 2;
   localparam int READS_PER_ID = 8;
   localparam int HELD_W = $clog2(READS_PER_ID + 1);
+  localparam int ORDER_PTR_W = $clog2(READS_PER_ID);
+  localparam int PORT_COUNT_W = $clog2(AXI_IDS * READS_PER_ID + 1);
 
   // Reads held per ID
   logic                                ar_open;
@@ -105,6 +110,17 @@ module odr_mmio_rdec
   logic [    PORT_W-1:0] sel_port;
   logic                  forward;
   logic [           1:0] err_resp;
+
+  // Port of every read per ID, in AR order
+  logic [     PORT_W-1:0]                   order_port   [AXI_IDS][READS_PER_ID];
+  logic                                     order_counted[AXI_IDS][READS_PER_ID];
+  logic [    AXI_IDS-1:0][ ORDER_PTR_W-1:0] order_wr;
+  logic [    AXI_IDS-1:0][ ORDER_PTR_W-1:0] order_rd;
+  logic [     PORT_W-1:0]                   done_port;
+  logic                                     done_counted;
+  logic [  NUM_PORTS-1:0][PORT_COUNT_W-1:0] port_count;
+  logic [  NUM_PORTS-1:0][PORT_COUNT_W-1:0] port_next;
+  logic [  NUM_PORTS-1:0]                   port_held;
 
   // Count every read from its AR to its last R beat
   assign ar_fire = ar_valid && ar_ready;
@@ -261,5 +277,60 @@ module odr_mmio_rdec
   assign rd_size     = a1_size;
   assign rd_id       = a1_id;
   assign rd_first_be = a1_dw_be;
+
+  // Record the port of every read as it leaves the decode
+  // Reads of one ID return in AR order, so the oldest entry of the ID names the port of each
+  // last R beat. A read that hit no window belongs to no port.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_wr <= '0;
+      order_rd <= '0;
+    end else begin
+      if (a1_go) begin
+        order_wr[a1_id] <= order_wr[a1_id] + 1'b1;
+      end
+      if (r_done) begin
+        order_rd[r_id] <= order_rd[r_id] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a1_go) begin
+      order_port[a1_id][order_wr[a1_id]]    <= sel_port;
+      order_counted[a1_id][order_wr[a1_id]] <= sel_hit;
+    end
+  end
+
+  assign done_port    = order_port[r_id][order_rd[r_id]];
+  assign done_counted = order_counted[r_id][order_rd[r_id]];
+
+  // Count the reads of each port from decode to the last R beat
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_next[p] = port_count[p]
+          + PORT_COUNT_W'(a1_go && sel_hit && (sel_port == PORT_W'(p)))
+          - PORT_COUNT_W'(r_done && done_counted && (done_port == PORT_W'(p)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_count <= '0;
+      port_held  <= '0;
+    end else begin
+      port_count <= port_next;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_held[p] <= port_next[p] != '0;
+      end
+    end
+  end
+
+  // Flag every port that holds a read, the one in decode included
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_busy[p] = port_held[p] || (a1_valid && sel_hit && (sel_port == PORT_W'(p)));
+    end
+  end
 
 endmodule

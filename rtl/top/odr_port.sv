@@ -128,6 +128,7 @@ module odr_port
       .err_tx    (err_tx_if),
       .err_cpl   (err_cpl_if),
       .err_rx    (err_rx_if),
+      .host_busy (np.host_busy),
       .err_evt   (err_evt),
       .err_status(err_status),
       .err_log   (err_log),
