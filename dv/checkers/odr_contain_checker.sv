@@ -474,6 +474,68 @@ module odr_contain_tx_checker
 
 endmodule
 
+module odr_contain_host_checker #(
+    parameter int NUM_PORTS = 2
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 awvalid,
+    input logic                 awready,
+    input logic                 bvalid,
+    input logic                 bready,
+    input logic                 arvalid,
+    input logic                 arready,
+    input logic                 rvalid,
+    input logic                 rready,
+    input logic                 rlast,
+    input logic [NUM_PORTS-1:0] host_busy
+);
+
+  localparam int COUNT_W = 16;
+
+  logic [COUNT_W-1:0] writes_open;
+  logic [COUNT_W-1:0] reads_open;
+
+  // Count host requests from their address handshake to their response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_open <= '0;
+      reads_open  <= '0;
+    end else begin
+      writes_open <= writes_open + COUNT_W'(awvalid && awready) - COUNT_W'(bvalid && bready);
+      reads_open  <= reads_open + COUNT_W'(arvalid && arready)
+          - COUNT_W'(rvalid && rready && rlast);
+    end
+  end
+
+  // No port holds a host request once every one is answered
+  a_contain_host_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (writes_open == '0) && (reads_open == '0) |-> (host_busy == '0))
+  else $error("odr_contain: host_busy %b with no host request outstanding", host_busy);
+  c_contain_host_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (host_busy != '0) ##1 (host_busy == '0) && (writes_open == '0) && (reads_open == '0));
+
+endmodule
+
+bind odr_mmio odr_contain_host_checker #(
+    .NUM_PORTS(NUM_PORTS)
+) u_contain_host_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .awvalid  (host.awvalid),
+    .awready  (host.awready),
+    .bvalid   (host.bvalid),
+    .bready   (host.bready),
+    .arvalid  (host.arvalid),
+    .arready  (host.arready),
+    .rvalid   (host.rvalid),
+    .rready   (host.rready),
+    .rlast    (host.rlast),
+    .host_busy(host_busy)
+);
+
 bind odr_contain odr_contain_checker u_contain_checker (
     .clk          (clk),
     .rst_n        (rst_n),
