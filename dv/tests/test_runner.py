@@ -315,11 +315,7 @@ MMIO_BRESP_TESTS = [
     "test_release_meets_config_write",
 ]
 
-MMIO_BRESP_ISSUES = {
-    "test_drained_with_write_owed": "CONTAIN_STATUS.DRAINED is set while a configuration write of the port still "
-                                    "owes its W beat, because the drain condition counts the buffer, transmit, "
-                                    "tracker and receive units and not the host requests held in the MMIO slave",
-}
+MMIO_BRESP_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(MMIO_BRESP_TESTS, MMIO_BRESP_ISSUES))
