@@ -279,7 +279,8 @@ Write                     B response
 memory window, bufferable OKAY, once its last beat is in the buffer
 memory window, barrier    OKAY, once the barrier and every older write of its
                           port have left on the transmit stream
-configuration window      after the CfgWr0 completion returns (below)
+configuration window      after its CfgWr0 completion returns, or once its
+                          request fails (below)
 decode miss               DECERR after the last beat
 FIXED, WRAP or oversize   error response after the last beat
 ========================  =====================================================
@@ -299,7 +300,8 @@ contained is answered with the error response and never reaches the buffer. A
 forwarded write is answered with the error response when its port is
 contained in the cycle in which its last beat enters the buffer. A barrier
 that containment discards from the buffer is answered with the error
-response.
+response. A configuration write whose W beat arrives while its port is
+contained is answered with the error response and is not sent.
 
 Reads and configuration accesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -762,7 +764,10 @@ unexpected, by checks    the cycle in which the completion checks judge it, 5
 =======================  ======================================================
 
 When nothing of the port is outstanding on either AXI interface, the port
-reports drained. Release needs the link up, the port drained, and two
+reports drained. A host write counts for its port from its decode to its B
+handshake and a host read from its decode to its last R beat, so a write
+that still owes W beats keeps the port from draining. Release
+needs the link up, the port drained, and two
 register writes in order: ``CONTAIN_CTRL.ARM``, then
 ``CONTAIN_CTRL.RELEASE``. ARM is accepted only while the port is contained.
 Every RELEASE write clears ARMED, and a RELEASE without ARMED, with the link
