@@ -247,13 +247,23 @@ module odr_cpl_check
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      cur_end_q <= 1'b0;
+      cur_idx_q <= '0;
+    end else if (s2_valid_q) begin
+      if (s2_q.sop) begin
+        cur_end_q <= apply_valid && apply_end;
+      end
+      cur_idx_q <= write_idx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (s2_valid_q && s2_q.sop) begin
-      cur_end_q       <= apply_valid && apply_end;
       cur_wr_fence_q  <= s2_q.wr_fence;
       cur_msi_fence_q <= s2_q.msi_fence;
     end
     if (s2_valid_q) begin
-      cur_idx_q   <= write_idx;
       cur_kind_q  <= write_kind;
       cur_block_q <= write_block + 1'b1;
     end
