@@ -15,14 +15,16 @@ module odr_fifo_inv #(
   logic [31:0] reach;
 
   // Keep the count between the pointers
-  // The write pointer lies count entries past the read pointer, wrapping at DEPTH.
+  // The write pointer lies count entries past the read pointer, wrapping at DEPTH, and both
+  // pointers stay below DEPTH.
   always_comb begin
     reach = 32'(rd_ptr) + 32'(count);
     if (reach >= DEPTH) begin
       reach = reach - DEPTH;
     end
     if (rst_n) begin
-      a_fifo_count : assert ((32'(count) <= DEPTH) && (32'(wr_ptr) == reach));
+      a_fifo_count :
+      assert ((32'(count) <= DEPTH) && (32'(wr_ptr) == reach) && (32'(rd_ptr) < DEPTH));
     end
   end
 

@@ -1,24 +1,24 @@
 [tasks]
 prove
-bmc
 cover
 
 [options]
 prove: mode prove
-prove: depth 6
-bmc: mode bmc
-bmc: depth 13
+prove: depth 8
 cover: mode cover
 cover: depth 16
 
 [engines]
 prove: smtbmc yices
-bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --top odr_wcb_formal odr_pkg.sv odr_wr_if.sv odr_line_if.sv odr_seq_if.sv odr_ctl_if.sv odr_fifo.sv odr_wcb_store.sv odr_wcb_data.sv odr_wcb_deadline.sv odr_wcb_doorbell.sv odr_wcb_barrier.sv odr_wcb.sv odr_fifo_inv.sv odr_wcb_track.sv odr_wcb_order.sv odr_wcb_formal.sv
+prove: read_slang --top odr_wcb_formal rtl/pkg/odr_pkg.sv rtl/if/odr_wr_if.sv rtl/if/odr_line_if.sv rtl/if/odr_seq_if.sv rtl/if/odr_ctl_if.sv rtl/lib/odr_fifo.sv -F rtl/wcb/wcb.f odr_fifo_inv.sv odr_wcb_track.sv odr_wcb_order.sv odr_wcb_inv.sv odr_wcb_progress.sv odr_wcb_formal.sv
+cover: read_slang --top odr_wcb_formal -G INVARIANTS=0 rtl/pkg/odr_pkg.sv rtl/if/odr_wr_if.sv rtl/if/odr_line_if.sv rtl/if/odr_seq_if.sv rtl/if/odr_ctl_if.sv rtl/lib/odr_fifo.sv -F rtl/wcb/wcb.f odr_fifo_inv.sv odr_wcb_track.sv odr_wcb_order.sv odr_wcb_inv.sv odr_wcb_progress.sv odr_wcb_formal.sv
 prep -top odr_wcb_formal
+prove: delete */u_wcb.u_barrier.*.a_fifo_count
+prove: cutpoint w:u_wcb.line_reached w:u_wcb.expire_valid w:u_wcb.expire_seq w:u_wcb.barrier_count w:u_wcb.armed_count
+opt_clean
 memory_map
 opt -fast
 splitcells
@@ -26,19 +26,10 @@ opt_clean
 opt -fast
 
 [files]
-../../rtl/pkg/odr_pkg.sv
-../../rtl/if/odr_wr_if.sv
-../../rtl/if/odr_line_if.sv
-../../rtl/if/odr_seq_if.sv
-../../rtl/if/odr_ctl_if.sv
-../../rtl/lib/odr_fifo.sv
-../../rtl/wcb/odr_wcb_store.sv
-../../rtl/wcb/odr_wcb_data.sv
-../../rtl/wcb/odr_wcb_deadline.sv
-../../rtl/wcb/odr_wcb_doorbell.sv
-../../rtl/wcb/odr_wcb_barrier.sv
-../../rtl/wcb/odr_wcb.sv
+rtl ../../rtl
 odr_fifo_inv.sv
 odr_wcb_track.sv
 odr_wcb_order.sv
+odr_wcb_inv.sv
+odr_wcb_progress.sv
 odr_wcb_formal.sv

@@ -3,13 +3,15 @@
 module odr_wcb_formal
   import odr_pkg::*;
 #(
-    parameter  int WCB_LINES = 4,
-    parameter  int SEQ_W     = $clog2(WCB_LINES) + 2,
-    parameter  int LINE_SEL  = 1,
-    parameter  int HOLD_W    = 2,
-    parameter  int DOORBELLS = 2,
-    parameter  int DWS       = 2,
-    localparam int DW_SEL_W  = $clog2(DWS)
+    parameter  int WCB_LINES  = 4,
+    parameter  int SEQ_W      = $clog2(WCB_LINES) + 2,
+    parameter  int LINE_SEL   = 1,
+    parameter  int HOLD_W     = 2,
+    parameter  int DOORBELLS  = 2,
+    parameter  int DWS        = 2,
+    parameter  bit INVARIANTS = 1'b1,
+    parameter  int SEND_BOUND = 5,
+    localparam int DW_SEL_W   = $clog2(DWS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,9 +42,9 @@ module odr_wcb_formal
 
     // Hold limit and doorbell places, any values held from the first cycle
     input logic [  HOLD_W-1:0] hold_limit,
-    input logic [LINE_SEL-1:0] db_line     [DOORBELLS],
-    input logic                db_upper    [DOORBELLS],
-    input logic [DW_SEL_W-1:0] db_dw       [DOORBELLS],
+    input logic [LINE_SEL-1:0] db_line   [DOORBELLS],
+    input logic                db_upper  [DOORBELLS],
+    input logic [DW_SEL_W-1:0] db_dw     [DOORBELLS],
 
     // Choice of the tracked beats, and their bytes held from the first cycle
     input logic                  pick_older,
@@ -54,7 +56,7 @@ module odr_wcb_formal
   localparam int WR_W = LINE_SEL + 1 + DWS + 7;
 
   port_cfg_t cfg;
-  wcb_evt_t evt;
+  wcb_evt_t  evt;
 
   odr_wr_if wr ();
   odr_line_if line ();
@@ -63,9 +65,9 @@ module odr_wcb_formal
 
   logic                 init_q = 1'b1;
   logic [   HOLD_W-1:0] hold_limit_q;
-  logic [ LINE_SEL-1:0] db_line_q      [DOORBELLS];
-  logic                 db_upper_q     [DOORBELLS];
-  logic [ DW_SEL_W-1:0] db_dw_q        [DOORBELLS];
+  logic [ LINE_SEL-1:0] db_line_q       [DOORBELLS];
+  logic                 db_upper_q      [DOORBELLS];
+  logic [ DW_SEL_W-1:0] db_dw_q         [DOORBELLS];
   logic [DOORBELLS-1:0] db_hit;
   logic [DOORBELLS-1:0] db_alone;
   logic                 wr_stall_q;
@@ -87,8 +89,8 @@ module odr_wcb_formal
   end
 
   assign wr.valid = wr_valid;
-  assign wr.addr = {{(BEAT_ADDR_W - LINE_SEL - 1) {1'b0}}, wr_line, wr_upper};
-  assign wr.data = '0;
+  assign wr.addr  = {{(BEAT_ADDR_W - LINE_SEL - 1) {1'b0}}, wr_line, wr_upper};
+  assign wr.data  = '0;
   always_comb begin
     wr.strb = '0;
     for (int dw = 0; dw < DWS; dw++) begin
@@ -161,11 +163,10 @@ module odr_wcb_formal
   // enables that DW alone and names its doorbell.
   always_comb begin
     for (int db = 0; db < DOORBELLS; db++) begin
-      db_hit[db] = (wr_line == db_line[db]) && (wr_upper == db_upper[db]) && wr_dw_en[db_dw[db]];
+      db_hit[db]   = (wr_line == db_line[db]) && (wr_upper == db_upper[db]) && wr_dw_en[db_dw[db]];
       db_alone[db] = db_hit[db] && (wr_dw_en == (DWS'(1) << db_dw[db]));
     end
-    assume ((db_line[0] != db_line[1]) || (db_upper[0] != db_upper[1]) ||
-        (db_dw[0] != db_dw[1]));
+    assume ((db_line[0] != db_line[1]) || (db_upper[0] != db_upper[1]) || (db_dw[0] != db_dw[1]));
     if (wr_valid) begin
       assume (wr_db_touch == (db_hit != '0));
       if (wr_db_full) begin
@@ -235,9 +236,23 @@ module odr_wcb_formal
     end
   end
 
+  logic                   open_floored;
+  logic [LINE_ADDR_W-1:0] db_addr      [DOORBELLS];
+  logic [ LINE_OFF_W-1:0] db_byte      [DOORBELLS];
+
+  // Name the line and first byte of every doorbell
+  always_comb begin
+    for (int db = 0; db < DOORBELLS; db++) begin
+      db_addr[db] = LINE_ADDR_W'(db_line[db]);
+      db_byte[db] = {db_upper[db], (LINE_OFF_W - 3)'(db_dw[db]), 2'b00};
+    end
+  end
+
   odr_wcb_order #(
-      .WCB_LINES(WCB_LINES),
-      .SEQ_W    (SEQ_W)
+      .WCB_LINES (WCB_LINES),
+      .SEQ_W     (SEQ_W),
+      .DOORBELLS (DOORBELLS),
+      .INVARIANTS(INVARIANTS)
   ) u_order (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -276,7 +291,77 @@ module odr_wcb_formal
       .desc_push   (u_wcb.desc_push),
       .desc_count  (u_wcb.desc_count),
       .line_addr   (u_wcb.line_addr),
-      .line_be     (u_wcb.line_be)
+      .line_be     (u_wcb.line_be),
+      .check_valid (u_wcb.check_valid),
+      .check_line  (u_wcb.check_line),
+      .check_upper (u_wcb.check_upper),
+      .check_strb  (u_wcb.check_strb),
+      .check_full  (u_wcb.check_full),
+      .check_index (u_wcb.check_index),
+      .beat_valid  (u_wcb.beat_valid),
+      .floor_seq   (u_wcb.floor_q),
+      .entry_valid (u_wcb.u_doorbell.entry_valid_q),
+      .entry_seq   (u_wcb.u_doorbell.entry_seq_q),
+      .desc_rd_ptr (u_wcb.u_desc_fifo.rd_ptr),
+      .desc_mem    (u_wcb.u_desc_fifo.mem),
+      .db_addr     (db_addr),
+      .db_byte     (db_byte),
+      .open_floored(open_floored)
   );
+
+  // Check that committed lines leave while the transmit side is ready
+  odr_wcb_progress #(
+      .WCB_LINES(WCB_LINES),
+      .SEQ_W    (SEQ_W),
+      .BOUND    (SEND_BOUND)
+  ) u_progress (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init      (init_q),
+      .ring_clear(contained || release_pulse),
+      .desc_ready(desc_ready),
+      .data_valid(line.data_valid),
+      .data_ready(data_ready),
+      .commit    (u_wcb.commit_q),
+      .data_seq  (u_wcb.data_seq),
+      .line_live (u_wcb.line_live),
+      .data_busy (!u_wcb.u_data.idle)
+  );
+
+  // Add the invariants that make the proof inductive
+  if (INVARIANTS) begin : g_inv
+    odr_wcb_inv #(
+        .WCB_LINES(WCB_LINES),
+        .SEQ_W    (SEQ_W),
+        .DOORBELLS(DOORBELLS)
+    ) u_inv (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .init           (init_q),
+        .contained      (contained),
+        .release_pulse  (release_pulse),
+        .tail           (u_wcb.tail_q),
+        .commit         (u_wcb.commit_q),
+        .desc_seq       (u_wcb.desc_seq_q),
+        .data_seq       (u_wcb.data_seq),
+        .floor_seq      (u_wcb.floor_q),
+        .open_valid     (u_wcb.open_valid),
+        .check_valid    (u_wcb.check_valid),
+        .check_opens    (u_wcb.check_opens),
+        .check_same_line(u_wcb.check_same_line),
+        .check_line     (u_wcb.check_line),
+        .beat_valid     (u_wcb.beat_valid),
+        .beat_opens     (u_wcb.beat_opens),
+        .beat_merge     (u_wcb.beat_merge),
+        .beat_same_line (u_wcb.beat_same_line),
+        .beat_line      (u_wcb.beat_line),
+        .line_addr      (u_wcb.line_addr),
+        .line_be        (u_wcb.line_be),
+        .line_live      (u_wcb.line_live),
+        .entry_valid    (u_wcb.u_doorbell.entry_valid_q),
+        .entry_seq      (u_wcb.u_doorbell.entry_seq_q),
+        .open_floored   (open_floored)
+    );
+  end
 
 endmodule

@@ -6,7 +6,11 @@ module odr_wcb_order
     parameter  int WCB_LINES  = 4,
     parameter  int SEQ_W      = 4,
     parameter  int DESC_DEPTH = 2,
-    localparam int CNT_W      = $clog2(DESC_DEPTH + 1)
+    parameter  int DOORBELLS  = 2,
+    parameter  bit INVARIANTS = 1'b1,
+    localparam int CNT_W      = $clog2(DESC_DEPTH + 1),
+    localparam int PTR_W      = (DESC_DEPTH > 1) ? $clog2(DESC_DEPTH) : 1,
+    localparam int DESC_W     = LINE_ADDR_W + LINE_BYTES + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,14 +57,31 @@ module odr_wcb_order
     input logic                   desc_push,
     input logic [      CNT_W-1:0] desc_count,
     input logic [LINE_ADDR_W-1:0] line_addr [WCB_LINES],
-    input logic [ LINE_BYTES-1:0] line_be   [WCB_LINES]
+    input logic [ LINE_BYTES-1:0] line_be   [WCB_LINES],
+
+    // State for the invariants
+    input  logic                   check_valid,
+    input  logic [LINE_ADDR_W-1:0] check_line,
+    input  logic                   check_upper,
+    input  logic [     STRB_W-1:0] check_strb,
+    input  logic                   check_full,
+    input  logic [   DB_IDX_W-1:0] check_index,
+    input  logic                   beat_valid,
+    input  logic [      SEQ_W-1:0] floor_seq,
+    input  logic [     DB_MAX-1:0] entry_valid,
+    input  logic [      SEQ_W-1:0] entry_seq   [    DB_MAX],
+    input  logic [      PTR_W-1:0] desc_rd_ptr,
+    input  logic [     DESC_W-1:0] desc_mem    [DESC_DEPTH],
+    input  logic [LINE_ADDR_W-1:0] db_addr     [ DOORBELLS],
+    input  logic [ LINE_OFF_W-1:0] db_byte     [ DOORBELLS],
+    output logic                   open_floored
 );
 
   localparam int TRACKS = 2;
   localparam int OLDER = 0;
   localparam int YOUNGER = 1;
 
-  logic [LINE_OFF_W-1:0] byte_sel     [TRACKS];
+  logic [LINE_OFF_W-1:0] byte_sel       [TRACKS];
   logic [    TRACKS-1:0] pick;
   logic [    TRACKS-1:0] covers;
   logic                  open_floored_q;
@@ -73,7 +94,7 @@ module odr_wcb_order
   logic [    TRACKS-1:0] handoff;
   logic [    TRACKS-1:0] handed;
   logic [    TRACKS-1:0] discarded;
-  logic [     SEQ_W-1:0] seq          [TRACKS];
+  logic [     SEQ_W-1:0] seq            [TRACKS];
   logic [    TRACKS-1:0] ok_place;
   logic [    TRACKS-1:0] ok_reuse;
   logic [    TRACKS-1:0] ok_overwrite;
@@ -82,6 +103,11 @@ module odr_wcb_order
   logic [    TRACKS-1:0] ok_handoff;
   logic [    TRACKS-1:0] ok_ring;
   logic [    TRACKS-1:0] ok_queue;
+  logic [    TRACKS-1:0] ok_inv;
+  logic [    TRACKS-1:0] ring;
+  logic [    TRACKS-1:0] queued;
+  logic [     CNT_W-1:0] ahead          [TRACKS];
+  logic                  both;
 
   logic [LINE_OFF_W-1:0] older_byte_q;
   logic [LINE_OFF_W-1:0] younger_byte_q;
@@ -130,7 +156,8 @@ module odr_wcb_order
     odr_wcb_track #(
         .WCB_LINES (WCB_LINES),
         .SEQ_W     (SEQ_W),
-        .DESC_DEPTH(DESC_DEPTH)
+        .DESC_DEPTH(DESC_DEPTH),
+        .DOORBELLS (DOORBELLS)
     ) u_track (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -165,6 +192,20 @@ module odr_wcb_order
         .desc_count  (desc_count),
         .line_addr   (line_addr),
         .line_be     (line_be),
+        .check_valid (check_valid),
+        .check_line  (check_line),
+        .check_upper (check_upper),
+        .check_strb  (check_strb),
+        .check_full  (check_full),
+        .check_index (check_index),
+        .beat_valid  (beat_valid),
+        .floor_seq   (floor_seq),
+        .entry_valid (entry_valid),
+        .entry_seq   (entry_seq),
+        .desc_rd_ptr (desc_rd_ptr),
+        .desc_mem    (desc_mem),
+        .db_addr     (db_addr),
+        .db_byte     (db_byte),
         .chosen      (chosen[track]),
         .placed      (placed[track]),
         .pending     (pending[track]),
@@ -174,6 +215,9 @@ module odr_wcb_order
         .handed      (handed[track]),
         .discarded   (discarded[track]),
         .seq         (seq[track]),
+        .ring        (ring[track]),
+        .queued      (queued[track]),
+        .ahead       (ahead[track]),
         .ok_place    (ok_place[track]),
         .ok_reuse    (ok_reuse[track]),
         .ok_overwrite(ok_overwrite[track]),
@@ -181,7 +225,8 @@ module odr_wcb_order
         .ok_pass     (ok_pass[track]),
         .ok_handoff  (ok_handoff[track]),
         .ok_ring     (ok_ring[track]),
-        .ok_queue    (ok_queue[track])
+        .ok_queue    (ok_queue[track]),
+        .ok_inv      (ok_inv[track])
     );
   end
 
@@ -212,18 +257,41 @@ module odr_wcb_order
       a_wcb_byte_queue : assert (&ok_queue);
 
       // Keep the younger write behind the older one
-      a_wcb_younger_behind :
-      assert (!(placed[YOUNGER] && !discarded[OLDER]) || placed[OLDER]);
+      a_wcb_younger_behind : assert (!(placed[YOUNGER] && !discarded[OLDER]) || placed[OLDER]);
     end
   end
+
+  // Keep the two surviving writes in order at every stage
+  // A younger write is picked in a later cycle, so it is never placed ahead of the older one.
+  assign both = survives[OLDER] && survives[YOUNGER] && !discarded[OLDER] && !discarded[YOUNGER];
+
+  if (INVARIANTS) begin : g_inv
+    always_comb begin
+      if (rst_n && !init) begin
+        a_wcb_inv_track : assert (&ok_inv);
+        a_wcb_inv_chosen : assert (!chosen[YOUNGER] || chosen[OLDER]);
+        a_wcb_inv_ring_order :
+        assert (!(both && ring[OLDER] && ring[YOUNGER]) ||
+            ((seq[OLDER] - desc_seq) <= (seq[YOUNGER] - desc_seq)));
+        a_wcb_inv_ring_first :
+        assert (!(both && ring[OLDER]) || !(queued[YOUNGER] || handed[YOUNGER]));
+        a_wcb_inv_queue_order :
+        assert (!(both && queued[OLDER] && queued[YOUNGER]) || (ahead[OLDER] <= ahead[YOUNGER]));
+        a_wcb_inv_queue_first : assert (!(both && queued[OLDER]) || !handed[YOUNGER]);
+      end
+    end
+  end
+
+  assign open_floored = open_floored_q;
 
   // Reach the interesting cases
   always_comb begin
     if (rst_n && !init) begin
       c_wcb_order : cover (handoff[YOUNGER] && survives[YOUNGER] && handed[OLDER]);
-      c_wcb_cancel : cover (handoff[YOUNGER] && survives[YOUNGER] && cancelled[OLDER] &&
-          !discarded[OLDER]);
-      c_wcb_cancel_back : cover (handoff[YOUNGER] && survives[YOUNGER] && cancelled[OLDER] &&
+      c_wcb_cancel :
+      cover (handoff[YOUNGER] && survives[YOUNGER] && cancelled[OLDER] && !discarded[OLDER]);
+      c_wcb_cancel_back :
+      cover (handoff[YOUNGER] && survives[YOUNGER] && cancelled[OLDER] &&
           (seq[OLDER] != seq[YOUNGER]));
       c_wcb_same_line : cover (handoff[OLDER] && handoff[YOUNGER]);
     end

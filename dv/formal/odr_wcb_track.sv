@@ -6,8 +6,11 @@ module odr_wcb_track
     parameter  int WCB_LINES  = 4,
     parameter  int SEQ_W      = 4,
     parameter  int DESC_DEPTH = 2,
+    parameter  int DOORBELLS  = 2,
     localparam int IDX_W      = $clog2(WCB_LINES),
-    localparam int CNT_W      = $clog2(DESC_DEPTH + 1)
+    localparam int CNT_W      = $clog2(DESC_DEPTH + 1),
+    localparam int PTR_W      = (DESC_DEPTH > 1) ? $clog2(DESC_DEPTH) : 1,
+    localparam int DESC_W     = LINE_ADDR_W + LINE_BYTES + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,6 +56,22 @@ module odr_wcb_track
     input logic [LINE_ADDR_W-1:0] line_addr[WCB_LINES],
     input logic [ LINE_BYTES-1:0] line_be  [WCB_LINES],
 
+    // State for the invariants
+    input logic                   check_valid,
+    input logic [LINE_ADDR_W-1:0] check_line,
+    input logic                   check_upper,
+    input logic [     STRB_W-1:0] check_strb,
+    input logic                   check_full,
+    input logic [   DB_IDX_W-1:0] check_index,
+    input logic                   beat_valid,
+    input logic [      SEQ_W-1:0] floor_seq,
+    input logic [     DB_MAX-1:0] entry_valid,
+    input logic [      SEQ_W-1:0] entry_seq  [    DB_MAX],
+    input logic [      PTR_W-1:0] desc_rd_ptr,
+    input logic [     DESC_W-1:0] desc_mem   [DESC_DEPTH],
+    input logic [LINE_ADDR_W-1:0] db_addr    [ DOORBELLS],
+    input logic [ LINE_OFF_W-1:0] db_byte    [ DOORBELLS],
+
     // Life of the tracked byte
     output logic chosen,
     output logic placed,
@@ -63,6 +82,9 @@ module odr_wcb_track
     output logic handed,
     output logic discarded,
     output logic [SEQ_W-1:0] seq,
+    output logic ring,
+    output logic queued,
+    output logic [CNT_W-1:0] ahead,
 
     // Rule checks
     output logic ok_place,
@@ -72,7 +94,8 @@ module odr_wcb_track
     output logic ok_pass,
     output logic ok_handoff,
     output logic ok_ring,
-    output logic ok_queue
+    output logic ok_queue,
+    output logic ok_inv
 );
 
   logic                   chosen_q;
@@ -106,6 +129,18 @@ module odr_wcb_track
   logic                   line_bit;
   logic [      SEQ_W-1:0] ring_offset;
   logic [      SEQ_W-1:0] ring_size;
+  logic [      PTR_W-1:0] entry;
+  logic [LINE_ADDR_W-1:0] entry_addr;
+  logic [ LINE_BYTES-1:0] entry_be;
+  logic                   committed;
+  logic                   inv_stage;
+  logic                   inv_life;
+  logic                   inv_doorbell;
+  logic                   inv_pipe;
+  logic                   inv_queue;
+  logic                   inv_floor;
+  logic                   inv_later;
+  logic                   on_doorbell;
 
   assign slot = seq_q[IDX_W-1:0];
   assign own_place = beat_q && place;
@@ -214,7 +249,7 @@ module odr_wcb_track
 
   // Check every step against the ordering rules
   assign ring_offset = seq_q - desc_seq;
-  assign ring_size = tail - desc_seq;
+  assign ring_size   = tail - desc_seq;
 
   always_comb begin
     ok_place = 1'b1;
@@ -266,6 +301,57 @@ module odr_wcb_track
     end
   end
 
+  // Check the invariants that make the rules inductive
+  assign entry = PTR_W'((32'(desc_rd_ptr) + 32'(ahead_q)) % DESC_DEPTH);
+  assign {entry_addr, entry_be} = desc_mem[entry][DESC_W-1:1];
+  assign committed = (seq_q - commit) >= (tail - commit);
+
+  // Give the byte exactly one stage once it is chosen
+  assign inv_stage = chosen_q ? ((3'(check_q) + 3'(beat_q) + 3'(ring_q) + 3'(queued_q) +
+                                  3'(handed_q) + 3'(discard_q)) == 3'd1) :
+      !(check_q || beat_q || ring_q || queued_q || handed_q || discard_q || survive_q ||
+        cancel_q || later_q);
+
+  assign inv_life = (!survive_q || (expect_q && known_q)) &&
+      (!(check_q || beat_q) || (!later_q && survive_q && !cancel_q));
+
+  // Keep a full-cover write on the DW of its own doorbell
+  assign inv_doorbell = !(chosen_q && full_q) ||
+      ((32'(index_q) < DOORBELLS) && (line_q == db_addr[index_q]) &&
+       (byte_sel[LINE_OFF_W-1:2] == db_byte[index_q][LINE_OFF_W-1:2]));
+
+  // Hold the beat in the pipeline with its own fields
+  assign inv_pipe = (!check_q || (check_valid && (check_line == line_q) &&
+                                  (check_upper == byte_sel[LINE_OFF_W-1]) &&
+                                  check_strb[byte_sel[LINE_OFF_W-2:0]] &&
+                                  (check_full == full_q) && (check_index == index_q))) &&
+      (!beat_q || (beat_valid && (beat_line == line_q) && beat_be[byte_sel] &&
+                   (beat_full == full_q) && (beat_index == index_q)));
+
+  // Keep a queued byte in its descriptor
+  assign inv_queue = !queued_q || ((ahead_q < desc_count) && (entry_addr == line_q) &&
+                                   (!known_q || (entry_be[byte_sel] == expect_q)));
+
+  // Keep the floor above a surviving doorbell byte that no supersede may cancel
+  always_comb begin
+    on_doorbell = 1'b0;
+    for (int db = 0; db < DOORBELLS; db++) begin
+      if ((line_q == db_addr[db]) && (byte_sel[LINE_OFF_W-1:2] == db_byte[db][LINE_OFF_W-1:2])) begin
+        on_doorbell = 1'b1;
+      end
+    end
+  end
+
+  assign inv_floor = !(ring_q && survive_q && on_doorbell && (!full_q || floor_q) && !committed) ||
+      ((floor_seq - commit) > (seq_q - commit));
+
+  // Move the doorbell entry off a byte that a later full-cover write took over
+  assign inv_later = !(ring_q && survive_q && full_q && later_q && entry_valid[index_q]) ||
+      (entry_seq[index_q] != seq_q);
+
+  assign ok_inv = inv_stage && inv_life && inv_doorbell && inv_pipe && inv_queue && inv_floor &&
+      inv_later;
+
   assign chosen = chosen_q;
   assign placed = ring_q || queued_q || handed_q;
   assign pending = chosen_q && !handed_q && !discard_q;
@@ -274,5 +360,8 @@ module odr_wcb_track
   assign handed = handed_q;
   assign discarded = discard_q;
   assign seq = seq_q;
+  assign ring = ring_q;
+  assign queued = queued_q;
+  assign ahead = ahead_q;
 
 endmodule
