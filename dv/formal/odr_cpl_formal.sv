@@ -224,6 +224,8 @@ module odr_cpl_formal
         .beat_rd_ptr (u_cpl.u_rdout.u_beat.rd_ptr),
         .beat_meta   (beat_meta),
         .packet      (u_own.packet_q),
+        .cpl_take    (cplin.valid && cplin.ready),
+        .cpl_eop     (cplin.eop),
         .s1_valid    (u_cpl.u_check.s1_valid_q),
         .s1_sop      (u_cpl.u_check.s1_q.sop),
         .s1_eop      (u_cpl.u_check.s1_q.eop),

@@ -62,6 +62,8 @@ module odr_cpl_inv
 
     // Ends on their way to the fence queue
     input logic                           packet,
+    input logic                           cpl_take,
+    input logic                           cpl_eop,
     input logic                           s1_valid,
     input logic                           s1_sop,
     input logic                           s1_eop,
@@ -126,9 +128,13 @@ module odr_cpl_inv
   end
 
   // Note a completion whose later beats are still to be checked
+  // The release flush empties both check stages, so the next beat to reach them is the first one
+  // taken after the flush, framed as the stream is then.
   always_ff @(posedge clk) begin
-    if (!rst_n || release_q) begin
+    if (!rst_n) begin
       mid_q <= 1'b0;
+    end else if (release_q) begin
+      mid_q <= cpl_take ? !cpl_eop : packet;
     end else if (s2_valid) begin
       mid_q <= !s2_eop;
     end

@@ -127,11 +127,13 @@ module odr_cpl_own
 
   // Assume completions arrive whole, each starting with its sop beat
   // A completion takes one beat per 32-byte block that its payload touches, at most 256 bytes.
+  // The stream keeps its framing across a release, so the tracker also sees the later beats of a
+  // completion whose first beat its flush dropped.
   assign beats = cpl_data ? 8'((11'(cpl_lower[4:2]) + 11'(cpl_len) + 11'd7) >> 3) :
       8'd1;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || release_pulse) begin
+    if (!rst_n) begin
       packet_q <= 1'b0;
     end else if (cpl_valid && cpl_ready) begin
       packet_q <= !cpl_eop;
@@ -146,15 +148,6 @@ module odr_cpl_own
       if (cpl_sop && cpl_data) begin
         assume ((cpl_len != '0) && (cpl_len <= 10'd64));
       end
-    end
-  end
-
-  // Assume no completion is offered in the cycle after a release
-  // The receive side flushes its completion queue with the release, and the tracker flushes its
-  // check stages a cycle later, which would drop a beat taken then.
-  always_comb begin
-    if (release_pulse_q) begin
-      assume (!cpl_valid);
     end
   end
 
