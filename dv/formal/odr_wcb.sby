@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 8
 cover: mode cover
-cover: depth 16
+cover: depth 22
 
 [engines]
 prove: smtbmc yices

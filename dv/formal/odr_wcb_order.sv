@@ -108,6 +108,7 @@ module odr_wcb_order
   logic [    TRACKS-1:0] queued;
   logic [     CNT_W-1:0] ahead          [TRACKS];
   logic                  both;
+  logic                  wrapped_q;
 
   logic [LINE_OFF_W-1:0] older_byte_q;
   logic [LINE_OFF_W-1:0] younger_byte_q;
@@ -284,6 +285,15 @@ module odr_wcb_order
 
   assign open_floored = open_floored_q;
 
+  // Note a full turn of the line sequence
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wrapped_q <= 1'b0;
+    end else if (line_open && (tail == '1)) begin
+      wrapped_q <= 1'b1;
+    end
+  end
+
   // Reach the interesting cases
   always_comb begin
     if (rst_n && !init) begin
@@ -294,6 +304,7 @@ module odr_wcb_order
       cover (handoff[YOUNGER] && survives[YOUNGER] && cancelled[OLDER] &&
           (seq[OLDER] != seq[YOUNGER]));
       c_wcb_same_line : cover (handoff[OLDER] && handoff[YOUNGER]);
+      c_wcb_wrap : cover (wrapped_q && handoff[YOUNGER] && survives[YOUNGER] && cancelled[OLDER]);
     end
   end
 
