@@ -1,21 +1,27 @@
 [tasks]
 prove
 cover
+lag
 
 [options]
 prove: mode prove
 prove: depth 8
 cover: mode cover
 cover: depth 22
+lag: mode bmc
+lag: depth 16
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
+lag: smtbmc yices
 
 [script]
-prove: read_slang --top odr_wcb_formal rtl/pkg/odr_pkg.sv rtl/if/odr_wr_if.sv rtl/if/odr_line_if.sv rtl/if/odr_seq_if.sv rtl/if/odr_ctl_if.sv rtl/lib/odr_fifo.sv -F rtl/wcb/wcb.f odr_fifo_inv.sv odr_wcb_track.sv odr_wcb_order.sv odr_wcb_inv.sv odr_wcb_progress.sv odr_wcb_formal.sv
-cover: read_slang --top odr_wcb_formal -G INVARIANTS=0 rtl/pkg/odr_pkg.sv rtl/if/odr_wr_if.sv rtl/if/odr_line_if.sv rtl/if/odr_seq_if.sv rtl/if/odr_ctl_if.sv rtl/lib/odr_fifo.sv -F rtl/wcb/wcb.f odr_fifo_inv.sv odr_wcb_track.sv odr_wcb_order.sv odr_wcb_inv.sv odr_wcb_progress.sv odr_wcb_formal.sv
+prove: read_slang --top odr_wcb_formal rtl/pkg/odr_pkg.sv rtl/if/odr_wr_if.sv rtl/if/odr_line_if.sv rtl/if/odr_seq_if.sv rtl/if/odr_ctl_if.sv rtl/lib/odr_fifo.sv -F rtl/wcb/wcb.f odr_fifo_inv.sv odr_wcb_track.sv odr_wcb_order.sv odr_wcb_inv.sv odr_wcb_progress.sv odr_wcb_lag.sv odr_wcb_formal.sv
+cover: read_slang --top odr_wcb_formal -G INVARIANTS=0 rtl/pkg/odr_pkg.sv rtl/if/odr_wr_if.sv rtl/if/odr_line_if.sv rtl/if/odr_seq_if.sv rtl/if/odr_ctl_if.sv rtl/lib/odr_fifo.sv -F rtl/wcb/wcb.f odr_fifo_inv.sv odr_wcb_track.sv odr_wcb_order.sv odr_wcb_inv.sv odr_wcb_progress.sv odr_wcb_lag.sv odr_wcb_formal.sv
+lag: read_slang --top odr_wcb_formal -G INVARIANTS=0 -G LAG=1 rtl/pkg/odr_pkg.sv rtl/if/odr_wr_if.sv rtl/if/odr_line_if.sv rtl/if/odr_seq_if.sv rtl/if/odr_ctl_if.sv rtl/lib/odr_fifo.sv -F rtl/wcb/wcb.f odr_fifo_inv.sv odr_wcb_track.sv odr_wcb_order.sv odr_wcb_inv.sv odr_wcb_progress.sv odr_wcb_lag.sv odr_wcb_formal.sv
 prep -top odr_wcb_formal
+lag: chformal -assert -remove t:$check c:*a_wcb_sent_lag %d
 prove: delete */u_wcb.u_barrier.*.a_fifo_count
 prove: cutpoint w:u_wcb.line_reached w:u_wcb.expire_valid w:u_wcb.expire_seq w:u_wcb.barrier_count w:u_wcb.armed_count
 opt_clean
@@ -32,4 +38,5 @@ odr_wcb_track.sv
 odr_wcb_order.sv
 odr_wcb_inv.sv
 odr_wcb_progress.sv
+odr_wcb_lag.sv
 odr_wcb_formal.sv

@@ -11,6 +11,7 @@ module odr_wcb_formal
     parameter  int DWS        = 2,
     parameter  bit INVARIANTS = 1'b1,
     parameter  int SEND_BOUND = 5,
+    parameter  bit LAG        = 1'b0,
     localparam int DW_SEL_W   = $clog2(DWS)
 ) (
     input logic clk,
@@ -327,6 +328,22 @@ module odr_wcb_formal
       .line_live (u_wcb.line_live),
       .data_busy (!u_wcb.u_data.idle)
   );
+
+  // Check how far the sent pointer falls behind the tail
+  if (LAG) begin : g_lag
+    odr_wcb_lag #(
+        .SEQ_W(SEQ_W)
+    ) u_lag (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .init      (init_q),
+        .ring_clear(contained || release_pulse),
+        .line_open (u_wcb.line_open),
+        .data_push (u_wcb.u_data.u_data_fifo.push),
+        .data_pop  (u_wcb.u_data.u_data_fifo.pop),
+        .data_count(u_wcb.u_data.u_data_fifo.count)
+    );
+  end
 
   // Add the invariants that make the proof inductive
   if (INVARIANTS) begin : g_inv
