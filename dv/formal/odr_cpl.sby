@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 16
+cover: depth 32
 
 [engines]
 prove: smtbmc bitwuzla

@@ -86,6 +86,8 @@ module odr_cpl_own
   logic                 wait_q;
   logic                 fence_q;
   logic [TAG_GEN_W-1:0] gen_q;
+  logic                 turned_q;
+  logic [TAG_GEN_W-1:0] gen_last_q;
 
   // Hold the first cycle in reset
   always_ff @(posedge clk) begin
@@ -218,6 +220,19 @@ module odr_cpl_own
     end
   end
 
+  // Note a full turn of the watched tag's generation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gen_last_q <= '0;
+      turned_q   <= 1'b0;
+    end else begin
+      gen_last_q <= gen_q;
+      if ((gen_last_q == '1) && (gen_q == '0)) begin
+        turned_q <= 1'b1;
+      end
+    end
+  end
+
   // Count the watched tag in the free list
   always_comb begin
     queued = '0;
@@ -272,6 +287,7 @@ module odr_cpl_own
       c_cpl_timeout : cover (timeout);
       c_cpl_stale : cover (judged && !expected && wait_q && (gen_q != '0) &&
           (judge_tag[7:6] == gen_q - 1'b1));
+      c_cpl_turn : cover (turned_q && judged && apply_valid && apply_end);
       c_cpl_return : cover (returned && (tags_used == (TAG_IDX_W + 1)'(TAGS)));
     end
   end
