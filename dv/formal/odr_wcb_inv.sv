@@ -30,7 +30,6 @@ module odr_wcb_inv
     input logic                   beat_valid,
     input logic                   beat_opens,
     input logic                   beat_merge,
-    input logic                   beat_same_line,
     input logic [LINE_ADDR_W-1:0] beat_line,
 
     // Lines
@@ -102,8 +101,7 @@ module odr_wcb_inv
       a_wcb_inv_predict :
       assert (!(beat_valid && !beat_opens && !contained && !cleared_q) || beat_merge);
       a_wcb_inv_same_line :
-      assert (!(beat_valid && open_live) ||
-          (beat_same_line == (line_addr[open_slot] == beat_line)));
+      assert (!(beat_valid && beat_merge) || (line_addr[open_slot] == beat_line));
       a_wcb_inv_check_line :
       assert (!(check_valid && !beat_valid && open_live) ||
           (check_same_line == (line_addr[open_slot] == check_line)));

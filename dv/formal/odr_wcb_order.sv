@@ -62,8 +62,6 @@ module odr_wcb_order
     // State for the invariants
     input  logic                   check_valid,
     input  logic [LINE_ADDR_W-1:0] check_line,
-    input  logic                   check_upper,
-    input  logic [     STRB_W-1:0] check_strb,
     input  logic                   check_full,
     input  logic [   DB_IDX_W-1:0] check_index,
     input  logic                   beat_valid,
@@ -195,8 +193,6 @@ module odr_wcb_order
         .line_be     (line_be),
         .check_valid (check_valid),
         .check_line  (check_line),
-        .check_upper (check_upper),
-        .check_strb  (check_strb),
         .check_full  (check_full),
         .check_index (check_index),
         .beat_valid  (beat_valid),

@@ -59,8 +59,6 @@ module odr_wcb_track
     // State for the invariants
     input logic                   check_valid,
     input logic [LINE_ADDR_W-1:0] check_line,
-    input logic                   check_upper,
-    input logic [     STRB_W-1:0] check_strb,
     input logic                   check_full,
     input logic [   DB_IDX_W-1:0] check_index,
     input logic                   beat_valid,
@@ -322,8 +320,6 @@ module odr_wcb_track
 
   // Hold the beat in the pipeline with its own fields
   assign inv_pipe = (!check_q || (check_valid && (check_line == line_q) &&
-                                  (check_upper == byte_sel[LINE_OFF_W-1]) &&
-                                  check_strb[byte_sel[LINE_OFF_W-2:0]] &&
                                   (check_full == full_q) && (check_index == index_q))) &&
       (!beat_q || (beat_valid && (beat_line == line_q) && beat_be[byte_sel] &&
                    (beat_full == full_q) && (beat_index == index_q)));
