@@ -6,6 +6,7 @@ module odr_wcb_order_checker
     parameter  int WCB_LINES  = 8,
     parameter  int SEQ_W      = 5,
     parameter  int DESC_DEPTH = 2,
+    parameter  int SEND_BOUND = WCB_LINES + 4,
     localparam int IDX_W      = $clog2(WCB_LINES),
     localparam int ID_W       = 32
 ) (
@@ -40,12 +41,24 @@ module odr_wcb_order_checker
     input logic                  desc_ready,
     input logic [LINE_BYTES-1:0] desc_be,
 
+    // Line data
+    input logic                 data_valid,
+    input logic                 data_ready,
+    input logic [    SEQ_W-1:0] data_seq,
+    input logic                 data_idle,
+    input logic [WCB_LINES-1:0] line_live,
+    input logic                 data_push,
+    input logic                 data_pop,
+    input logic                 data_empty,
+
     // Line contents
     input logic [LINE_ADDR_W-1:0] line_addr[WCB_LINES],
     input logic [ LINE_BYTES-1:0] line_be  [WCB_LINES]
 );
 
   localparam int QUEUE_W = $clog2(DESC_DEPTH + 1);
+  localparam int WAIT_W = $clog2(SEND_BOUND + 2);
+  localparam int HALF = 2 ** (SEQ_W - 1);
   localparam int ENTRY_W = $clog2(DESC_DEPTH);
 
   typedef logic [ID_W-1:0] id_t;
@@ -86,6 +99,11 @@ module odr_wcb_order_checker
   id_t                   push_first;
   id_t                   push_last;
   logic                  pop;
+  logic                  send_wait;
+  logic [ WCB_LINES-1:0] send_held;
+  logic [    WAIT_W-1:0] send_wait_q;
+  logic                  lag_wait_q;
+  logic [       SEQ_W:0] lag_opens_q;
 
   assign ring_clear  = contained || release_pulse;
   assign tail_slot   = tail[IDX_W-1:0];
@@ -233,6 +251,41 @@ module odr_wcb_order_checker
     end
   end
 
+  // Count the cycles without a line sent while committed lines wait and the transmit side is ready
+  always_comb begin
+    for (int slot = 0; slot < WCB_LINES; slot++) begin
+      logic [IDX_W-1:0] offset;
+      offset = IDX_W'(slot) - data_seq[IDX_W-1:0];
+      send_held[slot] = line_live[slot] && (SEQ_W'(offset) < (commit - data_seq));
+    end
+  end
+
+  assign send_wait = desc_ready && data_ready && !(data_valid && data_ready) &&
+      ((send_held != '0) || !data_idle);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ring_clear || !send_wait) begin
+      send_wait_q <= '0;
+    end else if (send_wait_q != WAIT_W'(SEND_BOUND + 1)) begin
+      send_wait_q <= send_wait_q + 1'b1;
+    end
+  end
+
+  // Count the lines opened while a line pushed into the empty data queue waits unsent
+  always_ff @(posedge clk) begin
+    if (!rst_n || ring_clear) begin
+      lag_wait_q  <= 1'b0;
+      lag_opens_q <= '0;
+    end else if (!lag_wait_q) begin
+      lag_wait_q  <= data_push && data_empty;
+      lag_opens_q <= '0;
+    end else if (data_pop) begin
+      lag_wait_q <= 1'b0;
+    end else if (place && line_open && (lag_opens_q != '1)) begin
+      lag_opens_q <= lag_opens_q + 1'b1;
+    end
+  end
+
   // Place a beat only in a line that has not gone to the line port
   a_wcb_place_open :
   assert property (@(posedge clk) disable iff (!rst_n || ring_clear)
@@ -303,6 +356,22 @@ module odr_wcb_order_checker
   cover property (@(posedge clk) disable iff (!rst_n || ring_clear)
       pop && (queue_count_q == QUEUE_W'(DESC_DEPTH)));
 
+  // Send a committed line within the bound once the transmit side stays ready
+  a_wcb_progress :
+  assert property (@(posedge clk) disable iff (!rst_n || ring_clear)
+      32'(send_wait_q) <= SEND_BOUND)
+  else $error("odr_wcb: no line sent for %0d cycles with line %0d committed", send_wait_q, data_seq);
+  c_wcb_progress :
+  cover property (@(posedge clk) disable iff (!rst_n || ring_clear)
+      send_wait_q >= WAIT_W'(2));
+
+  // Keep sent within half the sequence range of the tail, where the stamp compares hold
+  a_wcb_sent_lag :
+  assert property (@(posedge clk) disable iff (!rst_n || ring_clear) 32'(lag_opens_q) < HALF)
+  else $error("odr_wcb: %0d lines opened while line %0d waits unsent", lag_opens_q, data_seq);
+  c_wcb_sent_lag :
+  cover property (@(posedge clk) disable iff (!rst_n || ring_clear) lag_opens_q >= (SEQ_W + 1)'(2));
+
 endmodule
 
 bind odr_wcb odr_wcb_order_checker #(
@@ -333,6 +402,14 @@ bind odr_wcb odr_wcb_order_checker #(
     .desc_valid   (line.desc_valid),
     .desc_ready   (line.desc_ready),
     .desc_be      (line.desc_be),
+    .data_valid   (line.data_valid),
+    .data_ready   (line.data_ready),
+    .data_seq     (data_seq),
+    .data_idle    (u_data.idle),
+    .line_live    (line_live),
+    .data_push    (u_data.u_data_fifo.push),
+    .data_pop     (u_data.u_data_fifo.pop),
+    .data_empty   (u_data.u_data_fifo.count == '0),
     .line_addr    (line_addr),
     .line_be      (line_be)
 );
