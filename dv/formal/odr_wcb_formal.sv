@@ -360,6 +360,8 @@ module odr_wcb_formal
         .desc_seq       (u_wcb.desc_seq_q),
         .data_seq       (u_wcb.data_seq),
         .floor_seq      (u_wcb.floor_q),
+        .write_start    (u_wcb.write_start_q),
+        .write_open     (u_wcb.write_open_q),
         .open_valid     (u_wcb.open_valid),
         .check_valid    (u_wcb.check_valid),
         .check_opens    (u_wcb.check_opens),
@@ -368,13 +370,15 @@ module odr_wcb_formal
         .beat_valid     (u_wcb.beat_valid),
         .beat_opens     (u_wcb.beat_opens),
         .beat_merge     (u_wcb.beat_merge),
+        .beat_first     (u_wcb.beat_first),
         .beat_line      (u_wcb.beat_line),
         .line_addr      (u_wcb.line_addr),
         .line_be        (u_wcb.line_be),
         .line_live      (u_wcb.line_live),
         .entry_valid    (u_wcb.u_doorbell.entry_valid_q),
         .entry_seq      (u_wcb.u_doorbell.entry_seq_q),
-        .open_floored   (open_floored)
+        .open_floored   (open_floored),
+        .in_write       (in_write_q)
     );
   end
 

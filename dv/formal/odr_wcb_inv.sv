@@ -20,6 +20,8 @@ module odr_wcb_inv
     input logic [SEQ_W-1:0] desc_seq,
     input logic [SEQ_W-1:0] data_seq,
     input logic [SEQ_W-1:0] floor_seq,
+    input logic [SEQ_W-1:0] write_start,
+    input logic             write_open,
     input logic             open_valid,
 
     // Pipeline
@@ -30,6 +32,7 @@ module odr_wcb_inv
     input logic                   beat_valid,
     input logic                   beat_opens,
     input logic                   beat_merge,
+    input logic                   beat_first,
     input logic [LINE_ADDR_W-1:0] beat_line,
 
     // Lines
@@ -42,7 +45,8 @@ module odr_wcb_inv
     input logic [ SEQ_W-1:0] entry_seq  [DB_MAX],
 
     // Harness state
-    input logic open_floored
+    input logic open_floored,
+    input logic in_write
 );
 
   logic [    SEQ_W-1:0] occupancy;
@@ -95,7 +99,14 @@ module odr_wcb_inv
       a_wcb_inv_pointers :
       assert (((desc_seq - data_seq) <= (commit - data_seq)) && ((commit - data_seq) <= occupancy));
       a_wcb_inv_floor : assert ((floor_seq - commit) <= (tail - commit));
+      a_wcb_inv_write_start :
+      assert (((write_start - commit) <= (tail - commit)) &&
+          (!write_open || ((write_start - commit) < (tail - commit)) || (write_start == commit)));
       a_wcb_inv_open : assert (!open_valid || (occupancy != '0));
+      a_wcb_inv_write_open :
+      assert (!(!check_valid && !beat_valid && (write_open != in_write)) || !open_valid);
+      a_wcb_inv_orphan :
+      assert (!(beat_valid && !beat_first && !write_open && !contained) || !open_valid);
       a_wcb_inv_live : assert (bad_live == '0);
       a_wcb_inv_entry : assert ((bad_entry == '0) && !bad_unused);
       a_wcb_inv_predict :
