@@ -73,6 +73,7 @@ run_task() {
 
 # Start the tasks, at most $jobs at a time
 echo "formal: ${#tasks[@]} tasks, $jobs at a time, results in $out"
+run_start=$(date +%s)
 for entry in "${tasks[@]}"; do
   read -r file task <<<"$entry"
   rm -f "$out/${file%.sby}_$task.result"
@@ -83,6 +84,7 @@ for entry in "${tasks[@]}"; do
   run_task "$file" "$task" &
 done
 wait
+run_seconds=$(($(date +%s) - run_start))
 
 # Report every task, failing on any that did not give its result
 failed=0
@@ -100,4 +102,5 @@ for entry in "${tasks[@]}"; do
     *FAILED*) failed=1 ;;
   esac
 done
+echo "formal: all tasks in ${run_seconds} s"
 exit $failed
