@@ -95,20 +95,28 @@ module odr_wcb_inv
   // Check the invariants
   always_comb begin
     if (rst_n && !init) begin
+      // Keep the pointers in ring order and the ring within its lines
       a_wcb_inv_occupancy : assert ((32'(occupancy) + 32'(pending_opens)) <= WCB_LINES);
       a_wcb_inv_pointers :
       assert (((desc_seq - data_seq) <= (commit - data_seq)) && ((commit - data_seq) <= occupancy));
       a_wcb_inv_floor : assert ((floor_seq - commit) <= (tail - commit));
+      a_wcb_inv_floored : assert (!open_floored || (floor_seq == tail));
+
+      // Hold the open line and the write that fills it
+      a_wcb_inv_open : assert (!open_valid || (occupancy != '0));
       a_wcb_inv_write_start :
       assert (((write_start - commit) <= (tail - commit)) &&
           (!write_open || ((write_start - commit) < (tail - commit)) || (write_start == commit)));
-      a_wcb_inv_open : assert (!open_valid || (occupancy != '0));
       a_wcb_inv_write_open :
       assert (!(!check_valid && !beat_valid && (write_open != in_write)) || !open_valid);
       a_wcb_inv_orphan :
       assert (!(beat_valid && !beat_first && !write_open && !contained) || !open_valid);
+
+      // Keep line flags and doorbell entries in step with the lines
       a_wcb_inv_live : assert (bad_live == '0);
       a_wcb_inv_entry : assert ((bad_entry == '0) && !bad_unused);
+
+      // Keep the merge prediction and the line it compares with
       a_wcb_inv_predict :
       assert (!(beat_valid && !beat_opens && !contained && !cleared_q) || beat_merge);
       a_wcb_inv_same_line :
@@ -119,7 +127,6 @@ module odr_wcb_inv
       a_wcb_inv_last_line :
       assert (!(!check_valid && !beat_valid && open_live) || (line_addr[open_slot] == check_line));
       a_wcb_inv_beat_line : assert (!(beat_valid && !check_valid) || (beat_line == check_line));
-      a_wcb_inv_floored : assert (!open_floored || (floor_seq == tail));
     end
   end
 
