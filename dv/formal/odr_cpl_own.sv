@@ -86,6 +86,8 @@ module odr_cpl_own
   logic                 wait_q;
   logic                 fence_q;
   logic [TAG_GEN_W-1:0] gen_q;
+  logic                 turned_q;
+  logic [TAG_GEN_W-1:0] gen_last_q;
 
   // Hold the first cycle in reset
   always_ff @(posedge clk) begin
@@ -127,11 +129,13 @@ module odr_cpl_own
 
   // Assume completions arrive whole, each starting with its sop beat
   // A completion takes one beat per 32-byte block that its payload touches, at most 256 bytes.
+  // The stream keeps its framing across a release, so the tracker also sees the later beats of a
+  // completion whose first beat its flush dropped.
   assign beats = cpl_data ? 8'((11'(cpl_lower[4:2]) + 11'(cpl_len) + 11'd7) >> 3) :
       8'd1;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || release_pulse) begin
+    if (!rst_n) begin
       packet_q <= 1'b0;
     end else if (cpl_valid && cpl_ready) begin
       packet_q <= !cpl_eop;
@@ -146,15 +150,6 @@ module odr_cpl_own
       if (cpl_sop && cpl_data) begin
         assume ((cpl_len != '0) && (cpl_len <= 10'd64));
       end
-    end
-  end
-
-  // Assume no completion is offered in the cycle after a release
-  // The receive side flushes its completion queue with the release, and the tracker flushes its
-  // check stages a cycle later, which would drop a beat taken then.
-  always_comb begin
-    if (release_pulse_q) begin
-      assume (!cpl_valid);
     end
   end
 
@@ -225,6 +220,19 @@ module odr_cpl_own
     end
   end
 
+  // Note a full turn of the watched tag's generation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gen_last_q <= '0;
+      turned_q   <= 1'b0;
+    end else begin
+      gen_last_q <= gen_q;
+      if ((gen_last_q == '1) && (gen_q == '0)) begin
+        turned_q <= 1'b1;
+      end
+    end
+  end
+
   // Count the watched tag in the free list
   always_comb begin
     queued = '0;
@@ -279,6 +287,7 @@ module odr_cpl_own
       c_cpl_timeout : cover (timeout);
       c_cpl_stale : cover (judged && !expected && wait_q && (gen_q != '0) &&
           (judge_tag[7:6] == gen_q - 1'b1));
+      c_cpl_turn : cover (turned_q && judged && apply_valid && apply_end);
       c_cpl_return : cover (returned && (tags_used == (TAG_IDX_W + 1)'(TAGS)));
     end
   end
