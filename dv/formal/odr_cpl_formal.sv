@@ -54,6 +54,7 @@ module odr_cpl_formal
     input logic [     DATA_W-1:0] cpl_data,
     input logic [DW_PER_BEAT-1:0] cpl_dw_en,
     input logic                   fence_open,
+    input logic                   cpl_waiting,
 
     // Read return
     input logic                sel_valid,
@@ -143,6 +144,8 @@ module odr_cpl_formal
   assign cplin.msi_fence = '0;
   assign cplin.bresp_count = {!fence_open, {(UP_FENCE_W - 1) {1'b0}}};
   assign cplin.msi_count = '0;
+  assign cplin.waiting = cpl_waiting;
+  assign cplin.look_tag = cpl_hdr.tag;
 
   assign rd.sel_valid = sel_valid;
   assign rd.sel_id = {{(AXI_ID_W - 1) {1'b0}}, sel_id};
