@@ -449,7 +449,11 @@ A line's deadline is ``WCB_HOLD`` cycles after the beat that opened it was
 placed in the buffer. A line that a multi-beat write is still filling is not
 committed by its deadline before that write's last beat has been placed. The
 line is committed no later than 8 cycles after the later of the two, which
-bounds how long a write is held. A write enters the buffer with its last beat,
+bounds how long a write is held. From the cycle a line reaches its deadline, a
+new write does not merge into it and opens a line of its own, so that writes
+arriving back to back cannot hold a line past that bound. A write that follows
+one still on its way to open a younger line merges into the younger line as
+usual. A write enters the buffer with its last beat,
 and a line can therefore be committed less than ``WCB_HOLD`` cycles after the
 entry of a multi-beat write that it holds. A committed line starts on the transmit stream
 within 16 cycles, not counting cycles in which the stream is busy or stalled

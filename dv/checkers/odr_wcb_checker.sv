@@ -71,6 +71,9 @@ module odr_wcb_checker
     input logic [TIME_W-1:0] deadline   [WCB_LINES],
     input logic              write_open,
     input logic [ SEQ_W-1:0] write_start,
+    input logic              deadline_commit,
+    input logic              expire_hold,
+    input logic [ SEQ_W-1:0] commit_next,
 
     // Line contents
     input logic [LINE_ADDR_W-1:0] line_addr[WCB_LINES],
@@ -80,6 +83,7 @@ module odr_wcb_checker
     // Supersede
     input logic                   beat_valid,
     input logic                   beat_first,
+    input logic                   beat_last,
     input logic [LINE_ADDR_W-1:0] beat_line,
     input logic [ LINE_BYTES-1:0] beat_be,
     input logic                   beat_full,
@@ -132,6 +136,12 @@ module odr_wcb_checker
   logic                  full_cover_strb;
   logic [     SEQ_W-1:0] close_seq;
   logic                  merge_placed;
+  logic                  multi_first;
+  logic                  multi_open_q;
+  logic                  multi_open;
+  logic [     SEQ_W-1:0] multi_start_q;
+  logic [     SEQ_W-1:0] multi_start;
+  logic [     SEQ_W-1:0] multi_offset;
 
   logic                  desc_taken_q;
   logic                  wr_stalled_q;
@@ -283,6 +293,33 @@ module odr_wcb_checker
       overdue[slot] = (SEQ_W'(offset) < (tail - commit)) && !elapsed[TIME_W-1] &&
           (elapsed > TIME_W'(HOLD_SLACK)) && !arriving[slot] && (release_q[slot] == '0);
     end
+  end
+
+  // Follow the multi-beat write being placed
+  // The write's first line is taken from the placement, and a commit by another cause that
+  // passes it moves it up to the commit pointer.
+  assign multi_first = (line_open || line_merge) && beat_first && !beat_last;
+  assign multi_offset = multi_start_q - commit;
+
+  always_comb begin
+    if (multi_first) begin
+      multi_start = line_open ? tail : tail - 1'b1;
+    end else if (multi_offset > (tail - commit)) begin
+      multi_start = commit;
+    end else begin
+      multi_start = multi_start_q;
+    end
+  end
+
+  assign multi_open = multi_first || (multi_open_q && !((line_open || line_merge) && beat_last));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || contained || release_pulse) begin
+      multi_open_q <= 1'b0;
+    end else if (beat_valid && (line_open || line_merge)) begin
+      multi_open_q <= !beat_last;
+    end
+    multi_start_q <= multi_start;
   end
 
   // Hold write beats until taken
@@ -575,6 +612,19 @@ module odr_wcb_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       flush ##[1:2] (merge_placed && line_merge) ##1 (commit == tail));
 
+  // Never commit a line by its deadline under a multi-beat write still being placed
+  a_wcb_deadline_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deadline_commit && multi_open |-> (commit_next - commit) <= (multi_start - commit))
+  else
+    $error(
+        "odr_wcb: deadline commit to %0d over line %0d of an open multi-beat write",
+        commit_next,
+        multi_start
+    );
+  c_wcb_deadline_write :
+  cover property (@(posedge clk) disable iff (!rst_n) expire_hold && multi_open);
+
   // Offer nothing while contained
   a_wcb_contained_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -672,11 +722,15 @@ bind odr_wcb odr_wcb_checker #(
     .deadline(line_deadline),
     .write_open(write_open_q),
     .write_start(write_start_q),
+    .deadline_commit(deadline_commit),
+    .expire_hold(expire_hold),
+    .commit_next(commit_next),
     .line_addr(line_addr),
     .line_be(line_be),
     .line_live(line_live),
     .beat_valid(beat_valid),
     .beat_first(beat_first),
+    .beat_last(beat_last),
     .beat_line(beat_line),
     .beat_be(beat_be),
     .beat_full(beat_full),

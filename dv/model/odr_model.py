@@ -375,11 +375,18 @@ class OdrModel:
                     chains[number].fills.append((write.first_w_cycle, cycle))
 
     def _deadline_state(self, state, chain, cycle, segment=0):
-        """Whether a line is open, committed, or either, given its own and every younger line's deadline."""
+        """Whether a line is open, committed, or either, to a new write, given its own and every younger line's
+        deadline.
+
+        A line is closed to new writes from its own deadline even while a multi-beat write still holds it, so its
+        own bound leaves the hold out. A younger line commits it only once that line's hold has ended.
+        """
         result = "open"
         for number in range(state.chain, chain - 1, -1):
             record = state.chains.get(number)
-            bounds = record.bounds(segment if number == chain else 0) if record else None
+            if record is None:
+                continue
+            bounds = record.bounds(segment, held=False) if number == chain else record.bounds(0)
             if bounds is None:
                 continue
             early, late = bounds

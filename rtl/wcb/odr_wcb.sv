@@ -52,6 +52,7 @@ module odr_wcb
   logic check_full;
   logic [DB_IDX_W-1:0] check_index;
   logic check_same_line;
+  logic check_blocked;
   logic [TIME_W-1:0] check_deadline;
   logic check_entry_valid;
   seq_t check_entry_seq;
@@ -79,12 +80,14 @@ module odr_wcb
   logic beat_candidate;
   seq_t beat_target;
   logic beat_same_line;
+  logic beat_blocked;
   logic [TIME_W-1:0] beat_deadline;
   logic [LINE_BYTES-1:0] beat_be;
   logic beat_merge;
   logic accept;
   logic wr_combinable;
   logic wr_same_line;
+  logic wr_blocked;
   logic youngest_open;
   logic accept_merge;
   logic [1:0] lines_ahead;
@@ -144,14 +147,27 @@ module odr_wcb
   logic seal_want;
   logic seal_hold;
   logic close_committed;
-  logic expire_all;
   logic expire_apply;
+  logic expire_step;
+  logic expire_hold;
+  logic hold_valid;
+  seq_t hold_seq;
+  seq_t hold_offset;
+  seq_t expire_target;
+  logic [TIME_W-1:0] open_elapsed;
+  logic open_reached;
+  logic open_due_q;
   logic expire_valid;
   seq_t expire_seq;
   logic write_open_q;
   seq_t write_start_q;
   seq_t write_start_next;
   logic write_passed;
+
+  // Deadline commits, read by the checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic deadline_commit;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Line state
   logic [LINE_ADDR_W-1:0] line_addr[WCB_LINES];
@@ -240,7 +256,12 @@ module odr_wcb
 
   assign wr_same_line = wr.addr[BEAT_ADDR_W-1:1] == check_line;
   assign accept_merge = youngest_open && !seal_q && !drop && wr_same_line &&
-      (!wr.first || wr_combinable);
+      (!wr.first || (wr_combinable && !wr_blocked));
+
+  // Keep a new write out of an open line past its deadline
+  // The flag names the line that is open now, so it does not apply when a beat ahead opens a
+  // younger line, which the new write merges into instead.
+  assign wr_blocked = open_due_q && !(check_valid && check_opens) && !line_open;
 
   // Check for a free slot and barrier room
   // Beats are held at the port while the ring or the barrier queue could fill, so a beat in the
@@ -297,6 +318,7 @@ module odr_wcb
       check_full        <= wr.db_full;
       check_index       <= wr.db_index;
       check_same_line   <= wr_same_line;
+      check_blocked     <= wr.first && wr_blocked;
       check_deadline    <= now_q + TIME_W'(cfg.hold_limit);
       check_entry_valid <= table_read_valid;
       check_entry_seq   <= table_read_seq;
@@ -327,6 +349,7 @@ module odr_wcb
       beat_full       <= check_full;
       beat_index      <= check_index;
       beat_same_line  <= check_same_line;
+      beat_blocked    <= check_blocked;
       beat_deadline   <= check_deadline;
       beat_candidate  <= check_candidate;
       beat_target     <= check_target;
@@ -342,7 +365,8 @@ module odr_wcb
   assign occupancy = tail_q - data_seq;
   assign open_committed = open_valid && (commit_q == tail_q);
   assign open_live = open_valid && !open_committed;
-  assign beat_merge = open_live && beat_same_line && (!beat_first || beat_combinable);
+  assign beat_merge = open_live && beat_same_line &&
+      (!beat_first || (beat_combinable && !beat_blocked));
 
   assign place = beat_valid && !drop;
   assign barrier_last = beat_barrier && beat_last;
@@ -404,17 +428,43 @@ module odr_wcb
   // offset past the occupancy, so such a target is dropped.
   assign expire_apply = expire_valid && (expire_offset > commit_offset) &&
       (expire_offset <= occupancy);
-  assign expire_all = expire_apply && (expire_offset == occupancy);
 
-  // Hold back a commit of the open line under a predicted merge
-  // A flush or a deadline that reaches the open line while a beat that was predicted to merge
-  // is still in the pipeline commits the older lines at once and the open line once that beat
-  // has merged. No merge is predicted meanwhile, so the delay is at most two cycles. The open
-  // flag stays high for a cycle after its line is committed, and a hold in that cycle would move
-  // the commit pointer back over a line already sent, so only a live open line is held.
-  assign flush = (seq.flush_np || seq.flush_cpl) && !drop;
+  // Stop a deadline short of the lines that a write is still filling
+  // The scan flags are two cycles old, so a write that started since then is caught here. A
+  // multi-beat write holds its lines from its first beat's handshake to the placement of its
+  // last beat, and a predicted merge holds the open line until it has merged. The flags are
+  // raised again in every cycle, so the held lines are committed once the hold ends.
   assign merge_inflight = (check_valid && !check_opens) || (accept && accept_merge);
-  assign seal_want = flush || seal_q || expire_all;
+  assign hold_valid = write_open_q ||
+      (open_live && !line_open && (merge_inflight || (line_merge && beat_first && !beat_last)));
+  assign hold_seq = write_open_q ? write_start_q : open_seq;
+  assign hold_offset = hold_seq - data_seq;
+  assign expire_hold = expire_apply && hold_valid && (expire_offset > hold_offset);
+  assign expire_target = expire_hold ? hold_seq : expire_seq;
+  assign expire_step = expire_apply && (!expire_hold || (hold_offset > commit_offset));
+
+  // Keep new writes out of an open line at its deadline
+  // Without this a stream of writes into the line would hold it for good. The flag is set from
+  // the cycle in which the deadline is reached, and it is cleared when another line opens.
+  assign open_elapsed = now_q - open_deadline_q;
+  assign open_reached = !open_elapsed[TIME_W-1] || (open_elapsed == '1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ring_clear) begin
+      open_due_q <= 1'b0;
+    end else begin
+      open_due_q <= open_valid && open_reached && !line_open && !(line_merge && inherit);
+    end
+  end
+
+  // Hold back a flush of the open line under a predicted merge
+  // A flush while a beat that was predicted to merge is still in the pipeline commits the older
+  // lines at once and the open line once that beat has merged. No merge is predicted meanwhile,
+  // so the delay is at most two cycles. The open flag stays high for a cycle after its line is
+  // committed, and a hold in that cycle would move the commit pointer back over a line already
+  // sent, so only a live open line is held.
+  assign flush = (seq.flush_np || seq.flush_cpl) && !drop;
+  assign seal_want = flush || seal_q;
   assign seal_hold = seal_want && merge_inflight && !line_open && open_live;
 
   always_comb begin
@@ -424,14 +474,16 @@ module odr_wcb
       commit_next = tail_q;
     end else if (seal_hold) begin
       commit_next = open_seq;
-    end else if (expire_apply) begin
-      commit_next = expire_seq;
+    end else if (expire_step) begin
+      commit_next = expire_target;
     end else if (commit_oldest) begin
       commit_next = commit_q + 1'b1;
     end else begin
       commit_next = commit_q;
     end
   end
+
+  assign deadline_commit = !commit_all && !seal_want && expire_step;
 
   // Update pointers and the open flag
   always_ff @(posedge clk) begin

@@ -104,13 +104,7 @@ def run(config, testcase):
 
 
 # Known design faults, kept in the suite as expected failures
-ISSUES = {
-    "test_deadline_under_write": (
-        "a deadline that falls while the first beat of a multi-beat write is on its way into the "
-        "line still commits the line under that write, with the first beat taken 1 to 5 cycles "
-        "before the deadline"
-    ),
-}
+ISSUES = {}
 
 
 def cases():
