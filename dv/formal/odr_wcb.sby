@@ -17,7 +17,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --top odr_wcb_formal odr_pkg.sv odr_wr_if.sv odr_line_if.sv odr_seq_if.sv odr_ctl_if.sv odr_fifo.sv odr_wcb_store.sv odr_wcb_data.sv odr_wcb_deadline.sv odr_wcb_doorbell.sv odr_wcb_barrier.sv odr_wcb.sv odr_fifo_inv.sv odr_wcb_track.sv odr_wcb_order.sv odr_wcb_formal.sv
+read_slang --top odr_wcb_formal odr_pkg.sv odr_wr_if.sv odr_line_if.sv odr_seq_if.sv odr_ctl_if.sv odr_fifo.sv odr_wcb_store.sv odr_wcb_data.sv odr_wcb_deadline.sv odr_wcb_doorbell.sv odr_wcb_barrier.sv odr_wcb_beat.sv odr_wcb_supersede.sv odr_wcb_commit.sv odr_wcb.sv odr_fifo_inv.sv odr_wcb_track.sv odr_wcb_order.sv odr_wcb_formal.sv
 prep -top odr_wcb_formal
 memory_map
 opt -fast
@@ -37,6 +37,9 @@ opt -fast
 ../../rtl/wcb/odr_wcb_deadline.sv
 ../../rtl/wcb/odr_wcb_doorbell.sv
 ../../rtl/wcb/odr_wcb_barrier.sv
+../../rtl/wcb/odr_wcb_beat.sv
+../../rtl/wcb/odr_wcb_supersede.sv
+../../rtl/wcb/odr_wcb_commit.sv
 ../../rtl/wcb/odr_wcb.sv
 odr_fifo_inv.sv
 odr_wcb_track.sv
