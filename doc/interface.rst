@@ -434,11 +434,23 @@ read or configuration access            every line, within 3 cycles
 a completion at the head of the port's  every line, within 3 cycles
 completion queue
 a write beat that must open a line      the oldest uncommitted line, one per
-while the ring is full                  cycle, never the open line, and the
-                                        beat waits
+finds fewer than 3 lines free           cycle, never the open line (below)
+the oldest uncommitted line is dead     that line
+and is not the open line
 an uncommitted line reaches its         that line and every older line
 deadline
 ======================================  =========================================
+
+Free lines are counted when the buffer takes a beat, less one for every beat
+ahead of it that opens a line. While a beat that must open a line is offered
+with fewer than 3 lines free, the oldest uncommitted line is committed in each
+cycle until the free lines and the committed lines not yet freed number 3
+together. No line is committed this way while 2 committed lines are not yet
+offered to the transmit side, because a committed line frees its line only
+after that, and a line committed early is lost to merges and supersedes. A
+line is freed in the cycle after its data is copied out of the line store,
+which is 2 cycles after its commit when the transmit side keeps up. The beat
+is taken once a line is free, so most of a full ring stays uncommitted.
 
 A beat that merges into the open line needs no free line, so a full ring
 keeps merging. Whether a beat merges is decided when the buffer takes it, and
