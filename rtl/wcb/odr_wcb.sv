@@ -327,6 +327,8 @@ module odr_wcb
       .place_deadline (place_deadline),
       .line_deadline  (line_deadline),
       .data_seq       (data_seq),
+      .desc_seq       (desc_seq_q),
+      .line_live      (line_live),
       .tail_q         (tail_q),
       .tail_next      (tail_next),
       .commit_q       (commit_q),

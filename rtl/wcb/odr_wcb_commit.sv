@@ -40,8 +40,10 @@ module odr_wcb_commit
     input logic [TIME_W-1:0] place_deadline,
     input logic [TIME_W-1:0] line_deadline [WCB_LINES],
 
-    // Data pointer, which frees slots
-    input logic [SEQ_W-1:0] data_seq,
+    // Transmit side, which frees slots
+    input logic [    SEQ_W-1:0] data_seq,
+    input logic [    SEQ_W-1:0] desc_seq,
+    input logic [WCB_LINES-1:0] line_live,
 
     // Ring pointers and the open line
     output logic [    SEQ_W-1:0] tail_q,
@@ -76,13 +78,18 @@ module odr_wcb_commit
     output logic [SEQ_W-1:0] write_start_q
 );
 
-  localparam int COMMIT_AHEAD = 1;
+  localparam int IDX_W = $clog2(WCB_LINES);
+  localparam int COMMIT_AHEAD = 2;
+  localparam int DESC_AHEAD = 2;
   localparam logic [SEQ_W-1:0] RING_SIZE = SEQ_W'(WCB_LINES);
 
   logic             open_committed;
   logic             ring_pressure;
   logic [SEQ_W-1:0] lines_short;
   logic [SEQ_W-1:0] commit_offset;
+  logic [SEQ_W-1:0] desc_waiting;
+  logic             commit_dead;
+  logic             commit_demand;
   logic             expire_valid;
   logic [SEQ_W-1:0] expire_seq;
   logic [SEQ_W-1:0] expire_offset;
@@ -107,16 +114,27 @@ module odr_wcb_commit
 
   // Commit ahead for a beat that needs a slot
   // A beat held for a slot commits the oldest uncommitted line in each cycle until the
-  // committed lines cover the slots it lacks and COMMIT_AHEAD more. The open line is left
-  // alone, because lines that are committed leave on their own and every merge into the open
-  // line needs no slot.
+  // committed lines cover the slots it lacks and COMMIT_AHEAD more, which hides the two cycles
+  // from a commit to its free slot. The open line is left alone, because lines that are
+  // committed leave on their own and every merge into the open line needs no slot.
   assign commit_all = place && beat_last && !beat_combinable;
   assign ring_pressure = wr_valid && !accept_merge && !drop &&
       ((lines_needed + SEQ_W'(COMMIT_AHEAD)) > RING_SIZE);
   assign lines_short = lines_needed + SEQ_W'(COMMIT_AHEAD) - RING_SIZE;
-  assign commit_oldest = ring_pressure && (commit_offset < lines_short) &&
-      ((tail_q - commit_q) > SEQ_W'(1));
   assign commit_offset = commit_q - data_seq;
+
+  // Commit only what the transmit side takes soon
+  // A committed line frees its slot only once its descriptor has been taken, so lines
+  // committed past that point would only be lost to supersede and merge.
+  assign desc_waiting = commit_q - desc_seq;
+  assign commit_demand = desc_waiting < SEQ_W'(DESC_AHEAD);
+
+  // Commit a dead line at the head of the uncommitted lines at once
+  // It has nothing to send and can no longer merge, so this only returns its slot sooner.
+  assign commit_dead = !line_live[commit_q[IDX_W-1:0]] && ((tail_q - commit_q) > SEQ_W'(1));
+
+  assign commit_oldest = ((ring_pressure && (commit_offset < lines_short) && commit_demand) ||
+      commit_dead) && ((tail_q - commit_q) > SEQ_W'(1));
   assign expire_offset = expire_seq - data_seq;
 
   // A target computed two cycles ago can lie below the data pointer by now, which wraps its
