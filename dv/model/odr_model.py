@@ -787,22 +787,56 @@ class OdrModel:
             shown = " ".join(f"{address:#x} = {value:#04x}" for address, value in group)
             self.error(f"port {port} cycle {cycle}: DW bytes {shown} were never held together in one line")
 
-        entries = []
+        picks = {}
+        pools = {}
         for address, value in group:
             if address not in options:
-                entries.append(None)
                 continue
             history, candidates, valid = options[address]
             if choice is None:
-                chosen = self._choose_byte(state, history, candidates, valid)
+                picks[address] = self._choose_byte(state, history, candidates, valid)
             else:
                 # Take the latest value in the chosen line, because an older equal value may have been merged
                 # over in the same line
                 pool = [index for index in valid if history[index].chain == choice]
                 pool = pool or [index for index in candidates if history[index].chain == choice]
-                chosen = pool[-1] if latest else pool[0]
-            entries.append(self._accept(state, port, address, value, cycle, history, chosen))
+                pools[address] = pool
+                picks[address] = pool[-1] if latest else pool[0]
+        self._match_writes(options, pools, picks)
+
+        entries = []
+        for address, value in group:
+            if address not in picks:
+                entries.append(None)
+                continue
+            history = options[address][0]
+            entries.append(self._accept(state, port, address, value, cycle, history, picks[address]))
         return entries
+
+    @staticmethod
+    def _match_writes(options, pools, picks):
+        """Move a byte back to an older equal value when another byte of its DW shows that its write had not
+        reached the line yet.
+
+        A write that also wrote another byte of the DW, in the same line, with that byte showing an older write,
+        cannot have been in the line when it was sent.
+        """
+        for address, pool in pools.items():
+            history = options[address][0]
+            entry = history[picks[address]]
+            for other, index in picks.items():
+                if other == address:
+                    continue
+                other_history = options[other][0]
+                shown = other_history[index]
+                if shown.serial >= entry.serial:
+                    continue
+                if not any(item.serial == entry.serial and item.chain == entry.chain for item in other_history):
+                    continue
+                older = [item for item in pool if history[item].serial <= shown.serial]
+                if older:
+                    picks[address] = older[-1]
+                    entry = history[older[-1]]
 
     def _choose_byte(self, state, history, candidates, valid):
         """Entry for one byte on its own, for a DW whose bytes no single line explains."""
