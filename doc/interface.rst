@@ -445,9 +445,10 @@ Free lines are counted when the buffer takes a beat, less one for every beat
 ahead of it that opens a line. While a beat that must open a line is offered
 with fewer than 3 lines free, the oldest uncommitted line is committed in each
 cycle until the free lines and the committed lines not yet freed number 3
-together. No line is committed this way while 2 committed lines are not yet
-offered to the transmit side, because a committed line frees its line only
-after that, and a line committed early is lost to merges and supersedes. A
+together. No line is committed this way while 2 committed lines wait for room
+in the buffer's 2-entry descriptor queue to the transmit side, because a
+committed line frees its line only after that, and a line committed early is
+lost to merges and supersedes. A
 line is freed in the cycle after its data is copied out of the line store,
 which is 2 cycles after its commit when the transmit side keeps up. The beat
 is taken once a line is free, so most of a full ring stays uncommitted.
