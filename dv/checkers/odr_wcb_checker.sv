@@ -430,6 +430,20 @@ module odr_wcb_checker
   c_wcb_ring_commit :
   cover property (@(posedge clk) disable iff (!rst_n) commit_oldest && (commit != sent));
 
+  // Commit a live line for ring pressure only while the transmit side takes descriptors
+  a_wcb_ring_demand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_oldest && line_live[commit[IDX_W-1:0]] |-> (commit - desc_seq) < SEQ_W'(2))
+  else
+    $error(
+        "odr_wcb: ring-pressure commit of line %0d with descriptors from %0d not yet offered",
+        commit,
+        desc_seq
+    );
+  c_wcb_ring_demand :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_oldest && !line_live[commit[IDX_W-1:0]] && (tail - commit) > SEQ_W'(2));
+
   // Accept a beat only with a slot kept for it or a merge predicted
   a_wcb_accept_room :
   assert property (@(posedge clk) disable iff (!rst_n)

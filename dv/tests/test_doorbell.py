@@ -700,12 +700,131 @@ async def test_random_doorbell_mix(dut):
     assert not failures, f"{len(failures)} counter checks failed, first: {failures[0]}"
 
 
+# Buffer flow measured at the unit's own signals
+class BufferProbe:
+    """Counts the buffer's line events and samples its ring, every cycle, for the benchmark log.
+
+    The counts are measurements and check nothing. Commits are credited to the cause that moved the commit
+    pointer in that cycle, in the unit's own priority order.
+    """
+
+    CAUSES = ("non-combinable", "barrier", "flush", "deadline", "ring pressure", "dead line")
+
+    def __init__(self, env, port=0):
+        self.env = env
+        unit = env.dut.u_dut.g_port[port].u_port.u_wcb
+        self.unit = unit
+        self.seq_mod = 1 << (env.wcb_lines.bit_length() + 1)
+        self.names = {}
+        for name in ("line_open", "line_merge", "supersede", "tail_q", "commit_q", "commit_next", "data_seq",
+                     "commit_all", "beat_barrier", "seal_q", "seal_want", "expire_step", "accept", "accept_merge",
+                     "slot_room", "lines_needed", "line_live"):
+            self.names[name] = getattr(unit, name)
+        self.names["flush"] = unit.u_commit.flush
+        self.names["dead"] = unit.u_data.data_skip
+        self.names["data_step"] = unit.u_data.data_step
+        self.names["same_line"] = unit.u_beat.wr_same_line
+        self.names["pressure"] = unit.u_commit.ring_pressure
+        self.counts = dict.fromkeys(("opened", "merged", "superseded", "dead freed", "beats", "merge beats",
+                                     "stalled cycles", "full cycles", "cycles",
+                                     "same line beats", "refused cycles"), 0)
+        self.commits = dict.fromkeys(self.CAUSES, 0)
+        self.uncommitted = [0] * (env.wcb_lines + 1)
+        self.committed = [0] * (env.wcb_lines + 1)
+        self.commit_cycle = {}
+        self.round_trips = []
+        self.seal_cause = "flush"
+        self.active = False
+        env.cycle_listeners.append(self.sample)
+        env.monitor.w_stall_listeners.append(self.w_stall)
+
+    def w_stall(self, cycle):
+        if self.active:
+            self.counts["stalled cycles"] += 1
+
+    def value(self, name):
+        return int(self.names[name].value)
+
+    def sample(self, cycle):
+        if not self.active:
+            return
+        counts = self.counts
+        counts["cycles"] += 1
+        counts["opened"] += self.value("line_open")
+        counts["merged"] += self.value("line_merge")
+        counts["superseded"] += self.value("supersede")
+        counts["dead freed"] += self.value("dead")
+        if self.value("accept"):
+            counts["beats"] += 1
+            counts["merge beats"] += self.value("accept_merge")
+            counts["same line beats"] += self.value("same_line")
+        elif self.value("pressure") and self.value("lines_needed") > self.env.wcb_lines:
+            counts["refused cycles"] += 1
+
+        # Credit the commit of this cycle to its cause
+        commit = self.value("commit_q")
+        moved = (self.value("commit_next") - commit) % self.seq_mod
+        if moved:
+            if self.value("commit_all"):
+                cause = "barrier" if self.value("beat_barrier") else "non-combinable"
+            elif self.value("seal_want"):
+                if self.value("flush"):
+                    self.seal_cause = "flush"
+                elif not self.value("seal_q"):
+                    self.seal_cause = "deadline"
+                cause = self.seal_cause
+            elif self.value("expire_step"):
+                cause = "deadline"
+            elif (self.value("line_live") >> (commit % self.env.wcb_lines)) & 1:
+                cause = "ring pressure"
+            else:
+                cause = "dead line"
+            self.commits[cause] += moved
+            for offset in range(moved):
+                self.commit_cycle[(commit + offset) % self.seq_mod] = cycle
+
+        # Sample the ring and time each line from commit to free
+        tail = self.value("tail_q")
+        data = self.value("data_seq")
+        self.uncommitted[(tail - commit) % self.seq_mod] += 1
+        self.committed[(commit - data) % self.seq_mod] += 1
+        counts["full cycles"] += (tail - data) % self.seq_mod == self.env.wcb_lines
+        if self.value("data_step"):
+            started = self.commit_cycle.pop(data, None)
+            if started is not None:
+                self.round_trips.append(cycle - started)
+
+    def report(self, label):
+        counts = self.counts
+        samples = max(counts["cycles"], 1)
+        log.info("%s: %d lines opened, %d merges into the open line, %d supersedes, %d dead lines freed", label,
+                 counts["opened"], counts["merged"], counts["superseded"], counts["dead freed"])
+        log.info("%s: lines committed by %s", label,
+                 ", ".join(f"{cause} {count}" for cause, count in self.commits.items()))
+        log.info("%s: %d beats taken, %d of them to the line of the beat before and %d predicted to merge", label,
+                 counts["beats"], counts["same line beats"], counts["merge beats"])
+        log.info("%s: a beat waited for a free line in %d of %d cycles, host W channel stalled in %d", label,
+                 counts["refused cycles"], counts["cycles"], counts["stalled cycles"])
+        mean_uncommitted = sum(index * hits for index, hits in enumerate(self.uncommitted)) / samples
+        mean_committed = sum(index * hits for index, hits in enumerate(self.committed)) / samples
+        full = counts["full cycles"]
+        log.info("%s: mean ring occupancy %.2f uncommitted and %.2f committed lines not yet freed, ring full "
+                 "%.1f %% of cycles", label, mean_uncommitted, mean_committed, 100.0 * full / samples)
+        log.info("%s: uncommitted lines by cycles %s", label, self.uncommitted)
+        log.info("%s: committed lines not freed by cycles %s", label, self.committed)
+        if self.round_trips:
+            trips = sorted(self.round_trips)
+            log.info("%s: commit to free %.1f cycles mean, %d median, %d longest, over %d lines", label,
+                     sum(trips) / len(trips), trips[len(trips) // 2], trips[-1], len(trips))
+
+
 # Doorbell coalescing benchmark
 BENCH_HOLD = 256
 BENCH_CYCLES = 20000
 BENCH_INTERVAL = 20
 FLUSH_PERIOD = 1000
 RATIO_TARGET = 4.0
+RATE_SLACK = 1.05
 
 
 @cocotb.test(timeout_time=20 * TIMEOUT_US, timeout_unit="us")
@@ -726,6 +845,8 @@ async def test_coalescing_benchmark(dut):
 
     tails = [[] for _ in range(DOORBELL_COUNT)]
     flushes = []
+    probe = BufferProbe(env)
+    probe.active = True
     start = env.cycle
     stop = start + BENCH_CYCLES
 
@@ -763,6 +884,7 @@ async def test_coalescing_benchmark(dut):
                      sum(map(len, tails)), doorbells.tlps)
     rung = env.cycle - start
     await env.wait_host()
+    probe.active = False
     await env.drain(40000)
 
     # Per-queue order and final value
@@ -796,6 +918,7 @@ async def test_coalescing_benchmark(dut):
     failures += reads.errors
     failures += [f"flush read {index} answered {flush.result().resp}" for index, flush in enumerate(flushes)
                  if flush.result().resp != OKAY]
+    probe.report(build)
     log.info("coalescing ratio: %d doorbell writes / %d doorbell TLPs = %.2f", writes, tlps, ratio)
     log.info("registers: CNT_DB_WRITE %d / CNT_DB_TLP %d = %.2f, CNT_SUPERSEDE %d", counted_writes, counted_tlps,
              counted_ratio, counted_supersedes)
@@ -809,9 +932,66 @@ async def test_coalescing_benchmark(dut):
     env.finish()
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
-    # Hold only the large build to the target
-    if env.wcb_lines >= 32:
-        assert ratio >= RATIO_TARGET, f"coalescing ratio {ratio:.2f}, target {RATIO_TARGET}"
-    else:
-        log.info("the %d-line build is reported against the target of %.0f, not held to it", env.wcb_lines,
-                 RATIO_TARGET)
+    # Hold both builds to the target and to the offered rate, which the 32-line build takes in full
+    interval = DOORBELL_COUNT * rung / max(writes, 1)
+    assert interval <= RATE_SLACK * BENCH_INTERVAL, (
+        f"queues rang every {interval:.1f} cycles, offered {BENCH_INTERVAL}, allowed {RATE_SLACK * BENCH_INTERVAL:.1f}")
+    assert ratio >= RATIO_TARGET, f"coalescing ratio {ratio:.2f}, target {RATIO_TARGET}"
+
+
+# Single-doorbell rate
+SINGLE_WRITES = 4000
+SINGLE_WARM_UP = 200
+
+
+@cocotb.test(timeout_time=10 * TIMEOUT_US, timeout_unit="us")
+async def test_single_doorbell_rate(dut):
+    env, logs = await bring_up(dut, hold=BENCH_HOLD)
+    doorbells = logs[0]
+    for name in ("CNT_DB_WRITE", "CNT_DB_TLP", "CNT_SUPERSEDE"):
+        await env.reg_write(name, 0, 0)
+    doorbells.clear()
+    w_cycles = []
+    env.monitor.w_listeners.append(lambda cycle, *beat: w_cycles.append(cycle))
+
+    # Ring one doorbell with a write offered in every cycle, spreading the writes over every ID so that the
+    # per-ID limit of the slave does not set the rate
+    log.info("ringing doorbell 0 %d times, one write offered per cycle, hold %d", SINGLE_WRITES, BENCH_HOLD)
+    tasks = [env.host_write_nowait(ring(0, tail)["address"], tail.to_bytes(4, "little"), awid=tail % 16, size=2)
+             for tail in range(1, SINGLE_WRITES + 1)]
+    responses = [(await task).resp for task in tasks]
+    await env.wait_host()
+    await env.drain(quiet_cycles=16)
+
+    failures = []
+    wrong = [index for index, response in enumerate(responses) if response != OKAY]
+    if wrong:
+        failures.append(f"writes {wrong[:8]} answered {[responses[index] for index in wrong[:8]]}, expected OKAY")
+    values = [value_of(observed) for observed in doorbells.observations(0)]
+    if None in values:
+        failures.append(f"partial doorbell value delivered {show(doorbells.observations(0))}")
+    elif any(later <= earlier for earlier, later in zip(values, values[1:])):
+        failures.append(f"tail values not increasing {values[:16]}")
+    if not values or values[-1] != SINGLE_WRITES:
+        failures.append(f"last tail {values[-1] if values else None}, expected {SINGLE_WRITES}")
+
+    # Measure the write rate after warm-up and the doorbell TLPs per write
+    steady = w_cycles[SINGLE_WARM_UP:-SINGLE_WARM_UP]
+    rate = (len(steady) - 1) / max(steady[-1] - steady[0], 1)
+    tlps = doorbells.tlps
+    counted_writes = await env.reg_read("CNT_DB_WRITE", 0)
+    counted_tlps = await env.reg_read("CNT_DB_TLP", 0)
+    counted_supersedes = await env.reg_read("CNT_SUPERSEDE", 0)
+    build = f"{env.num_ports} ports, {env.wcb_lines} lines"
+    log.info("%s: %.3f writes taken per cycle after warm-up, %d doorbell TLPs for %d writes (%.4f per write)", build,
+             rate, tlps, SINGLE_WRITES, tlps / SINGLE_WRITES)
+    log.info("registers: CNT_DB_WRITE %d, CNT_DB_TLP %d, CNT_SUPERSEDE %d", counted_writes, counted_tlps,
+             counted_supersedes)
+    if counted_writes != SINGLE_WRITES:
+        failures.append(f"CNT_DB_WRITE {counted_writes}, expected {SINGLE_WRITES}")
+    if counted_tlps != tlps:
+        failures.append(f"CNT_DB_TLP {counted_tlps}, {tlps} doorbell TLPs counted at the device")
+    await finish(env)
+    for message in failures:
+        log.error("%s", message)
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"

@@ -332,13 +332,23 @@ DOORBELL_TESTS = [
     "test_merge_near_deadline",
     "test_random_doorbell_mix",
     "test_coalescing_benchmark",
+    "test_single_doorbell_rate",
 ]
 
 DOORBELL_LARGE_TESTS = [
     "test_coalescing_benchmark",
+    "test_single_doorbell_rate",
 ]
 
-DOORBELL_ISSUES = {}
+DOORBELL_ISSUES = {
+    "test_coalescing_benchmark": "the 8-line buffer reaches 1.22 against 4 at seed 20240607 (16,044 writes, 13,156 "
+                                 "doorbell TLPs, 2,888 supersedes) while taking the offered rate: its ring holds about "
+                                 "5 uncommitted lines, about 12 cycles of this traffic, against a mean of 20 cycles "
+                                 "between rings of one queue, so most earlier values are committed when the next ring "
+                                 "arrives",
+}
+
+DOORBELL_LARGE_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(DOORBELL_TESTS, DOORBELL_ISSUES))
@@ -346,7 +356,7 @@ def test_doorbell(testcase):
     run("small", "test_doorbell", testcase)
 
 
-@pytest.mark.parametrize("testcase", with_issues(DOORBELL_LARGE_TESTS, DOORBELL_ISSUES))
+@pytest.mark.parametrize("testcase", with_issues(DOORBELL_LARGE_TESTS, DOORBELL_LARGE_ISSUES))
 def test_doorbell_large(testcase):
     run("large", "test_doorbell", testcase)
 
@@ -508,6 +518,11 @@ SYSTEM_ISSUES = {
     "test_system_random-seed20240607": "at cycle 10000 the B of configuration write 389 (address 0x70105d18) "
                                       "arrives before the device has sent its CfgWr0 completion, where a "
                                       "configuration write is answered after its completion",
+    "test_system_random-seed12": "at cycle 17949 the B of configuration write 681 (address 0x70106908) arrives "
+                                 "before the device has sent its CfgWr0 completion, as at seed 20240607, and the "
+                                 "stall check on port 1 measures 2182 cycles from the last posted TLP (cycle 13370) "
+                                 "to containment against 2048, although the port's buffer was empty and the posted "
+                                 "source had no work from cycle 13371 to 13555, so its stall timer could not run",
 }
 
 SYSTEM_LARGE_ISSUES = {}
