@@ -12,11 +12,24 @@ module odr_wcb_beat
     input logic clk,
     input logic rst_n,
 
-    // Write beats and settings
-    odr_wr_if.snk              wr,
-    input  logic [       15:0] hold_limit,
-    input  logic [ TIME_W-1:0] now,
-    input  logic               drop,
+    // Write beats
+    input  logic                   wr_valid,
+    output logic                   wr_ready,
+    input  logic [BEAT_ADDR_W-1:0] wr_addr,
+    input  logic [     DATA_W-1:0] wr_data,
+    input  logic [     STRB_W-1:0] wr_strb,
+    input  logic                   wr_first,
+    input  logic                   wr_last,
+    input  logic                   wr_combine,
+    input  logic                   wr_barrier,
+    input  logic                   wr_db_touch,
+    input  logic                   wr_db_full,
+    input  logic [   DB_IDX_W-1:0] wr_db_index,
+
+    // Settings and containment
+    input logic [      15:0] hold_limit,
+    input logic [TIME_W-1:0] now,
+    input logic              drop,
 
     // Ring state
     input logic [SEQ_W-1:0] occupancy,
@@ -97,7 +110,7 @@ module odr_wcb_beat
   // because commits that would close it under a predicted merge are held back. A beat
   // predicted to merge always merges and needs no free slot. A beat counted as opening a line
   // may still merge, which only leaves its slot unused.
-  assign wr_combinable = wr.combine && !wr.barrier && (hold_limit != '0);
+  assign wr_combinable = wr_combine && !wr_barrier && (hold_limit != '0);
 
   always_comb begin
     if (check_valid) begin
@@ -109,9 +122,9 @@ module odr_wcb_beat
     end
   end
 
-  assign wr_same_line = wr.addr[BEAT_ADDR_W-1:1] == check_line;
+  assign wr_same_line = wr_addr[BEAT_ADDR_W-1:1] == check_line;
   assign accept_merge = youngest_open && !seal && !drop && wr_same_line &&
-      (!wr.first || (wr_combinable && !wr_blocked));
+      (!wr_first || (wr_combinable && !wr_blocked));
 
   // Keep a new write out of an open line past its deadline
   // The flag names the line that is open now, so it does not apply when a beat ahead opens a
@@ -128,8 +141,8 @@ module odr_wcb_beat
       (BARRIER_CNT_W + 1)'(barrier_push) +
       (BARRIER_CNT_W + 1)'(check_valid && check_barrier && check_last);
   assign barrier_room = barrier_total < (BARRIER_CNT_W + 1)'(BARRIER_DEPTH);
-  assign wr.ready = drop || (slot_room && (barrier_room || !(wr.barrier && wr.last)));
-  assign accept = wr.valid && wr.ready;
+  assign wr_ready = drop || (slot_room && (barrier_room || !(wr_barrier && wr_last)));
+  assign accept = wr_valid && wr_ready;
 
   // Register the beat in the check stage
   always_ff @(posedge clk) begin
@@ -144,20 +157,20 @@ module odr_wcb_beat
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      check_line       <= wr.addr[BEAT_ADDR_W-1:1];
-      check_upper      <= wr.addr[0];
-      check_data       <= wr.data;
-      check_strb       <= wr.strb;
-      check_first      <= wr.first;
-      check_last       <= wr.last;
+      check_line       <= wr_addr[BEAT_ADDR_W-1:1];
+      check_upper      <= wr_addr[0];
+      check_data       <= wr_data;
+      check_strb       <= wr_strb;
+      check_first      <= wr_first;
+      check_last       <= wr_last;
       check_combinable <= wr_combinable;
       check_opens      <= !accept_merge;
-      check_barrier    <= wr.barrier;
-      check_db         <= wr.db_touch;
-      check_full       <= wr.db_full;
-      check_index      <= wr.db_index;
+      check_barrier    <= wr_barrier;
+      check_db         <= wr_db_touch;
+      check_full       <= wr_db_full;
+      check_index      <= wr_db_index;
       check_same_line  <= wr_same_line;
-      check_blocked    <= wr.first && wr_blocked;
+      check_blocked    <= wr_first && wr_blocked;
       check_deadline   <= now + TIME_W'(hold_limit);
     end
   end
