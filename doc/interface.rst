@@ -453,13 +453,18 @@ line is freed in the cycle after its data is copied out of the line store,
 which is 2 cycles after its commit when the transmit side keeps up. The beat
 is taken once a line is free, so most of a full ring stays uncommitted.
 
+While the port is contained, its buffer takes every write beat as it arrives
+and discards it, and it holds no line, so no write waits for a free line.
+
 A beat that merges into the open line needs no free line, so a full ring
 keeps merging. Whether a beat merges is decided when the buffer takes it, and
 a commit of the open line that meets a merging beat on its way takes effect
 after the merge, at most 2 cycles later.
 
 A line's deadline is ``WCB_HOLD`` cycles after the beat that opened it was
-placed in the buffer. A line that a multi-beat write is still filling is not
+placed in the buffer. The line takes the value of ``WCB_HOLD`` in the cycle
+in which the buffer took that beat, so a later change of the register leaves
+open lines alone. A line that a multi-beat write is still filling is not
 committed by its deadline before that write's last beat has been placed. The
 line is committed no later than 8 cycles after the later of the two, which
 bounds how long a write is held. From the cycle a line reaches its deadline, a
@@ -476,25 +481,28 @@ buffer within 8 cycles of its W handshake unless it waits for a free line.
 It waits while its port's ring is full, and because the W channel keeps AXI
 order, a write to another port can wait behind it once that port's input
 queue in the slave is full. A
-superseding write passes the cancelled line's deadline on to its own line, so
-a doorbell that is rung continuously is still sent within the hold limit of
+superseding write gives its own line the earlier of the two lines' deadlines,
+so a doorbell that is rung continuously is still sent within the hold limit of
 its first pending value.
 
 Doorbell supersede
 ~~~~~~~~~~~~~~~~~~
 
 A full-cover doorbell write is a single-beat write whose strobes cover
-exactly the four bytes of one doorbell and no other byte. When it arrives and
-the line that holds that doorbell's latest full-cover write is still
+exactly the four bytes of one doorbell and no other byte. When it is placed
+and the line that holds that doorbell's latest full-cover write is still
 uncommitted and not below the supersede floor, the four byte enables of the
-doorbell are cleared in that line, and the new write is then placed as any
-other write (merged into the open line or opening a new one). Any other write
+doorbell are cleared in that line in the same cycle, and the new write is
+placed as any other write (merged into the open line or opening a new one).
+A full-cover write that opens a line while a read or a completion commits
+every line does not supersede, because that commit does not cover the new
+line, so both values are sent. Any other write
 that touches a doorbell byte (a partial write, a write of several doorbells
 or a multi-beat write) raises the supersede floor to the tail, so no older
 write can be cancelled afterwards. A partial doorbell write therefore never
 supersedes and is never superseded past. A line whose byte enables are all
 clear is dead, is never sent and is freed when it reaches the head of the
-ring.
+ring. A dead line counts as sent when it is freed.
 
 The following rules hold however closely the writes follow each other,
 including writes on consecutive cycles:
