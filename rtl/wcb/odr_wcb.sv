@@ -289,6 +289,7 @@ module odr_wcb
       .beat_index     (beat_index),
       .beat_deadline  (beat_deadline),
       .place_seq      (place_seq),
+      .seal           (seal_want),
       .tail           (tail_q),
       .tail_next      (tail_next),
       .commit         (commit_q),

@@ -37,7 +37,8 @@ module odr_wcb_supersede
     input logic [  TIME_W-1:0] beat_deadline,
     input logic [   SEQ_W-1:0] place_seq,
 
-    // Ring pointers
+    // Ring pointers and the commit of every line
+    input logic             seal,
     input logic [SEQ_W-1:0] tail,
     input logic [SEQ_W-1:0] tail_next,
     input logic [SEQ_W-1:0] commit,
@@ -71,6 +72,7 @@ module odr_wcb_supersede
   logic [SEQ_W-1:0] target_offset;
   logic [SEQ_W-1:0] floor_offset;
   logic [SEQ_W-1:0] uncommitted_count;
+  logic             seal_passed;
   logic [SEQ_W-1:0] floor_next;
   logic             floor_raise;
   logic             floor_passed;
@@ -112,7 +114,12 @@ module odr_wcb_supersede
   assign floor_offset = floor_q - commit;
   assign uncommitted_count = tail - commit;
   assign supersede = place && beat_candidate && (target_offset < uncommitted_count) &&
-      (target_offset >= floor_offset) && !line_reached[target_slot];
+      (target_offset >= floor_offset) && !line_reached[target_slot] && !seal_passed;
+
+  // Keep both values when every line is committed as the new write opens a line
+  // The requester of that commit is stamped with the tail before the new line, so a supersede
+  // here would let it pass the cancelled value and its replacement.
+  assign seal_passed = seal && !beat_merge;
 
   // Pass on the earlier deadline
   assign victim_deadline = line_deadline[target_slot];

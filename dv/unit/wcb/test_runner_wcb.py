@@ -36,6 +36,7 @@ TESTS = [
     "test_db_random",
     "test_flush_open_line",
     "test_deadline_under_write",
+    "test_flush_at_supersede",
     "test_contained_discard",
 ]
 

@@ -44,6 +44,7 @@ class WcbBench:
         self.db_events = 0
         self.merge_events = 0
         self.supersede_cycles = set()
+        self.flush_cycles = set()
         self.supersedes = 0
         self.tails = {}
         self.commits = {}
@@ -193,6 +194,8 @@ class WcbBench:
         """Work out the transfers of the coming rising edge from the settled inputs."""
         dut = self.dut
         self.wr_fire = False
+        if int(dut.flush_np.value) or int(dut.flush_cpl.value):
+            self.flush_cycles.add(self.cycle)
         if self.current is not None:
             if int(dut.wr_ready.value):
                 self.wr_fire = True
@@ -245,7 +248,8 @@ class WcbBench:
         log.info("Checking %d beats against %d lines", len(self.accepted), len(lines))
         effective, self.supersedes = check_doorbells(self.accepted, self.hold, self.tails,
                                                      self.commits, self.supersede_cycles,
-                                                     self.seq_mod)
+                                                     self.seq_mod,
+                                                     flush_cycles=self.flush_cycles)
         assert self.supersedes == len(self.supersede_cycles), (
             f"{len(self.supersede_cycles)} supersede pulses, {self.supersedes} placed beats")
         line_of_beat = match_lines(effective, lines, self.hold)
@@ -855,6 +859,50 @@ async def test_deadline_under_write(dut):
             split.append(first - due)
         bench.stop()
     assert not split, f"write split by the deadline with its first beat at {split} from it"
+
+
+@cocotb.test()
+async def test_flush_at_supersede(dut):
+    """A ring that opens a line as a flush commits every line keeps the value it would cancel."""
+    passed = []
+    for number, offset in enumerate(range(-1, 5)):
+        bench = WcbBench(dut, seed=110 + number, hold=5000)
+        await bench.start(clock=number == 0)
+        rng = bench.rng
+
+        # Ring doorbell 5, then move the open line elsewhere so the next ring opens a line
+        first = ring(rng, 5)
+        bench.write(first)
+        bench.write(plain(rng, 2))
+        await ClockCycles(dut.clk, 6)
+        late = ring(rng, 5)
+        bench.write(late)
+        while late[0].cycle < 0:
+            await FallingEdge(dut.clk)
+
+        # Flush around the cycle in which the ring is placed
+        while bench.cycle < late[0].cycle + offset:
+            await FallingEdge(dut.clk)
+        dut.flush_np.value = 1
+        await ReadOnly()
+        stamp = int(dut.seq_tail.value)
+        await FallingEdge(dut.clk)
+        dut.flush_np.value = 0
+        await bench.drain()
+        lines = bench.check()
+
+        # Check that the flush point holds one of the two values
+        placed = (bench.tails[late[0].cycle + 3] - 1) % bench.seq_mod
+        behind = (placed - stamp) % bench.seq_mod < bench.seq_mod // 2
+        dut._log.info("Flush %+d cycles from the ring's handshake: %d supersedes, ring in line %d, stamp %d",
+                      offset, bench.supersedes, placed, stamp)
+        assert not (bench.supersedes and behind), (
+            f"flush {offset:+d} cycles from the ring passed both values: the ring superseded into line "
+            f"{placed} at or past the flush stamp {stamp}")
+        assert doorbell_value(lines[-1], 5) == beat_value(late[0]), "final ring lost"
+        passed.append(offset)
+        bench.stop()
+    dut._log.info("Flush offsets checked: %s", passed)
 
 
 @cocotb.test()

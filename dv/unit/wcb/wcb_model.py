@@ -164,7 +164,7 @@ def seq_distance(start, end, seq_mod):
     return (end - start) % seq_mod
 
 
-def check_doorbells(beats, hold, tails, commits, supersede_cycles, seq_mod, log=None):
+def check_doorbells(beats, hold, tails, commits, supersede_cycles, seq_mod, log=None, flush_cycles=()):
     """Check every supersede and every missed one, and return the beats as the device sees them.
 
     The buffer places a beat two cycles after its handshake, so the tail and commit samples of
@@ -172,7 +172,9 @@ def check_doorbells(beats, hold, tails, commits, supersede_cycles, seq_mod, log=
     full-cover write must cancel the latest full-cover write of its doorbell exactly when that
     write sits at the same line address, in a line opened after the last floor raise, with no
     commit-all write from it onwards, and its line is uncommitted and short of its deadline.
-    Cancelled bytes are removed from every earlier beat of the cancelled line.
+    Cancelled bytes are removed from every earlier beat of the cancelled line. A beat that opens a line in
+    the cycle of a flush never supersedes, and one that opens a line up to 2 cycles after a flush may or may
+    not, because the flush can be held for a merge on its way into the open line.
     """
     effective = [replace(beat) for beat in beats]
     serial_of = []
@@ -200,14 +202,20 @@ def check_doorbells(beats, hold, tails, commits, supersede_cycles, seq_mod, log=
             and serial_of[victim] > raise_serial
             and last_commit_all < victim
         )
+        sealed = False
         if eligible:
             commit = commits[update]
             uncommitted = (seq_distance(commit, seq_of[victim], seq_mod)
                            < seq_distance(commit, tails[update], seq_mod))
             reached = update >= deadline_of_serial[serial_of[victim]]
             eligible = uncommitted and not reached
+            if eligible and opened and update in flush_cycles:
+                eligible = False
+            sealed = eligible and opened and bool({update - 1, update - 2} & set(flush_cycles))
 
-        if superseded and not eligible:
+        if sealed:
+            pass
+        elif superseded and not eligible:
             raise DoorbellError(f"beat {index} (doorbell {beat.db_index}) superseded at cycle "
                                 f"{update} without a write it may cancel")
         if eligible and not superseded:
