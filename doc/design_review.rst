@@ -244,3 +244,70 @@ the fix and the test that covers it.
        The checker's stability assertion exempts these two signals.
      - ``test_contain``: ``test_trigger_tx_ready_low`` holds ``tx_ready`` low at
        the trigger on a one-beat TLP and on the last beat of a longer one.
+
+Commits under ring pressure
+---------------------------
+
+The buffer's commit rule was changed so that ring pressure commits only what
+the transmit side takes soon, and the new rule was reviewed the same way. The
+review worked full rings, flushes, deadlines and containment through the
+write-combining section of the interface specification and found five cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A full-cover ring opens a line in the cycle in which a read commits
+       every line. The ring clears the older value of its doorbell, whose B
+       was issued before the read's AR, but the read is stamped with the tail
+       before the ring's new line, so the read passes both values.
+     - ordering violation
+     - The clear is made when the ring is placed, and a ring that opens a line
+       while a read or a completion commits every line does not supersede, so
+       both values are sent. The buffer had cleared the value in that cycle.
+     - ``dv/unit/wcb``: ``test_flush_at_supersede`` sweeps a flush across the
+       ring's placement, checks each flush point against the two values, and
+       fails without the fix.
+   * - C2
+     - A 4 KB write is still arriving when the port is contained. If the
+       buffer discarded its lines only once, the later beats would refill the
+       ring, no line could leave, and the write and the W channel would stop.
+     - hang
+     - No change to the design, which takes and discards every beat while
+       the port is contained and holds no line. The specification now says
+       so.
+     - ``dv/unit/wcb``: ``test_contained_discard`` offers beats while
+       contained and checks that the port never stalls.
+   * - C3
+     - A second ring that supersedes into a line that already took an earlier
+       deadline could move the line's deadline later, past the hold limit of
+       the first pending value.
+     - bound miss
+     - No change to the design, which keeps the earlier of the two deadlines.
+       The specification now says so.
+     - ``dv/unit/wcb``: ``test_db_deadline_inherit`` checks one inherited
+       deadline with and without a merge. No test rings a third time into a
+       line that already took a deadline.
+   * - C4
+     - A dead line is never sent, so a read, a completion or a barrier that
+       waits for every older line to be sent would wait for ever under a
+       literal reading.
+     - ambiguity
+     - No change to the design, which counts a dead line as sent when it is
+       freed. The specification now says so.
+     - ``dv/unit/wcb``: ``test_dead_lines`` and ``test_db_dead_line``.
+   * - C5
+     - A write of ``WCB_HOLD`` while lines are open could either apply to them
+       or not, and the two readings send different TLPs.
+     - ambiguity
+     - No change to the design, which takes the value of ``WCB_HOLD`` in the
+       cycle in which it takes the beat that opens the line. The specification
+       now says so.
+     - ``test_doorbell``: ``test_random_doorbell_mix`` changes the hold limit
+       only between its phases. No test changes it while lines are open.
