@@ -451,7 +451,12 @@ committed line frees its line only after that, and a line committed early is
 lost to merges and supersedes. A
 line is freed in the cycle after its data is copied out of the line store,
 which is 2 cycles after its commit when the transmit side keeps up. The beat
-is taken once a line is free, so most of a full ring stays uncommitted.
+is taken once a line is free, so most of a full ring stays uncommitted. A
+beat that must open a line also waits while the port would hold more than
+``2 * WCB_LINES - 1`` lines from the oldest line not yet taken by the transmit
+side to the newest, dead lines included. Dead lines are freed behind a line
+that waits for credits, and this bound keeps the stamps of reads and
+completions comparable with the sent count.
 
 While the port is contained, its buffer takes every write beat as it arrives
 and discards it, and it holds no line, so no write waits for a free line.
