@@ -91,6 +91,7 @@ module odr_wcb
   seq_t commit_q;
   seq_t commit_next;
   seq_t sent_q;
+  seq_t sent_lag;
   seq_t data_seq;
   seq_t occupancy;
   seq_t open_seq;
@@ -211,6 +212,7 @@ module odr_wcb
       .now            (now_q),
       .drop           (drop),
       .occupancy      (occupancy),
+      .sent_lag       (sent_lag),
       .open_live      (open_live),
       .open_due       (open_due_q),
       .seal           (seal_q),
@@ -370,6 +372,7 @@ module odr_wcb
   );
 
   assign tail_slot = tail_q[IDX_W-1:0];
+  assign sent_lag = tail_q - sent_q;
   assign open_slot = open_seq[IDX_W-1:0];
 
   // Work out byte enables

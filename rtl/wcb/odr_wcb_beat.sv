@@ -33,6 +33,7 @@ module odr_wcb_beat
 
     // Ring state
     input logic [SEQ_W-1:0] occupancy,
+    input logic [SEQ_W-1:0] sent_lag,
     input logic             open_live,
     input logic             open_due,
     input logic             seal,
@@ -79,12 +80,15 @@ module odr_wcb_beat
 );
 
   localparam logic [SEQ_W-1:0] RING_SIZE = SEQ_W'(WCB_LINES);
+  localparam logic [SEQ_W-1:0] LAG_LIMIT = SEQ_W'(2 * WCB_LINES - 1);
 
   logic                     wr_combinable;
   logic                     wr_same_line;
   logic                     wr_blocked;
   logic                     youngest_open;
   logic [              1:0] lines_ahead;
+  logic [        SEQ_W-1:0] lag_needed;
+  logic                     lag_room;
   logic [BARRIER_CNT_W:0]   barrier_total;
   logic                     barrier_room;
 
@@ -136,7 +140,14 @@ module odr_wcb_beat
   // update stage never waits and its deadline, counted from the handshake, keeps its bound.
   assign lines_ahead = 2'(line_open) + 2'(check_valid && check_opens);
   assign lines_needed = occupancy + SEQ_W'(lines_ahead) + 1'b1;
-  assign slot_room = accept_merge || (lines_needed <= RING_SIZE);
+  assign slot_room = accept_merge || ((lines_needed <= RING_SIZE) && lag_room);
+
+  // Keep the tail within half the sequence range of sent
+  // Dead lines are freed while a committed line waits for credits, so without this the tail
+  // could run more than half the range ahead of sent, where the stamps of the other sources
+  // compare wrongly.
+  assign lag_needed = sent_lag + SEQ_W'(lines_ahead) + 1'b1;
+  assign lag_room = lag_needed <= LAG_LIMIT;
   assign barrier_total = (BARRIER_CNT_W + 1)'(barrier_count) + (BARRIER_CNT_W + 1)'(armed_count) +
       (BARRIER_CNT_W + 1)'(barrier_push) +
       (BARRIER_CNT_W + 1)'(check_valid && check_barrier && check_last);

@@ -906,6 +906,33 @@ async def test_flush_at_supersede(dut):
 
 
 @cocotb.test()
+async def test_sent_lag(dut):
+    """Dead lines freed behind a line that waits to be sent never take the tail half the range ahead."""
+    bench = WcbBench(dut, seed=120, hold=5000)
+    await bench.start()
+    rng = bench.rng
+    bench.hold_data = True
+    half = bench.seq_mod // 2
+    bench.write(make_write(rng, 0x6000, 1, combine=False, strb=FULL_STRB))
+    for index in range(6 * bench.lines_total):
+        bench.write(make_write(rng, 0x6002 + 2 * index, 1, combine=False, strb=0))
+
+    # Hold the live line's data and watch the distance from sent to tail
+    widest = 0
+    for _ in range(300):
+        await FallingEdge(dut.clk)
+        lag = (int(dut.seq_tail.value) - int(dut.seq_sent.value)) % bench.seq_mod
+        widest = max(widest, lag)
+    held = len(bench.pending) + (bench.current is not None)
+    dut._log.info("Tail at most %d lines ahead of sent with one line held, %d writes waiting", widest, held)
+    assert widest < half, f"tail {widest} lines ahead of sent, half the range is {half}"
+    assert held, "no write waited, so the bound was not reached"
+    bench.hold_data = False
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
 async def test_contained_discard(dut):
     """Containment discards lines and beats and fails barriers, and release restarts the ring."""
     bench = WcbBench(dut, seed=60, hold=5000)
