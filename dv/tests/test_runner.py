@@ -341,8 +341,8 @@ DOORBELL_LARGE_TESTS = [
 ]
 
 DOORBELL_ISSUES = {
-    "test_coalescing_benchmark": "the 8-line buffer reaches 1.22 against 4 at seed 20240607 (16,044 writes, 13,156 "
-                                 "doorbell TLPs, 2,888 supersedes) while taking the offered rate: its ring holds about "
+    "test_coalescing_benchmark": "the 8-line buffer reaches 1.22 against 4 at seed 20240607 (16,044 writes, 13,157 "
+                                 "doorbell TLPs, 2,887 supersedes) while taking the offered rate: its ring holds about "
                                  "5 uncommitted lines, about 12 cycles of this traffic, against a mean of 20 cycles "
                                  "between rings of one queue, so most earlier values are committed when the next ring "
                                  "arrives",
