@@ -441,11 +441,32 @@ read or configuration access            every line, within 3 cycles
 a completion at the head of the port's  every line, within 3 cycles
 completion queue
 a write beat that must open a line      the oldest uncommitted line, one per
-while the ring is full                  cycle, never the open line, and the
-                                        beat waits
+finds fewer than 3 lines free           cycle, never the open line (below)
+the oldest uncommitted line is dead     that line
+and is not the open line
 an uncommitted line reaches its         that line and every older line
 deadline
 ======================================  =========================================
+
+Free lines are counted when the buffer takes a beat, less one for every beat
+ahead of it that opens a line. While a beat that must open a line is offered
+with fewer than 3 lines free, the oldest uncommitted line is committed in each
+cycle until the free lines and the committed lines not yet freed number 3
+together. No line is committed this way while 2 committed lines wait for room
+in the buffer's 2-entry descriptor queue to the transmit side, because a
+committed line frees its line only after that, and a line committed early is
+lost to merges and supersedes. A
+line is freed in the cycle after its data is copied out of the line store,
+which is 2 cycles after its commit when the transmit side keeps up. The beat
+is taken once a line is free, so most of a full ring stays uncommitted. A
+beat that must open a line also waits while the port would hold more than
+``2 * WCB_LINES - 1`` lines from the oldest line not yet taken by the transmit
+side to the newest, dead lines included. Dead lines are freed behind a line
+that waits for credits, and this bound keeps the stamps of reads and
+completions comparable with the sent count.
+
+While the port is contained, its buffer takes every write beat as it arrives
+and discards it, and it holds no line, so no write waits for a free line.
 
 A beat that merges into the open line needs no free line, so a full ring
 keeps merging. Whether a beat merges is decided when the buffer takes it, and
@@ -453,10 +474,16 @@ a commit of the open line that meets a merging beat on its way takes effect
 after the merge, at most 2 cycles later.
 
 A line's deadline is ``WCB_HOLD`` cycles after the beat that opened it was
-placed in the buffer. A line that a multi-beat write is still filling is not
+placed in the buffer. The line takes the value of ``WCB_HOLD`` in the cycle
+in which the buffer took that beat, so a later change of the register leaves
+open lines alone. A line that a multi-beat write is still filling is not
 committed by its deadline before that write's last beat has been placed. The
 line is committed no later than 8 cycles after the later of the two, which
-bounds how long a write is held. A write enters the buffer with its last beat,
+bounds how long a write is held. From the cycle a line reaches its deadline, a
+new write does not merge into it and opens a line of its own, so that writes
+arriving back to back cannot hold a line past that bound. A write that follows
+one still on its way to open a younger line merges into the younger line as
+usual. A write enters the buffer with its last beat,
 and a line can therefore be committed less than ``WCB_HOLD`` cycles after the
 entry of a multi-beat write that it holds. A committed line starts on the transmit stream
 within 16 cycles, not counting cycles in which the stream is busy or stalled
@@ -466,25 +493,28 @@ buffer within 8 cycles of its W handshake unless it waits for a free line.
 It waits while its port's ring is full, and because the W channel keeps AXI
 order, a write to another port can wait behind it once that port's input
 queue in the slave is full. A
-superseding write passes the cancelled line's deadline on to its own line, so
-a doorbell that is rung continuously is still sent within the hold limit of
+superseding write gives its own line the earlier of the two lines' deadlines,
+so a doorbell that is rung continuously is still sent within the hold limit of
 its first pending value.
 
 Doorbell supersede
 ~~~~~~~~~~~~~~~~~~
 
 A full-cover doorbell write is a single-beat write whose strobes cover
-exactly the four bytes of one doorbell and no other byte. When it arrives and
-the line that holds that doorbell's latest full-cover write is still
+exactly the four bytes of one doorbell and no other byte. When it is placed
+and the line that holds that doorbell's latest full-cover write is still
 uncommitted and not below the supersede floor, the four byte enables of the
-doorbell are cleared in that line, and the new write is then placed as any
-other write (merged into the open line or opening a new one). Any other write
+doorbell are cleared in that line in the same cycle, and the new write is
+placed as any other write (merged into the open line or opening a new one).
+A full-cover write that opens a line while a read or a completion commits
+every line does not supersede, because that commit does not cover the new
+line, so both values are sent. Any other write
 that touches a doorbell byte (a partial write, a write of several doorbells
 or a multi-beat write) raises the supersede floor to the tail, so no older
 write can be cancelled afterwards. A partial doorbell write therefore never
 supersedes and is never superseded past. A line whose byte enables are all
 clear is dead, is never sent and is freed when it reaches the head of the
-ring.
+ring. A dead line counts as sent when it is freed.
 
 The following rules hold however closely the writes follow each other,
 including writes on consecutive cycles:
