@@ -47,7 +47,7 @@ synth:
 	  $(FLOW_MAKE) ODR_BUILD=$$b WORK_HOME=$$work synth > $$work.synth.log 2>&1 || { tail -20 $$work.synth.log; exit 1; }; \
 	  echo "synth: timing the $$b build at the slow corner"; \
 	  $(FLOW_MAKE) ODR_BUILD=$$b WORK_HOME=$$work RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run > $$work.timing.log 2>&1 || { tail -20 $$work.timing.log; exit 1; }; \
-	  $(PYTHON) syn/report.py $$work.timing.log $$work/results/asap7/odr_$$b/base/1_2_yosys.v || exit 1; \
+	  $(PYTHON) syn/report.py $$work.timing.log $$work/results/asap7/odr_$$b/base/1_2_yosys.v $$work/reports/asap7/odr_$$b/base/synth_stat.txt || exit 1; \
 	done
 
 mutants:

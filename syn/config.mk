@@ -18,7 +18,11 @@ export SDC_FILE = $(ODR_ROOT)/syn/constraint.sdc
 # two-port top, for when the whole large build does not fit the machine
 ifeq ($(ODR_BUILD),large)
 export VERILOG_TOP_PARAMS = NUM_PORTS 8 WCB_LINES 32
-odr_ports := 0 1 2 3 4 5 6 7
+# Map the port once. Every port instance is pointed at the first port's module
+# before synthesis, and that module and its units are kept.
+export SYNTH_CANONICALIZE_TCL = $(ODR_ROOT)/syn/share_port.tcl
+odr_ports := 0
+odr_port_modules := odr_port$$odr_top.g_port[0].u_port
 else ifeq ($(ODR_BUILD),large_port)
 export VERILOG_TOP_PARAMS = NUM_PORTS 2 WCB_LINES 32
 odr_ports := 0 1
@@ -34,7 +38,8 @@ export SYNTH_HIERARCHICAL = 0
 # Keep each unit a module of its own, so that cells can be counted per unit
 odr_port_units := wcb tx cpl rx contain
 export SYNTH_KEEP_MODULES = $(foreach unit,mmio rdret regs irq tick,odr_$(unit)$$odr_top.u_$(unit)) \
-  $(foreach port,$(odr_ports),$(foreach unit,$(odr_port_units),odr_$(unit)$$odr_top.g_port[$(port)].u_port.u_$(unit)))
+  $(foreach port,$(odr_ports),$(foreach unit,$(odr_port_units),odr_$(unit)$$odr_top.g_port[$(port)].u_port.u_$(unit))) \
+  $(odr_port_modules)
 export ADDER_MAP_FILE :=
 
 # Line store, reassembly and completion buffers
