@@ -6,7 +6,7 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 BUILDS := small large
 
-.PHONY: all lint lint-verilator lint-slang elab test model formal synth mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test model formal synth pnr mutants clean
 
 all: lint elab test
 
@@ -49,6 +49,21 @@ synth:
 	  $(FLOW_MAKE) ODR_BUILD=$$b WORK_HOME=$$work RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run > $$work.timing.log 2>&1 || { tail -20 $$work.timing.log; exit 1; }; \
 	  $(PYTHON) syn/report.py $$work.timing.log $$work/results/asap7/odr_$$b/base/1_2_yosys.v $$work/reports/asap7/odr_$$b/base/synth_stat.txt || exit 1; \
 	done
+
+# Units laid out on their own, named as in syn/pnr.mk
+PNR_UNITS ?= tx wcb_data_large contain regs irq rdret
+PNR_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@status=0; for u in $(PNR_UNITS); do \
+	  work=$(abspath $(BUILD))/pnr/$$u; mkdir -p $$work; \
+	  echo "pnr: laying out $$u"; \
+	  $(PNR_MAKE) ODR_UNIT=$$u WORK_HOME=$$work > $$work.flow.log 2>&1 || { tail -20 $$work.flow.log; echo "pnr: $$u FAIL in the flow"; status=1; continue; }; \
+	  echo "pnr: reading the figures of $$u"; \
+	  $(PNR_MAKE) ODR_UNIT=$$u WORK_HOME=$$work RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl run > $$work.report.log 2>&1 || { tail -20 $$work.report.log; echo "pnr: $$u FAIL in the report"; status=1; continue; }; \
+	  $(PYTHON) syn/pnr_check.py $$u $$work.report.log $$work/reports/asap7/odr_$$u/base/5_route_drc.rpt || status=1; \
+	done; exit $$status
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants $(MUTANTS_ARGS)

@@ -1,0 +1,25 @@
+# OpenROAD flow configuration for the layout of one unit
+
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+# Lay out one module, named without its odr_ prefix, at the small build's sizes
+# unless parameters are given here
+ODR_UNIT ?= tx
+odr_module_wcb_data_large := odr_wcb_data
+odr_module_cpl_tags16 := odr_cpl
+odr_params_irq := NUM_PORTS 2
+odr_params_regs := NUM_PORTS 2 WCB_LINES 8
+odr_params_rdret := NUM_PORTS 2
+odr_params_mmio := NUM_PORTS 2
+odr_params_wcb_data_large := LINES 32 SEQ_W 7 USE_RAM 1
+odr_params_cpl_tags16 := TAGS 16
+
+export DESIGN_NAME = $(or $(odr_module_$(ODR_UNIT)),odr_$(ODR_UNIT))
+export DESIGN_NICKNAME = odr_$(ODR_UNIT)
+export VERILOG_TOP_PARAMS = $(odr_params_$(ODR_UNIT))
+export SDC_FILE = $(ODR_ROOT)/syn/pnr.sdc
+export SYNTH_KEEP_MODULES =
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
