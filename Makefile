@@ -6,7 +6,7 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 BUILDS := small large
 
-.PHONY: all lint lint-verilator lint-slang elab test model formal synth pnr mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test model formal synth pnr gate mutants clean
 
 all: lint elab test
 
@@ -64,6 +64,13 @@ pnr:
 	  $(PNR_MAKE) ODR_UNIT=$$u WORK_HOME=$$work RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl run > $$work.report.log 2>&1 || { tail -20 $$work.report.log; echo "pnr: $$u FAIL in the report"; status=1; continue; }; \
 	  $(PYTHON) syn/pnr_check.py $$u $$work.report.log $$work/reports/asap7/odr_$$u/base/5_route_drc.rpt || status=1; \
 	done; exit $$status
+
+# Netlist of the small build from make synth
+GATE_NETLIST ?= $(abspath $(BUILD))/syn/small/results/asap7/odr_small/base/1_2_yosys.v
+
+gate:
+	@test -f "$(GATE_NETLIST)" || { echo "gate: netlist $(GATE_NETLIST) missing, run make synth first"; exit 1; }
+	$(PYTHON) dv/gate/run_gate.py --netlist $(GATE_NETLIST) --build $(abspath $(BUILD))/gate
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(abspath $(BUILD))/mutants $(MUTANTS_ARGS)
