@@ -100,6 +100,7 @@ module odr_rdret
   logic                    r_in_ready;
   logic    [      R_W-1:0] r_in_data;
   logic    [      R_W-1:0] r_out_data;
+  logic                    r_out_last;
   logic    [NUM_PORTS-1:0] port_beat_valid;
   logic    [   DATA_W-1:0] port_beat_data  [NUM_PORTS];
   logic    [          1:0] port_beat_resp  [NUM_PORTS];
@@ -364,7 +365,9 @@ module odr_rdret
       .out_data (r_out_data)
   );
 
-  assign {host.rid, host.rdata, host.rresp, host.rlast} = r_out_data;
+  // Qualify RLAST with RVALID, so that it is known from reset on. The R slice is not reset.
+  assign {host.rid, host.rdata, host.rresp, r_out_last} = r_out_data;
+  assign host.rlast = host.rvalid && r_out_last;
 
   // verilator lint_on PINCONNECTEMPTY
 

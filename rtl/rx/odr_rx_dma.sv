@@ -102,6 +102,7 @@ module odr_rx_dma
   logic                     open_push;
 
   // Offered W beat
+  logic                     w_out_last;
   logic [       STRB_W-1:0] w_out_strb;
   logic                     w_held;
   logic                     w_held_masked;
@@ -289,8 +290,10 @@ module odr_rx_dma
   );
 
   // W is not held back for its AW. A slave may wait for WVALID before it raises AWREADY.
+  // Qualify WLAST with WVALID, so that it is known from reset on. The W buffer is not reset.
   assign m_axi_wvalid = w_out_valid;
-  assign {m_axi_wlast, w_out_strb, m_axi_wdata} = w_out_data;
+  assign {w_out_last, w_out_strb, m_axi_wdata} = w_out_data;
+  assign m_axi_wlast = w_out_valid && w_out_last;
 
   // Zero the strobes of beats first offered in containment
   // Beats buffered before the trigger are masked here on their way out, while a beat already

@@ -194,10 +194,12 @@ module odr_tx_out
     end
   end
 
+  // Qualify the flags with valid, so that they are known from reset on. The beat register
+  // itself is not reset.
   assign tx_valid   = out_valid;
   assign tx_data    = out.data;
-  assign tx_sop     = out.sop;
-  assign tx_eop     = out.eop;
+  assign tx_sop     = out_valid && out.sop;
+  assign tx_eop     = out_valid && out.eop;
   assign tx_eop_dw  = out.eop_dw;
   assign tx_nullify = out_nullify;
 
