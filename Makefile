@@ -51,7 +51,7 @@ synth:
 	done
 
 # Units laid out on their own, named as in syn/pnr.mk
-PNR_UNITS ?= tx wcb_data_large contain regs irq rdret
+PNR_UNITS ?= tx wcb_data_large cpl_rdout rx_rd contain irq rdret regs
 PNR_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk
 
 pnr:
