@@ -72,25 +72,20 @@ def reset_check(gate, build):
 
 
 def top_test(gate, build):
-    import cocotb_tools.runner
     from cocotb_tools.check_results import get_results
     from cocotb_tools.runner import get_runner
 
-    # Run the test under Verilator, which runs the netlist about a thousand times faster than
-    # Icarus. Its flops start from random values, because X is the reset check's job.
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("ODR_BUILD_JOBS", "2"))
+    # Run the test under Icarus too. Verilator needs more memory for the netlist than the
+    # machine has, and the test is short.
     module, testcase = TOP_TEST
-    runner = get_runner("verilator")
-    step("compiling the harness and netlist for the top-level test under Verilator")
+    runner = get_runner("icarus")
+    step("compiling the harness and netlist for the top-level test")
     started = time.time()
     runner.build(
         sources=[PACKAGE, HARNESS, *MACRO_MODELS, *cell_models(), gate],
         hdl_toplevel="odr_tb",
         parameters=PARAMETERS,
         build_dir=build / "top",
-        build_args=["--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN",
-                    "--x-assign", "unique", "--x-initial", "unique", "--output-split", "20000",
-                    "--output-split-cfuncs", "2000", "-CFLAGS", "-O1"],
         timescale=("1ns", "1ps"),
     )
     step(f"compiled in {time.time() - started:.0f} s, running {module}.{testcase}, seed {SEED}")
@@ -103,7 +98,6 @@ def top_test(gate, build):
         build_dir=build / "top",
         test_dir=build / "top" / "run",
         seed=SEED,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
         extra_env={"ODR_SEED": str(SEED)},
     )
     total, failed = get_results(results)
