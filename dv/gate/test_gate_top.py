@@ -23,9 +23,9 @@ def harness_inputs(dut):
 
 @cocotb.test(timeout_time=test_mmio_write.TIMEOUT_US, timeout_unit="us")
 async def test_single_writes(dut):
-    # Drive every input but the clock and reset low before the environment takes over. The AXI and TLP drivers leave
-    # data and flag inputs undriven until their first beat, which Icarus reads as X where
-    # Verilator reads 0.
+    # Drive every input but the clock and reset low before the environment takes over. The AXI
+    # and TLP drivers leave data and flag inputs undriven until their first beat, which Icarus
+    # reads as X where Verilator reads 0.
     for handle in harness_inputs(dut):
         handle.value = 0
 
