@@ -18,14 +18,14 @@ def main(unit, report_log, drc_report):
     text = Path(report_log).read_text()
     figures = {}
 
-    # Read the slack that follows each corner's heading
+    # Take the worst path group slack under each corner's heading
     for check in ("setup", "hold"):
-        kind = "max" if check == "setup" else "min"
         for corner in CORNERS:
-            match = re.search(rf"^pnr: {check} {corner}\n(?:.*\n)*?worst slack {kind} (-?[0-9.]+)", text, re.M)
-            if not match:
+            match = re.search(rf"^pnr: {check} {corner}\n(.*?)(?=^pnr: )", text, re.M | re.S)
+            slacks = [float(group) for group in re.findall(r"^\S+\s+(-?[0-9.]+)$", match.group(1), re.M)] if match else []
+            if not slacks:
                 fail(f"{unit}: no {check} slack at {corner} in {report_log}")
-            figures[f"{check} {corner}"] = float(match.group(1))
+            figures[f"{check} {corner}"] = min(slacks)
 
     for key in ("unrouted nets", "cells"):
         match = re.search(rf"^pnr: {key} (\d+)$", text, re.M)

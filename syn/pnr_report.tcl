@@ -12,12 +12,12 @@ if {![file exists $spef]} {
 }
 read_spef $spef
 
-# Report setup and hold at each corner
+# Report setup and hold at each corner, one slack per path group
 foreach corner $::env(CORNERS) {
   puts "pnr: setup $corner"
-  report_worst_slack -max -corner $corner -digits 1
+  report_checks -path_delay max -scenes $corner -format slack_only -digits 1
   puts "pnr: hold $corner"
-  report_worst_slack -min -corner $corner -digits 1
+  report_checks -path_delay min -scenes $corner -format slack_only -digits 1
 }
 
 # Count signal nets with two or more pins and no wire
