@@ -3,16 +3,14 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 # Lay out one module, named without its odr_ prefix, at the small build's sizes
-# unless parameters are given here
+# unless parameters are given here. The unit wcb_data_large is the line data path
+# of the large build's 32-line buffer, with its fakeram banks.
 ODR_UNIT ?= tx
 odr_module_wcb_data_large := odr_wcb_data
-odr_module_cpl_tags16 := odr_cpl
 odr_params_irq := NUM_PORTS 2
 odr_params_regs := NUM_PORTS 2 WCB_LINES 8
 odr_params_rdret := NUM_PORTS 2
-odr_params_mmio := NUM_PORTS 2
 odr_params_wcb_data_large := LINES 32 SEQ_W 7 USE_RAM 1
-odr_params_cpl_tags16 := TAGS 16
 
 export DESIGN_NAME = $(or $(odr_module_$(ODR_UNIT)),odr_$(ODR_UNIT))
 export DESIGN_NICKNAME = odr_$(ODR_UNIT)
