@@ -53,6 +53,9 @@ module odr_rx_cpld
   localparam int WORD_CNT_W = $clog2(WORD_DEPTH + 1);
   localparam int WORD_ENTRY_W = 2 + LINE_W;
   localparam int OUT_W = DATA_W + 2 + DW_IDX_W;
+  localparam int JOB_W = $bits(rx_job_t);
+  localparam int JOB_LOW_W = JOB_W / 2;
+  localparam int JOB_HIGH_W = JOB_W - JOB_LOW_W;
 
   // Completion boundary
   logic         [             3:0] wanted_log2;
@@ -67,6 +70,13 @@ module odr_rx_cpld
   logic                            job_valid;
   logic                            job_pop;
   rx_job_t                         job;
+  logic         [       JOB_W-1:0] job_in_bits;
+  logic         [   JOB_LOW_W-1:0] job_low;
+  logic         [  JOB_HIGH_W-1:0] job_high;
+  logic                            job_low_ready;
+  logic                            job_high_ready;
+  logic                            job_low_valid;
+  logic                            job_high_valid;
   logic                            walk;
   logic         [     BYTES_W-1:0] walk_cur;
   logic         [     BYTES_W-1:0] walk_end;
@@ -174,19 +184,44 @@ module odr_rx_cpld
   end
 
   // Requests in MRd order
+  // The queue is held in two column banks, because one array of 64 requests would exceed the
+  // 4,096 bits that synthesis keeps in flops.
+  assign job_in_bits = job_in;
+  assign job_ready   = job_low_ready && job_high_ready;
+  assign job_valid   = job_low_valid && job_high_valid;
+  assign job         = {job_high, job_low};
+
   odr_fifo #(
-      .WIDTH($bits(rx_job_t)),
+      .WIDTH(JOB_LOW_W),
       .DEPTH(JOB_DEPTH)
-  ) u_job (
+  ) u_job_low (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
       .in_valid (job_push),
-      .in_ready (job_ready),
-      .in_data  (job_in),
-      .out_valid(job_valid),
+      .in_ready (job_low_ready),
+      .in_data  (job_in_bits[JOB_LOW_W-1:0]),
+      .out_valid(job_low_valid),
       .out_ready(job_pop),
-      .out_data (job),
+      .out_data (job_low),
+      // verilator lint_off PINCONNECTEMPTY
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  odr_fifo #(
+      .WIDTH(JOB_HIGH_W),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_high (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (job_push),
+      .in_ready (job_high_ready),
+      .in_data  (job_in_bits[JOB_W-1:JOB_LOW_W]),
+      .out_valid(job_high_valid),
+      .out_ready(job_pop),
+      .out_data (job_high),
       // verilator lint_off PINCONNECTEMPTY
       .count    ()
       // verilator lint_on PINCONNECTEMPTY
