@@ -42,7 +42,8 @@ def seed_list(text):
 
 
 # ODR_SEEDS replaces the fixed seeds for a sweep outside CI
-if os.environ.get("ODR_SEEDS"):
+SWEEP = bool(os.environ.get("ODR_SEEDS"))
+if SWEEP:
     RANDOM_SEEDS = seed_list(os.environ["ODR_SEEDS"])
 RANDOM_NAME = re.compile(r"random|mix")
 RANDOM_BENCHMARKS = {"test_coalescing_benchmark", "test_eight_ports"}
@@ -307,6 +308,20 @@ def is_random(name):
     return bool(RANDOM_NAME.search(name)) or name in RANDOM_BENCHMARKS | RESET_TESTS
 
 
+def case_seeds(name, issues):
+    """Give the fixed seeds of a random test, and every other seed that its known issues name.
+
+    A seed that fails in a sweep is listed as a known issue of that seed, which puts it in the CI list of its test.
+    """
+    seeds = list(RANDOM_SEEDS)
+    if not SWEEP:
+        for key in issues:
+            match = SEED_SUFFIX.match(key)
+            if match and match["name"] == name and int(match["seed"]) not in seeds:
+                seeds.append(int(match["seed"]))
+    return seeds
+
+
 def with_issues(names, issues):
     """Expand every random test into one case per fixed seed and mark the known issues.
 
@@ -314,7 +329,7 @@ def with_issues(names, issues):
     """
     cases = []
     for name in names:
-        for case in ([f"{name}-seed{seed}" for seed in RANDOM_SEEDS] if is_random(name) else [name]):
+        for case in ([f"{name}-seed{seed}" for seed in case_seeds(name, issues)] if is_random(name) else [name]):
             reason = issues.get(case, issues.get(name))
             cases.append(pytest.param(case, marks=known_issue(reason)) if reason else case)
     return cases
