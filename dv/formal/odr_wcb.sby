@@ -9,7 +9,7 @@ prove: depth 8
 cover: mode cover
 cover: depth 22
 lag: mode bmc
-lag: depth 16
+lag: depth 20
 
 [engines]
 prove: smtbmc yices

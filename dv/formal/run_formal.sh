@@ -18,9 +18,7 @@ tasks=(
 )
 
 # Known issues, each as task name, the assertion expected to fail and the reason
-known=(
-  "odr_wcb_lag a_wcb_sent_lag sent can fall more than half the sequence range behind the tail"
-)
+known=()
 
 # Read one option of a task from its file
 option() {
