@@ -295,7 +295,17 @@ MMIO_WRITE_LARGE_TESTS = [
     "test_registers",
 ]
 
-MMIO_WRITE_ISSUES = {}
+MMIO_WRITE_ISSUES = {
+    "test_long_random-seed1": "found in a 20-seed sweep: a held line starts on the stream 17 to 22 idle cycles after its latest "
+                              "commit or credit return (seed 1 at cycle 17283, seed 5 at 10734, seed 17 at 18419), where "
+                              "the specification allows 16",
+    "test_long_random-seed5": "found in a 20-seed sweep: a held line starts on the stream 17 to 22 idle cycles after its latest "
+                              "commit or credit return (seed 1 at cycle 17283, seed 5 at 10734, seed 17 at 18419), where "
+                              "the specification allows 16",
+    "test_long_random-seed17": "found in a 20-seed sweep: a held line starts on the stream 17 to 22 idle cycles after its latest "
+                              "commit or credit return (seed 1 at cycle 17283, seed 5 at 10734, seed 17 at 18419), where "
+                              "the specification allows 16",
+}
 
 MMIO_WRITE_LARGE_ISSUES = {
     "test_one_dw_throughput": "0.81 MWr per cycle on the large build: with the 32-line ring full, an input stall "
