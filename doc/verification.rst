@@ -41,7 +41,22 @@ each has a cycle watchdog. Every random test and every reset test runs at
 three seeds (20240607, 11 and 12), each named in the test list. To sweep more seeds outside CI you set
 ``ODR_SEEDS`` (for example ``ODR_SEEDS=1-20`` or ``ODR_SEEDS=5,7,30-32``),
 which replaces the three seeds in the case names of every random and reset
-test for that run and leaves the CI list unchanged. The Murphi models of the ordering protocol are
+test for that run and leaves the CI list unchanged. A seed that fails in a
+sweep is listed as a known issue of that seed in the test list, which also puts
+it in the CI list of that test.
+
+The 18 top-level random and reset tests were run once at seeds 1 to 20 with
+``ODR_SEEDS=1-20`` (the unit testbenches keep their own three seeds), so each
+has now run at 21 seeds counting 20240607. Of the 360 runs, 333 passed. The
+8-line coalescing benchmark missed its target at every seed, as it does at the
+CI seeds. ``test_long_random`` failed at seeds 1, 5 and 17, where a held line
+started 17 to 22 idle cycles after its commit or credit return against the
+16 that the specification allows. ``test_system_random`` on the small build
+failed at seeds 8, 12, 14 and 19 on its stall check, which measures from the
+last posted TLP rather than from the time the posted source last had work
+waiting. These seeds are in the CI list as known issues.
+
+The Murphi models of the ordering protocol are
 described in ``doc/models.rst`` and run with ``make model``, outside CI.
 
 Checkers
@@ -64,7 +79,10 @@ Checker                    Assertions  Main clauses
                                        order per ID, per-port beat queues, segment
                                        boundaries and byte enables, read order entries,
                                        local answers, configuration requests
-``odr_wcb_checker``        37          handshakes, ring occupancy, commit between sent
+``odr_mmio_host_checker``  8           every B and last R beat answers the oldest open
+                                       transaction of its ID, a configuration write's B
+                                       after its completion, at most 8 reads per ID
+``odr_wcb_checker``        39          handshakes, ring occupancy, commit between sent
                                        and tail, data behind descriptors, hold bound,
                                        barrier done after transmission, supersede only
                                        in an uncommitted line at or above the floor,
@@ -78,12 +96,12 @@ Checker                    Assertions  Main clauses
 ``odr_cpl_checker``        14          each tag owned once, generation advance on
                                        failure, reassembly address inside its slot
 ``odr_rdret_checker``      7           R handshakes and per-ID return order
-``odr_rx_checker``         37          receive and DMA handshakes, W beats per AW,
+``odr_rx_checker``         39          receive and DMA handshakes, W beats per AW,
                                        outstanding writes and reads, NP queue, completion
                                        buffer within 16 KiB, AR after its fence, one
                                        release per NP request, zero strobes in
                                        containment
-``odr_contain_checker``    25          entry, hold and release of containment,
+``odr_contain_checker``    27          entry, hold and release of containment,
                                        ``tx_block`` timing, drained and armed status, log
                                        and counts, the transmit rule while blocked, no
                                        TLP start from the fourth cycle after each trigger
@@ -94,8 +112,9 @@ Checker                    Assertions  Main clauses
 ``odr_lib_checkers``       13          FIFO push and pop, skid hold, credit test
                                        against the PCIe formula, arbiter one-hot and
                                        fairness, rotator lanes
-``odr_wcb_order_checker``  8           the buffer's supersede and order properties of
-                                       the formal proof, on every write
+``odr_wcb_order_checker``  10          the buffer's supersede, order, line progress and
+                                       sent lag properties of the formal proofs, on every
+                                       write
 ``odr_cpl_tag_checker``    9           the tracker's tag ownership properties of the
                                        formal proof, on every tag
 =========================  ==========  ==================================================
@@ -616,33 +635,43 @@ Cover property                   Condition and what reaches it
 Formal proofs
 -------------
 
-Two SymbiYosys proofs cover what simulation reaches least easily. They are
-run with ``make formal``, outside CI, and the make target fails when a proof
-fails, errors or ends undecided, or when a cover property is not reached.
-Each proof takes under 6 minutes on one core, and the whole run about 10. Each harness under ``dv/formal`` instantiates
-the unit with its interfaces, drives every input from a free value and states
-the interface protocol as assumptions. Two writes, or one tag, are chosen
-freely and followed through the unit, so that a pass holds for every choice.
+Two SymbiYosys proofs cover what simulation reaches least easily. They run
+with ``make formal``, which is part of CI, and the target fails when a proof
+fails, errors or ends undecided, when a bounded task does not pass to its
+stated depth, or when a cover property is not reached. The tasks run in
+parallel (``FORMAL_JOBS``, 4 by default). Each harness under ``dv/formal``
+instantiates the unit with its interfaces, drives every input from a free
+value and states the interface protocol as assumptions. Two writes, or one
+tag, are chosen freely and followed through the unit, so that a pass holds for
+every choice.
 
-=================  ==========================  =========  ==================================
-Proof              Unit                        Result     Properties
-=================  ==========================  =========  ==================================
-``odr_wcb.sby``    ``odr_wcb``, 4 lines        bounded,   surviving writes leave in write
-                                               13 cycles  order, a cancel follows the
-                                                          doorbell supersede rule, a
-                                                          cancelled byte never leaves, a
-                                                          surviving byte leaves once with
-                                                          its line, nothing is placed in a
-                                                          line that has gone
-``odr_cpl.sby``    ``odr_cpl``, 8 tags         bounded,   no tag issued while outstanding,
-                                               13 cycles  only a waiting tag of the
-                                                          matching generation retired,
-                                                          anything else reported as
-                                                          unexpected without a state
-                                                          change, one end and one return
-                                                          per issue, every tag fresh, free
-                                                          or outstanding exactly once
-=================  ==========================  =========  ==================================
+=================  ==========================  ===================  ==================================
+Task               Unit                        Result               Properties
+=================  ==========================  ===================  ==================================
+``odr_wcb_prove``  ``odr_wcb``, 4 lines        proved, k-induction  surviving writes leave in write
+                                               of length 8          order, a cancel follows the
+                                                                    doorbell supersede rule, a
+                                                                    cancelled byte never leaves, a
+                                                                    surviving byte leaves once with
+                                                                    its line, and a committed live
+                                                                    line is sent within 5 cycles
+                                                                    while both readies are high
+``odr_wcb_cover``  ``odr_wcb``, 4 lines        every cover reached  includes a cancel after a full
+                                               within 22 cycles     wrap of the 4-bit line sequence
+                                                                    (step 20)
+``odr_wcb_lag``    ``odr_wcb``, 4 lines        bounded, 20 cycles   the sent pointer stays within half
+                                                                    the sequence range of the tail
+``odr_cpl_prove``  ``odr_cpl``, 8 tags         proved, k-induction  no tag issued while outstanding,
+                                               of length 2          only a waiting tag of the
+                                                                    matching generation retired,
+                                                                    anything else reported as
+                                                                    unexpected without a state
+                                                                    change, one end and one return
+                                                                    per issue, every tag fresh, free
+                                                                    or outstanding exactly once
+``odr_cpl_cover``  ``odr_cpl``, 8 tags         every cover reached  includes a full turn of a tag's
+                                               within 32 cycles     2-bit generation (step 31)
+=================  ==========================  ===================  ==================================
 
 The buffer proof checks the rules of the "Doorbell supersede" and "Outcome at
 the device" sections of the specification. It tracks one byte of each of two
@@ -653,28 +682,43 @@ must be handed over no later than the younger one. A clear is legal only when
 the cleared byte belongs to a full-cover write, the clearing beat is a later
 full-cover write of the same doorbell, the line is still uncommitted, no write
 since has raised the floor and no full-cover write of that doorbell was
-placed in between. The ``prove`` task runs k-induction to depth 6, which
-does not close, because it starts from ring and descriptor queue states that
-reset never reaches and the harness does not rule out. ``make formal``
-therefore runs the ``bmc`` task. It checks every trace of 13
-cycles from reset, which is long enough to fill the ring, commit, supersede
-across lines and hand lines over.
+placed in between.
 
-The tracker proof follows one tag, chosen freely, through issue, completion,
-timeout, containment and return, and keeps a model of it (outstanding,
-waiting, at its fence, generation). A completion must retire only the watched
-tag while it waits with the generation that the completion carries, and any
-other completion must be reported as unexpected without being applied. Every
-tag must be exactly once among the never-used indices, the free list and the
-outstanding tags, so the free count plus the outstanding count is always 8.
-The tracker is built with ``TAGS`` set to 8, and the tag field keeps its
-8-bit layout, with indices 8 to 63 never waiting. The ``prove`` task adds
-invariants over every tag (list positions, read-out stages, ends on their
-way to the fence queue, FIFO pointers) and runs k-induction to depth 2,
-whose induction step did not finish in 20 minutes, so ``make formal`` runs
-the ``bmc`` task to 13 cycles. In that depth a tag can be issued, failed by containment or a
-timeout, returned and issued again from the free list, and a late
-completion of an earlier generation can arrive, as the cover run shows.
+The tracker proof follows one tag through issue, completion, timeout,
+containment and return, and keeps a model of it (outstanding, waiting, at its
+fence, generation). A completion must retire only the watched tag while it
+waits with the generation that the completion carries, and any other
+completion must be reported as unexpected without being applied. Every tag
+must be exactly once among the never-used indices, the free list and the
+outstanding tags. The tracker is built with ``TAGS`` set to 8, and the tag
+field keeps its 8-bit layout. Completions may arrive in any cycle around a
+release, because the proof no longer assumes the receive side's flush.
+
+Induction closes because the invariants below are asserted and proved in the
+same task, never assumed:
+
+- ring pointers in order (data, descriptor, commit, tail), occupancy plus the
+  opens on their way at most 4, the floor between commit and tail, and the
+  open line not passed by the data pointer;
+- every valid doorbell table entry names a line in the ring, and unused
+  entries stay invalid;
+- each line's live flag equals its byte enables, and a predicted merge
+  merges unless a ring clear came between;
+- each tracked byte is at exactly one stage with that stage's fields, keeps
+  its order with the other tracked byte, and a protected doorbell byte stays
+  below the floor;
+- FIFO read pointers below their depth and counts matching the pointers;
+- for the tracker, the per-tag free list, tag state, list positions,
+  read-out stages and fence ends.
+
+The prove tasks cut a few nets to free inputs, which can only make a pass
+harder: the deadline scan outputs and the barrier counts of the buffer, and
+the timeout age and the two fence distances of the tracker. The cover and lag
+tasks run on the uncut design, and a cut net that is not found by name fails
+its task. The lag check is bounded, because its induction did not close
+within 15 minutes. Twenty cycles reach a full wrap of the 4-bit line sequence
+from reset (16 line opens behind a 3-cycle pipeline), and the same property
+runs in every simulation as ``a_wcb_sent_lag``.
 
 The harnesses reduce widths where the rule does not depend on them, and you
 should keep this in mind when you read a pass.
@@ -687,8 +731,7 @@ should keep this in mind when you read a pass.
   at most 7 DWs, a timeout of 0 or 1 microsecond with a free tick, fences
   that a free input opens, and a requester ID that either matches or differs.
   Completions arrive whole with one beat per 32-byte block of payload (at
-  most 256 bytes), and none is offered in the cycle after a release, as the
-  receive path guarantees.
+  most 256 bytes).
 
 Every formal property is also written as a concurrent assertion with a cover
 property, in ``odr_wcb_order_checker`` and ``odr_cpl_tag_checker``, which
