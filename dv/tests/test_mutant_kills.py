@@ -7,9 +7,10 @@ from cocotb.triggers import ClockCycles
 
 import test_dma_reads as dma
 import test_inbound as inbound
-from test_reads import TIMEOUT_US, ReadBench, axi_base, random_read
+from test_reads import TIMEOUT_US, ReadBench, axi_base, config_base, ecam_offset, random_read
+from odr_device import Answer
 from odr_env import pause_pattern
-from odr_model import OKAY
+from odr_model import OKAY, SLVERR
 
 log = logging.getLogger("cocotb.odr.mutant_kills")
 
@@ -129,3 +130,162 @@ async def test_dma_writes_aw_stall(dut):
         await ClockCycles(dut.clk, 200)
         log.info("round %d: 24 writes queued behind a 400-cycle AW stall", round_index)
     await bench.check()
+
+
+async def wait_task(env, task, cycles, what):
+    """Result of a host task, failing if it is not done within a number of cycles."""
+    for _ in range(cycles):
+        if task.done():
+            return task.result()
+        await env.wait_cycles(1)
+    assert task.done(), f"{what}: no response within {cycles} cycles"
+    return task.result()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_config_write_responses_both_ports(dut):
+    """Configuration writes on port 1, then on both ports at once, each B after its completion and in order."""
+    bench = ReadBench(dut)
+    await bench.start(ports=(0, 1), cpl_delay=(4, 40))
+    env = bench.env
+    rng = bench.rng
+    answers = {0: [], 1: []}
+    requests = []
+    b_seen = []
+    for port in (0, 1):
+        device = env.devices[port]
+        device.plan = lambda request, port=port: answers[port].pop(0) if answers[port] else None
+        device.request_listeners.append(lambda port, request: requests.append((port, request)))
+    env.monitor.b_listeners.append(lambda cycle, bid, bresp: b_seen.append((cycle, bid, bresp)))
+    expected_resp = {"SC": OKAY, "UR": SLVERR, "CA": SLVERR}
+
+    def config_write(port, function, register, awid, lanes=0xF):
+        address = config_base(port) + ecam_offset(0, function, register)
+        data = rng.randbytes(4)
+        return env.host_write_nowait(address, data, awid=awid, size=2, strobes=[lanes << (address % 32)])
+
+    def completion_cycle(port, request):
+        cycle = bench.reads.completion_received(port, request, env.cycle + 1)
+        assert cycle is not None, f"port {port}: completion of tag {request.tlp.tag:#04x} not received"
+        return cycle
+
+    # Write port 1 alone, one write at a time, with successful and failed completions
+    for case, status in enumerate(("SC", "UR", "SC", "CA", "SC", "SC")):
+        function = rng.randrange(8)
+        register = rng.randrange(1024)
+        lanes = rng.choice([0xF, 0x1, 0x6, 0xC, 0x8])
+        awid = rng.randrange(16)
+        answers[1].append(Answer(status=status))
+        requests.clear()
+        b_seen.clear()
+        response = await wait_task(env, config_write(1, function, register, awid, lanes), 2000,
+                                   f"port 1 case {case}")
+        assert len(requests) == 1 and requests[0][0] == 1, f"case {case}: requests {requests}, expected one on port 1"
+        tlp = requests[0][1].tlp
+        destination = env.model.settings[1].sec_bus << 8 | function
+        assert tlp.fmt_type.name == "CFG_WRITE_0", f"case {case}: {tlp.fmt_type.name}, expected CFG_WRITE_0"
+        assert int(tlp.completer_id) == destination, f"case {case}: destination {int(tlp.completer_id):#06x}"
+        assert tlp.address & 0xFFC == register << 2 and tlp.first_be == lanes, f"case {case}: {tlp!r}"
+        b_cycle = b_seen[0][0]
+        received = completion_cycle(1, requests[0][1])
+        log.info("port 1 case %d: CfgWr0 answered %s, completion at cycle %d, B %s at cycle %d", case, status,
+                 received, response.resp, b_cycle)
+        assert response.resp == expected_resp[status], \
+            f"case {case}: BRESP {response.resp} after a {status} completion, expected {expected_resp[status]}"
+        assert b_cycle > received, f"case {case}: B at cycle {b_cycle}, before its completion at {received}"
+
+    # Interleave the ports with one ID per write and completions spaced out in a shuffled order
+    for round_index in range(3):
+        requests.clear()
+        b_seen.clear()
+        count = 8
+        delays = [100 + 80 * slot for slot in range(count)]
+        rng.shuffle(delays)
+        statuses = [rng.choice(("SC", "SC", "UR")) for _ in range(count)]
+        writes = []
+        for index in range(count):
+            port = index % 2
+            answers[port].append(Answer(status=statuses[index], delay=delays[index]))
+            writes.append((port, index, config_write(port, index, 0x40 + index, awid=index)))
+        responses = [await wait_task(env, task, 3000, f"round {round_index} write {index} on port {port}")
+                     for port, index, task in writes]
+
+        # Match each B to its write by ID, and each write to its CfgWr0 by function
+        by_function = {(port, int(request.tlp.completer_id) & 0x7): request for port, request in requests}
+        received = {}
+        for port, index, _ in writes:
+            request = by_function.get((port, index))
+            assert request is not None, f"round {round_index}: no CfgWr0 for write {index} on port {port}"
+            received[index] = completion_cycle(port, request)
+        b_order = [bid for _, bid, _ in b_seen]
+        completion_order = sorted(received, key=received.get)
+        log.info("round %d: completion order %s, B order %s", round_index, completion_order, b_order)
+        for port, index, _ in writes:
+            b_cycle = next(cycle for cycle, bid, _ in b_seen if bid == index)
+            assert responses[index].resp == expected_resp[statuses[index]], \
+                f"round {round_index}: write {index} on port {port} answered {responses[index].resp} after a " \
+                f"{statuses[index]} completion"
+            assert b_cycle > received[index], \
+                f"round {round_index}: B of write {index} at cycle {b_cycle}, before its completion at " \
+                f"{received[index]}"
+        assert b_order == completion_order, \
+            f"round {round_index}: B order {b_order}, expected the completion order {completion_order}"
+
+    # Keep AXI order within one ID across the ports when the younger write completes first
+    b_seen.clear()
+    answers[0].append(Answer(delay=400))
+    answers[1].append(Answer(delay=20))
+    older = config_write(0, 1, 0x80, awid=9)
+    await env.wait_cycles(20)
+    younger = config_write(1, 2, 0x81, awid=9)
+    for name, task in (("older", older), ("younger", younger)):
+        response = await wait_task(env, task, 3000, f"{name} write of ID 9")
+        assert response.resp == OKAY, f"{name} write of ID 9 answered {response.resp}"
+    cycles = [cycle for cycle, bid, _ in b_seen if bid == 9]
+    log.info("ID 9: B of the port 0 write at cycle %d, of the port 1 write at cycle %d", *cycles)
+    assert len(cycles) == 2 and cycles[0] < cycles[1], f"B cycles of ID 9 {cycles}"
+    await bench.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_read_waits_for_sent_lines(dut):
+    """A read waits until every older line has been sent, while posted credit comes back one TLP at a time."""
+    bench = ReadBench(dut)
+    bench.env.set_credits(0, "p", 1, 8)
+    await bench.start(hold=16)
+    env = bench.env
+    device = env.devices[0]
+    bench.preload(0, 0x800, 64)
+    order = []
+    device.listeners.append(lambda port, record: order.append(record.tlp.fmt_type.name))
+
+    # Commit more lines than the transmit side can hold while posted credit is withheld
+    device.withhold_types.add("p")
+    lines = 10
+    for index in range(lines):
+        task = env.host_write_nowait(axi_base(0) + 0x40 * index, bench.rng.randbytes(8))
+        assert (await wait_task(env, task, 1000, f"write {index}")).resp == OKAY, f"write {index} not answered OKAY"
+    await ClockCycles(dut.clk, 200)
+    assert order == ["MEM_WRITE"], f"device saw {order} with one posted credit"
+
+    # Read another line, then return one posted credit every 100 cycles
+    read = bench.read(axi_base(0) + 0x800, 16)
+    await ClockCycles(dut.clk, 200)
+    assert "MEM_READ" not in order, f"device order {order}: the MRd passed committed lines"
+    for step_index in range(2 * lines):
+        if order.count("MEM_WRITE") == lines:
+            break
+        device.release_credits(["p"])
+        device.withhold_types.add("p")
+        await ClockCycles(dut.clk, 100)
+        log.info("credit %d returned, device order %s", step_index + 1, order)
+        assert "MEM_READ" not in order or order.index("MEM_READ") == lines, \
+            f"device order {order}: the MRd passed lines that were committed but not sent"
+
+    # Let credit flow, and the read completes after every line
+    device.release_credits()
+    response = await wait_task(env, read, 2000, "read")
+    assert response.resp == OKAY, f"read answered {response.resp}"
+    log.info("device order %s", order)
+    assert order.index("MEM_READ") == lines, f"device order {order}, expected {lines} MWr ahead of the MRd"
+    await bench.finish()

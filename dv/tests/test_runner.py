@@ -582,6 +582,8 @@ MUTANT_KILL_TESTS = [
     "test_host_r_backpressure",
     "test_read_waits_for_posted_credit",
     "test_dma_writes_aw_stall",
+    "test_config_write_responses_both_ports",
+    "test_read_waits_for_sent_lines",
 ]
 
 MUTANT_KILL_ISSUES = {}
