@@ -8,11 +8,14 @@ from cocotb.triggers import ClockCycles
 import test_dma_reads as dma
 import test_inbound as inbound
 from test_reads import TIMEOUT_US, ReadBench, axi_base, config_base, ecam_offset, random_read
-from odr_device import Answer
+from odr_device import Answer, tlp_to_wire
 from odr_env import pause_pattern
 from odr_model import OKAY, SLVERR
+from odr_regmap import RegMap
 
 log = logging.getLogger("cocotb.odr.mutant_kills")
+
+ERR_CPL_UNEXP = RegMap().const("ERR_CODE_CPL_UNEXP")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -288,4 +291,43 @@ async def test_read_waits_for_sent_lines(dut):
     assert response.resp == OKAY, f"read answered {response.resp}"
     log.info("device order %s", order)
     assert order.index("MEM_READ") == lines, f"device order {order}, expected {lines} MWr ahead of the MRd"
+    await bench.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_type_check_failure_logged(dut):
+    """A successful completion with a clean header that fails the check of its request type is logged with it."""
+    bench = ReadBench(dut)
+    await bench.start()
+    env = bench.env
+    device = env.devices[0]
+    await env.reg_write("TICK_PRESCALE", 8)
+    await env.reg_write("CPL_TIMEOUT", 8)
+    device.plan = lambda request: Answer(late=True)
+    device.withhold_completions = True
+
+    # Give the completion of a CfgRd0 a byte count of 8, and leave the rest of its header clean
+    read = bench.read(config_base(0) + ecam_offset(0, 2, 0x11), 4, size=2)
+    for _ in range(1000):
+        if device.requests:
+            break
+        await env.wait_cycles(1)
+    assert device.requests, "no CfgRd0 at the device within 1000 cycles"
+    completion = device.requests[-1].completions[0]
+    completion.byte_count = 8
+    header = tlp_to_wire(completion)[:3]
+    device.release_completions()
+
+    # The completion is dropped and logged, and the read ends by completion timeout
+    response = await wait_task(env, read, 4000, "configuration read")
+    status = await bench.status(0)
+    word = await env.reg_read_fields("ERR_LOG", 0)
+    logged = [await env.reg_read(f"ERR_LOG_HDR{index}", 0) for index in range(3)]
+    log.info("read answered %s, ERR_STATUS %#06x, ERR_LOG %s, header %s, sent %s", response.resp, status, word,
+             [f"{dw:#010x}" for dw in logged], [f"{dw:#010x}" for dw in header])
+    assert status >> ERR_CPL_UNEXP & 1, f"ERR_STATUS {status:#06x} without the unexpected completion"
+    assert response.resp == SLVERR, f"read answered {response.resp} after its completion was dropped"
+    assert word["VALID"] and word["CODE"] == ERR_CPL_UNEXP, f"ERR_LOG {word}, expected the unexpected completion"
+    assert word["HAS_HEADER"], f"ERR_LOG {word} without the header of the completion"
+    assert logged == header, f"logged header {[hex(dw) for dw in logged]}, sent {[hex(dw) for dw in header]}"
     await bench.finish()

@@ -584,6 +584,7 @@ MUTANT_KILL_TESTS = [
     "test_dma_writes_aw_stall",
     "test_config_write_responses_both_ports",
     "test_read_waits_for_sent_lines",
+    "test_type_check_failure_logged",
 ]
 
 MUTANT_KILL_ISSUES = {}
