@@ -80,6 +80,13 @@ BUILD_ARGS = [
     "-O2",
 ]
 
+# Count lines, branches and cover properties in the runs that check the design, so that make coverage only
+# merges the counts. ODR_COVERAGE=0 builds without them, for runs that need no figures (mutants).
+COVERAGE = os.environ.get("ODR_COVERAGE", "1") != "0"
+COVERAGE_CONFIG = REPO / "dv" / "coverage.vlt"
+if COVERAGE:
+    BUILD_ARGS = [str(COVERAGE_CONFIG), "--coverage-line", "--coverage-user", *BUILD_ARGS]
+
 for folder in (TESTS, REPO / "dv" / "tb", REPO / "dv" / "model"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
@@ -112,7 +119,7 @@ def up_to_date(config):
     stamp = BUILD_ROOT / config / "build_stamp.json"
     if not binary.exists() or not stamp.exists() or stamp.read_text() != build_stamp(config):
         return False
-    sources = [*design_files(FILELIST), HARNESS, *CHECKERS]
+    sources = [*design_files(FILELIST), HARNESS, *CHECKERS, *([COVERAGE_CONFIG] if COVERAGE else [])]
     return all(source.stat().st_mtime < binary.stat().st_mtime for source in sources if source.exists())
 
 
@@ -331,11 +338,7 @@ MMIO_BRESP_TESTS = [
     "test_release_meets_config_write",
 ]
 
-MMIO_BRESP_ISSUES = {
-    "test_drained_with_write_owed": "CONTAIN_STATUS.DRAINED is set while a configuration write of the port still "
-                                    "owes its W beat, because the drain condition counts the buffer, transmit, "
-                                    "tracker and receive units and not the host requests held in the MMIO slave",
-}
+MMIO_BRESP_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(MMIO_BRESP_TESTS, MMIO_BRESP_ISSUES))
@@ -460,15 +463,7 @@ CONTAIN_LARGE_TESTS = [
     "test_eight_port_smoke",
 ]
 
-CONTAIN_ISSUES = {
-    "test_completion_error_start_bound": "with the completion error selected in ERR_TRIGGER, a TLP starts 4 cycles "
-                                         "(unexpected, poisoned) or 5 cycles (UR, CA, CRS) after the completion's "
-                                         "beat, where no TLP may start from the fourth cycle",
-    "test_completion_error_dma_strobes": "with the completion error selected in ERR_TRIGGER, DMA W beats first "
-                                         "offered 1 to 5 cycles after the completion's beat still carry strobes, "
-                                         "where every beat first offered from the cycle after the trigger has zero "
-                                         "strobes",
-}
+CONTAIN_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(CONTAIN_TESTS, CONTAIN_ISSUES))
