@@ -208,6 +208,9 @@ def run_row(row, root, timeout, clean, keep, build_jobs):
     env = dict(os.environ, ODR_FILELIST=str(folder / "rtl" / "odr.f"), ODR_BUILD_DIR=str(folder / "sim"),
                PYTHONPATH=str(REPO / "dv" / "tests"))
     env.setdefault("ODR_BUILD_JOBS", str(build_jobs))
+
+    # Build the copies without coverage counts, which no row needs and which slow every build
+    env.setdefault("ODR_COVERAGE", "0")
     outcome, detail = run_tests(row, folder, env, started, timeout)
     result = judge(row, outcome, clean)
     if not clean and not keep:
