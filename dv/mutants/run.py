@@ -218,7 +218,14 @@ def run_row(row, root, timeout, clean, keep, build_jobs):
     return result, f"{time.time() - started:.0f} s, {detail}", note, where
 
 
+def interrupt(signum, frame):
+    raise KeyboardInterrupt
+
+
 def main():
+    # Stop on SIGTERM as on Ctrl-C, because a run started in the background ignores SIGINT
+    signal.signal(signal.SIGTERM, interrupt)
+    signal.signal(signal.SIGINT, interrupt)
     cores = len(os.sched_getaffinity(0))
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", type=Path, default=REPO / "build" / "mutants", help="build folder")
