@@ -36,6 +36,8 @@ TESTS = [
     "test_db_random",
     "test_flush_open_line",
     "test_deadline_under_write",
+    "test_flush_at_supersede",
+    "test_sent_lag",
     "test_contained_discard",
 ]
 
@@ -54,6 +56,9 @@ SOURCES = [
     "rtl/wcb/odr_wcb_barrier.sv",
     "rtl/wcb/odr_wcb_deadline.sv",
     "rtl/wcb/odr_wcb_doorbell.sv",
+    "rtl/wcb/odr_wcb_beat.sv",
+    "rtl/wcb/odr_wcb_supersede.sv",
+    "rtl/wcb/odr_wcb_commit.sv",
     "rtl/wcb/odr_wcb.sv",
     "dv/checkers/odr_lib_checkers.sv",
     "dv/checkers/odr_wcb_checker.sv",
@@ -108,13 +113,7 @@ def run(config, testcase):
 
 
 # Known design faults, kept in the suite as expected failures
-ISSUES = {
-    "test_deadline_under_write": (
-        "a deadline that falls while the first beat of a multi-beat write is on its way into the "
-        "line still commits the line under that write, with the first beat taken 1 to 5 cycles "
-        "before the deadline"
-    ),
-}
+ISSUES = {}
 
 
 def cases():
