@@ -150,20 +150,24 @@ def reason(log):
     return "test failed"
 
 
-def run_tests(row, folder, env, started, timeout):
+def run_tests(row, folder, env, started, timeout, clean):
+    # Name the logs by row on the shared unmutated copy, where rows run side by side
+    suffix = f"-{row['id']}" if clean else ""
+    build_log = folder / f"build{suffix}.log"
+
     # Build first, so that a copy that does not compile is told apart from a failing test
     build = [sys.executable, "-c", f"import test_runner; test_runner.build({row['build']!r})"]
-    code = step(build, env, folder / "build.log", timeout - (time.time() - started))
+    code = step(build, env, build_log, timeout - (time.time() - started))
     if code is None:
         return "timeout", f"build stopped at the {timeout} s limit"
     if code != 0:
-        return "error", f"build failed, see {folder / 'build.log'}"
+        return "error", f"build failed, see {build_log}"
 
     # Keep to the cases of the row's build, whose names end in _large on the large build
     build_only = "_large" if row["build"] == "large" else "not _large"
     test = [sys.executable, "-m", "pytest", "dv/tests", "-p", "no:cacheprovider", "--runxfail", "-rA",
             "-k", f"({row['test']}) and {build_only}"]
-    log = folder / "test.log"
+    log = folder / f"test{suffix}.log"
     code = step(test, env, log, timeout - (time.time() - started))
     text = log.read_text(errors="replace")
     passed = PASSED.search(text)
@@ -211,7 +215,7 @@ def run_row(row, root, timeout, clean, keep, build_jobs):
 
     # Build the copies without coverage counts, which no row needs and which slow every build
     env.setdefault("ODR_COVERAGE", "0")
-    outcome, detail = run_tests(row, folder, env, started, timeout)
+    outcome, detail = run_tests(row, folder, env, started, timeout, clean)
     result = judge(row, outcome, clean)
     if not clean and not keep:
         shutil.rmtree(folder / "sim", ignore_errors=True)
