@@ -707,35 +707,43 @@ A mutation run checks that the tests find real faults. The table
 ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, half in
 control logic (state, handshakes, counters and the compares that steer them)
 and half in the datapath. The lines were drawn once with ``shuf`` from the
-logic lines of the mmio, wcb, tx, cpl, rx, contain and regs units, leaving out
-comments, declarations, port lists, reset conditions and assignments of a
-bare constant. A line with no natural one-line fault (the first line of a
-multi-line statement, a plain register load) was passed over for the next
-one drawn. Each row gives the file, a line number, the kind, the old and the
-new text of the line, the test that must catch the fault (a pytest ``-k``
-selection), the build it runs on and, for a waived row, the reason.
+logic lines of the mmio, wcb, tx, cpl, rx, contain and regs units, which
+``dv/mutants/logic_lines.sh`` lists for the files you give it. It leaves out
+comments, declarations, port lists, instance connections, reset conditions
+and assignments of a bare constant. A line with no natural one-line fault (the
+first line of a multi-line statement, a plain register load) or of the other
+kind was passed over for the next one drawn. Each row gives the file, a line
+number, the kind, the old and the new text of the line, the test that must
+catch the fault (a pytest ``-k`` selection), the build it runs on and, for a
+waived row, the reason.
 
-You start the run outside CI with::
+CI runs ``make mutants`` after its other targets. You can start it yourself
+with::
 
-    ODR_BUILD_JOBS=2 make mutants
+    ODR_BUILD_JOBS=1 make mutants MUTANTS_ARGS="--jobs 6"
 
 For every row, ``dv/mutants/run.py`` copies ``rtl/`` into its own folder under
-``$(BUILD)/mutants`` and replaces the line whose text matches the old text
-exactly, taking the match nearest the line number. It then builds the copy
-through ``ODR_FILELIST`` and ``ODR_BUILD_DIR`` and runs the named test on the
-named build with known-issue marks ignored. A row whose old text is no longer
-in the design stops the run before anything is built, and it must then be
-redrawn on the same file. Two rows run at a time, and each finished row
-prints its result and the first failure, followed by a summary at the end.
-You pass options through ``MUTANTS_ARGS``:
+``$(BUILD)/mutants`` and replaces the row's line with the new text, keeping
+its indentation, and reads the copy back to make sure that the fault is in
+place. It then builds the copy through ``ODR_FILELIST`` and ``ODR_BUILD_DIR``,
+without coverage counts unless ``ODR_COVERAGE`` is set, and runs the row's
+test on the row's build with known-issue marks ignored. When the old text is
+no longer on the row's line but on exactly one other line of the file, the
+row is run on that line and listed as stale at the end, so that you can
+correct its line number. When the old text is gone, or is on several lines,
+the row ends in error and must be redrawn on the same unit. Each finished
+row prints its result and its first failure, and the run ends with a summary
+of wall and processor time. You pass options through ``MUTANTS_ARGS``:
 
 =====================  =====================================================
 Option                 Effect
 =====================  =====================================================
-``--jobs N``           rows run at a time, 2 by default
+``--jobs N``           rows run at a time, every core by default, with the
+                       cores shared among the builds unless
+                       ``ODR_BUILD_JOBS`` is set
 ``--only m04 m22``     runs only the rows named
 ``--keep``             keeps each copy's simulator build, which a later run
-                       reuses while the copy holds the same fault
+                       reuses while the copy holds the same design
 ``--timeout S``        wall-clock limit of one row, 3600 s by default
 ``--clean``            runs every row's test on one unmutated copy instead
 =====================  =====================================================
@@ -746,41 +754,96 @@ Result      Meaning
 killed      the test failed on a check, an assertion or the cycle
             watchdog
 survived    the test passed
-error       the copy did not build, or the test did not run, which is no
-            kill
-timeout     the row ran past its wall-clock limit, which is no kill
+waived      the test passed on a row that is waived
+error       the copy did not build, the test did not run, the
+            simulator crashed or the row ran past its wall-clock limit,
+            none of which is a kill
 ==========  ============================================================
 
-``make mutants`` fails unless every row is killed or is one of at most two
-waived rows, which may survive. A survivor must get a test that kills it, or
-be shown equivalent and waived. The tests written for survivors are kept in
-``dv/tests/test_mutant_kills.py`` and run with the other tests. You should run
-``--clean`` after you change a row's test, because a test that fails on the
-design itself would count as a kill.
+``make mutants`` fails unless every row is killed or waived, and at most two
+rows may be waived. A survivor must get a test that kills it, or be shown
+equivalent and waived with its reason. The tests written for survivors are
+kept in ``dv/tests/test_mutant_kills.py`` and run with the other tests. You
+should run ``--clean`` after you change a row's test, because a test that
+fails on the design itself would count as a kill.
 
-The first run of the table killed 23 rows. Six rows survived their first
-test, and m25 was stopped because its selection also picked a case of the
-large build. Rows m08 and m10 were then killed by other existing tests, m04,
-m25 and m30 by new tests, and m05 and m18 were waived as equivalent. Row m14
-was killed only by the simulated-time limit of its first test, so it was
-moved to a test that fails on a check. The run of all 30 rows took 6,900 s
-of wall time, two at a time on a shared machine, and most of it went into
-building.
+Tests written for survivors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After that run the lines of m08, m15 and m29 left the design, so they were
-drawn again with ``shuf`` from the same files (the transmit unit's posted
-request register replaced the credit gate of m15 and m29). These three rows
-and the rows in files that changed most since (m05, m07, m28) were run again
-on the current design, and all six were killed, m05 now by
-``test_host_r_backpressure`` after the read return gained its chained
-selection. Row m15 is killed by the simulated-time limit of its test, which
-counts as the testbench's cycle watchdog. The other 24 rows were
-not run again on the current design.
+======================================  ====  ==========================================
+Test                                    Row   What it checks
+======================================  ====  ==========================================
+test_bresp_holds_read_data              m04   read data waits for the BRESP of an older
+                                              DMA write
+test_host_r_backpressure                m05   multi-segment reads on both ports under
+                                              RREADY backpressure
+test_dma_writes_aw_stall                m25   DMA writes behind long AW stalls
+test_read_waits_for_posted_credit       none  a read behind committed lines that wait for
+                                              posted credit (it no longer kills m30)
+test_read_waits_for_sent_lines          m30   an MRd leaves only after every older line
+                                              has been sent, with posted credit returned
+                                              one TLP at a time
+test_config_write_responses_both_ports  m22   configuration writes on port 1 and on both
+                                              ports at once, each B after its completion,
+                                              with its status, in completion order and in
+                                              AXI order per ID
+test_type_check_failure_logged          m08   a CfgRd0 completion with a wrong byte count
+                                              is dropped and logged with its header
+======================================  ====  ==========================================
+
+Results
+~~~~~~~
+
+The table was last run in full with ``--jobs 6`` and ``ODR_BUILD_JOBS=1``
+on one design, the one in which the buffer was split into its beat, commit and
+supersede stages. The run took 843 s of wall time and 4,306 s of processor
+time on a shared 8-core machine, most of it in building the 30 copies. A
+``--clean`` run on the same design passed every row's test, and no row was
+stale.
 
 ==========================  ====
 Result                      Rows
 ==========================  ====
-killed                      29
-survived, waived            1 (m18)
+killed                      28
+survived                    1 (m09)
+waived                      1 (m18)
 error or timeout            0
 ==========================  ====
+
+Rows m12 and m15 are killed by the simulated-time limit of their test, which
+counts as the testbench's cycle watchdog. Every other kill is a failed check
+or a concurrent assertion.
+
+Three rows were drawn again with ``shuf`` on the same unit and kind, because
+their old text had left the design. Row m08 (data, contain) had faulted the
+counter backlog of ``odr_contain``, which was removed, and now faults the
+header-valid flags of the error log. Row m03 (control, contain) had removed
+``units_idle`` from ``drained``, a line that now also takes ``host_busy``, and
+now drops ``rx_idle`` from ``units_idle``. Row m23 (data, wcb) had faulted
+``beat_upper`` in ``odr_wcb.sv``, which moved into the new beat stage, and now
+faults the doorbell flag that a merging beat adds to its line. The rows whose
+text moved (m04, m05, m08, m09, m13, m18, m21, m22, m25, m28 and m30) were
+given their new line numbers. Row m22 is now caught by
+``test_config_write_responses_both_ports`` and m30 by
+``test_read_waits_for_sent_lines``. Both had survived their earlier tests,
+because the test of m22 wrote the configuration space of port 0 alone and the
+test of m30 let posted credit flow freely once the read was queued.
+
+Row m09 survives and is not waived, so ``make mutants`` fails. The fault turns
+the completion tracker's UR event into a second CA event. Since the receive
+screen reports UR, CA, CRS and poisoned completions from the header, the
+tracker marks every such event of its own as a repeat (``cpl_repeat``), and
+``odr_contain`` drops it, so the fault cannot reach a port output. It is
+argued equivalent, not proved. It needs an eqy proof or a waiver, and
+neither was made.
+
+Row m18 is waived and stays argued equivalent, not proved. The parser gives
+every completion First BE and Last BE 1111, so the lane enables of a
+completion beat are 0000 or 1111, and their OR and AND agree. No eqy or mcy
+proof was made, because the argument needs the parser's rule carried through
+the beat queue into the DMA unit, and with the unit's inputs free a
+completion beat with a partial First BE tells the two apart. A check added to
+a copy of the design stopped the simulation on any partial lane in a
+completion beat, and it never fired in 24 cases with host reads (14 of
+``test_reads``, three of ``test_system`` and the seven of
+``test_mutant_kills``).
