@@ -834,8 +834,11 @@ the completion tracker's UR event into a second CA event. Since the receive
 screen reports UR, CA, CRS and poisoned completions from the header, the
 tracker marks every such event of its own as a repeat (``cpl_repeat``), and
 ``odr_contain`` drops it, so the fault cannot reach a port output. It is
-argued equivalent, not proved. It needs an eqy proof or a waiver, and
-neither was made.
+argued equivalent, not proved. An eqy run on the flattened small build, with
+the tracker's event register and ``cpl_repeat`` left unmatched so that one
+partition holds both, was stopped after 11 minutes while eqy was still
+partitioning, so no proof exists. The row needs a proof on a smaller scope or
+a waiver, and neither was made.
 
 Row m18 is waived and stays argued equivalent, not proved. The parser gives
 every completion First BE and Last BE 1111, so the lane enables of a
