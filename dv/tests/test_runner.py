@@ -570,17 +570,7 @@ SYSTEM_LARGE_TESTS = [
     "test_system_random",
 ]
 
-SYSTEM_ISSUES = {
-    "test_system_random-seed8": "seed sweep only, a testbench fault: the stall load of 32 writes fits the 16 posted "
-                                "header credits of port 1 (16 MWr of 128 bytes), so the posted source is idle when "
-                                "the credits stop, and the stall that a later write raises at cycle 29216 is checked "
-                                "against the last posted start at cycle 26532",
-    "test_system_random-seed12": "at cycle 17949 the B of configuration write 681 (address 0x70106908) arrives "
-                                 "before the device has sent its CfgWr0 completion, as at seed 20240607, and the "
-                                 "stall check on port 1 measures 2182 cycles from the last posted TLP (cycle 13370) "
-                                 "to containment against 2048, although the port's buffer was empty and the posted "
-                                 "source had no work from cycle 13371 to 13555, so its stall timer could not run",
-}
+SYSTEM_ISSUES = {}
 
 SYSTEM_LARGE_ISSUES = {}
 

@@ -54,6 +54,10 @@ STALL_CYCLES = TICK_CYCLES * STALL_TIMEOUT_US
 # Two ticks of rounding, the credit update path and the CONTAIN_STATUS poll
 STALL_SLACK = 2 * TICK_CYCLES + 32
 
+# Bounds of a write's entry into its buffer after the W handshake, and of a line's commit after its deadline
+WRITE_ENTRY_CYCLES = 8
+COMMIT_CYCLES = 8
+
 # Starvation and completion holds stay well inside the stall limit and the completion timeout
 STARVE_CYCLES = (100, 500)
 TAG_HOLD_CYCLES = 400
@@ -549,6 +553,14 @@ class SystemBench:
         self.releasing = set()
         self.supersedes = {}
         self.sent_log = [[] for _ in self.ports]
+        self.port_writes = [[] for _ in self.ports]
+        env.monitor.aw_listeners.append(self.record_write)
+
+    def record_write(self, *channel):
+        # Take the write that the model has just opened, because this listener runs after the model's
+        write = self.env.model.writes_waiting_w[-1]
+        if write.port is not None and write.kind == "memory":
+            self.port_writes[write.port].append(write)
 
     def error(self, text):
         if len(self.failures) < MAX_LOGGED_ERRORS:
@@ -1191,10 +1203,34 @@ class SystemBench:
                                                                   records[last].cycle))
                     if source == kind:
                         latest = records[last].cycle if last is not None else start
+
+                # Start the posted timer no later than the commit of the first write accepted after the last MWr,
+                # because the posted source has no work while its buffer is empty and its timer does not run then.
+                # A combinable write commits by its line's deadline, a non-combinable one as it enters the buffer.
+                # Bytes of an older write still unsent mean that the source had work from its last grant on.
+                measured = "the start of the last"
+                outstanding = env.model.ports[port].outstanding
+                held = any(id(entry) in outstanding.get(entry.chain, {}) for write in self.port_writes[port]
+                           if write.last_w_cycle < latest for entry in write.entries)
+                if kind == "p" and not held:
+                    hold = env.model.settings[port].hold
+                    after = [write for write in self.port_writes[port]
+                             if write.received_beats == write.beats and write.last_w_cycle >= latest]
+                    commits = [write.last_w_cycle + WRITE_ENTRY_CYCLES + (hold + COMMIT_CYCLES if write.combinable
+                                                                          else 0) for write in after]
+                    if commits and min(commits) > latest:
+                        latest = min(commits)
+                        measured = "the latest commit of the first write after the last"
+
+                    # Count the posted idle time from that write's last beat, since the source had no work before it
+                    if after:
+                        idle[CREDIT_TYPES.index(kind)] = seen - min(write.last_w_cycle for write in after)
+                log.info("cycle %d: port %d stall seen %d cycles after %s %s TLP, sources idle for %s cycles", seen,
+                         port, seen - latest, measured, kind, idle)
                 in_time = (None in idle or max(idle) >= STALL_CYCLES - TICK_CYCLES) and \
                     seen - latest <= STALL_CYCLES + STALL_SLACK
-                self.check(in_time, f"port {port}: stall containment {seen - latest} cycles after the start of the "
-                                    f"last {kind} TLP, sources idle for at most {idle} cycles, limit {STALL_CYCLES}")
+                self.check(in_time, f"port {port}: stall containment {seen - latest} cycles after {measured} "
+                                    f"{kind} TLP, sources idle for at most {idle} cycles, limit {STALL_CYCLES}")
                 self.contain(port, seen, name)
         elif code == 6:
             self.plans[port].append(Answer(drop_all=True))
