@@ -145,7 +145,7 @@ module odr_cpl_formal
   assign cplin.bresp_count = {!fence_open, {(UP_FENCE_W - 1) {1'b0}}};
   assign cplin.msi_count = '0;
   assign cplin.waiting = cpl_waiting;
-  assign cplin.look_tag = cpl_hdr.tag;
+  assign cplin.look_tag = {cpl_hdr.tag, cpl_hdr.tag};
 
   assign rd.sel_valid = sel_valid;
   assign rd.sel_id = {{(AXI_ID_W - 1) {1'b0}}, sel_id};

@@ -78,9 +78,11 @@ module odr_cpl
   logic       [    TAG_IDX_W-1:0]       live_idx;
   logic       [        TAG_W-1:0]       live_slot;
   logic                                 live_known;
-  logic       [    TAG_IDX_W-1:0]       screen_idx;
-  logic       [        TAG_W-1:0]       screen_slot;
-  logic                                 screen_known;
+  logic       [1:0][TAG_IDX_W-1:0]      screen_idx;
+  logic       [1:0][    TAG_W-1:0]      screen_slot;
+  logic       [1:0]                     screen_known;
+  logic       [1:0]                     screen_wait;
+  logic       [1:0][TAG_GEN_W-1:0]      screen_gen;
   logic                                 apply_valid;
   logic       [    TAG_IDX_W-1:0]       apply_idx;
   logic       [        TAG_W-1:0]       apply_slot;
@@ -267,8 +269,15 @@ module odr_cpl
   assign look_slot = look_idx[TAG_W-1:0];
   assign live_slot = live_idx[TAG_W-1:0];
   assign live_known = 32'(live_idx) < TAGS;
-  assign screen_slot = screen_idx[TAG_W-1:0];
-  assign screen_known = 32'(screen_idx) < TAGS;
+  // Look up the tag at each start position, so that the start position selects only the result
+  always_comb begin
+    for (int pos = 0; pos < 2; pos++) begin
+      screen_slot[pos]  = screen_idx[pos][TAG_W-1:0];
+      screen_known[pos] = 32'(screen_idx[pos]) < TAGS;
+      screen_wait[pos]  = screen_known[pos] && (state_q[screen_slot[pos]] == TAG_WAIT);
+      screen_gen[pos]   = gen_q[screen_slot[pos]];
+    end
+  end
   assign apply_slot = apply_idx[TAG_W-1:0];
   assign done_slot = wq_done_idx[TAG_W-1:0];
   assign out_look_slot = out_look_tag[TAG_W-1:0];
@@ -291,8 +300,8 @@ module odr_cpl
       .live_wait   (live_known && (state_q[live_slot] == TAG_WAIT)),
       .live_gen    (gen_q[live_slot]),
       .screen_idx  (screen_idx),
-      .screen_wait (screen_known && (state_q[screen_slot] == TAG_WAIT)),
-      .screen_gen  (gen_q[screen_slot]),
+      .screen_wait (screen_wait),
+      .screen_gen  (screen_gen),
       .apply_valid (apply_valid),
       .apply_idx   (apply_idx),
       .apply_next  (apply_next),

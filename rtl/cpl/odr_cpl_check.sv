@@ -21,9 +21,9 @@ module odr_cpl_check
     output logic            [ TAG_IDX_W-1:0]       live_idx,
     input  logic                                   live_wait,
     input  logic            [ TAG_GEN_W-1:0]       live_gen,
-    output logic            [ TAG_IDX_W-1:0]       screen_idx,
-    input  logic                                   screen_wait,
-    input  logic            [ TAG_GEN_W-1:0]       screen_gen,
+    output logic            [      1:0][TAG_IDX_W-1:0] screen_idx,
+    input  logic            [      1:0]                screen_wait,
+    input  logic            [      1:0][TAG_GEN_W-1:0] screen_gen,
     // Tag table update
     output logic                                   apply_valid,
     output logic            [ TAG_IDX_W-1:0]       apply_idx,
@@ -165,8 +165,12 @@ module odr_cpl_check
   end
 
   // Tell the receive screen whether the tag of a completion at the port's input waits
-  assign screen_idx = cplin.look_tag[TAG_IDX_W-1:0];
-  assign cplin.look_waiting = screen_wait && (screen_gen == cplin.look_tag[7:6]);
+  always_comb begin
+    for (int pos = 0; pos < 2; pos++) begin
+      screen_idx[pos] = cplin.look_tag[pos][TAG_IDX_W-1:0];
+      cplin.look_waiting[pos] = screen_wait[pos] && (screen_gen[pos] == cplin.look_tag[pos][7:6]);
+    end
+  end
 
   // Look up the tag, taking the next address from an update in flight
   assign look_idx = s1_q.hdr.tag[TAG_IDX_W-1:0];

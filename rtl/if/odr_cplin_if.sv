@@ -20,8 +20,8 @@ interface odr_cplin_if;
   logic                  waiting;
 
   // Tag lookup for the receive screen
-  logic [7:0]            look_tag;
-  logic                  look_waiting;
+  logic [1:0][7:0]       look_tag;
+  logic [1:0]            look_waiting;
 
   // Upstream fence counters, free running
   logic [UP_FENCE_W-1:0] bresp_count;
@@ -32,8 +32,9 @@ interface odr_cplin_if;
   // (lower_addr & ~31) + 32 k, and dw_en marks the lanes that carry payload. A completion
   // without data is one beat with dw_en clear. The completion may be released to the host
   // once bresp_count has reached wr_fence and msi_count has reached msi_fence.
-  // look_tag is the tag field of a completion header at the port's input, and look_waiting tells
-  // in the same cycle whether that tag's request waits for a completion at that generation.
+  // look_tag holds the tag fields of a completion header at the port's input, one for each start
+  // position (DW0, DW4), and look_waiting tells in the same cycle whether that tag's request waits
+  // for a completion at that generation.
   // waiting carries look_waiting of the completion's start beat.
 
   modport src(

@@ -39,8 +39,8 @@ module odr_rx
   logic      [  ERR_TYPES-1:0]       screen_detect;
   logic      [  ERR_TYPES-1:0]       screen_cpl_detect;
   logic                              screen_waiting;
-  logic      [            7:0]       screen_look_tag;
-  logic                              screen_look_waiting;
+  logic      [       1:0][7:0]       screen_look_tag;
+  logic      [            1:0]       screen_look_waiting;
   logic                              parsed_valid;
   logic                              parsed_ready;
   rx_beat_t                          parsed_beat;

@@ -17,8 +17,8 @@ module odr_rx_cplin
     output logic                              data_ready,
     input  logic            [ UP_FENCE_W-1:0] bresp_count,
     input  logic            [ UP_FENCE_W-1:0] msi_count,
-    input  logic            [            7:0] look_tag,
-    output logic                              look_waiting,
+    input  logic            [       1:0][7:0] look_tag,
+    output logic            [            1:0] look_waiting,
            odr_cplin_if.src                   cplin
 );
 

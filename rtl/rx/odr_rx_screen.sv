@@ -20,8 +20,8 @@ module odr_rx_screen
     input  logic [ DW_IDX_W-1:0] in_eop_dw,
     output logic [ERR_TYPES-1:0] detect,
     // Completion header against the tag table
-    output logic [          7:0] look_tag,
-    input  logic                 look_waiting,
+    output logic [     1:0][7:0] look_tag,
+    input  logic [          1:0] look_waiting,
     output logic                 cpl_waiting,
     output logic [ERR_TYPES-1:0] cpl_detect
 );
@@ -62,6 +62,7 @@ module odr_rx_screen
   tlp_dw0_t                     dw0;
   tlp_cpl_dw1_t                 cpl_dw1;
   tlp_cpl_dw2_t                 cpl_dw2;
+  tlp_cpl_dw2_t [          1:0] look_dw2;
   // verilator lint_on UNUSEDSIGNAL
   logic                         cpl_start;
   logic                         status_known;
@@ -131,13 +132,18 @@ module odr_rx_screen
   assign dw0 = hdr[31:0];
   assign cpl_dw1 = hdr[63:32];
   assign cpl_dw2 = hdr[95:64];
-  assign look_tag = cpl_dw2.tag;
-  assign cpl_waiting = look_waiting;
+  // Look up the tag of both start positions, because the start position reaches the header
+  // select late, and pick the result with it
+  assign look_dw2[0] = in_data[3*32-1-:32];
+  assign look_dw2[1] = in_data[HALF_BEAT_DWS*32+3*32-1-:32];
+  assign look_tag[0] = look_dw2[0].tag;
+  assign look_tag[1] = look_dw2[1].tag;
+  assign cpl_waiting = in_sop_pos ? look_waiting[1] : look_waiting[0];
 
   assign cpl_start = in_take && in_sop && !contained && (new_cls == RX_CLS_CPL) && !new_length_bad;
   assign status_known = (cpl_dw1.status == CPL_SC) || (cpl_dw1.status == CPL_UR) ||
       (cpl_dw1.status == CPL_CA) || (cpl_dw1.status == CPL_CRS);
-  assign cpl_good = look_waiting && (cpl_dw2.requester_id == requester_id) && status_known;
+  assign cpl_good = cpl_waiting && (cpl_dw2.requester_id == requester_id) && status_known;
 
   always_comb begin
     cpl_detect                = '0;

@@ -186,8 +186,8 @@ module tb_cpl
   assign cplin_if.msi_count = msi_count;
 
   // Offer every completion as one whose tag the receive screen found waiting
-  assign cplin_if.look_tag = look_tag;
-  assign look_waiting = cplin_if.look_waiting;
+  assign cplin_if.look_tag = {look_tag, look_tag};
+  assign look_waiting = cplin_if.look_waiting[0];
   assign cplin_if.waiting = 1'b1;
 
   // Read order and R
