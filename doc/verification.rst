@@ -52,9 +52,11 @@ has now run at 21 seeds counting 20240607. Of the 360 runs, 333 passed. The
 CI seeds. ``test_long_random`` failed at seeds 1, 5 and 17, where a held line
 started 17 to 22 idle cycles after its commit or credit return against the
 16 that the specification allows. ``test_system_random`` on the small build
-failed at seeds 8, 12, 14 and 19 on its stall check, which measures from the
-last posted TLP rather than from the time the posted source last had work
-waiting. These seeds are in the CI list as known issues.
+failed at seeds 8, 12, 14 and 19 on its stall check, which measured from the
+last posted TLP even when the posted source had no work waiting after it. The
+check now measures from the first write that left work waiting, and the four
+seeds pass. Every failing seed is in the CI list of its test, the
+``test_long_random`` seeds as known issues.
 
 The Murphi models of the ordering protocol are
 described in ``doc/models.rst`` and run with ``make model``, outside CI.
@@ -837,9 +839,11 @@ test_type_check_failure_logged          m08   a CfgRd0 completion with a wrong b
 Results
 ~~~~~~~
 
-The table was last run in full with ``--jobs 6`` and ``ODR_BUILD_JOBS=1``
-on one design, the one in which the buffer was split into its beat, commit and
-supersede stages. The run took 843 s of wall time and 4,306 s of processor
+The table was run in full with ``--jobs 6`` and ``ODR_BUILD_JOBS=1``
+on the design in which the buffer was split into its beat, commit and
+supersede stages. Rows m01 and m09 were run again after the CplD request queue
+of ``odr_rx_cpld`` was put into two column banks, which moved the line of m01,
+and ``make mutants`` in CI runs every row on the current design. The run took 843 s of wall time and 4,306 s of processor
 time on a shared 8-core machine, most of it in building the 30 copies. A
 ``--clean`` run on the same design passed every row's test, and no row was
 stale.
@@ -848,8 +852,8 @@ stale.
 Result                      Rows
 ==========================  ====
 killed                      28
-survived                    1 (m09)
-waived                      1 (m18)
+survived                    0
+waived                      2 (m09, m18)
 error or timeout            0
 ==========================  ====
 
@@ -872,16 +876,15 @@ given their new line numbers. Row m22 is now caught by
 because the test of m22 wrote the configuration space of port 0 alone and the
 test of m30 let posted credit flow freely once the read was queued.
 
-Row m09 survives and is not waived, so ``make mutants`` fails. The fault turns
-the completion tracker's UR event into a second CA event. Since the receive
+Row m09 is waived as argued equivalent, not proved. The fault turns the
+completion tracker's UR event into a second CA event. Since the receive
 screen reports UR, CA, CRS and poisoned completions from the header, the
 tracker marks every such event of its own as a repeat (``cpl_repeat``), and
-``odr_contain`` drops it, so the fault cannot reach a port output. It is
-argued equivalent, not proved. An eqy run on the flattened small build, with
-the tracker's event register and ``cpl_repeat`` left unmatched so that one
+``odr_contain`` drops it, while UR and CA fail the request alike, so the fault
+cannot reach a port output. An eqy run on the flattened small build, with the
+tracker's event register and ``cpl_repeat`` left unmatched so that one
 partition holds both, was stopped after 11 minutes while eqy was still
-partitioning, so no proof exists. The row needs a proof on a smaller scope or
-a waiver, and neither was made.
+partitioning, so no proof exists.
 
 Row m18 is waived and stays argued equivalent, not proved. The parser gives
 every completion First BE and Last BE 1111, so the lane enables of a

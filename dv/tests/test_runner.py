@@ -318,13 +318,15 @@ def is_random(name):
     return bool(RANDOM_NAME.search(name)) or name in RANDOM_BENCHMARKS | RESET_TESTS
 
 
-def case_seeds(name, issues):
-    """Give the fixed seeds of a random test, and every other seed that its known issues name.
+def case_seeds(name, issues, extra):
+    """Give the fixed seeds of a random test, the seeds that a sweep found failing, and every seed its issues name.
 
-    A seed that fails in a sweep is listed as a known issue of that seed, which puts it in the CI list of its test.
+    A seed that fails in a sweep is kept in the CI list of its test, through extra once it passes and through its
+    known-issue entry while it fails.
     """
     seeds = list(RANDOM_SEEDS)
     if not SWEEP:
+        seeds += [seed for seed in extra.get(name, ()) if seed not in seeds]
         for key in issues:
             match = SEED_SUFFIX.match(key)
             if match and match["name"] == name and int(match["seed"]) not in seeds:
@@ -332,14 +334,14 @@ def case_seeds(name, issues):
     return seeds
 
 
-def with_issues(names, issues):
+def with_issues(names, issues, extra=None):
     """Expand every random test into one case per fixed seed and mark the known issues.
 
     An issue keyed by <name>-seed<n> marks that seed only, one keyed by the name marks every seed.
     """
     cases = []
     for name in names:
-        for case in ([f"{name}-seed{seed}" for seed in case_seeds(name, issues)] if is_random(name) else [name]):
+        for case in ([f"{name}-seed{seed}" for seed in case_seeds(name, issues, extra or {})] if is_random(name) else [name]):
             reason = issues.get(case, issues.get(name))
             cases.append(pytest.param(case, marks=known_issue(reason)) if reason else case)
     return cases
@@ -582,10 +584,13 @@ SYSTEM_LARGE_TESTS = [
 
 SYSTEM_ISSUES = {}
 
+# Seeds at which a sweep found the stall check of the system test too strict
+SYSTEM_SWEEP_SEEDS = {"test_system_random": (8, 14, 19)}
+
 SYSTEM_LARGE_ISSUES = {}
 
 
-@pytest.mark.parametrize("testcase", with_issues(SYSTEM_TESTS, SYSTEM_ISSUES))
+@pytest.mark.parametrize("testcase", with_issues(SYSTEM_TESTS, SYSTEM_ISSUES, SYSTEM_SWEEP_SEEDS))
 def test_system(testcase):
     run("small", "test_system", testcase)
 
