@@ -133,9 +133,10 @@ or run that covers it. A row whose test has not been written yet says so.
      - No change to the line counts, which are required. The target is met on
        the 32-line buffer, and the small build's figure is reported and listed
        as a known miss if it falls short.
-     - ``test_doorbell``: ``test_coalescing_benchmark`` on both builds. The
-       large build's figure is held to the target and the small build's is
-       reported (see the README).
+     - ``test_doorbell``: ``test_coalescing_benchmark`` on both builds, each
+       held to the target. The small build measures 1.22, below the estimate,
+       because its ring keeps about 5 uncommitted lines, and is a listed known
+       miss (see the README).
    * - 11
      - One-DW non-combinable writes at one per cycle each need a RAM write at
        close and a RAM read to transmit, so the large build's single-port
