@@ -523,24 +523,24 @@ it as such instead of as a figure. Any other unit without points fails.
 Results
 ~~~~~~~
 
-These figures come from one run of ``make test`` followed by
-``make coverage``, with 285 tests passed and 4 known issues.
+These figures come from the ``make test`` and ``make coverage`` steps of one
+run of ``.ci/run``, with 332 tests passed and 7 known issues.
 
 =========  ==================  ==================
 Unit       Lines               Branches
 =========  ==================  ==================
-mmio       469 of 471, 99.6%   106 of 106, 100%
-wcb        300 of 300, 100%    78 of 78, 100%
+mmio       535 of 537, 99.6%   120 of 120, 100%
+wcb        317 of 317, 100%    88 of 88, 100%
 tx         530 of 530, 100%    196 of 196, 100%
-cpl        423 of 423, 100%    168 of 168, 100%
-rx         652 of 660, 98.8%   266 of 270, 98.5%
-contain    92 of 94, 97.9%     22 of 22, 100%
+cpl        443 of 443, 100%    172 of 172, 100%
+rx         655 of 660, 99.2%   260 of 260, 100%
+contain    79 of 79, 100%      20 of 20, 100%
 regs       199 of 199, 100%    38 of 38, 100%
 lib        97 of 97, 100%      56 of 56, 100%
 top        no points           no points
 =========  ==================  ==================
 
-The lines and branches that were never reached are these.
+The lines that were never reached are these.
 
 ================================  =============================================
 Location                          Behaviour
@@ -550,19 +550,12 @@ clamp                             register can hold and for which the
                                   specification gives no outcome
 ``odr_rx_parse``, two NP or two   two non-posted requests, or two MSI-X writes,
 MSI-X pushes                      pushed from one beat (one ending in DW0 to
-                                  DW3, the next starting at DW4)
-``odr_rx_parse`` and              a beat taken outside any TLP, whose DWs must
-``odr_rx_screen``, else arm       be ignored
+                                  DW3, the next starting at DW4), which the
+                                  shared-beat tests of ``test_inbound_edges``
+                                  aim at but do not reach
 ``odr_rx_pkg``, ``rx_classify``   a header of kind ``RX_KIND_BAD`` that is not
 default arm                       malformed, which ``odr_rx_hdr`` never
                                   produces
-``odr_rx_rd``, stale release      a request received before ``link_up`` fell
-                                  that leaves the NP queue after it rose
-``odr_rx_rd``, RRESP error        an RRESP error on a DMA read, which must
-                                  turn the rest of the request into one CA
-                                  completion
-``odr_contain``, backlog limit    more than 7 errors of one code waiting to be
-                                  counted
 ================================  =============================================
 
 Cover points and cover properties
@@ -602,16 +595,12 @@ Group                              Bins  Sampled in
 
 The checkers' cover properties are read from the same coverage data, and
 ``make coverage`` lists every one that never fired, because its assertion may
-then have passed without ever being tested. In the run above 215 of 230 were
+then have passed without ever being tested. In the run above 237 of 248 were
 reached. These were not, and the table gives what would reach each of them.
 
 ===============================  ===============================================
 Cover property                   Condition and what reaches it
 ===============================  ===============================================
-``c_contain_pulse_contained``    a trigger in the cycle of the release, which
-                                 must keep the port contained
-``c_contain_armed``              RELEASE with ARMED set while the port is not
-                                 drained
 ``c_contain_count``              two poisoned reports in one cycle (an inbound
                                  MWr and a completion)
 ``c_contain_start_cpl``          a completion error selected in ``ERR_TRIGGER``
@@ -619,16 +608,15 @@ Cover property                   Condition and what reaches it
 ``c_cpl_return_once``            a read's tag return and a configuration write's
                                  end in one cycle
 ``c_mmio_aw_slice``              three AWs between handshake and decode
+``c_mmio_rdord_stable``          a read order entry held while it is not taken
 ``c_rx_b_hold``,                 ``bvalid`` while ``bready`` is low on a DMA
 ``c_rx_b_stable``                master, which a legal slave cannot cause,
                                  because ``bready`` is high whenever a write is
                                  outstanding
-``c_rx_outstanding``             16 DMA writes outstanding, with BRESPs held
-``c_rx_reads_out``               more than 8 DMA reads outstanding, with R data
-                                 held
-``c_rx_bresp_count``             more than 8 BRESPs owed
 ``c_rx_np_room``                 two NP requests pushed from one beat
-``c_rx_detect_axi``              an RRESP error on a DMA read
+``c_rx_detect_merge``            a poisoned completion at the screen and a
+                                 poisoned report of the completion checks in
+                                 one cycle
 ``c_wcb_table_live``             a doorbell table entry while the ring is empty
 ``c_wcb_slot_reuse``             a line opened into the last free slot of the
                                  ring

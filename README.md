@@ -45,16 +45,20 @@ parameters of `odr_top`.
   DECERR for a miss, the error response for FIXED and WRAP bursts, early B
   for bufferable writes, B for a barrier after transmission, B for a
   configuration write after its completion, at most 4 writes per ID in
-  flight, and per-ID B order across ports.
+  flight, at most 8 reads per ID from AR to last R beat, and per-ID B order
+  across ports.
 - Host reads: splitting into MRd segments that never cross 256 bytes, a
   request queue of 4 per port, CfgRd0 and CfgWr0 for the ECAM window with
   local answers for other devices and shapes, and per-ID R order across
   ports with interleaving at segment boundaries.
 - Write-combining buffer: a ring of 8 or 32 lines, open-line merge that needs
   no free line, commit for non-combinable writes, barriers, reads,
-  completions, a full ring and hold deadlines, a queue of closed lines in
-  flops ahead of the large build's single-port line store, and doorbell
-  supersede with its table, floor and deadline inheritance.
+  completions and hold deadlines, commits under ring pressure paced by what
+  the transmit side takes, a line held under a multi-beat write until its
+  last beat, a tail kept within twice the ring of the oldest unsent line, a
+  queue of closed lines in flops ahead of the large build's single-port line
+  store, and doorbell supersede with its table, floor and deadline
+  inheritance.
 - Transmit unit: posted, non-posted and completion sources under PCIe
   ordering with line-sequence stamps, round-robin arbitration at TLP
   boundaries, header and data credit checks of all three types with refunds
@@ -73,11 +77,13 @@ parameters of `odr_top`.
   completions, MSI-X detection with its fence, and `rx_np_release` for every
   accepted non-posted TLP.
 - Errors and containment: 16 error types with class, trigger mask, status,
-  counters and a first-error header log, the error interrupt, containment
-  from the cycle after the trigger with no TLP start from the fourth cycle
-  (received TLPs are screened at the port input), nullify on a waiting beat,
-  every AXI transaction answered once in either response mode, drain
-  status, and release by ARM then RELEASE.
+  counters that take several errors of one code in a cycle, and a
+  first-error header log, the error interrupt, containment from the cycle
+  after the trigger with no TLP start from the fourth cycle (received TLPs,
+  and completions with their tag's state, are screened at the port input),
+  nullify on a waiting beat, every AXI transaction answered once in either
+  response mode, drain status that also counts the host requests of the
+  port, and release by ARM then RELEASE.
 - Registers: the complete APB register map with flop outputs, and the C
   header `sw/odr_regs.h`.
 
@@ -93,53 +99,81 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on both builds |
 | `make elab` | Yosys elaboration of both builds, with and without hierarchy, failing on a latch, loop, undriven or multiply driven net |
-| `make test` | unit and top-level cocotb tests under pytest, one worker per core, with assertions on |
+| `make test` | unit and top-level cocotb tests under pytest, one worker per core, with assertions on, each run also counting RTL lines, branches and cover properties for `make coverage` |
+| `make coverage` | merges the counts of the last `make test` with `verilator_coverage` and reports lines and branches per unit against 90%, the testbench cover points and the checker cover properties never reached, failing on a unit below target or on missing or stale data |
+| `make formal` | SymbiYosys proofs by k-induction of supersede order and line progress on a 4-line buffer and of tag ownership on an 8-tag tracker, their cover runs, and a bounded check of the sent-pointer lag (`FORMAL_JOBS` tasks at a time, 4 by default) |
+| `make mutants` | the 30 deliberate faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its test, in parallel workers |
 | `make model` | the Murphi models of the ordering protocol (outside CI, needs `rumur`) |
-| `make synth` | OpenROAD flow synthesis on ASAP7 and pre-placement timing at the slow corner of the `small`, `large` or `large_port` build (`SYNTH_BUILDS`), with cells and worst slack per unit (outside CI, needs `FLOW_HOME`) |
-| `make formal` | SymbiYosys proofs of supersede order on a 4-line buffer and of tag ownership on an 8-tag tracker (outside CI) |
-| `make mutants` | the 30 deliberate faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its test (outside CI) |
+| `make synth` | OpenROAD flow synthesis on ASAP7 and pre-placement timing at the slow corner of the `small`, `large` or `large_port` build (`SYNTH_BUILDS`), with cells, area and worst slack per unit (outside CI, needs `FLOW_HOME`) |
+| `make pnr` | the stock OpenROAD flow on the units named in `PNR_UNITS`, each as its own layout from `syn/pnr.mk` and `syn/pnr.sdc`, with a check of slack at both corners, router DRC and unrouted nets (outside CI) |
+| `make gate` | the small build's netlist from `make synth` under Icarus, started from X, with a reset check of every control output and one top-level test (outside CI) |
 
-The test command is `make lint elab test`, which is what `.ci/run` calls after
-installing the Python packages of `dv/requirements.txt`. A run of `.ci/run` in a
-fresh clone took about 11 minutes on 8 cores, of which `make test` took 8
-(285 passed, 4 listed known issues).
+The test command is `make lint elab test coverage formal mutants`, which is
+what `.ci/run` calls after installing the packages it uses. The mutation
+copies are built without coverage counts. A run of `.ci/run` in a fresh clone
+with an empty HOME took 21 minutes on 8 cores, with a synthesis run beside it:
+`make lint` 26 s, `make elab` 90 s, `make test` 392 s (332 passed, 7 listed
+known issues), `make coverage` 5 s, `make formal` 127 s and `make mutants`
+622 s. Random and reset tests can be run at other seeds outside CI with
+`ODR_SEEDS`, for example `ODR_SEEDS=1-20 python3 -m pytest -n 2 -k
+test_random_reads_mix`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Inbound 256-byte posted writes, W beats per cycle on each port, every port at once | 0.90 | 0.941 on every port of both builds | `make test` (`test_inbound_throughput`) |
-| Doorbell coalescing, doorbell writes per doorbell TLP, 32-line buffer, one MMIO read per 1,000 cycles | 4 | 11.2 (16,043 writes, 1,430 TLPs) | `make test` (`test_doorbell_large[test_coalescing_benchmark-seed20240607]`) |
-| Doorbell coalescing, 8-line buffer | 4 | 1.02 (13,525 writes, 13,282 TLPs, known miss) | `make test` (`test_doorbell[test_coalescing_benchmark-seed20240607]`) |
-| Latest TLP start after a containment trigger, every trigger type but a completion error (see the known issues) | 4 cycles | 1 cycle (24 containment tests, a TLP started after the trigger in one) | `make test` (`test_contain`, `test_errors`) |
+| Inbound 256-byte posted writes, W beats per cycle on each port, every port at once | 0.90 | 0.941 on both ports of the small build, and every port of the large build passes the 0.90 check | `make test` (`test_inbound_throughput`) |
+| Doorbell coalescing, doorbell writes per doorbell TLP, 32-line buffer, one MMIO read per 1,000 cycles | 4 | 12.1 (16,044 writes, 1,324 TLPs), queues ring every 20.0 cycles against 20 offered | `make test` (`test_doorbell_large[test_coalescing_benchmark-seed20240607]`) |
+| Doorbell coalescing, 8-line buffer | 4 | 1.22 (16,044 writes, 13,157 TLPs, known miss), queues ring every 20.0 cycles against 20 offered | `make test` (`test_doorbell[test_coalescing_benchmark-seed20240607]`) |
+| One doorbell rung with a write offered every cycle, hold limit 256 | reported | 1.000 writes per cycle and 0.0040 doorbell TLPs per write (16 for 4,000) on both builds | `make test` (`test_single_doorbell_rate`) |
+| Latest TLP start after a containment trigger, every trigger type | 4 cycles | 1 cycle (once, after a software trigger), and no TLP started after any of the 10 completion-error triggers | `make test` (`test_contain`, `test_errors`, `test_error_counts`) |
 | 16 single-beat reads outstanding, one per ID, answered after the trigger | 64 cycles | 25 cycles | `make test` (`test_contain[test_read_answer_latency]`) |
 | 64 tags out on 256-byte segments (512 R beats), last beat after the trigger | reported | 521 cycles | `make test` (`test_contain[test_read_answer_latency_full]`) |
 | One-DW non-combinable writes, MWr per cycle | 1 | 1.00 small, 0.81 large (known issue) | `make test` (`test_one_dw_throughput`) |
+| DMA writes outstanding on one port with the BRESPs held | 16 or more | 16 | `make test` (`test_inbound_edges[test_dma_writes_outstanding]`) |
+| DMA reads outstanding on one port with R held, 70 MRds of 256 bytes | 64 | 64 | `make test` (`test_inbound_edges[test_dma_reads_outstanding]`) |
 | Single-beat read segments of one AXI ID, R beats per cycle | reported | 1.00 | `make test` (`dv/unit/cpl`, `test_read_rate`) |
-| Small build at the slow corner before placement, worst setup slack at 1,876 ps (660,391 cells, 111,422 um2) | 0 ps or more | +114.7 ps (from `link_up` into the transmit unit), no failing endpoint | `make synth` (`SYNTH_BUILDS=small`) |
-| One port of the large build (32-line buffer, two-port top) at the slow corner before placement (699,476 cells, 128,108 um2) | 0 ps or more | +143.4 ps (from `tx_ready` into the transmit unit; the 32-line buffer's worst is +191.8 ps), no failing endpoint | `make synth` (`SYNTH_BUILDS=large_port`) |
+| RTL lines covered, per unit | 90% | 99.2% (`rx`) to 100%, 99.8% over all units, `top` has no points | `make coverage` |
+| RTL branches covered, per unit | 90% | 100% in every unit | `make coverage` |
+| Testbench cover point bins hit | every bin | every bin of 29 groups | `make coverage` |
+| Checker cover properties reached | every cover | 237 of 248 (11 never fire, listed in `doc/verification.rst`) | `make coverage` |
+| Supersede never reorders surviving writes, 4-line buffer | proof | proved by k-induction of length 8 | `make formal` |
+| A committed live line with both readies high, 4-line buffer | bounded wait | sent within 5 cycles, proved in the same task | `make formal` |
+| Each tag owned once, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
+| Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
+| Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
+| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +88.4 ps (from `link_up` into the transmit unit's credit refund), no failing endpoint (677,291 cells, 113,857 um2) | `make synth` (`SYNTH_BUILDS=small`) |
+| Whole large build, synthesis with the port mapped once (2,703,621 cells, 496,510 um2) | timed at 1,876 ps | synthesized in 1 h 20 min, timing step stopped at 12.8 GB of memory (known issue) | `make synth` (`SYNTH_BUILDS=large`) |
+| One port of the large build (32-line buffer, two-port top) at the slow corner before placement, on an earlier design (699,476 cells, 128,108 um2) | 0 ps or more | +143.4 ps, no failing endpoint | `make synth` (`SYNTH_BUILDS=large_port`) |
+| Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
-| Supersede never reorders surviving writes, 4-line buffer | proof | bounded proof, depth 13, 296 s (k-induction did not close) | `make formal` |
-| Each tag owned once, 8-tag tracker | proof | bounded proof, depth 13, 175 s (k-induction did not close) | `make formal` |
-| Mutants killed of 30 | 28 or more, at most 2 waived | 29 killed, 1 waived as equivalent (m18); 24 rows were last run before the latest RTL changes, 6 on the current design | `make mutants` |
 
-Cells and worst setup slack per unit of the small build, from `make synth`
-(`SYNTH_BUILDS=small`), with both ports' units added together:
+Cells, area and worst setup slack per unit of the small build, from `make
+synth` (`SYNTH_BUILDS=small`), with both ports' units added together:
 
-| Unit | Cells | Worst slack (ps) |
-|---|---|---|
-| `odr_rx` | 224,044 | 478.2 |
-| `odr_cpl` | 189,816 | 623.6 |
-| `odr_wcb` | 99,891 | 544.9 |
-| `odr_tx` | 67,062 | 114.7 |
-| `odr_mmio` | 43,381 | 687.8 |
-| `odr_rdret` | 17,561 | 722.9 |
-| `odr_regs` | 15,530 | 863.7 |
-| `odr_contain` | 2,590 | 911.2 |
-| `odr_irq` | 280 | 1,030.4 |
-| `odr_tick` | 211 | 1,265.8 |
-| top level | 25 | 796.9 |
+| Unit | Cells | Area (um2) | Worst slack (ps) |
+|---|---|---|---|
+| `odr_rx` | 254,109 | 45,389.8 | 318.2 |
+| `odr_cpl` | 171,218 | 33,774.3 | 252.6 |
+| `odr_wcb` | 100,893 | 14,215.9 | 458.7 |
+| `odr_tx` | 67,243 | 9,028.6 | 88.4 |
+| `odr_mmio` | 46,934 | 6,410.2 | 690.0 |
+| `odr_rdret` | 17,851 | 2,320.9 | 712.6 |
+| `odr_regs` | 16,045 | 2,261.8 | 873.7 |
+| `odr_contain` | 2,482 | 364.4 | 123.5 |
+| `odr_irq` | 280 | 61.9 | 1,030.4 |
+| `odr_tick` | 211 | 27.2 | 1,265.8 |
+| top level | 25 | 1.8 | 835.8 |
+
+Layouts from `make pnr` at the small build's sizes, with 30% of the period as
+delay on every port. Units with RAM macros take a 10 um halo and 25%
+utilization.
+
+| Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets |
+|---|---|---|---|---|---|---|
+| `odr_contain` | 1,702 | 237.0 | 518.0 / 644.3 | 89.1 / 45.0 | 0 | 0 |
+| `odr_irq` (2 ports) | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 |
 
 ## Known issues
 
@@ -149,18 +183,15 @@ with the same reason, so that CI passes while they remain visible.
 
 | Item | Reason |
 |---|---|
-| 8-line coalescing is 1.02 against 4 | With 16 queues each ringing about once per 16 writes, 8 lines hold about 14 writes, so the earlier value of a doorbell has nearly always been committed when the next ring arrives. The target is met on the 32-line buffer. |
+| 8-line coalescing is 1.22 against 4 (`test_doorbell[test_coalescing_benchmark]`) | The buffer takes the offered rate, but it holds about 5 uncommitted lines, about 12 cycles of this traffic, while a queue rings every 20 cycles on average, so only 2,887 of 16,044 writes find their doorbell's earlier value uncommitted. Lines are committed by ring pressure 7,853 times, as dead lines 576 times and by flushes 91 times. The target is met on the 32-line buffer. |
 | `test_one_dw_throughput` reaches 0.81 MWr per cycle on the large build | The closed lines overflow the 4-line flop queue into the line store, which has two single-port banks by slot parity. With the 32-line ring full, an input stall shifts the parity, so a close write and a read meet on one bank and the read is skipped about one cycle in five. The small build reaches 1.00. |
-| A line's deadline 1 to 5 cycles after a multi-beat write's first beat is taken (`dv/unit/wcb`, `test_deadline_under_write`) | The line can still be committed under that write, against the rule that a line being filled is held until the write's last beat, because the deadline flags are computed ahead of the hold. The bytes still arrive in order. |
-| `test_system[test_system_random-seed20240607]` | At cycle 10000 a configuration write's B arrives before the device has sent its CfgWr0 completion, where the specification answers a configuration write after its completion. The cause, the design or the test's handling of a port around its release, has not been found yet. |
+| `test_mmio_write[test_long_random]` at seeds 1, 5 and 17 | Found in a 20-seed sweep. A held line starts on the stream 17 to 22 idle cycles after its latest commit or credit return, where the specification allows 16. The cause has not been found. |
+| An unexpected completion that only the completion checks can find (a successful completion that fails the check of its request type, or whose tag ends or times out after its first beat) | It contains the port when the checks judge it, 5 or more cycles after its first beat, and one that reaches the checks after another trigger is not reported, because every tag has failed by then. Every other completion error is judged at the port's input. |
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle when one beat ends two non-posted TLPs, which a single-port RAM cannot do. It is held in two banks. |
-| A completion error selected in `ERR_TRIGGER` (unexpected, poisoned, UR, CA or CRS completion) | It contains the port only when the completion checks report it, several cycles after the completion's last beat, so the 4-cycle transmit bound counts from that report and not from the last beat. Every other trigger contains the port from the next cycle. |
-| A UR, CA, CRS, unexpected or poisoned completion that ends within about 3 cycles before a trigger | It is reported by the completion checks at least 5 cycles after its last beat, and the checks report nothing once the port is contained, so it is neither logged nor counted. |
-| Two TLPs of one beat that raise the same error code, or B and R AXI errors in one cycle | They are counted once, where every error must be counted. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
-| Timing at 533 MHz | The figures are pre-placement, with the reset left out, and were taken before the last changes to the containment unit, the receive path's input screen, the MSI-X queue and the tracker's tag parameter, which have not been synthesized. The whole large build was not timed: its synthesis had mapped 21 of its 45 unit modules after 2 hours on this machine, so one port of the large build (`large_port`) is timed in its place. No layout has been made. |
-| Two registers of the completion checks are not reset | `cur_end_q` and `cur_idx_q` in `odr_cpl_check` rely on the receive side's flush at release, so a stale entry cannot reach the fence queue in the assembled design, but the tracker alone does not guarantee it (the tracker proof assumes the flush). |
-| Beat framing written twice | The receive screen at the port input repeats the parser's framing of a beat (`odr_rx_screen`, `odr_rx_parse`), because it must decide in the cycle of the handshake. A shared framing module would remove the copy. |
-| Formal proofs are bounded | Both proofs pass to depth 13. k-induction fails on states that reset never reaches, and neither abc pdr nor the induction step with added invariants finished within 25 minutes. |
-| Coverage and layout | Not built yet. CI runs `make lint`, `make elab` and `make test`; `make formal`, `make mutants` and `make synth` run outside it. |
+| Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. `make synth SYNTH_BUILDS=large` maps the whole large build with the port mapped once, but its timing step was stopped at 12.8 GB of memory on this machine, so the large build is timed only as one port (`large_port`), and that figure was taken on an earlier design. |
+| Layout | Only `odr_contain` and `odr_irq` are laid out. `odr_tx` (33,529 cells) and the large build's line data path (21,924 cells and four macros) had not finished routing, and the line data path failed global routing with congestion on its first attempt. `odr_cpl_rdout`, `odr_rx_rd`, `odr_rdret` and `odr_regs` have not been run. `odr_rx`, `odr_cpl`, `odr_wcb` and `odr_mmio` are over 40,000 cells and have been neither split for layout nor run at a reduced size. |
+| Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
+| Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 11 of the 248 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
+| Mutants m09 and m18 are waived | Both are argued equivalent at the outputs and not proved. eqy did not finish partitioning the flattened small build in 11 minutes. The reasons are in `dv/mutants/mutants.tsv`. |
