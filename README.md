@@ -194,4 +194,5 @@ with the same reason, so that CI passes while they remain visible.
 | Layout | Only `odr_contain` and `odr_irq` are laid out. `odr_tx` (33,529 cells) and the large build's line data path (21,924 cells and four macros) had not finished routing, and the line data path failed global routing with congestion on its first attempt. `odr_cpl_rdout`, `odr_rx_rd`, `odr_rdret` and `odr_regs` have not been run. `odr_rx`, `odr_cpl`, `odr_wcb` and `odr_mmio` are over 40,000 cells and have been neither split for layout nor run at a reduced size. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
 | Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 11 of the 248 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
+| Repeated code | The per-port request counts of `odr_mmio_bresp` and `odr_mmio_rdec` repeat the same 24 lines, which a shared counter module would remove, and the gate-level reset bench repeats the harness's port list (`dv/gate/odr_gate_reset_tb.sv`, `dv/tb/odr_tb.sv`). |
 | Mutants m09 and m18 are waived | Both are argued equivalent at the outputs and not proved. eqy did not finish partitioning the flattened small build in 11 minutes. The reasons are in `dv/mutants/mutants.tsv`. |
