@@ -29,3 +29,10 @@ ifneq ($(filter $(ODR_UNIT),$(odr_macro_units)),)
 export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 25
 endif
+
+# Spread the transmit unit, whose 256-bit beat multiplexers left the detailed router with a
+# growing violation count at 40% utilization
+ifeq ($(ODR_UNIT),tx)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.45
+endif
