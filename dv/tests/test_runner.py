@@ -617,3 +617,20 @@ MUTANT_KILL_ISSUES = {}
 @pytest.mark.parametrize("testcase", with_issues(MUTANT_KILL_TESTS, MUTANT_KILL_ISSUES))
 def test_mutant_kills(testcase):
     run("small", "test_mutant_kills", testcase)
+
+
+# Directed tests of checker conditions that the other tests never reach
+COVER_TESTS = [
+    "test_poisoned_write_and_completion_one_beat",
+    "test_checked_completion_meets_waiting_beat",
+    "test_local_reads_backlog",
+    "test_writes_ahead_of_decode",
+    "test_ring_last_slot",
+]
+
+COVER_ISSUES = {}
+
+
+@pytest.mark.parametrize("testcase", with_issues(COVER_TESTS, COVER_ISSUES))
+def test_covers(testcase):
+    run("small", "test_covers", testcase)

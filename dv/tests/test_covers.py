@@ -1,0 +1,268 @@
+# Directed tests for rare checker conditions
+
+import logging
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from odr_device import MEMORY_READS  # noqa: E402
+from odr_env import OdrEnv, seed_from_env  # noqa: E402
+from odr_error_model import ERR_POISONED, ERR_UNEXPECTED_CPL, TRIGGER_RESET  # noqa: E402
+from odr_model import DECERR, OKAY, ReadModel  # noqa: E402
+from test_contain import (SLVERR, TIMEOUT_US, WINDOW_LOG2, axi_base, dma_base, make_completion,  # noqa: E402
+                          make_mwr, pcie_base)
+from test_error_counts import CountBench, wait_for  # noqa: E402
+
+log = logging.getLogger("cocotb.odr.covers")
+
+# Cycles that the transmit stream is held while a checked completion meets a waiting beat, well inside the
+# 192-cycle stall limit of the error bench
+HELD_CYCLES = 60
+
+BARRIER_CACHE = 0b0010
+READS_PER_ID = 8
+MISS_BASE = 0x6000_0000
+
+
+class RxStarts:
+    """Cycle of every TLP start taken on one receive stream."""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.signals = {name: getattr(env.dut, f"p{port}_rx_{name}") for name in ("valid", "ready", "sop")}
+        self.cycles = []
+        env.cycle_listeners.append(self.sample)
+
+    def sample(self, cycle):
+        if self.env.in_reset:
+            return
+        if all(int(signal.value) for signal in self.signals.values()):
+            self.cycles.append(cycle)
+
+
+async def held_read(bench, address, length, arid):
+    """Start a host read and return its task and the MRd that reached the device, left unanswered."""
+    env = bench.env
+    port = bench.port
+    requests = []
+
+    def listener(_, record):
+        if record.tlp.fmt_type in MEMORY_READS:
+            requests.append(record.tlp)
+
+    env.devices[port].np_listeners.append(listener)
+    task = cocotb.start_soon(env.host_read(address, length, arid=arid))
+    await wait_for(env, lambda: requests, 400)
+    env.devices[port].np_listeners.remove(listener)
+    return task, (requests[0] if requests else None)
+
+
+# A poisoned MWr ending in DW0 and a poisoned CplD starting at DW4 of the same beat report together
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_poisoned_write_and_completion_one_beat(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    starts = RxStarts(env, port)
+
+    for round_number, length in enumerate((32, 96)):
+        await bench.begin_round()
+        label = f"{length}-byte read"
+        read, request = await held_read(bench, axi_base(port) + 0x5000 + 0x200 * round_number, length, 5)
+        if not bench.check(request is not None, f"{label}: the host read never reached the device"):
+            break
+
+        # Send the MWr from DW4 so that it ends in DW0, then the CplD from DW4 of that beat
+        completion = make_completion(request, bytes(4 * request.length))
+        completion.ep = True
+        write = make_mwr(bench.rng, dma_base(0) + 0x7800 + 0x100 * round_number, 2, ep=True)
+        aws = bench.dma[port].aw_count
+        shared = len(bench.beats.shared)
+        ends = len(bench.beats.ends)
+        first = len(starts.cycles)
+        rx.send(write, start=4)
+        rx.send(completion, start=4)
+        result = await read
+        await rx.wait_idle()
+        await env.wait_cycles(8)
+
+        # Check that the completion started in the beat where the MWr ended
+        shared_beat = bench.beats.ends[ends] if len(bench.beats.ends) > ends else None
+        together = starts.cycles[first + 1:first + 2] == [shared_beat]
+        if not bench.check(len(bench.beats.shared) == shared + 1 and together,
+                           f"{label}: the MWr and the CplD did not share a beat"):
+            continue
+        log.info("%s: poisoned MWr ends and poisoned CplD starts in the beat of cycle %d", label, shared_beat)
+        bench.check(int(result.resp) == SLVERR, f"{label}: read answered {result.resp}, expected SLVERR")
+        bench.check(bench.dma[port].aw_count == aws, f"{label}: the poisoned MWr was written to host memory")
+
+        # Report both in one cycle, the older MWr first
+        bench.errors.error(port, ERR_POISONED, shared_beat, bench.header_of(write), order=0)
+        bench.errors.error(port, ERR_POISONED, shared_beat, bench.header_of(completion), order=1)
+        await bench.compare(label)
+        await bench.end_round()
+    bench.finish()
+
+
+# A completion that only the completion checks find, selected to contain, while a posted beat waits for tx_ready
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_checked_completion_meets_waiting_beat(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    starts = RxStarts(env, port)
+    trigger = TRIGGER_RESET | 1 << ERR_UNEXPECTED_CPL
+
+    for round_number, extra in enumerate((4, 64)):
+        await bench.begin_round(trigger)
+        label = f"byte count {extra} above the request"
+        read, request = await held_read(bench, axi_base(port) + 0x6000 + 0x200 * round_number, 32, 6)
+        if not bench.check(request is not None, f"{label}: the host read never reached the device"):
+            break
+
+        # Leave a posted beat waiting for tx_ready
+        env.set_tx_ready(0.0, ports=[port])
+        for index in range(4):
+            result = await env.host_write(axi_base(port) + 0x10000 + 0x1000 * round_number + 0x40 * index,
+                                          bench.rng.randbytes(64), awid=index)
+            bench.check(int(result.resp) == OKAY, f"{label}: write {index} answered {result.resp} before the "
+                                                  "completion")
+        if not bench.check(await bench.wait_offered(port, 400), f"{label}: no beat waiting for tx_ready"):
+            env.set_tx_ready(1.0, ports=[port])
+            break
+
+        # Send a CplD whose byte count fails the MRd check, which the header screen passes
+        completion = make_completion(request, bytes(4 * request.length))
+        completion.byte_count = 4 * request.length + extra
+        first = len(starts.cycles)
+        rx.send(completion, start=0)
+        await rx.wait_idle()
+        await env.wait_cycles(HELD_CYCLES)
+        valid = int(getattr(dut, f"p{port}_tx_valid").value)
+        bench.check(valid == 1, f"{label}: the waiting beat was withdrawn while tx_ready was low")
+        if not bench.check(len(starts.cycles) > first, f"{label}: the CplD never started on the receive stream"):
+            break
+
+        # The checks judge it 5 or more cycles after its first beat, and the waiting beat leaves nullified
+        bench.triggered(port, starts.cycles[first] + 5, label)
+        env.model.contain(port)
+        env.set_tx_ready(1.0, ports=[port])
+        result = await read
+        await env.wait_cycles(100)
+        watch = bench.tx[port]
+        bench.check(watch.after == 1 and watch.ended,
+                    f"{label}: {watch.after} beats left after tx_ready returned, expected one nullified end")
+        bench.check(int(result.resp) == SLVERR, f"{label}: read answered {result.resp}, expected SLVERR")
+        bench.errors.error(port, ERR_UNEXPECTED_CPL, starts.cycles[first] + 5, bench.header_of(completion))
+        await bench.compare(label)
+        await bench.end_round()
+        env.model.release(port)
+    await bench.check_writes_land(port)
+    bench.failures.extend(env.model.errors)
+    bench.finish()
+
+
+# Host reads answered locally, more than the read return takes at once, with RREADY held low
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_local_reads_backlog(dut):
+    env = OdrEnv(dut, seed_from_env() + 41)
+    await env.start()
+    await env.setup_port(0)
+    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2)
+    reads = ReadModel(env.model, env.devices).attach(env)
+    channel = env.host.read_if.r_channel
+
+    # Four reads per ID are all taken, and with eight per ID AR stops once the first ID has eight
+    for count, expected in ((64, 64), (128, 16 * (READS_PER_ID - 1) + 1)):
+        channel.pause = True
+        before = reads.stats["reads"]
+        tasks = [cocotb.start_soon(env.host_read(MISS_BASE + 0x100 * count + 0x40 * index, 32, arid=index % 16))
+                 for index in range(count)]
+        await env.wait_cycles(400)
+        accepted = reads.stats["reads"] - before
+        log.info("%d decode-miss reads on 16 IDs: %d accepted with RREADY low, %d expected", count, accepted,
+                 expected)
+        assert accepted == expected, f"{count} reads: {accepted} AR handshakes with RREADY low, expected {expected}"
+        channel.pause = False
+        for task in tasks:
+            result = await task
+            assert int(result.resp) == DECERR, f"decode-miss read answered {result.resp}"
+    await env.wait_host()
+    reads.final_check()
+    env.model.errors.extend(reads.errors)
+    env.finish()
+
+
+# Writes whose AW runs ahead of its W beats, to a port whose ring is full
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_writes_ahead_of_decode(dut):
+    env = OdrEnv(dut, seed_from_env() + 43)
+    rng = env.rng
+    await env.start()
+    await env.setup_port(0)
+    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2)
+    await env.set_hold(0, 2000)
+    device = env.devices[0]
+    channel = env.host.write_if.w_channel
+    for round_number in range(2):
+        full = round_number == 1
+        if full:
+            device.withhold_types.add("p")
+        channel.pause = True
+        tasks = [env.host_write_nowait(axi_base(0) + 0x20000 * (round_number + 1) + 0x40 * index,
+                                       rng.randbytes(4), awid=index % 16, size=2) for index in range(40)]
+        await env.wait_cycles(100)
+        channel.pause = False
+        await env.wait_cycles(200)
+        if full:
+            device.release_credits(["p"])
+        for task in tasks:
+            result = await task
+            assert int(result.resp) == OKAY, f"round {round_number}: write answered {result.resp}"
+        log.info("round %d: 40 writes with W held back%s", round_number, ", ring full" if full else "")
+    await env.host_write(axi_base(0) + 0x8000, rng.randbytes(4), cache=BARRIER_CACHE)
+    await env.drain()
+    env.finish()
+
+
+# Single-beat writes that each open a line, back to back from an empty ring
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_ring_last_slot(dut):
+    env = OdrEnv(dut, seed_from_env() + 47)
+    rng = env.rng
+    await env.start()
+    await env.setup_port(0)
+    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2)
+    await env.set_hold(0, 4000)
+    device = env.devices[0]
+    line = 0
+    for round_number in range(6):
+        withheld = round_number % 2 == 1
+        if withheld:
+            device.withhold_types.add("p")
+        tasks = []
+        for index in range(env.wcb_lines + 2 + round_number):
+            line += 1
+            tasks.append(env.host_write_nowait(axi_base(0) + 0x40 * line, rng.randbytes(32), awid=index % 16))
+        await env.wait_cycles(100)
+        if withheld:
+            device.release_credits(["p"])
+        for task in tasks:
+            result = await task
+            assert int(result.resp) == OKAY, f"round {round_number}: write answered {result.resp}"
+
+        # Send the ring out before the next round, so that every round starts from an empty ring
+        await env.host_write(axi_base(0) + 0x8000 + 0x40 * round_number, rng.randbytes(4), cache=BARRIER_CACHE)
+        log.info("round %d: %d single-beat writes to new lines%s, %d MWr TLPs so far", round_number, len(tasks),
+                 " with posted credits withheld" if withheld else "", device.tlps)
+    await env.drain()
+    env.finish()
