@@ -47,6 +47,7 @@ class Tracker:
         self.forwarded = []
         self.r_beats = []
         self.wdones = []
+        self.wdone_cycles = []
         self.errors = []
         self.repeats = []
         self.err_headers = []
@@ -155,6 +156,7 @@ class Tracker:
         if int(dut.wdone_valid.value):
             self.wdones.append((int(dut.wdone_id.value), int(dut.wdone_slot.value),
                                 int(dut.wdone_resp.value)))
+            self.wdone_cycles.append(self.cycle)
         evt = int(dut.err_evt.value)
         for code in range(16):
             if evt >> code & 1:
@@ -842,3 +844,57 @@ async def test_read_rate(dut):
         assert span == len(beats), f"{name}: {len(beats)} R beats took {span} cycles"
     await env.wait_for(lambda: int(dut.tags_used.value) == 0, 200, "tags to return")
     assert env.errors == [], f"unexpected errors {env.errors}"
+
+
+@cocotb.test()
+async def test_cfg_write_meets_read_return(dut):
+    """A configuration write's completion swept across a read's completion, one cycle at a time."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    checker = dut.u_cpl.u_cpl_checker
+    meetings = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(checker.rd_free_valid.value) and int(checker.wd_go.value):
+                meetings.append(env.cycle)
+
+    cocotb.start_soon(watch())
+
+    async def later(delay, cpl):
+        await env.cycles(delay)
+        env.send_completion(cpl)
+
+    reads = []
+    writes = []
+    distances = {}
+    for number, offset in enumerate(range(-10, 11)):
+        read = Read(number % 8, 0x30000 + 0x100 * number, 5, 0)
+        slot = number % 4
+        reads.append(read)
+        writes.append((9, slot, OKAY))
+        forwarded = len(env.forwarded)
+        beats = len(env.r_beats)
+        responses = len(env.wdones)
+        env.read(read)
+        env.cfg_write(9, slot, 0x40 + 4 * number, 0x5A000000 + number)
+        await env.wait_for(lambda: len(env.forwarded) == forwarded + 2 and not env.sent_queue, 200,
+                           "the read and the write to be sent")
+        sent = {req["kind"]: req for req in env.forwarded[forwarded:]}
+        mrd = mrd_completions(env.rng, sent[KIND_MRD]["tag"], sent[KIND_MRD]["addr"], sent[KIND_MRD]["len"],
+                              sent[KIND_MRD]["first_be"], sent[KIND_MRD]["last_be"], env.rcb, 0)
+        cocotb.start_soon(later(4 + max(0, -offset), mrd[0]))
+        cocotb.start_soon(later(4 + max(0, offset), cfgwr_completion(sent[KIND_CFGWR]["tag"])))
+        await env.wait_for(lambda: len(env.r_beats) > beats and len(env.wdones) > responses, 400,
+                           "the read data and the write response")
+        distance = env.wdone_cycles[-1] - env.r_beats[-1]["cycle"]
+        distances[offset] = distance
+        await env.cycles(8)
+    dut._log.info("cpl: write response minus last R beat, by completion offset: %s", distances)
+    dut._log.info("cpl: tag return and write end met in cycles %s", meetings)
+    await finish(env, reads)
+    check_reads(env, reads)
+    assert env.wdones == writes, f"write responses {env.wdones}, expected {writes}"
+    assert env.errors == [], f"unexpected errors {env.errors}"
+    assert min(distances.values()) < 0 < max(distances.values()), f"the sweep did not cross, distances {distances}"

@@ -30,6 +30,7 @@ TESTS = [
     "test_contain_latency",
     "test_contain_release",
     "test_read_rate",
+    "test_cfg_write_meets_read_return",
 ]
 RANDOM_TESTS = ["test_random_reads"]
 
