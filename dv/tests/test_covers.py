@@ -12,11 +12,15 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_device import MEMORY_READS  # noqa: E402
 from odr_env import OdrEnv, seed_from_env  # noqa: E402
-from odr_error_model import ERR_POISONED, ERR_UNEXPECTED_CPL, TRIGGER_RESET  # noqa: E402
+from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType  # noqa: E402
+from cocotbext.pcie.core.utils import PcieId  # noqa: E402
+from odr_error_model import ERR_POISONED, ERR_UNEXPECTED_CPL, ERR_UNSUPPORTED, TRIGGER_RESET  # noqa: E402
+from odr_inbound_model import dma_completions  # noqa: E402
 from odr_model import DECERR, OKAY, ReadModel  # noqa: E402
 from test_contain import (SLVERR, TIMEOUT_US, WINDOW_LOG2, axi_base, dma_base, make_completion,  # noqa: E402
-                          make_mwr, pcie_base)
+                          make_mrd, make_mwr, pcie_base)
 from test_error_counts import CountBench, wait_for  # noqa: E402
+from test_inbound_edges import HIGH_BASE, EdgeBench  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.covers")
 
@@ -27,6 +31,37 @@ HELD_CYCLES = 60
 BARRIER_CACHE = 0b0010
 READS_PER_ID = 8
 MISS_BASE = 0x6000_0000
+
+
+def atomic(kind, tag, dws, td=False):
+    """An AtomicOp request, which the block answers with UR."""
+    tlp = Tlp()
+    tlp.fmt_type = kind
+    tlp.requester_id = PcieId.from_int(0x0100)
+    tlp.tag = tag
+    tlp.length = dws
+    tlp.first_be = 0xF
+    tlp.last_be = 0xF if dws > 1 else 0
+    tlp.address = HIGH_BASE + 0x800 + 0x20 * tag
+    tlp.data = bytearray(range(4 * dws))
+    tlp.td = td
+    return tlp
+
+
+def digest_mrd(tag):
+    tlp = make_mrd(HIGH_BASE + 0x100 * tag, 8, tag=tag)
+    tlp.td = True
+    return tlp
+
+
+# Non-posted requests of 5 to 8 DWs, each ending in DW0 to DW3 when it starts at DW4
+NP_SHAPES = [
+    ("MRd with a 4-DW header and digest", digest_mrd),
+    ("FetchAdd of 64 bits, 1 DW", lambda tag: atomic(TlpType.FETCH_ADD_64, tag, 1)),
+    ("FetchAdd of 64 bits, 2 DWs", lambda tag: atomic(TlpType.FETCH_ADD_64, tag, 2)),
+    ("CAS of 64 bits, 4 DWs", lambda tag: atomic(TlpType.CAS_64, tag, 4)),
+    ("Swap of 32 bits with digest", lambda tag: atomic(TlpType.SWAP, tag, 1, td=True)),
+]
 
 
 class RxStarts:
@@ -266,3 +301,64 @@ async def test_ring_last_slot(dut):
                  " with posted credits withheld" if withheld else "", device.tlps)
     await env.drain()
     env.finish()
+
+
+# Chains of non-posted requests of every shape pair, each beat ending one request in DW0 to DW3 and starting the next
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_np_shapes_in_shared_beats(dut):
+    bench = EdgeBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    ram = env.dma[port]
+    ram.write(HIGH_BASE, bench.rng.randbytes(0x1000))
+    await bench.begin_round()
+    for first_name, first in NP_SHAPES:
+        since = len(env.devices[port].received)
+        shared = len(bench.beats.shared)
+        ends = len(bench.beats.ends)
+        releases = bench.releases
+        chain = [first(0)] + [make(1 + index) for index, (_, make) in enumerate(NP_SHAPES)]
+        for index, tlp in enumerate(chain):
+            rx.send(tlp, start=4 if index == 0 else "dense")
+        await rx.wait_idle()
+        await wait_for(env, lambda: len(bench.completions(since)) >= sum(
+            len(dma_completions(tlp, bench.boundary, ram.read)) if tlp.fmt_type == TlpType.MEM_READ_64 else 1
+            for tlp in chain), 2000)
+        await env.wait_cycles(40)
+        label = f"{first_name} followed by every shape"
+        run = len(bench.beats.shared) - shared
+        bench.check(run == len(chain) - 1, f"{label}: {run} shared beats, expected {len(chain) - 1}")
+        bench.check(bench.releases - releases == len(chain),
+                    f"{label}: {bench.releases - releases} rx_np_release pulses for {len(chain)} requests")
+
+        # Answer every request in its place, an MRd with its data and an AtomicOp with UR
+        expected = []
+        for tlp in chain:
+            if tlp.fmt_type == TlpType.MEM_READ_64:
+                expected += [(tlp, want) for want in dma_completions(tlp, bench.boundary, ram.read)]
+            else:
+                expected.append((tlp, None))
+        seen = bench.completions(since)
+        bench.check(len(seen) == len(expected), f"{label}: {len(seen)} completions, expected {len(expected)}")
+        for (request, want), record in zip(expected, seen):
+            tlp = record.tlp
+            if want is None:
+                ok = tlp.fmt_type == TlpType.CPL and tlp.status == CplStatus.UR and tlp.byte_count == 4 and \
+                    tlp.lower_address == 0
+            else:
+                ok = tlp.fmt_type == TlpType.CPL_DATA and tlp.status == CplStatus.SC and \
+                    tlp.byte_count == want.byte_count and tlp.lower_address == want.lower_address and \
+                    bytes(tlp.data)[:want.size] == want.data[:want.size]
+            if not bench.check(ok and tlp.tag == request.tag,
+                               f"{label}: completion {tlp.fmt_type.name} tag {tlp.tag:#04x} status {tlp.status} "
+                               f"byte count {tlp.byte_count} for {request.fmt_type.name} tag {request.tag:#04x}"):
+                break
+        for index, tlp in enumerate(chain):
+            if tlp.fmt_type != TlpType.MEM_READ_64:
+                bench.errors.error(port, ERR_UNSUPPORTED, bench.beats.ends[ends + index], bench.header_of(tlp),
+                                   order=index)
+        log.info("%s: %d requests over %d shared beats, %d completions", label, len(chain), run, len(seen))
+    await bench.compare("AtomicOps in shared beats")
+    bench.finish()

@@ -626,6 +626,7 @@ COVER_TESTS = [
     "test_local_reads_backlog",
     "test_writes_ahead_of_decode",
     "test_ring_last_slot",
+    "test_np_shapes_in_shared_beats",
 ]
 
 COVER_ISSUES = {}
