@@ -596,31 +596,97 @@ Group                              Bins  Sampled in
 The checkers' cover properties are read from the same coverage data, and
 ``make coverage`` lists every one that never fired, because its assertion may
 then have passed without ever being tested. In the run above 237 of 248 were
-reached. These were not, and the table gives what would reach each of them.
+reached. The directed tests in ``dv/tests/test_covers.py`` and
+``test_cfg_write_meets_read_return`` in the tracker testbench were written for
+the other eleven. Three of them now fire, which ``dv/coverage_report.py``
+shows on the run folders of those tests, so 240 of 248 are reached once the
+suite runs with them. The other eight cannot be reached by legal stimulus, or
+were not reached by any that was tried, and the table gives the reason for
+each. Their assertions are still evaluated on every cycle in which their
+antecedent holds.
 
 ===============================  ===============================================
-Cover property                   Condition and what reaches it
+Cover property                   Outcome
 ===============================  ===============================================
-``c_contain_count``              two poisoned reports in one cycle (an inbound
-                                 MWr and a completion)
-``c_contain_start_cpl``          a completion error selected in ``ERR_TRIGGER``
-                                 while the transmit stream is busy
-``c_cpl_return_once``            a read's tag return and a configuration write's
-                                 end in one cycle
-``c_mmio_aw_slice``              three AWs between handshake and decode
-``c_mmio_rdord_stable``          a read order entry held while it is not taken
-``c_rx_b_hold``,                 ``bvalid`` while ``bready`` is low on a DMA
-``c_rx_b_stable``                master, which a legal slave cannot cause,
-                                 because ``bready`` is high whenever a write is
-                                 outstanding
-``c_rx_np_room``                 two NP requests pushed from one beat
-``c_rx_detect_merge``            a poisoned completion at the screen and a
-                                 poisoned report of the completion checks in
-                                 one cycle
-``c_wcb_table_live``             a doorbell table entry while the ring is empty
-``c_wcb_slot_reuse``             a line opened into the last free slot of the
-                                 ring
+``c_contain_count``              reached by
+                                 ``test_poisoned_write_and_completion_one_beat``
+``c_rx_detect_merge``            reached by the same test
+``c_contain_start_cpl``          reached by
+                                 ``test_checked_completion_meets_waiting_beat``
+``c_cpl_return_once``            unreachable. The ``cpl_apart`` task below
+                                 proves that a read's tag return and a
+                                 configuration write's end never share a cycle,
+                                 and in the sweep of
+                                 ``test_cfg_write_meets_read_return`` the write
+                                 response moves one cycle later where the two
+                                 would meet.
+``c_mmio_aw_slice``              unreachable. A write is decoded within 2
+                                 cycles of its AW handshake and at most one AW
+                                 is taken per cycle, so no more than 2 AWs are
+                                 ever between handshake and decode. The
+                                 checker's bound of 3 is one above that.
+``c_mmio_rdord_stable``          not reached. An order entry can only wait
+                                 while the read return holds 8 reads of an ID
+                                 (the limit of ``a_rdret_order_limit``), and
+                                 the slave takes no AR for any ID while an ID
+                                 has 8 reads, so no entry is formed then.
+                                 ``test_local_reads_backlog`` holds 113 reads,
+                                 the most that this rule allows.
+``c_rx_b_hold``,                 unreachable. ``bvalid`` comes from the slave,
+``c_rx_b_stable``                which raises it only for a write whose AW and
+                                 last W it has taken, and the DMA master keeps
+                                 ``bready`` high while a write is outstanding.
+``c_rx_np_room``                 not reached. A beat ends at most one TLP, and
+                                 in ``test_np_shapes_in_shared_beats`` 25 beats
+                                 that each end one non-posted request in DW0 to
+                                 DW3 and start the next at DW4 never pushed two.
+                                 A second push from one beat would need a second
+                                 TLP end in it, which ``rx_eop`` and
+                                 ``rx_eop_dw`` cannot signal.
+``c_wcb_table_live``             unreachable by construction. A valid entry in
+                                 an empty ring names a freed line, which fails
+                                 ``a_wcb_table_live`` in the same cycle.
+``c_wcb_slot_reuse``             not reached at the top level.
+                                 ``test_ring_last_slot`` opens lines back to
+                                 back from an empty ring, with and without
+                                 posted credits. The ``wcb_reuse`` task below
+                                 reaches it in the 4-line harness only with the
+                                 beats of one non-combinable write placed in
+                                 alternating lines, which a host INCR burst
+                                 cannot produce.
 ===============================  ===============================================
+
+You run the top-level tests on the small build with ``-k test_covers``.
+
+===============================================  ===========================================
+Test                                             Stimulus and checks
+===============================================  ===========================================
+``test_poisoned_write_and_completion_one_beat``  a poisoned MWr that ends in DW0 and a
+                                                 poisoned CplD of a held host read that
+                                                 starts at DW4 of the same beat, both
+                                                 counted in one cycle with the MWr logged,
+                                                 the read answered SLVERR and no DMA write
+``test_checked_completion_meets_waiting_beat``   a CplD whose byte count fails the MRd
+                                                 check, with unexpected completions selected
+                                                 in ``ERR_TRIGGER`` and a posted beat
+                                                 waiting for ``tx_ready``, which leaves once
+                                                 as a nullified end, with status, count, log
+                                                 and ``CONTAINED`` against the error model
+``test_local_reads_backlog``                     decode-miss reads on 16 IDs with ``RREADY``
+                                                 low, all 64 of four per ID taken and 113 of
+                                                 eight per ID, each answered DECERR
+``test_writes_ahead_of_decode``                  40 single-DW writes whose W beats are held
+                                                 back, once with posted credits withheld,
+                                                 against the reference model
+``test_ring_last_slot``                          single-beat writes that each open a line,
+                                                 back to back from an empty ring, against
+                                                 the reference model
+``test_np_shapes_in_shared_beats``               chains of MRds and AtomicOps of 5 to 8 DWs
+                                                 in shared beats, each answered in its place
+                                                 with data or UR, one ``rx_np_release`` per
+                                                 request and the unsupported requests
+                                                 counted
+===============================================  ===========================================
 
 Formal proofs
 -------------
@@ -726,6 +792,32 @@ should keep this in mind when you read a pass.
 Every formal property is also written as a concurrent assertion with a cover
 property, in ``odr_wcb_order_checker`` and ``odr_cpl_tag_checker``, which
 follow every write and every tag in each simulation.
+
+Unreached covers
+~~~~~~~~~~~~~~~~
+
+The file ``dv/formal/odr_unreached.sby`` holds three tasks on the same
+harnesses that settle two of the cover properties that simulation never
+reaches. They are not part of ``make formal``, because a cover task with an
+unreached statement fails by design. You run one with
+``sby -f dv/formal/odr_unreached.sby cpl_apart`` and read its result in the
+summary at the end of the log.
+
+==============  ============  ==============================  ========================================
+Task            Mode          Result                          What it shows
+==============  ============  ==============================  ========================================
+``cpl_apart``   prove         proved, k-induction of length   ``rd_free_valid`` and ``wd_go`` of
+                              2, 289 s                        ``odr_cpl`` are never high together, with
+                                                              the invariants and cut nets of
+                                                              ``odr_cpl_prove``
+``cpl_return``  cover, 32     each return alone reached       both in one cycle unreached, a
+                              (step 3 and 7)                  configuration write's end and a read's
+                                                              tag return reached on their own
+``wcb_reuse``   cover, 24     every cover reached             a line opened with 1, 2 or 3 lines of the
+                              (steps 4 to 6)                  4-line ring not yet described, the last
+                                                              only with one write's beats placed in
+                                                              alternating lines
+==============  ============  ==============================  ========================================
 
 Review cases
 ------------
