@@ -24,7 +24,7 @@ from test_inbound_edges import HIGH_BASE, EdgeBench  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.covers")
 
-# Cycles that the transmit stream is held while a checked completion meets a waiting beat, well inside the
+# Cycles that the transmit stream stays held after the checked completion, which keeps the whole hold inside the
 # 192-cycle stall limit of the error bench
 HELD_CYCLES = 60
 
