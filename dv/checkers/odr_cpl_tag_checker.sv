@@ -177,7 +177,15 @@ module odr_cpl_tag_checker
       (returned & ~(out_q & ~wait_q & ~fence_q)) == '0)
   else $error("odr_cpl: tags %b returned while not ended", returned & ~(out_q & ~wait_q & ~fence_q));
   c_cpl_return_once :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_free_valid && wd_go);
+  cover property (@(posedge clk) disable iff (!rst_n) returned != '0);
+
+  // Keep a read's tag return and a configuration write's end in separate cycles
+  a_cpl_return_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_free_valid && wd_go))
+  else $error("odr_cpl: a read's tag return and a configuration write's end in one cycle");
+  c_cpl_return_apart :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (wd_go && $past(rd_free_valid)) || (rd_free_valid && $past(wd_go)));
 
   // Keep every tag in exactly one place
   a_cpl_tag_count :

@@ -544,11 +544,13 @@ module odr_mmio_checker
   cover property (@(posedge clk) disable iff (!rst_n) w_fire && wlast && (w_beat != '0));
 
   // Address slices hold at most two entries ahead of decode
+  // The AW skid and the decode stage never hold three, because the skid takes no AW while
+  // its second entry is full.
   a_mmio_aw_slice :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_undecoded <= 4'(SLICE_DEPTH + 1))
+  assert property (@(posedge clk) disable iff (!rst_n) aw_undecoded <= 4'(SLICE_DEPTH))
   else $error("%0d AWs between the handshake and decode", aw_undecoded);
   c_mmio_aw_slice :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_undecoded == 4'(SLICE_DEPTH + 1));
+  cover property (@(posedge clk) disable iff (!rst_n) aw_undecoded == 4'(SLICE_DEPTH));
 
   a_mmio_ar_slice :
   assert property (@(posedge clk) disable iff (!rst_n) arq_count <= (ARQ_PTR_W + 1)'(SLICE_DEPTH + 1))

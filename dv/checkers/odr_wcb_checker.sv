@@ -129,6 +129,7 @@ module odr_wcb_checker
   logic [ WCB_LINES-1:0] opened_q;
   logic [ WCB_LINES-1:0] dead_mismatch;
   logic [    DB_MAX-1:0] table_stale;
+  logic [    DB_MAX-1:0] table_sole;
   logic [LINE_BYTES-1:0] be_q                 [WCB_LINES];
   logic [LINE_BYTES-1:0] clear_q;
   logic                  supersede_q;
@@ -232,6 +233,7 @@ module odr_wcb_checker
       logic [SEQ_W-1:0] offset;
       offset = table_seq[entry] - data_seq;
       table_stale[entry] = table_valid[entry] && (offset >= occupancy);
+      table_sole[entry]  = table_valid[entry] && (offset == '0) && (occupancy == SEQ_W'(1));
     end
   end
 
@@ -577,7 +579,7 @@ module odr_wcb_checker
   assert property (@(posedge clk) disable iff (!rst_n) table_stale == '0)
   else $error("odr_wcb: doorbell entries %b name freed lines", table_stale);
   c_wcb_table_live :
-  cover property (@(posedge clk) disable iff (!rst_n) (table_valid != '0) && (occupancy == '0));
+  cover property (@(posedge clk) disable iff (!rst_n) table_sole != '0);
 
   // Open a line only for a beat counted as opening one at its handshake
   // A beat counted as opening may still merge, which only leaves its slot unused.

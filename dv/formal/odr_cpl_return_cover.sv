@@ -20,7 +20,6 @@ module odr_cpl_return_cover
     if (rst_n && !init_q) begin
       c_read_return : cover (rd_free_valid);
       c_write_end : cover (wd_go);
-      c_return_once : cover (rd_free_valid && wd_go);
       a_return_apart : assert (!(rd_free_valid && wd_go));
     end
   end

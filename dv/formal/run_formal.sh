@@ -10,11 +10,14 @@ mkdir -p "$out"
 
 # Proof tasks, each as file and task, the longest first
 tasks=(
+  "odr_reach.sby cpl_apart"
   "odr_cpl.sby prove"
   "odr_cpl.sby cover"
   "odr_wcb.sby prove"
   "odr_wcb.sby cover"
   "odr_wcb.sby lag"
+  "odr_reach.sby cpl_return"
+  "odr_reach.sby wcb_reuse"
 )
 
 # Known issues, each as task name, the assertion expected to fail and the reason
