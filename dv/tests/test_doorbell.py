@@ -13,6 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_env import OdrEnv, seed_from_env  # noqa: E402
+from odr_ideal_ring import HostAccess, IdealRing  # noqa: E402
 from odr_model import OKAY, ReadModel  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.test")
@@ -818,6 +819,52 @@ class BufferProbe:
                      sum(trips) / len(trips), trips[len(trips) // 2], trips[-1], len(trips))
 
 
+# Host accesses of one port as the slave takes them
+class HostTrace:
+    """Every write to the port's memory window at its W handshake, and every read of its windows at its AR.
+
+    Writes and reads of one cycle keep the monitor's order, W ahead of AR, because the specification leaves the
+    order of a read and a write whose B has not been issued free.
+    """
+
+    def __init__(self, env, port=0):
+        self.settings = env.model.settings[port]
+        self.accesses = []
+        self.waiting = []
+        self.beat = 0
+        self.active = False
+        env.monitor.aw_listeners.append(self.aw)
+        env.monitor.w_listeners.append(self.w)
+        env.monitor.ar_listeners.append(self.ar)
+
+    def aw(self, cycle, awid, address, length, size, burst, cache):
+        self.waiting.append(HostAccess(cycle, "write", address, size, length + 1, combinable=bool(cache & 1)))
+
+    def w(self, cycle, data, strobe, last):
+        assert self.waiting, f"cycle {cycle}: W beat with no write waiting for it"
+        write = self.waiting[0]
+        if self.beat == 0:
+            write.data, write.strobe = data, strobe
+        self.beat += 1
+        if not last:
+            return
+        self.waiting.pop(0)
+        self.beat = 0
+
+        # Stamp the write with its last beat, as the buffer takes it
+        write.cycle = cycle
+        write.combinable = write.combinable and self.settings.memory.combine and self.settings.hold != 0
+        if self.active and self.settings.memory.hit(write.address):
+            self.accesses.append(write)
+
+    def ar(self, cycle, arid, address, length, size, burst):
+        if self.active and (self.settings.memory.hit(address) or self.settings.config.hit(address)):
+            self.accesses.append(HostAccess(cycle, "read", address, size, length + 1))
+
+    def save(self, path):
+        Path(path).write_text(json.dumps([vars(access) for access in self.accesses]))
+
+
 # Doorbell coalescing benchmark
 BENCH_HOLD = 256
 BENCH_CYCLES = 20000
@@ -825,6 +872,7 @@ BENCH_INTERVAL = 20
 FLUSH_PERIOD = 1000
 RATIO_TARGET = 4.0
 RATE_SLACK = 1.05
+IDEAL_LINES = (8, 32)
 
 
 @cocotb.test(timeout_time=20 * TIMEOUT_US, timeout_unit="us")
@@ -847,6 +895,8 @@ async def test_coalescing_benchmark(dut):
     flushes = []
     probe = BufferProbe(env)
     probe.active = True
+    trace = HostTrace(env)
+    trace.active = True
     start = env.cycle
     stop = start + BENCH_CYCLES
 
@@ -885,6 +935,7 @@ async def test_coalescing_benchmark(dut):
     rung = env.cycle - start
     await env.wait_host()
     probe.active = False
+    trace.active = False
     await env.drain(40000)
 
     # Per-queue order and final value
@@ -919,7 +970,45 @@ async def test_coalescing_benchmark(dut):
     failures += [f"flush read {index} answered {flush.result().resp}" for index, flush in enumerate(flushes)
                  if flush.result().resp != OKAY]
     probe.report(build)
-    log.info("coalescing ratio: %d doorbell writes / %d doorbell TLPs = %.2f", writes, tlps, ratio)
+
+    # Replay the slave's trace through ideal rings of both sizes
+    trace.save("benchmark_trace.json")
+    log.info("trace of %d writes and %d reads saved to benchmark_trace.json",
+             sum(access.kind == "write" for access in trace.accesses),
+             sum(access.kind == "read" for access in trace.accesses))
+    ideal = {}
+    for lines in IDEAL_LINES:
+        bound = IdealRing(lines, BENCH_HOLD, doorbell_base(0), DOORBELL_STRIDE_LOG2, DOORBELL_COUNT)
+        try:
+            bound.replay(trace.accesses)
+        except (AssertionError, ValueError) as error:
+            failures.append(f"ideal {lines}-line ring: {error}")
+            continue
+        ideal[lines] = bound.ratio()
+        counts = bound.counts
+        log.info("ideal %d-line ring: %d doorbell writes / %d doorbell TLPs = %.2f, %d supersedes, %d dead lines, "
+                 "%d joins, %d merges, %d lines opened, %d sent", lines, counts["doorbell writes"],
+                 counts["doorbell tlps"], ideal[lines], counts["supersedes"], counts["dead lines"], counts["joins"],
+                 counts["merged"], counts["opened"], counts["lines sent"])
+        log.info("ideal %d-line ring: lines committed by %s", lines,
+                 ", ".join(f"{cause} {count}" for cause, count in bound.commits.items()))
+        if counts["doorbell writes"] != writes:
+            failures.append(f"ideal {lines}-line ring: {counts['doorbell writes']} doorbell writes in the trace, "
+                            f"{writes} issued")
+        finals = bound.final_values()
+        for number in range(DOORBELL_COUNT):
+            if finals.get(number) != tails[number][-1]:
+                failures.append(f"ideal {lines}-line ring: queue {number} last tail {finals.get(number)}, "
+                                f"expected {tails[number][-1]}")
+
+    # Check that the ring size alone explains the 8-line miss
+    if len(ideal) == len(IDEAL_LINES):
+        if ideal[8] >= RATIO_TARGET:
+            failures.append(f"ideal 8-line ring reaches {ideal[8]:.2f}, so the 8-line miss is not the ring's size")
+        if ideal[32] <= RATIO_TARGET:
+            failures.append(f"ideal 32-line ring reaches only {ideal[32]:.2f} against {RATIO_TARGET}")
+    log.info("coalescing ratio: %d doorbell writes / %d doorbell TLPs = %.2f on %d lines, ideal ring %s", writes,
+             tlps, ratio, env.wcb_lines, ", ".join(f"{ideal[lines]:.2f} on {lines} lines" for lines in ideal))
     log.info("registers: CNT_DB_WRITE %d / CNT_DB_TLP %d = %.2f, CNT_SUPERSEDE %d", counted_writes, counted_tlps,
              counted_ratio, counted_supersedes)
     if counted_writes != writes:
