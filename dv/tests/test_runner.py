@@ -411,7 +411,8 @@ DOORBELL_ISSUES = {
                                  "doorbell TLPs, 2,887 supersedes) while taking the offered rate: its ring holds about "
                                  "5 uncommitted lines, about 12 cycles of this traffic, against a mean of 20 cycles "
                                  "between rings of one queue, so most earlier values are committed when the next ring "
-                                 "arrives",
+                                 "arrives, and an ideal 8-line ring with no pipeline reaches only 2.44 on the same "
+                                 "trace (12.37 with 32 lines)",
 }
 
 DOORBELL_LARGE_ISSUES = {}
