@@ -305,6 +305,56 @@ does the same with inbound writes on the DMA master and checks that every W
 beat first offered from the cycle after the completion's beat has zero
 strobes.
 
+Coalescing bound
+----------------
+
+``test_coalescing_benchmark`` records the accesses of port 0 as the host
+slave takes them. Every write to the memory window is recorded at its last W
+handshake with its address, data and strobes, and every read at its AR
+handshake, so the trace holds whatever waits the build imposed on the host.
+After the run the test replays the trace through the ideal ring of
+``dv/model/odr_ideal_ring.py`` at 8 and at 32 lines. The ideal ring applies
+the merge, supersede, floor and commit rules of the specification with no
+pipeline. A line is sent in the cycle it is committed, no line is kept free
+in reserve, and a dead line leaves the ring at once from any position, after
+which the two lines beside it are joined when they have the same address. A
+write that must open a line in a full ring commits the oldest line, a read or
+a non-combinable write commits every line, and a line's hold deadline of 256
+cycles commits that line and every older one. Each run of contiguous live
+bytes in a committed line counts as one TLP, which the TLP rules allow. At the
+8-byte doorbell stride every doorbell value sent is therefore one TLP, as it
+is on the block.
+
+The model leaves out the entry and flush latencies, the free lines that the
+block keeps for beats on their way, the descriptor queue, the transmit side
+and its credits. It never lets two lines share a TLP, which this trace cannot
+offer because no doorbell reaches the end of a line. A write and a read in
+the same cycle are taken write first, because the specification leaves their
+order free.
+
+The replay fails the test when a write is sent ahead of an older one, when a
+value is sent after the hold limit of the oldest value that it superseded,
+when a byte does not end with its last written value, or when a queue's last
+tail value is not the last one delivered. The test also fails unless the
+ideal 8-line ring stays below the target of 4 and the ideal 32-line ring
+exceeds it, so the 8-line miss is checked to be a limit of the ring's size.
+The small build's run is a listed known issue, so this check is enforced by
+the large build's run, whose trace has the same writes at slightly different
+handshake cycles.
+
+The figures below are doorbell writes per doorbell TLP at seed 20240607,
+from ``make test`` (``test_doorbell[test_coalescing_benchmark-seed20240607]``
+and ``test_doorbell_large[test_coalescing_benchmark-seed20240607]``). Even
+with one TLP per committed line, the ideal 8-line ring would give only 3.60
+on the small build's trace (4,455 lines for 16,044 writes).
+
+===========  ========  =================  ==================
+Trace        Measured  Ideal, 8 lines     Ideal, 32 lines
+===========  ========  =================  ==================
+small build  1.22      2.44 (6,579 TLPs)  12.37 (1,297 TLPs)
+large build  12.12     2.51 (6,382 TLPs)  12.30 (1,304 TLPs)
+===========  ========  =================  ==================
+
 System test
 -----------
 
