@@ -29,7 +29,7 @@ cocotb-coverage          holds the cover points, whose summary is printed at
                          the end of each pytest session
 ``dv/model``             reference model of the downstream posted path, of host
                          reads and configuration accesses, and of the inbound
-                         path
+                         path, and the ideal ring of the coalescing bound
 ``dv/tb/odr_device.py``  link partner on each transmit stream, with credit
                          accounting and byte-enable legality checks, which
                          answers MRd, CfgRd0 and CfgWr0 with completions
