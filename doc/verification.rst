@@ -663,18 +663,22 @@ Cover property                   Outcome
 ``c_rx_detect_merge``            reached by the same test
 ``c_contain_start_cpl``          reached by
                                  ``test_checked_completion_meets_waiting_beat``
-``c_cpl_return_once``            unreachable. The ``cpl_apart`` task below
-                                 proves that a read's tag return and a
-                                 configuration write's end never share a cycle,
-                                 and in the sweep of
+``c_cpl_return_once``            now covers any tag return. It covered a
+                                 read's tag return and a configuration write's
+                                 end in one cycle, which the ``cpl_apart`` task
+                                 below proves never happens, and which
+                                 ``a_cpl_return_apart`` now asserts in every
+                                 simulation, with ``c_cpl_return_apart`` for
+                                 the two in adjacent cycles. In the sweep of
                                  ``test_cfg_write_meets_read_return`` the write
                                  response moves one cycle later where the two
                                  would meet.
-``c_mmio_aw_slice``              unreachable. A write is decoded within 2
-                                 cycles of its AW handshake and at most one AW
-                                 is taken per cycle, so no more than 2 AWs are
-                                 ever between handshake and decode. The
-                                 checker's bound of 3 is one above that.
+``c_mmio_aw_slice``              reached by ``test_writes_ahead_of_decode``
+                                 once the bound was corrected. The AW skid
+                                 takes no AW while its second entry is full, so
+                                 at most 2 AWs are ever between handshake and
+                                 decode, and ``a_mmio_aw_slice`` now asserts 2
+                                 where it allowed 3.
 ``c_mmio_rdord_stable``          not reached. An order entry can only wait
                                  while the read return holds 8 reads of an ID
                                  (the limit of ``a_rdret_order_limit``), and
@@ -686,16 +690,25 @@ Cover property                   Outcome
 ``c_rx_b_stable``                which raises it only for a write whose AW and
                                  last W it has taken, and the DMA master keeps
                                  ``bready`` high while a write is outstanding.
+                                 Both assertions are kept, because they would
+                                 catch a change that lets ``bready`` fall
+                                 while a response is owed.
 ``c_rx_np_room``                 not reached. A beat ends at most one TLP, and
                                  in ``test_np_shapes_in_shared_beats`` 25 beats
                                  that each end one non-posted request in DW0 to
                                  DW3 and start the next at DW4 never pushed two.
                                  A second push from one beat would need a second
                                  TLP end in it, which ``rx_eop`` and
-                                 ``rx_eop_dw`` cannot signal.
-``c_wcb_table_live``             unreachable by construction. A valid entry in
-                                 an empty ring names a freed line, which fails
-                                 ``a_wcb_table_live`` in the same cycle.
+                                 ``rx_eop_dw`` cannot signal. The parser also
+                                 ends an open TLP at the next start without
+                                 ``rx_eop``, a framing that the stream rules
+                                 do not allow, and only that framing can push
+                                 two.
+``c_wcb_table_live``             now covers an entry that names the only line
+                                 of the ring. It covered a valid entry in an
+                                 empty ring, which is exactly the failure of
+                                 ``a_wcb_table_live``, so it could never fire
+                                 while the assertion held.
 ``c_wcb_slot_reuse``             not reached at the top level.
                                  ``test_ring_last_slot`` opens lines back to
                                  back from an empty ring, with and without
@@ -843,15 +856,12 @@ Every formal property is also written as a concurrent assertion with a cover
 property, in ``odr_wcb_order_checker`` and ``odr_cpl_tag_checker``, which
 follow every write and every tag in each simulation.
 
-Unreached covers
-~~~~~~~~~~~~~~~~
+Reach tasks
+~~~~~~~~~~~
 
-The file ``dv/formal/odr_unreached.sby`` holds three tasks on the same
-harnesses that settle two of the cover properties that simulation never
-reaches. They are not part of ``make formal``, because a cover task with an
-unreached statement fails by design. You run one with
-``sby -f dv/formal/odr_unreached.sby cpl_apart`` and read its result in the
-summary at the end of the log.
+The file ``dv/formal/odr_reach.sby`` holds three more tasks on the same
+harnesses, which settle cover properties that simulation reaches rarely or
+never. They run in ``make formal`` with the others.
 
 ==============  ============  ==============================  ========================================
 Task            Mode          Result                          What it shows
@@ -860,9 +870,8 @@ Task            Mode          Result                          What it shows
                               2, 289 s                        ``odr_cpl`` are never high together, with
                                                               the invariants and cut nets of
                                                               ``odr_cpl_prove``
-``cpl_return``  cover, 32     each return alone reached       both in one cycle unreached, a
-                              (step 3 and 7)                  configuration write's end and a read's
-                                                              tag return reached on their own
+``cpl_return``  cover, 32     every cover reached             a configuration write's end and a read's
+                              (step 3 and 7)                  tag return, each on its own
 ``wcb_reuse``   cover, 24     every cover reached             a line opened with 1, 2 or 3 lines of the
                               (steps 4 to 6)                  4-line ring not yet described, the last
                                                               only with one write's beats placed in
