@@ -1,5 +1,6 @@
 odr_mmio_pkg.sv
 odr_mmio_window.sv
+odr_mmio_count.sv
 odr_mmio_decode.sv
 odr_mmio_wpath.sv
 odr_mmio_bresp.sv

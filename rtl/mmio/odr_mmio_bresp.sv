@@ -57,8 +57,6 @@ module odr_mmio_bresp
     output logic [NUM_PORTS-1:0] port_busy
 );
 
-  localparam int PORT_COUNT_W = $clog2(AXI_IDS * B_DEPTH + 1);
-
   // Queue pointers per ID
   logic [    AXI_IDS-1:0][   B_SLOT_W-1:0] wr_ptr;
   logic [    AXI_IDS-1:0][   B_SLOT_W-1:0] rd_ptr;
@@ -104,9 +102,6 @@ module odr_mmio_bresp
   logic                                    grant_counted;
   logic [     PORT_W-1:0]                  b_port;
   logic                                    b_counted;
-  logic [  NUM_PORTS-1:0][PORT_COUNT_W-1:0] port_count;
-  logic [  NUM_PORTS-1:0][PORT_COUNT_W-1:0] port_next;
-  logic [  NUM_PORTS-1:0]                   port_held;
 
   // Decode handshakes per ID
   always_comb begin
@@ -321,31 +316,18 @@ module odr_mmio_bresp
   // A write answered DECERR hit no window, so it belongs to no port.
   assign resp_counted = resp_code != AXI_DECERR;
 
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_next[p] = port_count[p]
-          + PORT_COUNT_W'(resp_valid && resp_counted && (resp_port == PORT_W'(p)))
-          - PORT_COUNT_W'(b_valid && b_ready && b_counted && (b_port == PORT_W'(p)));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      port_count <= '0;
-      port_held  <= '0;
-    end else begin
-      port_count <= port_next;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        port_held[p] <= port_next[p] != '0;
-      end
-    end
-  end
-
-  // Flag every port that holds a write, the one in decode included
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_busy[p] = port_held[p] || (resp_valid && resp_counted && (resp_port == PORT_W'(p)));
-    end
-  end
+  odr_mmio_count #(
+      .NUM_PORTS(NUM_PORTS),
+      .MAX_COUNT(AXI_IDS * B_DEPTH)
+  ) u_port_count (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .decode_valid(resp_valid && resp_counted),
+      .decode_done (resp_valid && resp_counted),
+      .decode_port (resp_port),
+      .retire_valid(b_valid && b_ready && b_counted),
+      .retire_port (b_port),
+      .port_busy   (port_busy)
+  );
 
 endmodule

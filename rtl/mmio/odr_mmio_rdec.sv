@@ -64,7 +64,6 @@ module odr_mmio_rdec
   localparam int READS_PER_ID = 8;
   localparam int HELD_W = $clog2(READS_PER_ID + 1);
   localparam int ORDER_PTR_W = $clog2(READS_PER_ID);
-  localparam int PORT_COUNT_W = $clog2(AXI_IDS * READS_PER_ID + 1);
 
   // Reads held per ID
   logic                                ar_open;
@@ -118,9 +117,6 @@ module odr_mmio_rdec
   logic [    AXI_IDS-1:0][ ORDER_PTR_W-1:0] order_rd;
   logic [     PORT_W-1:0]                   done_port;
   logic                                     done_counted;
-  logic [  NUM_PORTS-1:0][PORT_COUNT_W-1:0] port_count;
-  logic [  NUM_PORTS-1:0][PORT_COUNT_W-1:0] port_next;
-  logic [  NUM_PORTS-1:0]                   port_held;
 
   // Count every read from its AR to its last R beat
   assign ar_fire = ar_valid && ar_ready;
@@ -306,31 +302,18 @@ module odr_mmio_rdec
   assign done_counted = order_counted[r_id][order_rd[r_id]];
 
   // Count the reads of each port from decode to the last R beat
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_next[p] = port_count[p]
-          + PORT_COUNT_W'(a1_go && sel_hit && (sel_port == PORT_W'(p)))
-          - PORT_COUNT_W'(r_done && done_counted && (done_port == PORT_W'(p)));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      port_count <= '0;
-      port_held  <= '0;
-    end else begin
-      port_count <= port_next;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        port_held[p] <= port_next[p] != '0;
-      end
-    end
-  end
-
-  // Flag every port that holds a read, the one in decode included
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_busy[p] = port_held[p] || (a1_valid && sel_hit && (sel_port == PORT_W'(p)));
-    end
-  end
+  odr_mmio_count #(
+      .NUM_PORTS(NUM_PORTS),
+      .MAX_COUNT(AXI_IDS * READS_PER_ID)
+  ) u_port_count (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .decode_valid(a1_valid && sel_hit),
+      .decode_done (a1_go && sel_hit),
+      .decode_port (sel_port),
+      .retire_valid(r_done && done_counted),
+      .retire_port (done_port),
+      .port_busy   (port_busy)
+  );
 
 endmodule
