@@ -2,6 +2,10 @@
 
 `timescale 1ns / 1ps
 
+// Take the top's signal groups and instance from the harness macros. They are kept in the
+// harness because its Verilator build has no include path.
+`include "odr_tb.sv"
+
 module odr_gate_reset_tb
   import odr_pkg::*;
 #(
@@ -17,219 +21,61 @@ module odr_gate_reset_tb
   logic clk;
   logic rst_n;
 
-  // Inputs, held idle
-  logic [NUM_PORTS-1:0]                 rx_valid;
-  logic [NUM_PORTS-1:0][DATA_W-1:0]     rx_data;
-  logic [NUM_PORTS-1:0]                 rx_sop;
-  logic [NUM_PORTS-1:0]                 rx_sop_pos;
-  logic [NUM_PORTS-1:0]                 rx_eop;
-  logic [NUM_PORTS-1:0][DW_IDX_W-1:0]   rx_eop_dw;
-  logic [NUM_PORTS-1:0]                 tx_ready;
-  logic [NUM_PORTS-1:0]                 fc_p_valid;
-  logic [NUM_PORTS-1:0][FC_HDR_W-1:0]   fc_p_hdr;
-  logic [NUM_PORTS-1:0][FC_DATA_W-1:0]  fc_p_data;
-  logic [NUM_PORTS-1:0]                 fc_np_valid;
-  logic [NUM_PORTS-1:0][FC_HDR_W-1:0]   fc_np_hdr;
-  logic [NUM_PORTS-1:0][FC_DATA_W-1:0]  fc_np_data;
-  logic [NUM_PORTS-1:0]                 fc_cpl_valid;
-  logic [NUM_PORTS-1:0][FC_HDR_W-1:0]   fc_cpl_hdr;
-  logic [NUM_PORTS-1:0][FC_DATA_W-1:0]  fc_cpl_data;
-  logic [NUM_PORTS-1:0]                 link_up;
-  logic [NUM_PORTS-1:0]                 m_axi_awready;
-  logic [NUM_PORTS-1:0]                 m_axi_wready;
-  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]   m_axi_bid;
-  logic [NUM_PORTS-1:0][1:0]            m_axi_bresp;
-  logic [NUM_PORTS-1:0]                 m_axi_bvalid;
-  logic [NUM_PORTS-1:0]                 m_axi_arready;
-  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]   m_axi_rid;
-  logic [NUM_PORTS-1:0][DATA_W-1:0]     m_axi_rdata;
-  logic [NUM_PORTS-1:0][1:0]            m_axi_rresp;
-  logic [NUM_PORTS-1:0]                 m_axi_rlast;
-  logic [NUM_PORTS-1:0]                 m_axi_rvalid;
-  logic [AXI_ID_W-1:0]                  s_axi_awid;
-  logic [ADDR_W-1:0]                    s_axi_awaddr;
-  logic [AXI_LEN_W-1:0]                 s_axi_awlen;
-  logic [2:0]                           s_axi_awsize;
-  logic [1:0]                           s_axi_awburst;
-  logic [3:0]                           s_axi_awcache;
-  logic                                 s_axi_awvalid;
-  logic [DATA_W-1:0]                    s_axi_wdata;
-  logic [STRB_W-1:0]                    s_axi_wstrb;
-  logic                                 s_axi_wlast;
-  logic                                 s_axi_wvalid;
-  logic                                 s_axi_bready;
-  logic [AXI_ID_W-1:0]                  s_axi_arid;
-  logic [ADDR_W-1:0]                    s_axi_araddr;
-  logic [AXI_LEN_W-1:0]                 s_axi_arlen;
-  logic [2:0]                           s_axi_arsize;
-  logic [1:0]                           s_axi_arburst;
-  logic [3:0]                           s_axi_arcache;
-  logic                                 s_axi_arvalid;
-  logic                                 s_axi_rready;
-  logic [APB_ADDR_W-1:0]                apb_paddr;
-  logic                                 apb_psel;
-  logic                                 apb_penable;
-  logic                                 apb_pwrite;
-  logic [APB_DATA_W-1:0]                apb_pwdata;
-  logic [3:0]                           apb_pstrb;
-  logic [2:0]                           apb_pprot;
-  logic                                 msi_ready;
+  // Packed per-port groups of the top
+  `ODR_TB_TOP_GROUPS
 
-  // Outputs
-  logic                                 s_axi_awready;
-  logic                                 s_axi_wready;
-  logic [AXI_ID_W-1:0]                  s_axi_bid;
-  logic [1:0]                           s_axi_bresp;
-  logic                                 s_axi_bvalid;
-  logic                                 s_axi_arready;
-  logic [AXI_ID_W-1:0]                  s_axi_rid;
-  logic [DATA_W-1:0]                    s_axi_rdata;
-  logic [1:0]                           s_axi_rresp;
-  logic                                 s_axi_rlast;
-  logic                                 s_axi_rvalid;
-  logic [APB_DATA_W-1:0]                apb_prdata;
-  logic                                 apb_pready;
-  logic                                 apb_pslverr;
-  logic                                 msi_valid;
-  logic [PORT_W-1:0]                    msi_port;
-  logic [ADDR_W-1:0]                    msi_addr;
-  logic [31:0]                          msi_data;
-  logic                                 err_irq;
-  logic [NUM_PORTS-1:0]                 rx_ready;
-  logic [NUM_PORTS-1:0]                 rx_np_release;
-  logic [NUM_PORTS-1:0]                 tx_valid;
-  logic [NUM_PORTS-1:0][DATA_W-1:0]     tx_data;
-  logic [NUM_PORTS-1:0]                 tx_sop;
-  logic [NUM_PORTS-1:0]                 tx_eop;
-  logic [NUM_PORTS-1:0][DW_IDX_W-1:0]   tx_eop_dw;
-  logic [NUM_PORTS-1:0]                 tx_nullify;
-  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]   m_axi_awid;
-  logic [NUM_PORTS-1:0][ADDR_W-1:0]     m_axi_awaddr;
-  logic [NUM_PORTS-1:0][AXI_LEN_W-1:0]  m_axi_awlen;
-  logic [NUM_PORTS-1:0][2:0]            m_axi_awsize;
-  logic [NUM_PORTS-1:0][1:0]            m_axi_awburst;
-  logic [NUM_PORTS-1:0]                 m_axi_awvalid;
-  logic [NUM_PORTS-1:0][DATA_W-1:0]     m_axi_wdata;
-  logic [NUM_PORTS-1:0][STRB_W-1:0]     m_axi_wstrb;
-  logic [NUM_PORTS-1:0]                 m_axi_wlast;
-  logic [NUM_PORTS-1:0]                 m_axi_wvalid;
-  logic [NUM_PORTS-1:0]                 m_axi_bready;
-  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]   m_axi_arid;
-  logic [NUM_PORTS-1:0][ADDR_W-1:0]     m_axi_araddr;
-  logic [NUM_PORTS-1:0][AXI_LEN_W-1:0]  m_axi_arlen;
-  logic [NUM_PORTS-1:0][2:0]            m_axi_arsize;
-  logic [NUM_PORTS-1:0][1:0]            m_axi_arburst;
-  logic [NUM_PORTS-1:0]                 m_axi_arvalid;
-  logic [NUM_PORTS-1:0]                 m_axi_rready;
+  // Host inputs, held idle
+  logic [AXI_ID_W-1:0]   s_axi_awid;
+  logic [ADDR_W-1:0]     s_axi_awaddr;
+  logic [AXI_LEN_W-1:0]  s_axi_awlen;
+  logic [2:0]            s_axi_awsize;
+  logic [1:0]            s_axi_awburst;
+  logic [3:0]            s_axi_awcache;
+  logic                  s_axi_awvalid;
+  logic [DATA_W-1:0]     s_axi_wdata;
+  logic [STRB_W-1:0]     s_axi_wstrb;
+  logic                  s_axi_wlast;
+  logic                  s_axi_wvalid;
+  logic                  s_axi_bready;
+  logic [AXI_ID_W-1:0]   s_axi_arid;
+  logic [ADDR_W-1:0]     s_axi_araddr;
+  logic [AXI_LEN_W-1:0]  s_axi_arlen;
+  logic [2:0]            s_axi_arsize;
+  logic [1:0]            s_axi_arburst;
+  logic [3:0]            s_axi_arcache;
+  logic                  s_axi_arvalid;
+  logic                  s_axi_rready;
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic                  apb_psel;
+  logic                  apb_penable;
+  logic                  apb_pwrite;
+  logic [APB_DATA_W-1:0] apb_pwdata;
+  logic [3:0]            apb_pstrb;
+  logic [2:0]            apb_pprot;
+  logic                  msi_ready;
 
-  odr_top #(
-      .NUM_PORTS(NUM_PORTS),
-      .WCB_LINES(WCB_LINES)
-  ) u_top (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axi_awid   (s_axi_awid),
-      .s_axi_awaddr (s_axi_awaddr),
-      .s_axi_awlen  (s_axi_awlen),
-      .s_axi_awsize (s_axi_awsize),
-      .s_axi_awburst(s_axi_awburst),
-      .s_axi_awcache(s_axi_awcache),
-      .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
-      .s_axi_wdata  (s_axi_wdata),
-      .s_axi_wstrb  (s_axi_wstrb),
-      .s_axi_wlast  (s_axi_wlast),
-      .s_axi_wvalid (s_axi_wvalid),
-      .s_axi_wready (s_axi_wready),
-      .s_axi_bid    (s_axi_bid),
-      .s_axi_bresp  (s_axi_bresp),
-      .s_axi_bvalid (s_axi_bvalid),
-      .s_axi_bready (s_axi_bready),
-      .s_axi_arid   (s_axi_arid),
-      .s_axi_araddr (s_axi_araddr),
-      .s_axi_arlen  (s_axi_arlen),
-      .s_axi_arsize (s_axi_arsize),
-      .s_axi_arburst(s_axi_arburst),
-      .s_axi_arcache(s_axi_arcache),
-      .s_axi_arvalid(s_axi_arvalid),
-      .s_axi_arready(s_axi_arready),
-      .s_axi_rid    (s_axi_rid),
-      .s_axi_rdata  (s_axi_rdata),
-      .s_axi_rresp  (s_axi_rresp),
-      .s_axi_rlast  (s_axi_rlast),
-      .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready),
-      .apb_paddr    (apb_paddr),
-      .apb_psel     (apb_psel),
-      .apb_penable  (apb_penable),
-      .apb_pwrite   (apb_pwrite),
-      .apb_pwdata   (apb_pwdata),
-      .apb_pstrb    (apb_pstrb),
-      .apb_pprot    (apb_pprot),
-      .apb_prdata   (apb_prdata),
-      .apb_pready   (apb_pready),
-      .apb_pslverr  (apb_pslverr),
-      .msi_valid    (msi_valid),
-      .msi_ready    (msi_ready),
-      .msi_port     (msi_port),
-      .msi_addr     (msi_addr),
-      .msi_data     (msi_data),
-      .err_irq      (err_irq),
-      .rx_valid     (rx_valid),
-      .rx_ready     (rx_ready),
-      .rx_data      (rx_data),
-      .rx_sop       (rx_sop),
-      .rx_sop_pos   (rx_sop_pos),
-      .rx_eop       (rx_eop),
-      .rx_eop_dw    (rx_eop_dw),
-      .rx_np_release(rx_np_release),
-      .tx_valid     (tx_valid),
-      .tx_ready     (tx_ready),
-      .tx_data      (tx_data),
-      .tx_sop       (tx_sop),
-      .tx_eop       (tx_eop),
-      .tx_eop_dw    (tx_eop_dw),
-      .tx_nullify   (tx_nullify),
-      .fc_p_valid   (fc_p_valid),
-      .fc_p_hdr     (fc_p_hdr),
-      .fc_p_data    (fc_p_data),
-      .fc_np_valid  (fc_np_valid),
-      .fc_np_hdr    (fc_np_hdr),
-      .fc_np_data   (fc_np_data),
-      .fc_cpl_valid (fc_cpl_valid),
-      .fc_cpl_hdr   (fc_cpl_hdr),
-      .fc_cpl_data  (fc_cpl_data),
-      .link_up      (link_up),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready)
-  );
+  // Host outputs
+  logic                  s_axi_awready;
+  logic                  s_axi_wready;
+  logic [AXI_ID_W-1:0]   s_axi_bid;
+  logic [1:0]            s_axi_bresp;
+  logic                  s_axi_bvalid;
+  logic                  s_axi_arready;
+  logic [AXI_ID_W-1:0]   s_axi_rid;
+  logic [DATA_W-1:0]     s_axi_rdata;
+  logic [1:0]            s_axi_rresp;
+  logic                  s_axi_rlast;
+  logic                  s_axi_rvalid;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic                  apb_pready;
+  logic                  apb_pslverr;
+  logic                  msi_valid;
+  logic [PORT_W-1:0]     msi_port;
+  logic [ADDR_W-1:0]     msi_addr;
+  logic [31:0]           msi_data;
+  logic                  err_irq;
+
+  `ODR_TB_TOP(u_top, rst_n)
 
   // Gather the control outputs, one flag each
   localparam int CONTROLS = 10 + 12 * NUM_PORTS;

@@ -57,8 +57,9 @@ def reset_check(gate, build):
     step("compiling the reset check under Icarus")
     binary = build / "reset.vvp"
     started = time.time()
-    subprocess.run(["iverilog", "-g2012", "-o", str(binary), "-s", "odr_gate_reset_tb", str(PACKAGE),
-                    str(GATE / "odr_gate_reset_tb.sv"), *map(str, MACRO_MODELS), *map(str, cell_models()), str(gate)],
+    subprocess.run(["iverilog", "-g2012", "-I", str(HARNESS.parent), "-o", str(binary), "-s", "odr_gate_reset_tb",
+                    str(PACKAGE), str(GATE / "odr_gate_reset_tb.sv"), *map(str, MACRO_MODELS), *map(str, cell_models()),
+                    str(gate)],
                    check=True)
     step(f"compiled in {time.time() - started:.0f} s, running from X")
     passed = False

@@ -143,6 +143,174 @@
     assign p``n``_m_axi_rready   = 1'b0; \
   end
 
+// Packed per-port groups of the top
+`define ODR_TB_TOP_GROUPS \
+  logic [NUM_PORTS-1:0]                 rx_valid; \
+  logic [NUM_PORTS-1:0]                 rx_ready; \
+  logic [NUM_PORTS-1:0][DATA_W-1:0]     rx_data; \
+  logic [NUM_PORTS-1:0]                 rx_sop; \
+  logic [NUM_PORTS-1:0]                 rx_sop_pos; \
+  logic [NUM_PORTS-1:0]                 rx_eop; \
+  logic [NUM_PORTS-1:0][DW_IDX_W-1:0]   rx_eop_dw; \
+  logic [NUM_PORTS-1:0]                 rx_np_release; \
+  logic [NUM_PORTS-1:0]                 tx_valid; \
+  logic [NUM_PORTS-1:0]                 tx_ready; \
+  logic [NUM_PORTS-1:0][DATA_W-1:0]     tx_data; \
+  logic [NUM_PORTS-1:0]                 tx_sop; \
+  logic [NUM_PORTS-1:0]                 tx_eop; \
+  logic [NUM_PORTS-1:0][DW_IDX_W-1:0]   tx_eop_dw; \
+  logic [NUM_PORTS-1:0]                 tx_nullify; \
+  logic [NUM_PORTS-1:0]                 fc_p_valid; \
+  logic [NUM_PORTS-1:0][FC_HDR_W-1:0]   fc_p_hdr; \
+  logic [NUM_PORTS-1:0][FC_DATA_W-1:0]  fc_p_data; \
+  logic [NUM_PORTS-1:0]                 fc_np_valid; \
+  logic [NUM_PORTS-1:0][FC_HDR_W-1:0]   fc_np_hdr; \
+  logic [NUM_PORTS-1:0][FC_DATA_W-1:0]  fc_np_data; \
+  logic [NUM_PORTS-1:0]                 fc_cpl_valid; \
+  logic [NUM_PORTS-1:0][FC_HDR_W-1:0]   fc_cpl_hdr; \
+  logic [NUM_PORTS-1:0][FC_DATA_W-1:0]  fc_cpl_data; \
+  logic [NUM_PORTS-1:0]                 link_up; \
+  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]   m_axi_awid; \
+  logic [NUM_PORTS-1:0][ADDR_W-1:0]     m_axi_awaddr; \
+  logic [NUM_PORTS-1:0][AXI_LEN_W-1:0]  m_axi_awlen; \
+  logic [NUM_PORTS-1:0][2:0]            m_axi_awsize; \
+  logic [NUM_PORTS-1:0][1:0]            m_axi_awburst; \
+  logic [NUM_PORTS-1:0]                 m_axi_awvalid; \
+  logic [NUM_PORTS-1:0]                 m_axi_awready; \
+  logic [NUM_PORTS-1:0][DATA_W-1:0]     m_axi_wdata; \
+  logic [NUM_PORTS-1:0][STRB_W-1:0]     m_axi_wstrb; \
+  logic [NUM_PORTS-1:0]                 m_axi_wlast; \
+  logic [NUM_PORTS-1:0]                 m_axi_wvalid; \
+  logic [NUM_PORTS-1:0]                 m_axi_wready; \
+  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]   m_axi_bid; \
+  logic [NUM_PORTS-1:0][1:0]            m_axi_bresp; \
+  logic [NUM_PORTS-1:0]                 m_axi_bvalid; \
+  logic [NUM_PORTS-1:0]                 m_axi_bready; \
+  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]   m_axi_arid; \
+  logic [NUM_PORTS-1:0][ADDR_W-1:0]     m_axi_araddr; \
+  logic [NUM_PORTS-1:0][AXI_LEN_W-1:0]  m_axi_arlen; \
+  logic [NUM_PORTS-1:0][2:0]            m_axi_arsize; \
+  logic [NUM_PORTS-1:0][1:0]            m_axi_arburst; \
+  logic [NUM_PORTS-1:0]                 m_axi_arvalid; \
+  logic [NUM_PORTS-1:0]                 m_axi_arready; \
+  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]   m_axi_rid; \
+  logic [NUM_PORTS-1:0][DATA_W-1:0]     m_axi_rdata; \
+  logic [NUM_PORTS-1:0][1:0]            m_axi_rresp; \
+  logic [NUM_PORTS-1:0]                 m_axi_rlast; \
+  logic [NUM_PORTS-1:0]                 m_axi_rvalid; \
+  logic [NUM_PORTS-1:0]                 m_axi_rready;
+
+// Top instance, each port connected to the signal of the same name
+`define ODR_TB_TOP(name, reset) \
+  odr_top #( \
+      .NUM_PORTS(NUM_PORTS), \
+      .WCB_LINES(WCB_LINES) \
+  ) name ( \
+      .clk          (clk), \
+      .rst_n        (reset), \
+      .s_axi_awid   (s_axi_awid), \
+      .s_axi_awaddr (s_axi_awaddr), \
+      .s_axi_awlen  (s_axi_awlen), \
+      .s_axi_awsize (s_axi_awsize), \
+      .s_axi_awburst(s_axi_awburst), \
+      .s_axi_awcache(s_axi_awcache), \
+      .s_axi_awvalid(s_axi_awvalid), \
+      .s_axi_awready(s_axi_awready), \
+      .s_axi_wdata  (s_axi_wdata), \
+      .s_axi_wstrb  (s_axi_wstrb), \
+      .s_axi_wlast  (s_axi_wlast), \
+      .s_axi_wvalid (s_axi_wvalid), \
+      .s_axi_wready (s_axi_wready), \
+      .s_axi_bid    (s_axi_bid), \
+      .s_axi_bresp  (s_axi_bresp), \
+      .s_axi_bvalid (s_axi_bvalid), \
+      .s_axi_bready (s_axi_bready), \
+      .s_axi_arid   (s_axi_arid), \
+      .s_axi_araddr (s_axi_araddr), \
+      .s_axi_arlen  (s_axi_arlen), \
+      .s_axi_arsize (s_axi_arsize), \
+      .s_axi_arburst(s_axi_arburst), \
+      .s_axi_arcache(s_axi_arcache), \
+      .s_axi_arvalid(s_axi_arvalid), \
+      .s_axi_arready(s_axi_arready), \
+      .s_axi_rid    (s_axi_rid), \
+      .s_axi_rdata  (s_axi_rdata), \
+      .s_axi_rresp  (s_axi_rresp), \
+      .s_axi_rlast  (s_axi_rlast), \
+      .s_axi_rvalid (s_axi_rvalid), \
+      .s_axi_rready (s_axi_rready), \
+      .apb_paddr    (apb_paddr), \
+      .apb_psel     (apb_psel), \
+      .apb_penable  (apb_penable), \
+      .apb_pwrite   (apb_pwrite), \
+      .apb_pwdata   (apb_pwdata), \
+      .apb_pstrb    (apb_pstrb), \
+      .apb_pprot    (apb_pprot), \
+      .apb_prdata   (apb_prdata), \
+      .apb_pready   (apb_pready), \
+      .apb_pslverr  (apb_pslverr), \
+      .msi_valid    (msi_valid), \
+      .msi_ready    (msi_ready), \
+      .msi_port     (msi_port), \
+      .msi_addr     (msi_addr), \
+      .msi_data     (msi_data), \
+      .err_irq      (err_irq), \
+      .rx_valid     (rx_valid), \
+      .rx_ready     (rx_ready), \
+      .rx_data      (rx_data), \
+      .rx_sop       (rx_sop), \
+      .rx_sop_pos   (rx_sop_pos), \
+      .rx_eop       (rx_eop), \
+      .rx_eop_dw    (rx_eop_dw), \
+      .rx_np_release(rx_np_release), \
+      .tx_valid     (tx_valid), \
+      .tx_ready     (tx_ready), \
+      .tx_data      (tx_data), \
+      .tx_sop       (tx_sop), \
+      .tx_eop       (tx_eop), \
+      .tx_eop_dw    (tx_eop_dw), \
+      .tx_nullify   (tx_nullify), \
+      .fc_p_valid   (fc_p_valid), \
+      .fc_p_hdr     (fc_p_hdr), \
+      .fc_p_data    (fc_p_data), \
+      .fc_np_valid  (fc_np_valid), \
+      .fc_np_hdr    (fc_np_hdr), \
+      .fc_np_data   (fc_np_data), \
+      .fc_cpl_valid (fc_cpl_valid), \
+      .fc_cpl_hdr   (fc_cpl_hdr), \
+      .fc_cpl_data  (fc_cpl_data), \
+      .link_up      (link_up), \
+      .m_axi_awid   (m_axi_awid), \
+      .m_axi_awaddr (m_axi_awaddr), \
+      .m_axi_awlen  (m_axi_awlen), \
+      .m_axi_awsize (m_axi_awsize), \
+      .m_axi_awburst(m_axi_awburst), \
+      .m_axi_awvalid(m_axi_awvalid), \
+      .m_axi_awready(m_axi_awready), \
+      .m_axi_wdata  (m_axi_wdata), \
+      .m_axi_wstrb  (m_axi_wstrb), \
+      .m_axi_wlast  (m_axi_wlast), \
+      .m_axi_wvalid (m_axi_wvalid), \
+      .m_axi_wready (m_axi_wready), \
+      .m_axi_bid    (m_axi_bid), \
+      .m_axi_bresp  (m_axi_bresp), \
+      .m_axi_bvalid (m_axi_bvalid), \
+      .m_axi_bready (m_axi_bready), \
+      .m_axi_arid   (m_axi_arid), \
+      .m_axi_araddr (m_axi_araddr), \
+      .m_axi_arlen  (m_axi_arlen), \
+      .m_axi_arsize (m_axi_arsize), \
+      .m_axi_arburst(m_axi_arburst), \
+      .m_axi_arvalid(m_axi_arvalid), \
+      .m_axi_arready(m_axi_arready), \
+      .m_axi_rid    (m_axi_rid), \
+      .m_axi_rdata  (m_axi_rdata), \
+      .m_axi_rresp  (m_axi_rresp), \
+      .m_axi_rlast  (m_axi_rlast), \
+      .m_axi_rvalid (m_axi_rvalid), \
+      .m_axi_rready (m_axi_rready) \
+  );
+
 module odr_tb
   import odr_pkg::*;
 #(
@@ -222,60 +390,7 @@ module odr_tb
 );
 
   // Packed per-port groups of the top
-  logic [NUM_PORTS-1:0]                 rx_valid;
-  logic [NUM_PORTS-1:0]                 rx_ready;
-  logic [NUM_PORTS-1:0][DATA_W-1:0]     rx_data;
-  logic [NUM_PORTS-1:0]                 rx_sop;
-  logic [NUM_PORTS-1:0]                 rx_sop_pos;
-  logic [NUM_PORTS-1:0]                 rx_eop;
-  logic [NUM_PORTS-1:0][DW_IDX_W-1:0]   rx_eop_dw;
-  logic [NUM_PORTS-1:0]                 rx_np_release;
-  logic [NUM_PORTS-1:0]                 tx_valid;
-  logic [NUM_PORTS-1:0]                 tx_ready;
-  logic [NUM_PORTS-1:0][DATA_W-1:0]     tx_data;
-  logic [NUM_PORTS-1:0]                 tx_sop;
-  logic [NUM_PORTS-1:0]                 tx_eop;
-  logic [NUM_PORTS-1:0][DW_IDX_W-1:0]   tx_eop_dw;
-  logic [NUM_PORTS-1:0]                 tx_nullify;
-  logic [NUM_PORTS-1:0]                 fc_p_valid;
-  logic [NUM_PORTS-1:0][FC_HDR_W-1:0]   fc_p_hdr;
-  logic [NUM_PORTS-1:0][FC_DATA_W-1:0]  fc_p_data;
-  logic [NUM_PORTS-1:0]                 fc_np_valid;
-  logic [NUM_PORTS-1:0][FC_HDR_W-1:0]   fc_np_hdr;
-  logic [NUM_PORTS-1:0][FC_DATA_W-1:0]  fc_np_data;
-  logic [NUM_PORTS-1:0]                 fc_cpl_valid;
-  logic [NUM_PORTS-1:0][FC_HDR_W-1:0]   fc_cpl_hdr;
-  logic [NUM_PORTS-1:0][FC_DATA_W-1:0]  fc_cpl_data;
-  logic [NUM_PORTS-1:0]                 link_up;
-  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]   m_axi_awid;
-  logic [NUM_PORTS-1:0][ADDR_W-1:0]     m_axi_awaddr;
-  logic [NUM_PORTS-1:0][AXI_LEN_W-1:0]  m_axi_awlen;
-  logic [NUM_PORTS-1:0][2:0]            m_axi_awsize;
-  logic [NUM_PORTS-1:0][1:0]            m_axi_awburst;
-  logic [NUM_PORTS-1:0]                 m_axi_awvalid;
-  logic [NUM_PORTS-1:0]                 m_axi_awready;
-  logic [NUM_PORTS-1:0][DATA_W-1:0]     m_axi_wdata;
-  logic [NUM_PORTS-1:0][STRB_W-1:0]     m_axi_wstrb;
-  logic [NUM_PORTS-1:0]                 m_axi_wlast;
-  logic [NUM_PORTS-1:0]                 m_axi_wvalid;
-  logic [NUM_PORTS-1:0]                 m_axi_wready;
-  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]   m_axi_bid;
-  logic [NUM_PORTS-1:0][1:0]            m_axi_bresp;
-  logic [NUM_PORTS-1:0]                 m_axi_bvalid;
-  logic [NUM_PORTS-1:0]                 m_axi_bready;
-  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]   m_axi_arid;
-  logic [NUM_PORTS-1:0][ADDR_W-1:0]     m_axi_araddr;
-  logic [NUM_PORTS-1:0][AXI_LEN_W-1:0]  m_axi_arlen;
-  logic [NUM_PORTS-1:0][2:0]            m_axi_arsize;
-  logic [NUM_PORTS-1:0][1:0]            m_axi_arburst;
-  logic [NUM_PORTS-1:0]                 m_axi_arvalid;
-  logic [NUM_PORTS-1:0]                 m_axi_arready;
-  logic [NUM_PORTS-1:0][AXI_ID_W-1:0]   m_axi_rid;
-  logic [NUM_PORTS-1:0][DATA_W-1:0]     m_axi_rdata;
-  logic [NUM_PORTS-1:0][1:0]            m_axi_rresp;
-  logic [NUM_PORTS-1:0]                 m_axi_rlast;
-  logic [NUM_PORTS-1:0]                 m_axi_rvalid;
-  logic [NUM_PORTS-1:0]                 m_axi_rready;
+  `ODR_TB_TOP_GROUPS
 
   assign tb_num_ports = 8'(NUM_PORTS);
   assign tb_wcb_lines = 8'(WCB_LINES);
@@ -301,114 +416,7 @@ module odr_tb
   `ODR_TB_PORT_MAP(6)
   `ODR_TB_PORT_MAP(7)
 
-  odr_top #(
-      .NUM_PORTS(NUM_PORTS),
-      .WCB_LINES(WCB_LINES)
-  ) u_dut (
-      .clk          (clk),
-      .rst_n        (block_rst_n),
-      .s_axi_awid   (s_axi_awid),
-      .s_axi_awaddr (s_axi_awaddr),
-      .s_axi_awlen  (s_axi_awlen),
-      .s_axi_awsize (s_axi_awsize),
-      .s_axi_awburst(s_axi_awburst),
-      .s_axi_awcache(s_axi_awcache),
-      .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
-      .s_axi_wdata  (s_axi_wdata),
-      .s_axi_wstrb  (s_axi_wstrb),
-      .s_axi_wlast  (s_axi_wlast),
-      .s_axi_wvalid (s_axi_wvalid),
-      .s_axi_wready (s_axi_wready),
-      .s_axi_bid    (s_axi_bid),
-      .s_axi_bresp  (s_axi_bresp),
-      .s_axi_bvalid (s_axi_bvalid),
-      .s_axi_bready (s_axi_bready),
-      .s_axi_arid   (s_axi_arid),
-      .s_axi_araddr (s_axi_araddr),
-      .s_axi_arlen  (s_axi_arlen),
-      .s_axi_arsize (s_axi_arsize),
-      .s_axi_arburst(s_axi_arburst),
-      .s_axi_arcache(s_axi_arcache),
-      .s_axi_arvalid(s_axi_arvalid),
-      .s_axi_arready(s_axi_arready),
-      .s_axi_rid    (s_axi_rid),
-      .s_axi_rdata  (s_axi_rdata),
-      .s_axi_rresp  (s_axi_rresp),
-      .s_axi_rlast  (s_axi_rlast),
-      .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready),
-      .apb_paddr    (apb_paddr),
-      .apb_psel     (apb_psel),
-      .apb_penable  (apb_penable),
-      .apb_pwrite   (apb_pwrite),
-      .apb_pwdata   (apb_pwdata),
-      .apb_pstrb    (apb_pstrb),
-      .apb_pprot    (apb_pprot),
-      .apb_prdata   (apb_prdata),
-      .apb_pready   (apb_pready),
-      .apb_pslverr  (apb_pslverr),
-      .msi_valid    (msi_valid),
-      .msi_ready    (msi_ready),
-      .msi_port     (msi_port),
-      .msi_addr     (msi_addr),
-      .msi_data     (msi_data),
-      .err_irq      (err_irq),
-      .rx_valid     (rx_valid),
-      .rx_ready     (rx_ready),
-      .rx_data      (rx_data),
-      .rx_sop       (rx_sop),
-      .rx_sop_pos   (rx_sop_pos),
-      .rx_eop       (rx_eop),
-      .rx_eop_dw    (rx_eop_dw),
-      .rx_np_release(rx_np_release),
-      .tx_valid     (tx_valid),
-      .tx_ready     (tx_ready),
-      .tx_data      (tx_data),
-      .tx_sop       (tx_sop),
-      .tx_eop       (tx_eop),
-      .tx_eop_dw    (tx_eop_dw),
-      .tx_nullify   (tx_nullify),
-      .fc_p_valid   (fc_p_valid),
-      .fc_p_hdr     (fc_p_hdr),
-      .fc_p_data    (fc_p_data),
-      .fc_np_valid  (fc_np_valid),
-      .fc_np_hdr    (fc_np_hdr),
-      .fc_np_data   (fc_np_data),
-      .fc_cpl_valid (fc_cpl_valid),
-      .fc_cpl_hdr   (fc_cpl_hdr),
-      .fc_cpl_data  (fc_cpl_data),
-      .link_up      (link_up),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready)
-  );
+  `ODR_TB_TOP(u_dut, block_rst_n)
 
 endmodule
 
