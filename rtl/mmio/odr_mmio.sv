@@ -40,23 +40,8 @@ module odr_mmio
   // Command queue head
   logic                                         cmd_valid;
   logic                                         cmd_ready;
-  logic                                         cmd_forward;
-  logic                                         cmd_cfg;
-  logic     [            15:0]                  cmd_bdf;
   logic     [      PORT_W-1:0]                  cmd_port;
-  logic     [      PAGE_W-1:0]                  cmd_page;
-  logic     [  PAGE_OFF_W-1:0]                  cmd_offset;
-  logic     [             2:0]                  cmd_size;
-  logic     [   AXI_LEN_W-1:0]                  cmd_len;
-  logic                                         cmd_combine;
-  logic                                         cmd_barrier;
-  logic     [    AXI_ID_W-1:0]                  cmd_id;
-  logic     [    B_SLOT_W-1:0]                  cmd_slot;
-  logic                                         cmd_db_hit;
-  logic     [   DB_PAGE_W-1:0]                  cmd_db_page;
-  logic     [  DB_LIMIT_W-1:0]                  cmd_db_limit;
-  logic     [DB_SHIFT_MAX-1:0]                  cmd_db_align;
-  logic     [  DB_SHIFT_W-1:0]                  cmd_db_shift;
+  wr_cmd_t                                      cmd;
 
   // Beats to the port buffers
   logic     [   NUM_PORTS-1:0]                  wr_valid;
@@ -152,23 +137,8 @@ module odr_mmio
       .resp_port   (resp_port),
       .cmd_valid   (cmd_valid),
       .cmd_ready   (cmd_ready),
-      .cmd_forward (cmd_forward),
-      .cmd_cfg     (cmd_cfg),
-      .cmd_bdf     (cmd_bdf),
       .cmd_port    (cmd_port),
-      .cmd_page    (cmd_page),
-      .cmd_offset  (cmd_offset),
-      .cmd_size    (cmd_size),
-      .cmd_len     (cmd_len),
-      .cmd_combine (cmd_combine),
-      .cmd_barrier (cmd_barrier),
-      .cmd_id      (cmd_id),
-      .cmd_slot    (cmd_slot),
-      .cmd_db_hit  (cmd_db_hit),
-      .cmd_db_page (cmd_db_page),
-      .cmd_db_limit(cmd_db_limit),
-      .cmd_db_align(cmd_db_align),
-      .cmd_db_shift(cmd_db_shift)
+      .cmd         (cmd)
   );
 
   odr_mmio_wpath #(
@@ -178,23 +148,8 @@ module odr_mmio
       .rst_n          (rst_n),
       .cmd_valid      (cmd_valid),
       .cmd_ready      (cmd_ready),
-      .cmd_forward    (cmd_forward),
-      .cmd_cfg        (cmd_cfg),
-      .cmd_bdf        (cmd_bdf),
       .cmd_port       (cmd_port),
-      .cmd_page       (cmd_page),
-      .cmd_offset     (cmd_offset),
-      .cmd_size       (cmd_size),
-      .cmd_len        (cmd_len),
-      .cmd_combine    (cmd_combine),
-      .cmd_barrier    (cmd_barrier),
-      .cmd_id         (cmd_id),
-      .cmd_slot       (cmd_slot),
-      .cmd_db_hit     (cmd_db_hit),
-      .cmd_db_page    (cmd_db_page),
-      .cmd_db_limit   (cmd_db_limit),
-      .cmd_db_align   (cmd_db_align),
-      .cmd_db_shift   (cmd_db_shift),
+      .cmd            (cmd),
       .w_data         (host.wdata),
       .w_strb         (host.wstrb),
       .w_valid        (host.wvalid),

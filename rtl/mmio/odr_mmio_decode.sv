@@ -45,90 +45,54 @@ module odr_mmio_decode
     output logic [  PORT_W-1:0] resp_port,
 
     // Command to the W path
-    output logic                    cmd_valid,
-    input  logic                    cmd_ready,
-    output logic                    cmd_forward,
-    output logic                    cmd_cfg,
-    output logic [            15:0] cmd_bdf,
-    output logic [      PORT_W-1:0] cmd_port,
-    output logic [      PAGE_W-1:0] cmd_page,
-    output logic [  PAGE_OFF_W-1:0] cmd_offset,
-    output logic [             2:0] cmd_size,
-    output logic [   AXI_LEN_W-1:0] cmd_len,
-    output logic                    cmd_combine,
-    output logic                    cmd_barrier,
-    output logic [    AXI_ID_W-1:0] cmd_id,
-    output logic [    B_SLOT_W-1:0] cmd_slot,
-    output logic                    cmd_db_hit,
-    output logic [   DB_PAGE_W-1:0] cmd_db_page,
-    output logic [  DB_LIMIT_W-1:0] cmd_db_limit,
-    output logic [DB_SHIFT_MAX-1:0] cmd_db_align,
-    output logic [  DB_SHIFT_W-1:0] cmd_db_shift
+    output logic                 cmd_valid,
+    input  logic                 cmd_ready,
+    output logic    [PORT_W-1:0] cmd_port,
+    output wr_cmd_t              cmd
 );
 
   localparam int AW_W = AXI_ID_W + B_SLOT_W + ADDR_W + AXI_LEN_W + 3 + 2 + 1;
   localparam int CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
 
-  typedef struct packed {
-    logic                    forward;
-    logic                    cfg;
-    logic [15:0]             bdf;
-    logic [PORT_W-1:0]       port;
-    logic [PAGE_W-1:0]       page;
-    logic [PAGE_OFF_W-1:0]   offset;
-    logic [2:0]              size;
-    logic [AXI_LEN_W-1:0]    len;
-    logic                    combine;
-    logic                    barrier;
-    logic [AXI_ID_W-1:0]     id;
-    logic [B_SLOT_W-1:0]     slot;
-    logic                    db_hit;
-    logic [DB_PAGE_W-1:0]    db_page;
-    logic [DB_LIMIT_W-1:0]   db_limit;
-    logic [DB_SHIFT_MAX-1:0] db_align;
-    logic [DB_SHIFT_W-1:0]   db_shift;
-  } cmd_t;
-
   // Address skid
-  logic                    a0_valid;
-  logic                    a0_go;
-  logic                    aw_open;
-  logic                    aw_space;
-  logic [    B_SLOT_W-1:0] a0_slot;
-  logic [    AXI_ID_W-1:0] a0_id;
-  logic [      ADDR_W-1:0] a0_addr;
-  logic [   AXI_LEN_W-1:0] a0_len;
-  logic [             2:0] a0_size;
-  logic [             1:0] a0_burst;
-  logic                    a0_bufferable;
-  logic                    a0_burst_ok;
+  logic                       a0_valid;
+  logic                       a0_go;
+  logic                       aw_open;
+  logic                       aw_space;
+  logic    [    B_SLOT_W-1:0] a0_slot;
+  logic    [    AXI_ID_W-1:0] a0_id;
+  logic    [      ADDR_W-1:0] a0_addr;
+  logic    [   AXI_LEN_W-1:0] a0_len;
+  logic    [             2:0] a0_size;
+  logic    [             1:0] a0_burst;
+  logic                       a0_bufferable;
+  logic                       a0_burst_ok;
 
   // Stage 1 registers
-  logic                    a1_valid;
-  logic [    AXI_ID_W-1:0] a1_id;
-  logic [    B_SLOT_W-1:0] a1_slot;
-  logic [      ADDR_W-1:0] a1_addr;
-  logic [   AXI_LEN_W-1:0] a1_len;
-  logic [             2:0] a1_size;
-  logic                    a1_barrier;
-  logic                    a1_burst_ok;
+  logic                       a1_valid;
+  logic    [    AXI_ID_W-1:0] a1_id;
+  logic    [    B_SLOT_W-1:0] a1_slot;
+  logic    [      ADDR_W-1:0] a1_addr;
+  logic    [   AXI_LEN_W-1:0] a1_len;
+  logic    [             2:0] a1_size;
+  logic                       a1_barrier;
+  logic                       a1_burst_ok;
 
   // Stage 2 select
-  logic                    sel_hit;
-  logic                    sel_mem;
-  logic                    sel_contained;
-  logic [      PORT_W-1:0] sel_port;
-  logic [      PAGE_W-1:0] sel_page;
-  logic [            15:0] sel_bdf;
-  logic                    sel_combine;
-  logic                    sel_db_hit;
-  logic [   DB_PAGE_W-1:0] sel_db_page;
-  logic [  DB_LIMIT_W-1:0] sel_db_limit;
-  logic [DB_SHIFT_MAX-1:0] sel_db_align;
-  logic [  DB_SHIFT_W-1:0] sel_db_shift;
-  cmd_t                    cmd_in;
-  cmd_t                    cmd_out;
-  logic [ CMD_COUNT_W-1:0] cmd_count;
+  logic                       sel_hit;
+  logic                       sel_mem;
+  logic                       sel_contained;
+  logic    [      PORT_W-1:0] sel_port;
+  logic    [      PAGE_W-1:0] sel_page;
+  logic    [            15:0] sel_bdf;
+  logic                       sel_combine;
+  logic                       sel_db_hit;
+  logic    [   DB_PAGE_W-1:0] sel_db_page;
+  logic    [  DB_LIMIT_W-1:0] sel_db_limit;
+  logic    [DB_SHIFT_MAX-1:0] sel_db_align;
+  logic    [  DB_SHIFT_W-1:0] sel_db_shift;
+  wr_cmd_t                    cmd_in;
+  logic    [ CMD_COUNT_W-1:0] cmd_count;
 
   // Take an AW only while its ID has a free response slot
   // AWREADY is a flop, so it is decided a cycle ahead. An AW that is waiting stays stable, so
@@ -217,7 +181,6 @@ module odr_mmio_decode
     cmd_in.cfg = sel_hit && !sel_mem && a1_burst_ok && !sel_contained && (a1_len == '0) &&
         (a1_addr[19:15] == '0);
     cmd_in.bdf = sel_bdf;
-    cmd_in.port = sel_port;
     cmd_in.page = sel_page;
     cmd_in.offset = a1_addr[PAGE_OFF_W-1:0];
     cmd_in.size = a1_size;
@@ -252,7 +215,7 @@ module odr_mmio_decode
 
   // Queue commands for the W path, space reserved at a0_go
   odr_fifo #(
-      .WIDTH($bits(cmd_t)),
+      .WIDTH(PORT_W + $bits(wr_cmd_t)),
       .DEPTH(CMD_DEPTH)
   ) u_cmd_fifo (
       .clk      (clk),
@@ -263,29 +226,11 @@ module odr_mmio_decode
       // verilator lint_off PINCONNECTEMPTY
       .in_ready (),
       // verilator lint_on PINCONNECTEMPTY
-      .in_data  (cmd_in),
+      .in_data  ({sel_port, cmd_in}),
       .out_valid(cmd_valid),
       .out_ready(cmd_ready),
-      .out_data (cmd_out),
+      .out_data ({cmd_port, cmd}),
       .count    (cmd_count)
   );
-
-  assign cmd_forward  = cmd_out.forward;
-  assign cmd_cfg      = cmd_out.cfg;
-  assign cmd_bdf      = cmd_out.bdf;
-  assign cmd_port     = cmd_out.port;
-  assign cmd_page     = cmd_out.page;
-  assign cmd_offset   = cmd_out.offset;
-  assign cmd_size     = cmd_out.size;
-  assign cmd_len      = cmd_out.len;
-  assign cmd_combine  = cmd_out.combine;
-  assign cmd_barrier  = cmd_out.barrier;
-  assign cmd_id       = cmd_out.id;
-  assign cmd_slot     = cmd_out.slot;
-  assign cmd_db_hit   = cmd_out.db_hit;
-  assign cmd_db_page  = cmd_out.db_page;
-  assign cmd_db_limit = cmd_out.db_limit;
-  assign cmd_db_align = cmd_out.db_align;
-  assign cmd_db_shift = cmd_out.db_shift;
 
 endmodule

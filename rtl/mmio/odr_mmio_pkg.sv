@@ -34,6 +34,26 @@ package odr_mmio_pkg;
   localparam int DB_PAGE_W = DB_OFFSET_W - (PAGE_OFF_W - 2);
   localparam int DB_LIMIT_W = DB_CNT_W + DB_SHIFT_MAX;
 
+  // Decoded write command, less its port
+  typedef struct packed {
+    logic                    forward;
+    logic                    cfg;
+    logic [15:0]             bdf;
+    logic [PAGE_W-1:0]       page;
+    logic [PAGE_OFF_W-1:0]   offset;
+    logic [2:0]              size;
+    logic [AXI_LEN_W-1:0]    len;
+    logic                    combine;
+    logic                    barrier;
+    logic [AXI_ID_W-1:0]     id;
+    logic [B_SLOT_W-1:0]     slot;
+    logic                    db_hit;
+    logic [DB_PAGE_W-1:0]    db_page;
+    logic [DB_LIMIT_W-1:0]   db_limit;
+    logic [DB_SHIFT_MAX-1:0] db_align;
+    logic [DB_SHIFT_W-1:0]   db_shift;
+  } wr_cmd_t;
+
   // Beat to one port buffer
   typedef struct packed {
     logic [BEAT_ADDR_W-1:0] addr;

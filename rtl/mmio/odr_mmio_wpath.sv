@@ -11,25 +11,10 @@ module odr_mmio_wpath
     input logic rst_n,
 
     // Decoded command
-    input  logic                    cmd_valid,
-    output logic                    cmd_ready,
-    input  logic                    cmd_forward,
-    input  logic                    cmd_cfg,
-    input  logic [            15:0] cmd_bdf,
-    input  logic [      PORT_W-1:0] cmd_port,
-    input  logic [      PAGE_W-1:0] cmd_page,
-    input  logic [  PAGE_OFF_W-1:0] cmd_offset,
-    input  logic [             2:0] cmd_size,
-    input  logic [   AXI_LEN_W-1:0] cmd_len,
-    input  logic                    cmd_combine,
-    input  logic                    cmd_barrier,
-    input  logic [    AXI_ID_W-1:0] cmd_id,
-    input  logic [    B_SLOT_W-1:0] cmd_slot,
-    input  logic                    cmd_db_hit,
-    input  logic [   DB_PAGE_W-1:0] cmd_db_page,
-    input  logic [  DB_LIMIT_W-1:0] cmd_db_limit,
-    input  logic [DB_SHIFT_MAX-1:0] cmd_db_align,
-    input  logic [  DB_SHIFT_W-1:0] cmd_db_shift,
+    input  logic                 cmd_valid,
+    output logic                 cmd_ready,
+    input  logic    [PORT_W-1:0] cmd_port,
+    input  wr_cmd_t              cmd,
 
     // Host write data
     input  logic [DATA_W-1:0] w_data,
@@ -157,16 +142,16 @@ module odr_mmio_wpath
   // Accept W while the target port has room
   // A configuration write waits until the one before it has left for its request queue.
   assign cfg_busy = cw_valid || (s1_valid && s1_cfg) || (s2_valid && s2_cfg);
-  assign w_ready = cmd_valid && (cmd_forward ? queue_room[cmd_port] : !(cmd_cfg && cfg_busy));
+  assign w_ready = cmd_valid && (cmd.forward ? queue_room[cmd_port] : !(cmd.cfg && cfg_busy));
   assign w_fire = w_valid && w_ready;
-  assign w_forward = w_fire && cmd_forward;
-  assign w_cfg = w_fire && cmd_cfg;
-  assign beat_last = (beat_count == cmd_len);
+  assign w_forward = w_fire && cmd.forward;
+  assign w_cfg = w_fire && cmd.cfg;
+  assign beat_last = (beat_count == cmd.len);
   assign cmd_ready = w_fire && beat_last;
 
   // Advance the beat address, aligned to the size after the first beat
-  assign size_mask = (PAGE_OFF_W'(1) << cmd_size) - 1'b1;
-  assign beat_offset = beat_first ? cmd_offset : next_offset;
+  assign size_mask = (PAGE_OFF_W'(1) << cmd.size) - 1'b1;
+  assign beat_offset = beat_first ? cmd.offset : next_offset;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -185,14 +170,14 @@ module odr_mmio_wpath
     if (!rst_n) begin
       drop_done_valid <= 1'b0;
     end else begin
-      drop_done_valid <= w_fire && !cmd_forward && !cmd_cfg && beat_last;
+      drop_done_valid <= w_fire && !cmd.forward && !cmd.cfg && beat_last;
     end
   end
 
   always_ff @(posedge clk) begin
     if (w_fire) begin
-      drop_done_id   <= cmd_id;
-      drop_done_slot <= cmd_slot;
+      drop_done_id   <= cmd.id;
+      drop_done_slot <= cmd.slot;
     end
   end
 
@@ -207,26 +192,26 @@ module odr_mmio_wpath
 
   always_ff @(posedge clk) begin
     if (w_forward || w_cfg) begin
-      s1_cfg       <= cmd_cfg;
-      s1_bdf       <= cmd_bdf;
+      s1_cfg       <= cmd.cfg;
+      s1_bdf       <= cmd.bdf;
       s1_port      <= cmd_port;
-      s1_page      <= cmd_page;
+      s1_page      <= cmd.page;
       s1_offset    <= beat_offset;
       s1_size_mask <= size_mask[LANE_W-1:0];
       s1_data      <= w_data;
       s1_strb      <= w_strb;
       s1_first     <= beat_first;
       s1_last      <= beat_last;
-      s1_single    <= (cmd_len == '0);
-      s1_combine   <= cmd_combine;
-      s1_barrier   <= cmd_barrier;
-      s1_id        <= cmd_id;
-      s1_slot      <= cmd_slot;
-      s1_db_hit    <= cmd_db_hit;
-      s1_db_page   <= cmd_db_page;
-      s1_db_limit  <= cmd_db_limit;
-      s1_db_align  <= cmd_db_align;
-      s1_db_shift  <= cmd_db_shift;
+      s1_single    <= (cmd.len == '0);
+      s1_combine   <= cmd.combine;
+      s1_barrier   <= cmd.barrier;
+      s1_id        <= cmd.id;
+      s1_slot      <= cmd.slot;
+      s1_db_hit    <= cmd.db_hit;
+      s1_db_page   <= cmd.db_page;
+      s1_db_limit  <= cmd.db_limit;
+      s1_db_align  <= cmd.db_align;
+      s1_db_shift  <= cmd.db_shift;
     end
   end
 
