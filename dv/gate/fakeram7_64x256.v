@@ -3,7 +3,7 @@
 `timescale 1ns / 1ps
 
 module fakeram7_64x256 (
-    output reg  [255:0] rd_out,
+    output wire [255:0] rd_out,
     input  wire [  5:0] addr_in,
     input  wire         we_in,
     input  wire [255:0] wd_in,
@@ -11,26 +11,16 @@ module fakeram7_64x256 (
     input  wire         ce_in
 );
 
-  // Clock to read data, from the macro's liberty view
-  localparam real READ_DELAY = 0.218;
-  localparam integer DEPTH = 64;
-
-  reg [255:0] mem[0:DEPTH-1];
-  integer entry;
-
-  // Read data holds through a write, as the RTL wrapper's behavioral array does. An unknown
-  // enable or write address spoils every entry, so that an X cannot hide in the array.
-  always @(posedge clk) begin
-    if (ce_in === 1'bx || (ce_in && (we_in === 1'bx || (we_in && ^addr_in === 1'bx)))) begin
-      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        mem[entry] <= {256{1'bx}};
-      end
-      rd_out <= #(READ_DELAY) {256{1'bx}};
-    end else if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end else if (ce_in) begin
-      rd_out <= #(READ_DELAY) (^addr_in === 1'bx) ? {256{1'bx}} : mem[addr_in];
-    end
-  end
+  odr_gate_fakeram #(
+      .ADDR_W(6),
+      .WIDTH (256)
+  ) u_ram (
+      .rd_out (rd_out),
+      .addr_in(addr_in),
+      .we_in  (we_in),
+      .wd_in  (wd_in),
+      .clk    (clk),
+      .ce_in  (ce_in)
+  );
 
 endmodule

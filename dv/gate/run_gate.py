@@ -12,7 +12,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[2]
 GATE = REPO / "dv" / "gate"
 CELL_MODELS = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
-MACRO_MODELS = sorted(GATE.glob("fakeram7_*.v"))
+MACRO_MODELS = [GATE / "odr_gate_fakeram.v", *sorted(GATE.glob("fakeram7_*.v"))]
 PACKAGE = REPO / "rtl" / "pkg" / "odr_pkg.sv"
 HARNESS = REPO / "dv" / "tb" / "odr_tb.sv"
 PARAMETERS = {"NUM_PORTS": 2, "WCB_LINES": 8}
