@@ -34,7 +34,8 @@ package odr_mmio_pkg;
   localparam int DB_PAGE_W = DB_OFFSET_W - (PAGE_OFF_W - 2);
   localparam int DB_LIMIT_W = DB_CNT_W + DB_SHIFT_MAX;
 
-  // Decoded write command, less its port
+  // Decoded write command
+  // The port goes beside the struct, because its width depends on the number of ports.
   typedef struct packed {
     logic                    forward;
     logic                    cfg;
