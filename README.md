@@ -125,6 +125,7 @@ test_random_reads_mix`.
 | Inbound 256-byte posted writes, W beats per cycle on each port, every port at once | 0.90 | 0.941 on both ports of the small build, and every port of the large build passes the 0.90 check | `make test` (`test_inbound_throughput`) |
 | Doorbell coalescing, doorbell writes per doorbell TLP, 32-line buffer, one MMIO read per 1,000 cycles | 4 | 12.1 (16,044 writes, 1,324 TLPs), queues ring every 20.0 cycles against 20 offered | `make test` (`test_doorbell_large[test_coalescing_benchmark-seed20240607]`) |
 | Doorbell coalescing, 8-line buffer | 4 | 1.22 (16,044 writes, 13,157 TLPs, known miss), queues ring every 20.0 cycles against 20 offered | `make test` (`test_doorbell[test_coalescing_benchmark-seed20240607]`) |
+| Doorbell coalescing bound, an ideal ring replaying the benchmark's host trace, doorbell writes per doorbell TLP | below 4 at 8 lines, above 4 at 32 lines | 2.44 at 8 lines and 12.37 at 32 lines on the small build's trace, 2.51 and 12.30 on the large build's | `make test` (`test_doorbell_large[test_coalescing_benchmark-seed20240607]`, which asserts both) |
 | One doorbell rung with a write offered every cycle, hold limit 256 | reported | 1.000 writes per cycle and 0.0040 doorbell TLPs per write (16 for 4,000) on both builds | `make test` (`test_single_doorbell_rate`) |
 | Latest TLP start after a containment trigger, every trigger type | 4 cycles | 1 cycle (once, after a software trigger), and no TLP started after any of the 10 completion-error triggers | `make test` (`test_contain`, `test_errors`, `test_error_counts`) |
 | 16 single-beat reads outstanding, one per ID, answered after the trigger | 64 cycles | 25 cycles | `make test` (`test_contain[test_read_answer_latency]`) |
@@ -183,7 +184,7 @@ with the same reason, so that CI passes while they remain visible.
 
 | Item | Reason |
 |---|---|
-| 8-line coalescing is 1.22 against 4 (`test_doorbell[test_coalescing_benchmark]`) | The buffer takes the offered rate, but it holds about 5 uncommitted lines, about 12 cycles of this traffic, while a queue rings every 20 cycles on average, so only 2,887 of 16,044 writes find their doorbell's earlier value uncommitted. Lines are committed by ring pressure 7,853 times, as dead lines 576 times and by flushes 91 times. The target is met on the 32-line buffer. |
+| 8-line coalescing is 1.22 against 4 (`test_doorbell[test_coalescing_benchmark]`) | The buffer takes the offered rate, but it holds about 5 uncommitted lines, about 12 cycles of this traffic, while a queue rings every 20 cycles on average, so only 2,887 of 16,044 writes find their doorbell's earlier value uncommitted. Lines are committed by ring pressure 7,853 times, as dead lines 576 times and by flushes 91 times. The target is met on the 32-line buffer. An ideal 8-line ring with no pipeline, replaying the same host trace under the specification's ordering rules, reaches only 2.44 writes per TLP (6,579 TLPs) against 12.37 for an ideal 32-line ring, so 8 lines cannot meet the target under these rules. |
 | `test_one_dw_throughput` reaches 0.81 MWr per cycle on the large build | The closed lines overflow the 4-line flop queue into the line store, which has two single-port banks by slot parity. With the 32-line ring full, an input stall shifts the parity, so a close write and a read meet on one bank and the read is skipped about one cycle in five. The small build reaches 1.00. |
 | `test_mmio_write[test_long_random]` at seeds 1, 5 and 17 | Found in a 20-seed sweep. A held line starts on the stream 17 to 22 idle cycles after its latest commit or credit return, where the specification allows 16. The cause has not been found. |
 | An unexpected completion that only the completion checks can find (a successful completion that fails the check of its request type, or whose tag ends or times out after its first beat) | It contains the port when the checks judge it, 5 or more cycles after its first beat, and one that reaches the checks after another trigger is not reported, because every tag has failed by then. Every other completion error is judged at the port's input. |
@@ -194,5 +195,4 @@ with the same reason, so that CI passes while they remain visible.
 | Layout | Only `odr_contain` and `odr_irq` are laid out. `odr_tx` (33,529 cells) and the large build's line data path (21,924 cells and four macros) had not finished routing, and the line data path failed global routing with congestion on its first attempt. `odr_cpl_rdout`, `odr_rx_rd`, `odr_rdret` and `odr_regs` have not been run. `odr_rx`, `odr_cpl`, `odr_wcb` and `odr_mmio` are over 40,000 cells and have been neither split for layout nor run at a reduced size. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
 | Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 11 of the 248 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
-| Repeated code | The per-port request counts of `odr_mmio_bresp` and `odr_mmio_rdec` repeat the same 24 lines, which a shared counter module would remove, and the gate-level reset bench repeats the harness's port list (`dv/gate/odr_gate_reset_tb.sv`, `dv/tb/odr_tb.sv`). |
 | Mutants m09 and m18 are waived | Both are argued equivalent at the outputs and not proved. eqy did not finish partitioning the flattened small build in 11 minutes. The reasons are in `dv/mutants/mutants.tsv`. |
