@@ -376,7 +376,9 @@ Completer ID and BCM are not checked. A poisoned, UR, CA or CRS completion
 whose tag was waiting when its first beat was received, with the right
 requester ID, is reported with that code only. It is reported so even if it
 fails the check of its request type or its tag ends or times out before it is
-checked, and it is then dropped.
+checked, and it is then dropped. A tag stops waiting in the cycle after the
+one in which its request ends or times out, and the completions of a port are
+checked in the order in which they were received.
 
 =======================  ====================================================
 Request                  Successful completion must have
@@ -770,11 +772,21 @@ data and ``tx_nullify``. Host writes whose AW handshake is within 2 cycles of
 the trigger can still be answered OKAY, because a bufferable write is answered
 once it is in the buffer. Completions received in containment are dropped
 without a report, and every other TLP received in containment is dropped
-after its errors are reported. A completion received before the trigger is
-reported for the errors of its header, but one that reaches the completion
-checks after the trigger is not checked against its request type, because
-every tag fails at the trigger. A further trigger while contained sets its status bit, is
-counted and is logged if the log is empty, and changes nothing else.
+after its errors are reported. A further trigger while contained sets its
+status bit, is counted and is logged if the log is empty, and changes nothing
+else.
+
+A completion received before containment, with its first beat in the trigger
+cycle or earlier, is reported for every error it has, including one that the
+completion checks find after the trigger. The checks judge such a completion
+against the requests as they stood at the end of the trigger cycle. A tag that
+was still waiting then goes on waiting for them, with its generation of that
+cycle, until a completion that they judge ends its request, and no request
+times out after the trigger cycle. The completion is therefore unexpected
+exactly when it would have been without the trigger. Its error is counted and sets its
+``ERR_STATUS`` bit in the cycle in which the checks judge it, and it is
+logged only if the log is still empty then, as for a further trigger. Its
+data is discarded, and its request stays failed.
 
 A completion error is detected from the completion's header and its tag's
 state, so its trigger cycle is the handshake of the completion's first beat on
