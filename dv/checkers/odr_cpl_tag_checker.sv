@@ -27,6 +27,9 @@ module odr_cpl_tag_checker
     input logic                 apply_valid,
     input logic                 apply_end,
     input logic                 unexpected,
+    input logic                 late,
+    input logic                 late_valid,
+    input logic [     TAGS-1:0] trigger_wait,
     input logic                 timeout_fire,
     input logic [    TAG_W-1:0] timeout_idx,
     input logic                 fence_pop,
@@ -47,10 +50,14 @@ module odr_cpl_tag_checker
   logic [     TAGS-1:0] wait_q;
   logic [     TAGS-1:0] fence_q;
   logic [TAG_GEN_W-1:0] gen_q       [TAGS];
+  logic [     TAGS-1:0] held_q;
+  logic [TAG_GEN_W-1:0] held_gen_q  [TAGS];
 
   logic                 judge_known;
   logic [    TAG_W-1:0] judge_slot;
   logic                 expected;
+  logic                 late_expected;
+  logic                 late_end;
   logic [    TAG_W-1:0] rd_free_slot;
   logic [     TAGS-1:0] returned;
   logic [     TAGS-1:0] misplaced;
@@ -61,6 +68,13 @@ module odr_cpl_tag_checker
   assign judge_slot   = judge_tag[TAG_W-1:0];
   assign expected     = judge_known && wait_q[judge_slot] && (judge_tag[7:6] == gen_q[judge_slot]);
   assign rd_free_slot = rd_free_idx[TAG_W-1:0];
+
+  // A completion judged in containment matches a tag still waiting in the first contained cycle,
+  // or one that containment failed while it waited and that no completion has ended since
+  assign late_expected = judge_known &&
+      ((wait_q[judge_slot] && (judge_tag[7:6] == gen_q[judge_slot])) ||
+       (held_q[judge_slot] && (judge_tag[7:6] == held_gen_q[judge_slot])));
+  assign late_end = late && late_valid && apply_end && judge_known;
 
   always_comb begin
     for (int tag = 0; tag < TAGS; tag++) begin
@@ -77,6 +91,7 @@ module odr_cpl_tag_checker
       out_q   <= '0;
       wait_q  <= '0;
       fence_q <= '0;
+      held_q  <= '0;
       for (int tag = 0; tag < TAGS; tag++) begin
         gen_q[tag] <= '0;
       end
@@ -84,13 +99,21 @@ module odr_cpl_tag_checker
       out_q   <= '0;
       wait_q  <= '0;
       fence_q <= '0;
+      held_q  <= '0;
     end else begin
       for (int tag = 0; tag < TAGS; tag++) begin
         if (alloc && (alloc_idx == TAG_W'(tag))) begin
           out_q[tag]  <= 1'b1;
           wait_q[tag] <= !contained;
         end
+        if (held_q[tag] && late_end && (judge_slot == TAG_W'(tag))) begin
+          held_q[tag] <= 1'b0;
+        end
         if (wait_q[tag]) begin
+          if (contained) begin
+            held_q[tag]     <= !(late_end && (judge_slot == TAG_W'(tag)));
+            held_gen_q[tag] <= gen_q[tag];
+          end
           if (contained || (timeout_fire && (timeout_idx == TAG_W'(tag)))) begin
             wait_q[tag] <= 1'b0;
             gen_q[tag]  <= gen_q[tag] + 1'b1;
@@ -156,6 +179,39 @@ module odr_cpl_tag_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       judge && judge_known && !expected && out_q[judge_slot]);
 
+  // Judge a completion received before containment against the tags as they stood at the trigger
+  a_cpl_late_match :
+  assert property (@(posedge clk) disable iff (!rst_n) late && late_valid |-> late_expected)
+  else
+    $error(
+        "odr_cpl: completion with tag %02x matched a tag that was not waiting at the trigger",
+        judge_tag
+    );
+  c_cpl_late_match :
+  cover property (@(posedge clk) disable iff (!rst_n) late_end && held_q[judge_slot]);
+
+  a_cpl_late_unexpected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      late && !late_expected |-> unexpected && !late_valid)
+  else
+    $error(
+        "odr_cpl: completion with tag %02x judged in containment not reported as unexpected",
+        judge_tag
+    );
+  c_cpl_late_unexpected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      late && judge_known && !late_expected && out_q[judge_slot]);
+
+  a_cpl_late_view :
+  assert property (@(posedge clk) disable iff (!rst_n) trigger_wait == (held_q | wait_q))
+  else
+    $error(
+        "odr_cpl: tags %b waiting at the trigger disagree with their events",
+        trigger_wait ^ (held_q | wait_q)
+    );
+  c_cpl_late_view :
+  cover property (@(posedge clk) disable iff (!rst_n) contained && (held_q != '0));
+
   // End a request once, by its completion, its timeout or containment
   a_cpl_timeout_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -216,11 +272,14 @@ bind odr_cpl odr_cpl_tag_checker #(
     .free_rd_ptr  (u_free.rd_ptr),
     .free_mem     (u_free.mem),
     .tags_used    (tags_used),
-    .judge        (u_check.judge),
+    .judge        (u_check.live),
     .judge_tag    (u_check.h.tag),
     .apply_valid  (apply_valid),
     .apply_end    (apply_end),
     .unexpected   (check_evt[odr_pkg::ERR_CPL_UNEXP]),
+    .late         (u_check.judge && ctl.contained),
+    .late_valid   (late_valid),
+    .trigger_wait (trigger_wait_q),
     .timeout_fire (timeout_fire),
     .timeout_idx  (scan2_idx_q),
     .fence_pop    (fence_pop),

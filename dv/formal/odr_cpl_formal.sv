@@ -279,11 +279,13 @@ module odr_cpl_formal
       .free_count   (u_cpl.u_free.count),
       .free_rd_ptr  (u_cpl.u_free.rd_ptr),
       .free_mem     (u_cpl.u_free.mem),
-      .judge        (u_cpl.u_check.judge),
+      .judge        (u_cpl.u_check.live),
       .judge_tag    (u_cpl.u_check.h.tag),
       .apply_valid  (u_cpl.apply_valid),
       .apply_end    (u_cpl.apply_end),
       .unexpected   (u_cpl.check_evt[ERR_CPL_UNEXP]),
+      .late         (u_cpl.u_check.judge && contained),
+      .late_valid   (u_cpl.late_valid),
       .timeout_fire (u_cpl.timeout_fire),
       .timeout_idx  (u_cpl.scan2_idx_q),
       .fence_pop    (u_cpl.fence_pop),
@@ -293,7 +295,8 @@ module odr_cpl_formal
       .wd_go        (u_cpl.wd_go),
       .wd_idx       (u_cpl.wd_idx_q),
       .tag_state    (u_cpl.state_q),
-      .tag_gen      (u_cpl.gen_q)
+      .tag_gen      (u_cpl.gen_q),
+      .trigger_wait (u_cpl.trigger_wait_q)
   );
 
 endmodule

@@ -49,6 +49,8 @@ module odr_cpl_own
     input logic                 apply_valid,
     input logic                 apply_end,
     input logic                 unexpected,
+    input logic                 late,
+    input logic                 late_valid,
     input logic                 timeout_fire,
     input logic [    TAG_W-1:0] timeout_idx,
     input logic                 fence_pop,
@@ -58,7 +60,8 @@ module odr_cpl_own
     input logic                 wd_go,
     input logic [    TAG_W-1:0] wd_idx,
     input tag_state_e           tag_state    [TAGS],
-    input logic [TAG_GEN_W-1:0] tag_gen      [TAGS]
+    input logic [TAG_GEN_W-1:0] tag_gen      [TAGS],
+    input logic [     TAGS-1:0] trigger_wait
 );
 
   logic             init_q = 1'b1;
@@ -79,6 +82,9 @@ module odr_cpl_own
   logic             fenced;
   logic             returned;
   logic             expected;
+  logic             late_judged;
+  logic             late_end;
+  logic             late_expected;
   logic [TAG_W+1:0] queued;
   logic [TAG_W+1:0] places;
 
@@ -88,6 +94,8 @@ module odr_cpl_own
   logic [TAG_GEN_W-1:0] gen_q;
   logic                 turned_q;
   logic [TAG_GEN_W-1:0] gen_last_q;
+  logic                 held_q;
+  logic [TAG_GEN_W-1:0] held_gen_q;
 
   // Hold the first cycle in reset
   always_ff @(posedge clk) begin
@@ -181,6 +189,12 @@ module odr_cpl_own
       (wd_go && (wd_idx == watch));
   assign expected    = wait_q && (judge_tag[7:6] == gen_q);
 
+  // Name the completions judged in containment, which see the tag as it stood at the trigger
+  assign late_judged   = late && judge_known && (judge_tag[TAG_W-1:0] == watch);
+  assign late_end      = late_judged && late_valid && apply_end;
+  assign late_expected = (wait_q && (judge_tag[7:6] == gen_q)) ||
+      (held_q && (judge_tag[7:6] == held_gen_q));
+
   // Follow the watched tag from issue to return
   // The generation moves on whenever a request fails, so a late completion of the failed
   // request no longer matches.
@@ -217,6 +231,18 @@ module odr_cpl_own
       if (returned) begin
         out_q <= 1'b0;
       end
+    end
+  end
+
+  // Follow the watched tag as the completion checks see it in containment
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_q) begin
+      held_q <= 1'b0;
+    end else if (wait_q && contained) begin
+      held_q     <= !late_end;
+      held_gen_q <= gen_q;
+    end else if (late_end) begin
+      held_q <= 1'b0;
     end
   end
 
@@ -277,6 +303,15 @@ module odr_cpl_own
       a_cpl_state_wait : assert (wait_q == (tag_state[watch] == TAG_WAIT));
       a_cpl_state_fence : assert (fence_q == (tag_state[watch] == TAG_FENCE));
       a_cpl_state_gen : assert (gen_q == tag_gen[watch]);
+
+      // Judge a completion received before containment against the tag at the trigger
+      a_cpl_late_match : assert (!(late_judged && late_valid) || late_expected);
+      a_cpl_late_unexpected : assert (!(late_judged && !late_expected) ||
+          (unexpected && !late_valid));
+      a_cpl_late_range : assert (!(late && !judge_known) || (unexpected && !late_valid));
+      a_cpl_late_table : assert (!late || !apply_valid);
+      a_cpl_state_held : assert (trigger_wait[watch] == (held_q || wait_q));
+      a_cpl_held_gen : assert (!held_q || (!wait_q && (gen_q == held_gen_q + 1'b1)));
     end
   end
 
@@ -289,6 +324,9 @@ module odr_cpl_own
           (judge_tag[7:6] == gen_q - 1'b1));
       c_cpl_turn : cover (turned_q && judged && apply_valid && apply_end);
       c_cpl_return : cover (returned && (tags_used == (TAG_IDX_W + 1)'(TAGS)));
+      c_cpl_late_end : cover (late_end && held_q);
+      c_cpl_late_stale : cover (late_judged && !late_expected && out_q &&
+          (judge_tag[7:6] == gen_q - 1'b1));
     end
   end
 

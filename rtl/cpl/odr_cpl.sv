@@ -46,6 +46,8 @@ module odr_cpl
   logic       [              7:0]       next_q          [TAGS];
   logic       [              8:0]       end_q           [TAGS];
   logic       [              6:0]       end_dw_q        [TAGS];
+  logic       [         TAGS-1:0]       trigger_wait_q;
+  np_kind_e                             check_kind_q    [TAGS];
   logic       [      AXI_IDS-1:0]       list_valid_q;
   logic       [        TAG_W-1:0]       list_head_q     [AXI_IDS];
 
@@ -89,6 +91,7 @@ module odr_cpl
   logic       [              7:0]       apply_next;
   logic                                 apply_end;
   logic                                 apply_failed;
+  logic                                 late_valid;
   logic                                 wq_word;
   logic                                 wq_done;
   logic       [    TAG_IDX_W-1:0]       wq_done_idx;
@@ -292,13 +295,14 @@ module odr_cpl
       .contained   (ctl.contained),
       .cplin       (cplin),
       .look_idx    (look_idx),
-      .look_kind   (kind_q[look_slot]),
+      .look_kind   (check_kind_q[look_slot]),
       .look_next   (next_q[look_slot]),
       .look_end    (end_q[look_slot]),
       .look_end_dw (end_dw_q[look_slot]),
       .live_idx    (live_idx),
       .live_wait   (live_known && (state_q[live_slot] == TAG_WAIT)),
       .live_gen    (gen_q[live_slot]),
+      .live_held   (live_known && trigger_wait_q[live_slot]),
       .screen_idx  (screen_idx),
       .screen_wait (screen_wait),
       .screen_gen  (screen_gen),
@@ -307,6 +311,7 @@ module odr_cpl
       .apply_next  (apply_next),
       .apply_end   (apply_end),
       .apply_failed(apply_failed),
+      .late_valid  (late_valid),
       .wq_valid    (wq_valid),
       .wq_ready    (wq_ready),
       .wq_urgent   (wq_urgent),
@@ -393,6 +398,7 @@ module odr_cpl
       .apply_next      (apply_next),
       .apply_end       (apply_end),
       .apply_failed    (apply_failed),
+      .late_valid      (late_valid),
       .sent_hit        (sent_hit),
       .sent_idx        (sent_idx),
       .timeout_fire    (timeout_fire),
@@ -413,7 +419,9 @@ module odr_cpl
       .shape           (shape_q),
       .next            (next_q),
       .end_byte        (end_q),
-      .end_dw          (end_dw_q)
+      .end_dw          (end_dw_q),
+      .trigger_wait    (trigger_wait_q),
+      .check_kind      (check_kind_q)
   );
 
   // Keep per ID the segments of the port in request order

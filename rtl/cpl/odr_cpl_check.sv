@@ -21,6 +21,7 @@ module odr_cpl_check
     output logic            [ TAG_IDX_W-1:0]       live_idx,
     input  logic                                   live_wait,
     input  logic            [ TAG_GEN_W-1:0]       live_gen,
+    input  logic                                   live_held,
     output logic            [      1:0][TAG_IDX_W-1:0] screen_idx,
     input  logic            [      1:0]                screen_wait,
     input  logic            [      1:0][TAG_GEN_W-1:0] screen_gen,
@@ -30,6 +31,7 @@ module odr_cpl_check
     output logic            [           7:0]       apply_next,
     output logic                                   apply_end,
     output logic                                   apply_failed,
+    output logic                                   late_valid,
     // Reassembly buffer writes
     output logic                                   wq_valid,
     input  logic                                   wq_ready,
@@ -104,6 +106,9 @@ module odr_cpl_check
   logic                      kind_ok;
   logic                      good;
   logic                      judge;
+  logic                      live;
+  logic                      view_wait;
+  logic                      view_gen_ok;
 
   // Reassembly
   logic                      cur_write_q;
@@ -174,7 +179,8 @@ module odr_cpl_check
 
   // Look up the tag, taking the next address from an update in flight
   assign look_idx = s1_q.hdr.tag[TAG_IDX_W-1:0];
-  assign bypass_next = (apply_valid && (apply_idx == look_idx)) ? apply_next : look_next;
+  assign bypass_next = ((apply_valid || late_valid) && (apply_idx == look_idx)) ? apply_next :
+      look_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -197,11 +203,17 @@ module odr_cpl_check
   end
 
   // Check the header against the request
-  // The tag must be waiting both when the completion was received and now.
+  // The tag must be waiting both when the completion was received and now. A completion that
+  // reaches the checks in containment was received before the trigger, and it is judged against
+  // the tags as they stood then, because containment fails them all. Containment advances the
+  // generation of a waiting tag as it fails it, one cycle after the trigger.
   assign h = s2_q.hdr;
   assign live_idx = h.tag[TAG_IDX_W-1:0];
   assign rid_match = h.requester_id == cfg.requester_id;
-  assign match = s2_q.waiting && live_wait && (live_gen == h.tag[7:6]) && rid_match;
+  assign view_wait = contained ? live_held : live_wait;
+  assign view_gen_ok = (contained && !live_wait) ? (live_gen == h.tag[7:6] + 1'b1) :
+      (live_gen == h.tag[7:6]);
+  assign match = s2_q.waiting && view_wait && view_gen_ok && rid_match;
   assign status_sc = h.status == CPL_SC;
   assign status_fail = (h.status == CPL_UR) || (h.status == CPL_CA) || (h.status == CPL_CRS);
 
@@ -226,14 +238,18 @@ module odr_cpl_check
   end
 
   assign good         = match && (status_fail || (status_sc && kind_ok));
-  assign judge        = s2_valid_q && s2_q.sop && !contained;
+  assign judge        = s2_valid_q && s2_q.sop;
+  assign live         = judge && !contained;
 
   // Apply a good completion to its tag
-  assign apply_valid  = judge && good;
+  assign apply_valid  = live && good;
   assign apply_idx    = live_idx;
   assign apply_next   = {cpl_end_dw[5:0], 2'b00};
   assign apply_end    = status_fail || (s2_kind_q != NP_MRD) || final_cpl;
   assign apply_failed = status_fail || h.poisoned;
+
+  // End a good completion's request in the view of the checks only, while contained
+  assign late_valid   = judge && contained && good;
 
   // Raise the errors of the completion
   always_comb begin

@@ -27,6 +27,7 @@ module odr_cpl_tags
     input  logic       [              7:0] apply_next,
     input  logic                           apply_end,
     input  logic                           apply_failed,
+    input  logic                           late_valid,
     // Request sent, timed out or through its fence
     input  logic                           sent_hit,
     input  logic       [        TAG_W-1:0] sent_idx,
@@ -50,35 +51,44 @@ module odr_cpl_tags
     output rd_shape_t                      shape           [TAGS],
     output logic       [              7:0] next            [TAGS],
     output logic       [              8:0] end_byte        [TAGS],
-    output logic       [              6:0] end_dw          [TAGS]
+    output logic       [              6:0] end_dw          [TAGS],
+    // View of the completion checks in containment
+    output logic       [         TAGS-1:0] trigger_wait,
+    output np_kind_e                       check_kind      [TAGS]
 );
 
   // Control part
-  tag_state_e                     state_q  [TAGS];
+  tag_state_e                     state_q        [TAGS];
   logic       [         TAGS-1:0] failed_q;
   logic       [         TAGS-1:0] armed_q;
-  logic       [    TAG_GEN_W-1:0] gen_q    [TAGS];
+  logic       [    TAG_GEN_W-1:0] gen_q          [TAGS];
 
   // Request part
-  np_kind_e                       kind_q   [TAGS];
-  logic       [     AXI_ID_W-1:0] id_q     [TAGS];
-  logic       [HOST_B_SLOT_W-1:0] b_slot_q [TAGS];
-  rd_shape_t                      shape_q  [TAGS];
-  logic       [              7:0] next_q   [TAGS];
-  logic       [              8:0] end_q    [TAGS];
-  logic       [              6:0] end_dw_q [TAGS];
+  np_kind_e                       kind_q         [TAGS];
+  logic       [     AXI_ID_W-1:0] id_q           [TAGS];
+  logic       [HOST_B_SLOT_W-1:0] b_slot_q       [TAGS];
+  rd_shape_t                      shape_q        [TAGS];
+  logic       [              7:0] next_q         [TAGS];
+  logic       [              8:0] end_q          [TAGS];
+  logic       [              6:0] end_dw_q       [TAGS];
 
-  assign state    = state_q;
-  assign failed   = failed_q;
-  assign armed    = armed_q;
-  assign gen      = gen_q;
-  assign kind     = kind_q;
-  assign id       = id_q;
-  assign b_slot   = b_slot_q;
-  assign shape    = shape_q;
-  assign next     = next_q;
-  assign end_byte = end_q;
-  assign end_dw   = end_dw_q;
+  // Checks part
+  logic       [         TAGS-1:0] trigger_wait_q;
+  np_kind_e                       check_kind_q   [TAGS];
+
+  assign state        = state_q;
+  assign failed       = failed_q;
+  assign armed        = armed_q;
+  assign gen          = gen_q;
+  assign kind         = kind_q;
+  assign id           = id_q;
+  assign b_slot       = b_slot_q;
+  assign shape        = shape_q;
+  assign next         = next_q;
+  assign end_byte     = end_q;
+  assign end_dw       = end_dw_q;
+  assign trigger_wait = trigger_wait_q;
+  assign check_kind   = check_kind_q;
 
   // Update the state of every tag
   always_ff @(posedge clk) begin
@@ -144,20 +154,47 @@ module odr_cpl_tags
     end
   end
 
+  // Keep which tags were waiting when containment came, less those ended since
+  // A completion received before the trigger is judged against this view, because containment
+  // fails every waiting tag at once.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      trigger_wait_q <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (contained) begin
+          if (late_valid && apply_end && (apply_slot == TAG_W'(t))) begin
+            trigger_wait_q[t] <= 1'b0;
+          end
+        end else begin
+          trigger_wait_q[t] <= ((state_q[t] == TAG_WAIT) &&
+              !(apply_valid && apply_end && (apply_slot == TAG_W'(t))) &&
+              !(timeout_fire && (timeout_idx == TAG_W'(t)))) ||
+              ((state_q[t] == TAG_FREE) && alloc && (alloc_idx == TAG_W'(t)));
+        end
+      end
+    end
+  end
+
   // Record the request with its tag
+  // A request issued in containment fails at once and is never checked, so it leaves the fields
+  // of the checks to the request that the tag held at the trigger.
   always_ff @(posedge clk) begin
     if (alloc) begin
       kind_q[alloc_idx]   <= alloc_kind;
       id_q[alloc_idx]     <= alloc_id;
       b_slot_q[alloc_idx] <= alloc_b_slot;
       shape_q[alloc_idx]  <= alloc_shape;
-      end_q[alloc_idx]    <= alloc_end;
-      end_dw_q[alloc_idx] <= alloc_end_dw;
     end
-    if (apply_valid) begin
+    if (alloc && !contained) begin
+      check_kind_q[alloc_idx] <= alloc_kind;
+      end_q[alloc_idx]        <= alloc_end;
+      end_dw_q[alloc_idx]     <= alloc_end_dw;
+    end
+    if (apply_valid || late_valid) begin
       next_q[apply_slot] <= apply_next;
     end
-    if (alloc) begin
+    if (alloc && !contained) begin
       next_q[alloc_idx] <= alloc_start;
     end
   end
