@@ -30,6 +30,17 @@ TRIGGER_ALWAYS = 1 << ERR_SW_TRIGGER | 1 << ERR_LINK_DOWN
 COMPLETION_ERRORS = (ERR_UNEXPECTED_CPL, ERR_POISONED, ERR_UR_CPL, ERR_CA_CPL, ERR_CRS_CPL)
 NO_HEADER = (ERR_STALL, ERR_SW_TRIGGER, ERR_LINK_DOWN)
 
+# Errors reach the log, status and counters this many cycles after their error cycle, except an unexpected
+# completion that only the completion checks find, which is taken in its error cycle
+REPORT_LAG = 2
+
+# The completion checks judge a completion at least this many cycles after its first beat
+CHECK_LAG = 5
+
+
+class Undecided(Exception):
+    """The outcome depends on a cycle that the specification leaves open and the test did not give."""
+
 
 @dataclass
 class ErrorEvent:
@@ -37,6 +48,22 @@ class ErrorEvent:
     cycle: int
     order: int = 0
     header: list = None
+    taken: int = None
+    later: bool = False
+
+
+@dataclass
+class Request:
+    """A host request as the completion checks see it.
+
+    ended is the cycle in which it ended or timed out. A request ended by a completion whose check cycle the test
+    did not give keeps that completion's first beat cycle in ended_received instead.
+    """
+    ended: int = None
+    ended_received: int = None
+
+    def open(self):
+        return self.ended is None and self.ended_received is None
 
 
 @dataclass
@@ -47,15 +74,16 @@ class PortErrors:
     candidates: list = field(default_factory=list)
     trigger_mask: int = TRIGGER_RESET
     contained_at: int = None
+    requests: dict = field(default_factory=dict)
 
 
 class ErrorModel:
     """ERR_STATUS, ERR_COUNT, ERR_LOG and containment of every port, from the errors a test reports to it.
 
     A test calls error() with the cycle in which the unit detects the error (the last receive beat of the TLP, the
-    handshake of an error response, the access phase of a TRIGGER write, the first cycle with link_up low). The
-    log takes the earliest error since it was cleared, the lowest code among errors of one cycle and the older TLP
-    among two of one beat.
+    handshake of an error response, the access phase of a TRIGGER write, the first cycle with link_up low), and
+    completion() with the cycles of a host request's completions. The log takes the error taken first since it was
+    cleared, the lowest code among errors taken in one cycle and the older TLP among two of one beat.
     """
 
     def __init__(self, num_ports):
@@ -69,29 +97,110 @@ class ErrorModel:
         state.logged = None
         state.candidates = []
 
+    def clear_status(self, port, mask):
+        """Clear ERR_STATUS bits as a W1C write does."""
+        self.ports[port].status &= ~mask
+
     def set_trigger(self, port, mask):
         self.ports[port].trigger_mask = mask | TRIGGER_ALWAYS
 
     def release(self, port):
         self.ports[port].contained_at = None
+        self.ports[port].requests = {}
 
     def contained(self, port, cycle):
         """Whether the port is contained in this cycle, which is from the cycle after its trigger."""
         trigger = self.ports[port].contained_at
         return trigger is not None and cycle > trigger
 
-    def error(self, port, code, cycle, header=None, order=0):
-        """Report one error, and return False when containment drops it unreported."""
+    def error(self, port, code, cycle, header=None, order=0, received=None, checks=False, later=False):
+        """Report one error, and return False when containment drops it unreported.
+
+        received is the cycle of a completion's first beat when that differs from the error cycle, and checks marks
+        an unexpected completion that only the completion checks find, which is taken in its error cycle. later
+        says that the error cycle is only known to be no earlier than the one given.
+        """
         state = self.ports[port]
-        if code in COMPLETION_ERRORS and self.contained(port, cycle):
+        if code in COMPLETION_ERRORS and self.contained(port, cycle if received is None else received):
             return False
         state.status |= 1 << code
         state.counts[code] = (state.counts[code] + 1) % COUNTER_RANGE
         if state.logged is None:
-            state.candidates.append(ErrorEvent(code, cycle, order, None if code in NO_HEADER else header))
-        if state.trigger_mask >> code & 1 and state.contained_at is None:
+            taken = cycle if checks else cycle + REPORT_LAG
+            state.candidates.append(ErrorEvent(code, cycle, order, None if code in NO_HEADER else header, taken,
+                                               later))
+        if state.trigger_mask >> code & 1 and (state.contained_at is None or later and state.contained_at >= cycle):
+            if later:
+                raise Undecided("the error cycle decides when the port was contained")
             state.contained_at = cycle
         return True
+
+    # Completion checks of host requests
+    def request(self, port, key):
+        """Start a host request that waits for its completions."""
+        self.ports[port].requests[key] = Request()
+
+    def timeout(self, port, key, cycle):
+        """Fail a waiting request by its completion timeout in the given cycle, and report the timeout."""
+        request = self.ports[port].requests[key]
+        if not request.open() or self.contained(port, cycle):
+            return False
+        request.ended = cycle
+        return self.error(port, ERR_CPL_TIMEOUT, cycle)
+
+    def completion(self, port, key, received, header, judged=None, status=None, fits=True, final=True, order=0):
+        """Report the errors of one completion of a request, with the right requester ID and a known status.
+
+        Call it in receive order, because the checks judge the completions of a port in that order. received is
+        the cycle of the first beat and judged the cycle in which the completion checks judge it, or None where
+        the test knows only that it is CHECK_LAG or more cycles later. status is the code of a poisoned, UR, CA or
+        CRS completion, fits tells whether a successful completion passes the check of its request type, and
+        final whether it ends its request. Return the codes reported, or raise Undecided.
+        """
+        request = self.ports[port].requests[key]
+        earliest = received + CHECK_LAG if judged is None else judged
+
+        # Find whether the tag still waited at the first beat, which it stops doing in the cycle after its end
+        if request.ended is not None:
+            waited = request.ended >= received
+        elif request.ended_received is not None:
+            if received > request.ended_received + CHECK_LAG:
+                raise Undecided("the check cycle of the completion that ended the request decides whether the tag "
+                                "waited at this one's first beat")
+            waited = True
+        else:
+            waited = True
+        if not waited:
+            return self._report(port, ERR_UNEXPECTED_CPL, received, header, order)
+        if status is not None:
+            if status != ERR_POISONED:
+                self._end(request, received, judged)
+            return self._report(port, status, received, header, order)
+
+        # Judge it as the checks do, against the requests as they stood at the end of any trigger cycle
+        if request.ended is not None:
+            if request.ended >= earliest and judged is None:
+                raise Undecided("the check cycle decides whether the request had timed out before it")
+            ended = request.ended < earliest
+        else:
+            ended = request.ended_received is not None
+        if fits and not ended:
+            if final:
+                self._end(request, received, judged)
+            return []
+        if self.error(port, ERR_UNEXPECTED_CPL, earliest, header, order, received=received, checks=True,
+                      later=judged is None):
+            return [ERR_UNEXPECTED_CPL]
+        return []
+
+    def _end(self, request, received, judged):
+        if judged is None:
+            request.ended_received = received
+        else:
+            request.ended = judged
+
+    def _report(self, port, code, cycle, header, order):
+        return [code] if self.error(port, code, cycle, header, order) else []
 
     def status(self, port):
         return self.ports[port].status
@@ -106,7 +215,10 @@ class ErrorModel:
         """The logged error as (code, header), or None while the log is empty."""
         state = self.ports[port]
         if state.logged is None and state.candidates:
-            state.logged = min(state.candidates, key=lambda event: (event.cycle, event.code, event.order))
+            first = min(state.candidates, key=lambda event: (event.taken, event.code, event.order))
+            if first.later and len(state.candidates) > 1:
+                raise Undecided("the error cycle of the first candidate decides the log")
+            state.logged = first
             state.candidates = []
         if state.logged is None:
             return None

@@ -15,12 +15,13 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_device import MEMORY_READS  # noqa: E402
-from odr_error_model import (CLASS_RESET, ERR_AXI, ERR_CA_CPL, ERR_COR_MSG, ERR_CPL_TIMEOUT, ERR_CRS_CPL,  # noqa: E402
-                             ERR_FATAL_MSG, ERR_LINK_DOWN, ERR_MALFORMED, ERR_POISONED, ERR_STALL, ERR_SW_TRIGGER,
-                             ERR_UNEXPECTED_CPL, ERR_UNSUPPORTED, ERR_UR_CPL, ERROR_CODES, TRIGGER_RESET, ErrorModel)
+from odr_error_model import (CHECK_LAG, CLASS_RESET, ERR_AXI, ERR_CA_CPL, ERR_COR_MSG, ERR_CPL_TIMEOUT,  # noqa: E402
+                             ERR_CRS_CPL, ERR_FATAL_MSG, ERR_LINK_DOWN, ERR_MALFORMED, ERR_POISONED, ERR_STALL,
+                             ERR_SW_TRIGGER, ERR_UNEXPECTED_CPL, ERR_UNSUPPORTED, ERR_UR_CPL, ERROR_CODES, REPORT_LAG,
+                             TRIGGER_RESET, ErrorModel, Undecided)
 from odr_rx_driver import Message, tlp_to_dws  # noqa: E402
-from test_contain import (ALL_CODES, LOG_VALID, SLVERR, TIMEOUT_US, axi_base, dma_base, make_completion,  # noqa: E402
-                          make_mrd, make_mwr)
+from test_contain import (ALL_CODES, LOG_VALID, SLVERR, TIMEOUT_US, answer_data, axi_base, dma_base,  # noqa: E402
+                          make_completion, make_mrd, make_mwr)
 from test_errors import MSG_ERR_COR, MSG_ERR_FATAL, STALL_TIMEOUT_US, TICK_CYCLES, ErrorBench  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.counts")
@@ -45,13 +46,14 @@ ROUND_TRIES = 6
 
 
 class RxBeats:
-    """Handshakes of one receive stream: the cycle of every TLP end and of every beat shared by two TLPs."""
+    """Handshakes of one receive stream: the cycle of every TLP start and end and of every beat shared by two TLPs."""
 
     def __init__(self, env, port):
         self.env = env
         dut = env.dut
         self.signals = {name: getattr(dut, f"p{port}_rx_{name}")
                         for name in ("valid", "ready", "sop", "sop_pos", "eop", "eop_dw")}
+        self.starts = []
         self.ends = []
         self.shared = []
         self.callbacks = {}
@@ -66,6 +68,8 @@ class RxBeats:
         value = {name: int(signal.value) for name, signal in self.signals.items()}
         if not (value["valid"] and value["ready"]):
             return
+        if value["sop"]:
+            self.starts.append(cycle)
         if value["eop"]:
             callback = self.callbacks.pop(len(self.ends), None)
             self.ends.append(cycle)
@@ -112,6 +116,10 @@ class CountBench(ErrorBench):
         model = self.errors
         await env.wait_cycles(SETTLE_CYCLES)
         ok = True
+        try:
+            expected = model.log(port)
+        except Undecided as reason:
+            return self.check(False, f"{where}: the model cannot give ERR_LOG, {reason}")
         status = await env.reg_read("ERR_STATUS", port)
         ok &= self.check(status == model.status(port), f"{where}: ERR_STATUS {status:#06x}, expected "
                                                        f"{model.status(port):#06x}")
@@ -121,7 +129,6 @@ class CountBench(ErrorBench):
         ok &= self.check(not wrong, f"{where}: ERR_COUNT (seen, expected) {wrong}")
         word = await env.reg_read("ERR_LOG", port)
         header = [await env.reg_read(f"ERR_LOG_HDR{index}", port) for index in range(4)]
-        expected = model.log(port)
         if expected is None:
             ok &= self.check(not word & LOG_VALID, f"{where}: ERR_LOG {word:#010x}, expected empty")
         else:
@@ -515,6 +522,249 @@ async def test_completion_error_before_software_trigger(dut):
 @cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
 async def test_completion_error_before_fatal_message(dut):
     await completion_before_trigger(dut, ERR_FATAL_MSG)
+
+
+# Unexpected completions that only the completion checks find, by the rule of the check that fails
+CHECK_KINDS = ("request type", "ended", "timed out")
+CHECK_OFFSETS = range(1, 5)
+CHECK_TRIES = 8
+
+# err_irq follows ERR_STATUS by a cycle, and a status bit shows in the cycle after its error is taken
+IRQ_LAG = 2
+
+# Each tag's deadline is checked once per 64 cycles, in index order. The timeout rounds use this only to aim a
+# completion at the cycle of a timeout, and a wrong aim costs a retry, never a wrong expectation.
+DEADLINE_PERIOD = 64
+DEADLINE_SLACK = 20
+
+
+class IrqRises:
+    """Every cycle in which err_irq is seen high after a cycle low."""
+
+    def __init__(self, env):
+        self.env = env
+        self.irq = env.dut.err_irq
+        self.high = False
+        self.rises = []
+        env.cycle_listeners.append(self.sample)
+
+    def sample(self, cycle):
+        high = bool(int(self.irq.value)) and not self.env.in_reset
+        if high and not self.high:
+            self.rises.append(cycle)
+        self.high = high
+
+    def after(self, cycle):
+        return next((rise for rise in self.rises if rise > cycle), None)
+
+
+async def read_with_request(bench, index, offset=0):
+    """Start a 32-byte host read, and return it with its start cycle and the MRd that the device received."""
+    env = bench.env
+    records = []
+
+    def listener(_, record):
+        if record.tlp.fmt_type in MEMORY_READS and not records:
+            records.append(record)
+
+    env.devices[bench.port].np_listeners.append(listener)
+    address = axi_base(bench.port) + 0x9000 + 0x40 * ((2 * index + offset) % 64)
+    start = env.cycle
+    read = cocotb.start_soon(env.host_read(address, 32, arid=index % 16))
+    await wait_for(env, lambda: records, 400)
+    env.devices[bench.port].np_listeners.remove(listener)
+    if not bench.check(records, f"read {index}: MRd never reached the device"):
+        return read, start, None
+    return read, start, records[0]
+
+
+def good_completion(request):
+    return make_completion(request, answer_data(request.address, 4 * request.length))
+
+
+async def wait_until(env, cycle):
+    if env.cycle < cycle:
+        await env.wait_cycles(cycle - env.cycle)
+
+
+async def time_out_first(bench, aim, index):
+    """Let one read time out to find the phase of the deadline checks, then start a second read and aim at its timeout.
+
+    Return the second read, its MRd and the cycle in which its completion is to be handed to the receive driver, or
+    None.
+    """
+    env = bench.env
+    port = bench.port
+    model = bench.errors
+    irq = aim["irq"]
+
+    # Time out the first read and take the timeout's cycle from err_irq
+    read, start, record = await read_with_request(bench, index)
+    if record is None:
+        return None
+    await wait_for(env, lambda: irq.after(start) is not None, 400)
+    rise = irq.after(start)
+    if not bench.check(rise is not None, f"read {index}: no timeout within 400 cycles with CPL_TIMEOUT 0"):
+        return None
+    timeout = rise - IRQ_LAG - REPORT_LAG
+    model.request(port, (index, 0))
+    model.timeout(port, (index, 0), timeout)
+    result = await read
+    bench.check(int(result.resp) == SLVERR, f"read {index}: timed-out read answered {result.resp}")
+    log.info("read %d: tag %#04x sent in cycle %d, timed out in cycle %d", index, record.tlp.tag, record.end_cycle,
+             timeout)
+    await env.reg_write("ERR_STATUS", 1 << ERR_CPL_TIMEOUT, port)
+    model.clear_status(port, 1 << ERR_CPL_TIMEOUT)
+
+    # Start the second read so that its MRd leaves a little after a deadline check of the next tag index
+    first_tag = record.tlp.tag & 0x3F
+    send_lag = record.end_cycle - start
+    sent = env.cycle + send_lag
+    sent += (timeout + 1 + DEADLINE_SLACK - sent) % DEADLINE_PERIOD
+    await wait_until(env, sent - send_lag)
+    read, _, record = await read_with_request(bench, index, offset=1)
+    if record is None:
+        return None
+    deadline = timeout + (record.tlp.tag - first_tag) % DEADLINE_PERIOD
+    while deadline < record.end_cycle + DEADLINE_SLACK // 2:
+        deadline += DEADLINE_PERIOD
+    aim["deadline"] = deadline
+    return read, record, deadline - 1 - aim["rx_lag"]
+
+
+async def check_error_round(bench, kind, lead, index, aim):
+    """Send one completion that only the checks can fail, and a TRIGGER write lead cycles after it.
+
+    Return the trigger's distance from the completion's first beat, whether the completion was an error for the
+    completion checks alone and whether the model could give the outcome, or None when the round could not run.
+    """
+    env = bench.env
+    port = bench.port
+    model = bench.errors
+    rx = env.rx[port]
+    irq = aim["irq"]
+    await bench.begin_round()
+    await env.reg_write("ERR_IRQ_EN", 1 << (ERR_CPL_TIMEOUT if kind == "timed out" else ERR_UNEXPECTED_CPL), port)
+
+    # Build the completions, the last of which is the one under test
+    if kind == "timed out":
+        planned = await time_out_first(bench, aim, index)
+        if planned is None:
+            return None
+        read, record, send_at = planned
+        key = (index, 1)
+        model.request(port, key)
+        completion = good_completion(record.tlp)
+        completions = [completion]
+        await wait_until(env, send_at)
+    else:
+        read, _, record = await read_with_request(bench, index)
+        if record is None:
+            return None
+        key = (index, 0)
+        model.request(port, key)
+        completion = good_completion(record.tlp)
+        if kind == "request type":
+            completion.byte_count += 4
+            completions = [completion]
+        else:
+            completions = [good_completion(record.tlp), completion]
+
+    # Send them, then the TRIGGER write
+    starts = len(bench.beats.starts)
+    triggers = len(bench.software_triggers)
+    sent_at = env.cycle
+    for tlp in completions:
+        rx.send(tlp, start=0)
+    await env.wait_cycles(lead)
+    await bench.software_trigger(port)
+    await wait_for(env, lambda: len(bench.beats.starts) >= starts + len(completions) and
+                   len(bench.software_triggers) > triggers, 400)
+    if not bench.check(len(bench.beats.starts) >= starts + len(completions) and
+                       len(bench.software_triggers) > triggers, f"{kind}: the completions or the trigger not seen"):
+        return None
+    received = bench.beats.starts[starts:starts + len(completions)]
+    first_beat = received[-1]
+    trigger = bench.software_triggers[-1]
+    aim["rx_lag"] = received[0] - sent_at
+    result = await read
+    bench.check(int(result.resp) == SLVERR, f"{kind}: host read answered {result.resp}, expected SLVERR")
+    await env.wait_cycles(40)
+
+    # Give the model the cycles that the specification leaves open, as err_irq shows them
+    rise = irq.after(first_beat - 1 if kind != "timed out" else record.end_cycle)
+    model.error(port, ERR_SW_TRIGGER, trigger)
+    try:
+        if kind == "timed out":
+            timeout = None if rise is None else rise - IRQ_LAG - REPORT_LAG
+            log.info("%s: deadline aimed at cycle %d, timeout in cycle %s, first beat in cycle %d, trigger in "
+                     "cycle %d", kind, aim["deadline"], timeout, first_beat, trigger)
+            if timeout is not None:
+                model.timeout(port, key, timeout)
+            codes = model.completion(port, key, first_beat, bench.header_of(completion))
+            checks_only = timeout is not None and first_beat <= timeout <= trigger and codes == [ERR_UNEXPECTED_CPL]
+        else:
+            judged = None if rise is None else rise - IRQ_LAG
+            log.info("%s: first beat in cycle %d, trigger in cycle %d, judged in cycle %s", kind, first_beat,
+                     trigger, judged)
+            if judged is not None:
+                bench.check(judged - first_beat >= CHECK_LAG, f"{kind}: completion judged {judged - first_beat} "
+                                                              f"cycles after its first beat, expected {CHECK_LAG} or "
+                                                              "more")
+            for tlp, beat in zip(completions[:-1], received[:-1]):
+                model.completion(port, key, beat, bench.header_of(tlp))
+            codes = model.completion(port, key, first_beat, bench.header_of(completion), judged=judged,
+                                     fits=kind != "request type")
+            checks_only = judged is not None and codes == [ERR_UNEXPECTED_CPL]
+    except Undecided as reason:
+        log.info("%s: not compared, because %s", kind, reason)
+        return trigger - first_beat, False, False
+    return trigger - first_beat, checks_only, True
+
+
+# An unexpected completion that only the completion checks find is counted even when a software trigger comes
+# 1 to 4 cycles after its first beat, before the checks judge it
+@cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
+async def test_check_error_before_software_trigger(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    aim = {"irq": IrqRises(env), "rx_lag": 1}
+    reached = {}
+    index = 0
+    offset = None
+    for kind in CHECK_KINDS:
+        # Time out a read at the first deadline check after its send, with the stall timers off
+        if kind == "timed out":
+            await env.reg_write("TICK_PRESCALE", 1)
+            await env.reg_write("CPL_TIMEOUT", 0)
+            await env.reg_write("STALL_TIMEOUT", 0)
+        for target in CHECK_OFFSETS:
+            lead = target - 1 if offset is None else target - offset
+            for _ in range(CHECK_TRIES):
+                index += 1
+                measured = await check_error_round(bench, kind, max(0, lead), index, aim)
+                if measured is None:
+                    await bench.end_round()
+                    break
+                distance, checks_only, decided = measured
+                if decided:
+                    await bench.compare(f"{kind} completion, trigger {distance} cycles after its first beat")
+                await bench.end_round()
+                if checks_only and distance in CHECK_OFFSETS:
+                    reached.setdefault(kind, set()).add(distance)
+                offset = distance - max(0, lead)
+                if distance == target and checks_only:
+                    break
+                lead += target - distance
+    await env.reg_write("TICK_PRESCALE", TICK_CYCLES)
+    await env.reg_write("CPL_TIMEOUT", CPL_TIMEOUT_US)
+    await env.reg_write("STALL_TIMEOUT", STALL_TIMEOUT_US)
+    for kind in CHECK_KINDS:
+        missing = set(CHECK_OFFSETS) - reached.get(kind, set())
+        log.info("%s: offsets reached %s", kind, sorted(reached.get(kind, set())))
+        bench.check(not missing, f"{kind}: no round with the trigger {sorted(missing)} cycles after the first beat")
+    bench.finish()
 
 
 # A TRIGGER write shows in ERR_STATUS, ERR_COUNT13 and CONTAINED at the next APB access, and in ERR_LOG at the second

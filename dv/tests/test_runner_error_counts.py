@@ -15,6 +15,7 @@ ERROR_COUNT_TESTS = [
     "test_axi_errors_one_cycle",
     "test_completion_error_before_software_trigger",
     "test_completion_error_before_fatal_message",
+    "test_check_error_before_software_trigger",
     "test_software_trigger_visibility",
     "test_triggers_while_contained",
     "test_tlp_errors_while_contained",
