@@ -782,11 +782,13 @@ completion checks find after the trigger. The checks judge such a completion
 against the requests as they stood at the end of the trigger cycle. A tag that
 was still waiting then goes on waiting for them, with its generation of that
 cycle, until a completion that they judge ends its request, and no request
-times out after the trigger cycle. The completion is therefore unexpected
-exactly when it would have been without the trigger. Its error is counted and sets its
-``ERR_STATUS`` bit in the cycle in which the checks judge it, and it is
-logged only if the log is still empty then, as for a further trigger. Its
-data is discarded, and its request stays failed.
+times out after the trigger cycle. Such a completion is therefore unexpected
+when it fails the check of its request type, when its request had ended or
+timed out by the end of the trigger cycle, or when an earlier completion has
+ended its request since. Its error is counted and sets its ``ERR_STATUS`` bit
+in the cycle in which the checks judge it, and it is logged only if the log is
+still empty then, as for a further trigger. Its data is discarded, and its
+request stays failed.
 
 A completion error is detected from the completion's header and its tag's
 state, so its trigger cycle is the handshake of the completion's first beat on
