@@ -302,7 +302,7 @@ module odr_cpl
       .live_idx    (live_idx),
       .live_wait   (live_known && (state_q[live_slot] == TAG_WAIT)),
       .live_gen    (gen_q[live_slot]),
-      .live_held   (live_known && trigger_wait_q[live_slot]),
+      .trigger_wait(live_known && trigger_wait_q[live_slot]),
       .screen_idx  (screen_idx),
       .screen_wait (screen_wait),
       .screen_gen  (screen_gen),

@@ -21,7 +21,7 @@ module odr_cpl_check
     output logic            [ TAG_IDX_W-1:0]       live_idx,
     input  logic                                   live_wait,
     input  logic            [ TAG_GEN_W-1:0]       live_gen,
-    input  logic                                   live_held,
+    input  logic                                   trigger_wait,
     output logic            [      1:0][TAG_IDX_W-1:0] screen_idx,
     input  logic            [      1:0]                screen_wait,
     input  logic            [      1:0][TAG_GEN_W-1:0] screen_gen,
@@ -204,13 +204,13 @@ module odr_cpl_check
 
   // Check the header against the request
   // The tag must be waiting both when the completion was received and now. A completion that
-  // reaches the checks in containment was received before the trigger, and it is judged against
-  // the tags as they stood then, because containment fails them all. Containment advances the
-  // generation of a waiting tag as it fails it, one cycle after the trigger.
+  // reaches the checks in containment was received before the trigger, so it is judged against
+  // the tags as they stood at the end of the trigger cycle, because containment fails them all.
+  // Containment advances the generation of a waiting tag as it fails it, a cycle later.
   assign h = s2_q.hdr;
   assign live_idx = h.tag[TAG_IDX_W-1:0];
   assign rid_match = h.requester_id == cfg.requester_id;
-  assign view_wait = contained ? live_held : live_wait;
+  assign view_wait = contained ? trigger_wait : live_wait;
   assign view_gen_ok = (contained && !live_wait) ? (live_gen == h.tag[7:6] + 1'b1) :
       (live_gen == h.tag[7:6]);
   assign match = s2_q.waiting && view_wait && view_gen_ok && rid_match;
