@@ -224,6 +224,13 @@ Test                                               Stimulus and checks
                                                    1 to 5 cycles before a TRIGGER write,
                                                    counted and logged
 ``test_completion_error_before_fatal_message``     the same before an ERR_FATAL message
+``test_check_error_before_software_trigger``       a completion that only the checks can
+                                                   fail (byte count 4 too high, a duplicate
+                                                   after the final completion, a read timing
+                                                   out after the first beat) with a TRIGGER
+                                                   write 1 to 4 cycles after its first beat,
+                                                   counted and flagged, with the check and
+                                                   timeout cycles taken from ``err_irq``
 ``test_software_trigger_visibility``               status, count and CONTAINED at the next
                                                    APB access, the log from the second
 ``test_triggers_while_contained``                  a second TRIGGER write and a link down
@@ -787,7 +794,11 @@ Task               Unit                        Result               Properties
                                                                     unexpected without a state
                                                                     change, one end and one return
                                                                     per issue, every tag fresh, free
-                                                                    or outstanding exactly once
+                                                                    or outstanding exactly once,
+                                                                    and a completion judged in
+                                                                    containment matches only a tag
+                                                                    still waiting at the end of the
+                                                                    trigger cycle
 ``odr_cpl_cover``  ``odr_cpl``, 8 tags         every cover reached  includes a full turn of a tag's
                                                within 32 cycles     2-bit generation (step 31)
 =================  ==========================  ===================  ==================================
