@@ -61,12 +61,12 @@ module odr_wcb_data
   logic at_near;
   logic data_room;
   logic data_skip;
-  logic bank_busy;
   logic [SEQ_W-1:0] read_seq_q;
   logic [LINE_W-1:0] store_data;
 
   logic near_valid;
   logic near_ready;
+  logic near_follows;
   logic [SEQ_W-1:0] near_seq;
   logic [LINE_W-1:0] near_data;
   logic near_empty;
@@ -101,15 +101,19 @@ module odr_wcb_data
       entry_in_ready;
 
   // Park a committed closing line in flops
-  // A line committed as it closes is taken by the transmit side soon, so it is kept out of the
-  // store, where its write would block the read of an older line in the same bank.
-  assign near_push = close_valid && !bypass && close_committed && live[open_slot] && near_ready;
+  // A line committed as it closes is taken by the transmit side soon, so it leaves from flops
+  // without the store's read cycle. It is parked only directly behind the lines parked before
+  // it, so that no older line waits in the store. A store read lands a cycle after it is issued,
+  // so every change from parked lines to stored ones costs a cycle of line data.
+  assign near_push = close_valid && !bypass && close_committed && live[open_slot] && near_ready &&
+      near_follows;
   assign near_pop = data_pending && at_near && (!data_live || (!read_pending && entry_in_ready));
   assign store_write = close_valid && !bypass && !near_push;
 
-  // Read the store when the close write leaves the bank free
-  assign bank_busy = USE_RAM && store_write && (open_slot[0] == data_slot[0]);
-  assign store_read = data_pending && data_live && !at_open && !at_near && data_room && !bank_busy;
+  // Read the line under the data pointer
+  // The store places a close write in the bank that the read leaves free, so the read never
+  // waits for it.
+  assign store_read = data_pending && data_live && !at_open && !at_near && data_room;
 
   assign data_step = data_skip || bypass || store_read || near_pop;
 
@@ -137,6 +141,7 @@ module odr_wcb_data
       .USE_RAM(USE_RAM)
   ) u_store (
       .clk       (clk),
+      .rst_n     (rst_n),
       .write_en  (store_write),
       .write_slot(open_slot),
       .write_data(close_data),
@@ -165,14 +170,16 @@ module odr_wcb_data
         .count    (near_count)
     );
 
-    assign near_empty = near_count == '0;
+    assign near_empty   = near_count == '0;
+    assign near_follows = (open_seq - data_seq) == SEQ_W'(near_count);
   end else begin : g_no_near
     // The flop store reads and writes in one cycle, so it needs no queue ahead of it.
-    assign near_ready = 1'b0;
-    assign near_valid = 1'b0;
-    assign near_seq   = '0;
-    assign near_data  = '0;
-    assign near_empty = 1'b1;
+    assign near_ready   = 1'b0;
+    assign near_follows = 1'b0;
+    assign near_valid   = 1'b0;
+    assign near_seq     = '0;
+    assign near_data    = '0;
+    assign near_empty   = 1'b1;
   end
 
   // Queue line data for the transmit side
