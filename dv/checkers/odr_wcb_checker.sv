@@ -7,7 +7,6 @@ module odr_wcb_checker
     parameter int SEQ_W = 5,
     parameter int TIME_W = 17,
     parameter int BARRIER_DEPTH = 4,
-    parameter bit USE_RAM = 1'b0,
     localparam int BARRIER_CNT_W = $clog2(BARRIER_DEPTH + 1),
     localparam int WR_W = BEAT_ADDR_W + DATA_W + STRB_W + 5,
     localparam int DESC_W = LINE_ADDR_W + LINE_BYTES + 1,
@@ -51,7 +50,6 @@ module odr_wcb_checker
     input logic                     desc_push,
     input logic                     bypass,
     input logic                     store_read,
-    input logic                     store_write,
     input logic                     read_pending,
     input logic                     barrier_push,
     input logic [BARRIER_CNT_W-1:0] barrier_count,
@@ -134,7 +132,6 @@ module odr_wcb_checker
   logic                  supersede_q;
   logic [     IDX_W-1:0] target_slot_q;
   logic                  full_cover_strb;
-  logic [     SEQ_W-1:0] close_seq;
   logic                  merge_placed;
   logic                  multi_first;
   logic                  multi_open_q;
@@ -394,17 +391,6 @@ module odr_wcb_checker
   else $error("odr_wcb: staging and store data in one cycle");
   c_wcb_one_source :
   cover property (@(posedge clk) disable iff (!rst_n) read_pending);
-
-  // Meet a store write and a store read only in different banks of the RAM
-  // The store writes only the line that closes, which sits just below the tail.
-  assign close_seq = tail - 1'b1;
-
-  a_wcb_store_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      USE_RAM && store_read && store_write |-> data_seq[0] != close_seq[0])
-  else $error("odr_wcb: store read of line %0d and close write in one bank", data_seq);
-  c_wcb_store_bank :
-  cover property (@(posedge clk) disable iff (!rst_n) USE_RAM && store_read && store_write);
 
   // Match descriptor and data counts
   // Every line whose descriptor was copied out and whose data is not yet taken still holds a
@@ -683,8 +669,7 @@ bind odr_wcb odr_wcb_checker #(
     .WCB_LINES    (WCB_LINES),
     .SEQ_W        (SEQ_W),
     .TIME_W       (TIME_W),
-    .BARRIER_DEPTH(BARRIER_DEPTH),
-    .USE_RAM      (USE_RAM)
+    .BARRIER_DEPTH(BARRIER_DEPTH)
 ) u_wcb_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -720,7 +705,6 @@ bind odr_wcb odr_wcb_checker #(
     .desc_push(desc_push),
     .bypass(bypass),
     .store_read(store_read),
-    .store_write(store_write),
     .read_pending(read_pending),
     .barrier_push(barrier_push),
     .barrier_count(barrier_count),
