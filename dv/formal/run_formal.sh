@@ -15,6 +15,8 @@ tasks=(
   "odr_wcb.sby prove"
   "odr_wcb.sby cover"
   "odr_wcb.sby lag"
+  "odr_wcb_store.sby prove"
+  "odr_wcb_store.sby cover"
 )
 
 # Known issues, each as task name, the assertion expected to fail and the reason
