@@ -24,6 +24,7 @@ TESTS = [
     "test_barrier_order",
     "test_dead_lines",
     "test_bypass_throughput",
+    "test_full_ring_throughput",
     "test_barrier_waits_done",
     "test_desc_more",
     "test_db_back_to_back",
@@ -62,6 +63,7 @@ SOURCES = [
     "rtl/wcb/odr_wcb.sv",
     "dv/checkers/odr_lib_checkers.sv",
     "dv/checkers/odr_wcb_checker.sv",
+    "dv/checkers/odr_wcb_store_checker.sv",
     "dv/unit/wcb/tb_wcb.sv",
 ]
 

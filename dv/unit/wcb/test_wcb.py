@@ -468,6 +468,38 @@ async def test_bypass_throughput(dut):
 
 
 @cocotb.test()
+async def test_full_ring_throughput(dut):
+    """One-DW non-combinable writes leave at one line per cycle while a full ring drains."""
+    bench = WcbBench(dut, seed=61, hold=256)
+    await bench.start()
+    count = 1200
+    for index in range(count):
+        bench.write(make_write(bench.rng, 0x20_0000 + 2 * index, 1, combine=False,
+                               strb=0xF << (4 * (index % 8))))
+
+    # Stall the transmit side now and then, so that the ring fills and the writes wait for slots
+    windows = []
+    for stall in (40, 23, 57, 31):
+        bench.hold_data = True
+        await ClockCycles(dut.clk, stall + bench.lines_total)
+        bench.hold_data = False
+        start = bench.cycle
+        await ClockCycles(dut.clk, 150)
+        windows.append((start + 8, bench.cycle))
+    await bench.drain()
+    bench.check()
+
+    # Expect a line in every cycle of each window, where the ring stays full behind the stall
+    taken = [cycle for _, cycle in bench.datas]
+    for first, last in windows:
+        lines = sum(1 for cycle in taken if first <= cycle < last)
+        dut._log.info("cycles %d to %d after a stall: %d lines in %d cycles", first, last, lines,
+                      last - first)
+        assert lines == last - first, (
+            f"{lines} lines in the {last - first} cycles from {first}, expected one per cycle")
+
+
+@cocotb.test()
 async def test_barrier_waits_done(dut):
     """A barrier is answered only after the transmit side reports its lines."""
     bench = WcbBench(dut, seed=70, hold=2000)
