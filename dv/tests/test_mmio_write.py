@@ -588,7 +588,7 @@ async def test_one_dw_throughput(dut):
     log.info("%d one-DW MWr TLPs, %.3f TLPs per cycle after warm-up (host W rate about %.3f)", len(tlp_cycles),
              rate, w_rate)
     assert len(tlp_cycles) == count, f"{len(tlp_cycles)} TLPs for {count} writes"
-    assert rate >= 0.95, f"sustained {rate:.3f} MWr per cycle, expected at least 0.95"
+    assert rate >= 1.0, f"sustained {rate:.3f} MWr per cycle, expected one per cycle"
 
 
 @cocotb.test(timeout_time=8 * TIMEOUT_US, timeout_unit="us")

@@ -307,11 +307,7 @@ MMIO_WRITE_ISSUES = {
                               "the specification allows 16",
 }
 
-MMIO_WRITE_LARGE_ISSUES = {
-    "test_one_dw_throughput": "0.81 MWr per cycle on the large build: with the 32-line ring full, an input stall "
-                              "shifts the slot parity of the line store's two banks, so a close write and a read "
-                              "meet on one bank and the read is skipped, about one cycle in five",
-}
+MMIO_WRITE_LARGE_ISSUES = {}
 
 
 def is_random(name):
