@@ -145,11 +145,13 @@ or run that covers it. A row whose test has not been written yet says so.
      - A line committed as it closes, with no older line waiting, goes from
        the staging register straight to the transmit unit. Only waiting lines
        are written to the RAM.
-     - ``test_mmio_write`` on both builds: ``test_one_dw_throughput``. A queue
-       of closed lines in flops sits ahead of the line store, and the large
-       build's store is split into two single-port banks by slot parity. The
-       test reaches 1.00 MWr per cycle on the small build and 0.81 on the
-       large build, where it stays a known issue (see the README).
+     - ``test_mmio_write`` on both builds: ``test_one_dw_throughput``, which
+       holds each build to one MWr per cycle and measures 1.00 on both. A
+       queue of closed lines in flops sits ahead of the line store. The large
+       build's store has two single-port banks that each hold every line, and
+       a closing line is written into the bank that the read leaves free.
+       ``dv/unit/wcb``: ``test_full_ring_throughput`` stalls the transmit side
+       until the ring is full and expects a line in every cycle after it.
    * - 12
      - The 94% inbound figure assumes a receive beat every cycle, while a
        Gen5 x4 link gives about 84% of the W channel for 256-byte writes.

@@ -84,12 +84,16 @@ Checker                    Assertions  Main clauses
 ``odr_mmio_host_checker``  8           every B and last R beat answers the oldest open
                                        transaction of its ID, a configuration write's B
                                        after its completion, at most 8 reads per ID
-``odr_wcb_checker``        39          handshakes, ring occupancy, commit between sent
+``odr_wcb_checker``        38          handshakes, ring occupancy, commit between sent
                                        and tail, data behind descriptors, hold bound,
                                        barrier done after transmission, supersede only
                                        in an uncommitted line at or above the floor,
                                        flush of the open line, nothing offered while
                                        contained
+``odr_wcb_store_checker``  4           every line read back as last written, against a
+                                       copy in the checker, only written slots read and
+                                       never the slot being written, a read and a write
+                                       of one cycle in different RAM banks
 ``odr_tx_checker``         22          stream format, stability except ``tx_eop`` and
                                        ``tx_nullify`` in containment, credit test of
                                        every type at every TLP start, no NP or
@@ -625,43 +629,49 @@ Cover property                   Condition and what reaches it
 Formal proofs
 -------------
 
-Two SymbiYosys proofs cover what simulation reaches least easily. They run
+Three SymbiYosys proofs cover what simulation reaches least easily. They run
 with ``make formal``, which is part of CI, and the target fails when a proof
 fails, errors or ends undecided, when a bounded task does not pass to its
 stated depth, or when a cover property is not reached. The tasks run in
 parallel (``FORMAL_JOBS``, 4 by default). Each harness under ``dv/formal``
 instantiates the unit with its interfaces, drives every input from a free
-value and states the interface protocol as assumptions. Two writes, or one
-tag, are chosen freely and followed through the unit, so that a pass holds for
-every choice.
+value and states the interface protocol as assumptions. Two writes, one tag
+or one line slot are chosen freely and followed through the unit, so that a
+pass holds for every choice.
 
-=================  ==========================  ===================  ==================================
-Task               Unit                        Result               Properties
-=================  ==========================  ===================  ==================================
-``odr_wcb_prove``  ``odr_wcb``, 4 lines        proved, k-induction  surviving writes leave in write
-                                               of length 8          order, a cancel follows the
-                                                                    doorbell supersede rule, a
-                                                                    cancelled byte never leaves, a
-                                                                    surviving byte leaves once with
-                                                                    its line, and a committed live
-                                                                    line is sent within 5 cycles
-                                                                    while both readies are high
-``odr_wcb_cover``  ``odr_wcb``, 4 lines        every cover reached  includes a cancel after a full
-                                               within 22 cycles     wrap of the 4-bit line sequence
-                                                                    (step 20)
-``odr_wcb_lag``    ``odr_wcb``, 4 lines        bounded, 20 cycles   the sent pointer stays within half
-                                                                    the sequence range of the tail
-``odr_cpl_prove``  ``odr_cpl``, 8 tags         proved, k-induction  no tag issued while outstanding,
-                                               of length 2          only a waiting tag of the
-                                                                    matching generation retired,
-                                                                    anything else reported as
-                                                                    unexpected without a state
-                                                                    change, one end and one return
-                                                                    per issue, every tag fresh, free
-                                                                    or outstanding exactly once
-``odr_cpl_cover``  ``odr_cpl``, 8 tags         every cover reached  includes a full turn of a tag's
-                                               within 32 cycles     2-bit generation (step 31)
-=================  ==========================  ===================  ==================================
+=======================  ==========================  ===================  ==================================
+Task                     Unit                        Result               Properties
+=======================  ==========================  ===================  ==================================
+``odr_wcb_prove``        ``odr_wcb``, 4 lines        proved, k-induction  surviving writes leave in write
+                                                     of length 8          order, a cancel follows the
+                                                                          doorbell supersede rule, a
+                                                                          cancelled byte never leaves, a
+                                                                          surviving byte leaves once with
+                                                                          its line, and a committed live
+                                                                          line is sent within 5 cycles
+                                                                          while both readies are high
+``odr_wcb_cover``        ``odr_wcb``, 4 lines        every cover reached  includes a cancel after a full
+                                                     within 22 cycles     wrap of the 4-bit line sequence
+                                                                          (step 20)
+``odr_wcb_lag``          ``odr_wcb``, 4 lines        bounded, 20 cycles   the sent pointer stays within half
+                                                                          the sequence range of the tail
+``odr_wcb_store_prove``  ``odr_wcb_store``, RAM,     proved, k-induction  a read returns the line last
+                         4 lines of 2 bits           of length 5          written to its slot, and a read
+                                                                          and a write of one cycle use
+                                                                          different banks
+``odr_wcb_store_cover``  ``odr_wcb_store``, RAM,     every cover reached  includes a line read back after
+                         4 lines of 2 bits           within 12 cycles     its slot moved to the other bank
+``odr_cpl_prove``        ``odr_cpl``, 8 tags         proved, k-induction  no tag issued while outstanding,
+                                                     of length 2          only a waiting tag of the
+                                                                          matching generation retired,
+                                                                          anything else reported as
+                                                                          unexpected without a state
+                                                                          change, one end and one return
+                                                                          per issue, every tag fresh, free
+                                                                          or outstanding exactly once
+``odr_cpl_cover``        ``odr_cpl``, 8 tags         every cover reached  includes a full turn of a tag's
+                                                     within 32 cycles     2-bit generation (step 31)
+=======================  ==========================  ===================  ==================================
 
 The buffer proof checks the rules of the "Doorbell supersede" and "Outcome at
 the device" sections of the specification. It tracks one byte of each of two
@@ -684,6 +694,13 @@ outstanding tags. The tracker is built with ``TAGS`` set to 8, and the tag
 field keeps its 8-bit layout. Completions may arrive in any cycle around a
 release, because the proof no longer assumes the receive side's flush.
 
+The store proof runs the large build's line store, two single-port banks
+behind ``odr_spram``, and follows one freely chosen slot. Every read of that
+slot must return the line last written to it, and a read and a write in the
+same cycle must use different banks. The data side is assumed never to read
+the slot that it writes, because it waits while the data pointer is at the
+open line.
+
 Induction closes because the invariants below are asserted and proved in the
 same task, never assumed:
 
@@ -698,6 +715,7 @@ same task, never assumed:
   its order with the other tracked byte, and a protected doorbell byte stays
   below the floor;
 - FIFO read pointers below their depth and counts matching the pointers;
+- for the line store, the tracked line held in the bank that its flag names;
 - for the tracker, the per-tag free list, tag state, list positions,
   read-out stages and fence ends.
 
@@ -717,6 +735,8 @@ should keep this in mind when you read a pass.
   of each beat, zero data, two doorbells at fixed free places, hold limits of
   0 to 3 cycles, and target decode that matches the address (a full-cover
   write is one beat enabling its doorbell's DW alone).
+- The line store holds 4 lines of 2 bits, because the bank choice depends
+  on neither the line width nor the ring size.
 - The tracker sees two AXI IDs, segments of one or two R beats, requests of
   at most 7 DWs, a timeout of 0 or 1 microsecond with a free tick, fences
   that a free input opens, and a requester ID that either matches or differs.
@@ -724,8 +744,9 @@ should keep this in mind when you read a pass.
   most 256 bytes).
 
 Every formal property is also written as a concurrent assertion with a cover
-property, in ``odr_wcb_order_checker`` and ``odr_cpl_tag_checker``, which
-follow every write and every tag in each simulation.
+property, in ``odr_wcb_order_checker``, ``odr_wcb_store_checker`` and
+``odr_cpl_tag_checker``, which follow every write, every stored line and
+every tag in each simulation.
 
 Review cases
 ------------
