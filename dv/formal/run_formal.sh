@@ -16,6 +16,8 @@ tasks=(
   "odr_wcb.sby prove"
   "odr_wcb.sby cover"
   "odr_wcb.sby lag"
+  "odr_wcb_store.sby prove"
+  "odr_wcb_store.sby cover"
   "odr_reach.sby cpl_return"
   "odr_reach.sby wcb_reuse"
 )
