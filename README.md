@@ -56,8 +56,9 @@ parameters of `odr_top`.
   completions and hold deadlines, commits under ring pressure paced by what
   the transmit side takes, a line held under a multi-beat write until its
   last beat, a tail kept within twice the ring of the oldest unsent line, a
-  queue of closed lines in flops ahead of the large build's single-port line
-  store, and doorbell supersede with its table, floor and deadline
+  queue of closed lines in flops ahead of the large build's line store,
+  whose two single-port banks each hold every line, so that a closing line is
+  written into the bank that the read leaves free, and doorbell supersede with its table, floor and deadline
   inheritance.
 - Transmit unit: posted, non-posted and completion sources under PCIe
   ordering with line-sequence stamps, round-robin arbitration at TLP
@@ -130,7 +131,7 @@ test_random_reads_mix`.
 | Latest TLP start after a containment trigger, every trigger type | 4 cycles | 1 cycle (once, after a software trigger), and no TLP started after any of the 10 completion-error triggers | `make test` (`test_contain`, `test_errors`, `test_error_counts`) |
 | 16 single-beat reads outstanding, one per ID, answered after the trigger | 64 cycles | 25 cycles | `make test` (`test_contain[test_read_answer_latency]`) |
 | 64 tags out on 256-byte segments (512 R beats), last beat after the trigger | reported | 521 cycles | `make test` (`test_contain[test_read_answer_latency_full]`) |
-| One-DW non-combinable writes, MWr per cycle | 1 | 1.00 small, 0.81 large (known issue) | `make test` (`test_one_dw_throughput`) |
+| One-DW non-combinable writes, MWr per cycle | 1 | 1.00 on both builds | `make test` (`test_one_dw_throughput`) |
 | DMA writes outstanding on one port with the BRESPs held | 16 or more | 16 | `make test` (`test_inbound_edges[test_dma_writes_outstanding]`) |
 | DMA reads outstanding on one port with R held, 70 MRds of 256 bytes | 64 | 64 | `make test` (`test_inbound_edges[test_dma_reads_outstanding]`) |
 | Single-beat read segments of one AXI ID, R beats per cycle | reported | 1.00 | `make test` (`dv/unit/cpl`, `test_read_rate`) |
@@ -185,7 +186,6 @@ with the same reason, so that CI passes while they remain visible.
 | Item | Reason |
 |---|---|
 | 8-line coalescing is 1.22 against 4 (`test_doorbell[test_coalescing_benchmark]`) | The buffer takes the offered rate, but it holds about 5 uncommitted lines, about 12 cycles of this traffic, while a queue rings every 20 cycles on average, so only 2,887 of 16,044 writes find their doorbell's earlier value uncommitted. Lines are committed by ring pressure 7,853 times, as dead lines 576 times and by flushes 91 times. The target is met on the 32-line buffer. An ideal 8-line ring with no pipeline, replaying the same host trace under the specification's ordering rules, reaches only 2.44 writes per TLP (6,579 TLPs) against 12.37 for an ideal 32-line ring, so 8 lines cannot meet the target under these rules. |
-| `test_one_dw_throughput` reaches 0.81 MWr per cycle on the large build | The closed lines overflow the 4-line flop queue into the line store, which has two single-port banks by slot parity. With the 32-line ring full, an input stall shifts the parity, so a close write and a read meet on one bank and the read is skipped about one cycle in five. The small build reaches 1.00. |
 | `test_mmio_write[test_long_random]` at seeds 1, 5 and 17 | Found in a 20-seed sweep. A held line starts on the stream 17 to 22 idle cycles after its latest commit or credit return, where the specification allows 16. The cause has not been found. |
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle when one beat ends two non-posted TLPs, which a single-port RAM cannot do. It is held in two banks. |
