@@ -412,12 +412,13 @@ class OdrModel:
         """Start the bound of a write that may wait for a free line once the rings it can wait on have room.
 
         A W beat that waited with WREADY low can be queued behind any port, so such a write waits on every
-        ring. A write that found its own ring full waits on that ring only.
+        ring. A write that found its own ring full waits on that ring only. A write that spans more lines than
+        are free enters line by line as older lines leave, so its own ring must have room for its last line.
         """
         waiting = []
         for write in self.queued_writes:
             ports = range(self.num_ports) if write.w_waited else [write.port]
-            full = any(self.backlog(port, write.first_chain if port == write.port else None) >= self.wcb_lines
+            full = any(self.backlog(port, write.last_chain if port == write.port else None) >= self.wcb_lines
                        for port in ports)
             if full:
                 waiting.append(write)
