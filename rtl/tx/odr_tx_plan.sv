@@ -19,6 +19,12 @@ module odr_tx_plan
     output logic           idle
 );
 
+  // Chaining stops after this many held cycles with no older TLP queued. A line reaches the
+  // planner 5 cycles after its commit and a record reaches tx_valid 4 cycles after it leaves,
+  // so the first line of a TLP still starts within 16 idle cycles of its commit.
+  localparam int HOLD_LIMIT = 8;
+  localparam int HOLD_W = $clog2(HOLD_LIMIT + 1);
+
   logic     [      LEN_W-1:0] mps_dws;
 
   logic                       cur_valid;
@@ -52,6 +58,10 @@ module odr_tx_plan
   logic                       extend;
   logic                       wait_next;
   logic                       fire;
+  logic                       emit;
+  logic                       held;
+  logic     [     HOLD_W-1:0] hold_count;
+  logic                       hold_spent;
   logic     [      LEN_W-1:0] total;
 
   // Max payload in DWs
@@ -99,11 +109,12 @@ module odr_tx_plan
   // Carry the run into the next line when it follows without a 4 KB crossing
   assign chain = line_valid && (line.addr == cur.addr_next) && (line.addr[5:0] != '0) &&
       line.cont_ok;
-  assign extend = run_open && !clamp && chain && (room_left != '0);
+  assign extend = run_open && !clamp && chain && (room_left != '0) && !hold_spent;
 
   // Hold an open run at the line end while another committed line is on its way, or while older
   // TLPs are still queued so that waiting costs no latency
-  assign wait_next = run_open && !clamp && !line_valid && (coming || busy) && (room_left != '0);
+  assign wait_next = run_open && !clamp && !line_valid && (coming || busy) && (room_left != '0) &&
+      !hold_spent;
 
   // Record of a finished TLP
   assign total = (open_tlp ? acc : '0) + LEN_W'(piece_len);
@@ -125,6 +136,20 @@ module odr_tx_plan
   assign line_ready = !cur_valid || (fire && (extend || line_done));
 
   assign idle       = !cur_valid;
+
+  // Count the cycles that the planned TLP is held back
+  assign emit       = rec_valid && rec_ready;
+  assign held       = cur_valid && (open_tlp || extend || wait_next) && !busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || emit) begin
+      hold_count <= '0;
+      hold_spent <= 1'b0;
+    end else if (held && !hold_spent) begin
+      hold_count <= hold_count + 1'b1;
+      hold_spent <= (hold_count == HOLD_W'(HOLD_LIMIT - 1));
+    end
+  end
 
   // Walk the runs of the current line
   always_ff @(posedge clk) begin
