@@ -464,6 +464,24 @@ async def test_every_mps(dut):
     await finish(env)
 
 
+# Full lines that follow one another, each committed by its own write, at the largest MPS
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_chained_line_start(dut):
+    env = await bring_up(dut, combine=True, hold=0, mps=5, tx_ready=1.0, w_gap=0.0, b_stall=0.0)
+    rng = env.rng
+    base = axi_base(0) + 0x3000
+    for page in range(3):
+        writes = [dict(address=base + 0x1000 * page + 64 * index, size=5, data=rng.randbytes(64), awid=index % 16)
+                  for index in range(64)]
+        log.info("page %d: 64 two-beat writes of one line each, back to back", page)
+        await issue(env, writes, expect=OKAY)
+    await finish(env)
+    lengths = [record.tlp.length for record in env.devices[0].received]
+    log.info("%d MWr TLPs for 192 lines, longest %d DWs, worst start %s idle cycles after the commit bound",
+             len(lengths), max(lengths), env.model.stats["start_idle"])
+    assert env.model.stats["start_idle"] is not None, "no TLP start was checked against its commit bound"
+
+
 @cocotb.test(timeout_time=3 * TIMEOUT_US, timeout_unit="us")
 async def test_credit_starvation(dut):
     env = await bring_up(dut, combine=True, hold=32, credits=(4, 16), tx_ready=0.9)

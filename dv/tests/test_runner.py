@@ -274,6 +274,7 @@ MMIO_WRITE_TESTS = [
     "test_fixed_wrap_bursts",
     "test_address_width",
     "test_every_mps",
+    "test_chained_line_start",
     "test_credit_starvation",
     "test_reset_under_traffic",
     "test_random_traffic",
