@@ -122,19 +122,20 @@ module odr_tx
   );
 
   odr_tx_plan u_plan (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (flush),
-      .mps       (cfg.mps),
-      .busy      ((queue_count > 1) || form_busy),
-      .coming    (line.desc_more || line.desc_valid || scan_pending),
-      .line_valid(scan_valid),
-      .line_ready(scan_ready),
-      .line      (scan_line),
-      .rec_valid (plan_valid),
-      .rec_ready (plan_ready),
-      .rec       (plan_rec),
-      .idle      (plan_idle)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .mps         (cfg.mps),
+      .busy        ((queue_count > 1) || form_busy),
+      .coming      (line.desc_more || line.desc_valid || scan_pending),
+      .stream_valid(tx.valid),
+      .line_valid  (scan_valid),
+      .line_ready  (scan_ready),
+      .line        (scan_line),
+      .rec_valid   (plan_valid),
+      .rec_ready   (plan_ready),
+      .rec         (plan_rec),
+      .idle        (plan_idle)
   );
 
   odr_fifo #(

@@ -10,6 +10,7 @@ module odr_tx_plan
     input  logic     [2:0] mps,
     input  logic           busy,
     input  logic           coming,
+    input  logic           stream_valid,
     input  logic           line_valid,
     output logic           line_ready,
     input  tx_line_t       line,
@@ -19,9 +20,9 @@ module odr_tx_plan
     output logic           idle
 );
 
-  // Chaining stops after this many held cycles with no older TLP queued. A line reaches the
-  // planner 5 cycles after its commit and a record reaches tx_valid 4 cycles after it leaves,
-  // so the first line of a TLP still starts within 16 idle cycles of its commit.
+  // Chaining stops after this many held cycles with the stream idle. A line reaches the planner
+  // 5 cycles after its commit and a record reaches tx_valid 4 cycles after it leaves, so the
+  // first line of a TLP still starts within 16 idle cycles of its commit.
   localparam int HOLD_LIMIT = 8;
   localparam int HOLD_W = $clog2(HOLD_LIMIT + 1);
 
@@ -139,7 +140,7 @@ module odr_tx_plan
 
   // Count the cycles that the planned TLP is held back
   assign emit       = rec_valid && rec_ready;
-  assign held       = cur_valid && (open_tlp || extend || wait_next) && !busy;
+  assign held       = cur_valid && (open_tlp || extend || wait_next) && !stream_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || emit) begin
