@@ -11,6 +11,7 @@ FULL = 0xF
 STARTS = {0xF, 0xE, 0xC, 0x8}
 ENDS = {0xF, 0x7, 0x3, 0x1}
 RING_LINES = 32
+START_BOUND = 16
 
 
 class Line:
@@ -80,6 +81,8 @@ class Bench:
         self.cycle = 0
         self.tx_valid_cycles = []
         self.done_cycles = []
+        self.desc_cycles = []
+        self.data_cycles = []
 
     async def start(self):
         dut = self.dut
@@ -156,9 +159,11 @@ class Bench:
             await FallingEdge(dut.clk)
             if desc_on and int(dut.desc_ready.value):
                 desc_on = False
+                self.desc_cycles.append(self.cycle)
             if data_on and int(dut.data_ready.value):
                 data_on = False
                 taken += 1
+                self.data_cycles.append(self.cycle)
             if int(dut.line_done.value):
                 self.done_cycles.append(self.cycle)
             tx_valid = int(dut.tx_valid.value)
@@ -378,12 +383,28 @@ async def test_credit_wait(dut):
 
 @cocotb.test()
 async def test_chain_wait(dut):
-    """A run waits for a flagged next line that arrives late and still reaches MPS."""
+    """A run waits for a flagged next line that arrives late, within the start bound of its first line."""
     rng = random.Random(13)
     base = rng.randrange(1 << 14) << 6
     lines = [Line(base + i, (1 << 64) - 1, rng.getrandbits(512), False) for i in range(128)]
-    _, tlps = await scenario(dut, 13, lines, 1, ready_rate=1.0, in_rate=0.3)
+    bench, tlps = await scenario(dut, 13, lines, 1, ready_rate=1.0, in_rate=0.3)
     lengths = [(t["dws"][0] & 0x3FF) or 1024 for t in tlps]
-    dut._log.info("%d TLPs from %d sparse-timed lines, lengths %s", len(tlps), len(lines),
-                  sorted(set(lengths)))
-    assert lengths == [64] * 32, f"TLP lengths {lengths}"
+    dut._log.info("%d TLPs from %d sparse-timed lines, lengths %s", len(tlps), len(lines), lengths)
+
+    # Count idle stream cycles from the later of each TLP's first descriptor and first data to its start,
+    # because the bench offers data at its own rate, and count the late lines that each full TLP took
+    valid = set(bench.tx_valid_cycles)
+    worst = 0
+    waited = 0
+    for tlp, length in zip(tlps, lengths):
+        first = (tlp["dws"][2] >> 6) - base
+        offered = max(bench.desc_cycles[first], bench.data_cycles[first])
+        idle = sum(1 for cycle in range(offered + 1, tlp["cycle"]) if cycle not in valid)
+        worst = max(worst, idle)
+        arrivals = bench.desc_cycles[first : first + length // LINE_DWS]
+        if length == 64 and any(later - earlier >= 3 for earlier, later in zip(arrivals, arrivals[1:])):
+            waited += 1
+    dut._log.info("worst start %d idle cycles after the first line was offered, %d full TLPs waited "
+                  "for a late line", worst, waited)
+    assert worst <= START_BOUND, f"a TLP started {worst} idle cycles after its first line was offered"
+    assert waited > 0, "no TLP waited for a late line to reach MPS"
