@@ -492,7 +492,9 @@ line can start up to 16 cycles after the credits return. A write enters its port
 buffer within 8 cycles of its W handshake unless it waits for a free line.
 It waits while its port's ring is full, and because the W channel keeps AXI
 order, a write to another port can wait behind it once that port's input
-queue in the slave is full. A
+queue in the slave is full. A write that opens more lines than are free
+enters line by line as older lines leave, and each line that it opens counts
+its deadline from the placement of the beat that opened it. A
 superseding write gives its own line the earlier of the two lines' deadlines,
 so a doorbell that is rung continuously is still sent within the hold limit of
 its first pending value.
@@ -557,6 +559,10 @@ the block within these rules:
   1111, 0111, 0011 or 0001;
 - any other partly enabled DW is sent as its own 1-DW MWr;
 - a 1-DW MWr has Last BE 0000 and a First BE that is not 0000.
+
+A TLP takes further lines only while its first line can still start within
+the bound given under Commit, so lines that are committed one after another
+while the stream is idle can go out in TLPs shorter than the Max Payload Size.
 
 MWr TLPs carry the port's requester ID and tag 0.
 
