@@ -690,8 +690,10 @@ class OdrModel:
         elif possible:
             self.counts[port]["db_tlp_maybe"] += 1
         self._check_barriers(arrival)
+
+        # Free the TLP's lines from its end beat, which a queued write may have waited for
         if self.queued_writes:
-            self._start_queued(arrival)
+            self._start_queued(record.end_cycle)
 
     def _idle_since_commit(self, port, entry, start):
         """Idle cycles before a TLP start, counted from the latest commit or the latest credit return after it,
