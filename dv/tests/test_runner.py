@@ -296,10 +296,15 @@ MMIO_WRITE_LARGE_TESTS = [
     "test_registers",
 ]
 
-MMIO_WRITE_ISSUES = {}
+MMIO_WRITE_ISSUES = {
+    "test_long_random-seed37": "found in a 40-seed sweep, and failing the same way before the start bound fixes: "
+                               "a line reached its deadline as a write of an equal byte value arrived, so the "
+                               "buffer sent the byte in two lines, and the model matched the first copy to the "
+                               "later write and found nothing pending for the second (port 0 cycle 1747)",
+}
 
-# Seeds at which a sweep found the model's start bound too strict for a write longer than the free lines
-MMIO_WRITE_SWEEP_SEEDS = {"test_long_random": (1, 5, 17)}
+# Seeds at which a sweep found the model's start bound too strict for a queued write
+MMIO_WRITE_SWEEP_SEEDS = {"test_long_random": (1, 5, 17, 26)}
 
 MMIO_WRITE_LARGE_ISSUES = {
     "test_one_dw_throughput": "0.81 MWr per cycle on the large build: with the 32-line ring full, an input stall "
