@@ -50,13 +50,33 @@ The 18 top-level random and reset tests were run once at seeds 1 to 20 with
 has now run at 21 seeds counting 20240607. Of the 360 runs, 333 passed. The
 8-line coalescing benchmark missed its target at every seed, as it does at the
 CI seeds. ``test_long_random`` failed at seeds 1, 5 and 17, where a held line
-started 17 to 22 idle cycles after its commit or credit return against the
-16 that the specification allows. ``test_system_random`` on the small build
+started 17 to 22 idle cycles after its commit bound or credit return against
+the 16 that the specification allows. ``test_system_random`` on the small build
 failed at seeds 8, 12, 14 and 19 on its stall check, which measured from the
 last posted TLP even when the posted source had no work waiting after it. The
 check now measures from the first write that left work waiting, and the four
-seeds pass. Every failing seed is in the CI list of its test, the
-``test_long_random`` seeds as known issues.
+seeds pass. Every failing seed is in the CI list of its test.
+
+At each failing seed of ``test_long_random`` a write of 7 to 9 lines waited
+for free lines in the 8-line ring, and its later lines entered, and counted
+their deadlines, only as older lines left. The model started the hold of such
+a write once its first line had room, and it now waits until the write's last
+line has room, after which the three seeds pass. Measured from the real commit
+cycles, seed 17 also showed a wait that the model's bound hides. The planner
+held a TLP open for lines still on their way, and a first line started up to
+18 idle cycles after its commit. The planner now stops chaining after 8 held
+cycles with the stream idle. ``test_chained_line_start`` streams full lines at
+MPS 4096 with a hold limit of 0 to show it, and the earlier planner started a
+line there 22 idle cycles after its commit bound.
+
+``test_long_random`` was then run once at seeds 1 to 40 with
+``ODR_SEEDS=1-40``, and 38 passed. Seed 26 failed because the model started
+a queued write's hold at the start of the TLP that freed its ring rather than
+at its end, and it passes since that was changed. Seed 37 fails in the same
+way on the design before these changes. A line reached its deadline as a
+write of an equal byte value arrived, so the buffer sent that byte in two
+lines, and the model matched the first copy to the later write. It is listed
+as a known issue.
 
 The Murphi models of the ordering protocol are
 described in ``doc/models.rst`` and run with ``make model``, outside CI.
