@@ -274,6 +274,7 @@ MMIO_WRITE_TESTS = [
     "test_fixed_wrap_bursts",
     "test_address_width",
     "test_every_mps",
+    "test_chained_line_start",
     "test_credit_starvation",
     "test_reset_under_traffic",
     "test_random_traffic",
@@ -296,16 +297,14 @@ MMIO_WRITE_LARGE_TESTS = [
 ]
 
 MMIO_WRITE_ISSUES = {
-    "test_long_random-seed1": "found in a 20-seed sweep: a held line starts on the stream 17 to 22 idle cycles after its latest "
-                              "commit or credit return (seed 1 at cycle 17283, seed 5 at 10734, seed 17 at 18419), where "
-                              "the specification allows 16",
-    "test_long_random-seed5": "found in a 20-seed sweep: a held line starts on the stream 17 to 22 idle cycles after its latest "
-                              "commit or credit return (seed 1 at cycle 17283, seed 5 at 10734, seed 17 at 18419), where "
-                              "the specification allows 16",
-    "test_long_random-seed17": "found in a 20-seed sweep: a held line starts on the stream 17 to 22 idle cycles after its latest "
-                              "commit or credit return (seed 1 at cycle 17283, seed 5 at 10734, seed 17 at 18419), where "
-                              "the specification allows 16",
+    "test_long_random-seed37": "found in a 40-seed sweep, and failing the same way before the start bound fixes: "
+                               "a line reached its deadline as a write of an equal byte value arrived, so the "
+                               "buffer sent the byte in two lines, and the model matched the first copy to the "
+                               "later write and found nothing pending for the second (port 0 cycle 1747)",
 }
+
+# Seeds at which a sweep found the model's start bound too strict for a queued write
+MMIO_WRITE_SWEEP_SEEDS = {"test_long_random": (1, 5, 17, 26)}
 
 MMIO_WRITE_LARGE_ISSUES = {}
 
@@ -343,7 +342,7 @@ def with_issues(names, issues, extra=None):
     return cases
 
 
-@pytest.mark.parametrize("testcase", with_issues(MMIO_WRITE_TESTS, MMIO_WRITE_ISSUES))
+@pytest.mark.parametrize("testcase", with_issues(MMIO_WRITE_TESTS, MMIO_WRITE_ISSUES, MMIO_WRITE_SWEEP_SEEDS))
 def test_mmio_write(testcase):
     run("small", "test_mmio_write", testcase)
 
