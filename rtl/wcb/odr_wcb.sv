@@ -155,10 +155,7 @@ module odr_wcb
   // Data steps, read by the checker only
   // verilator lint_off UNUSEDSIGNAL
   logic bypass;
-  logic near_push;
-  logic near_pop;
   logic store_read;
-  logic store_write;
   logic read_pending;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -372,7 +369,7 @@ module odr_wcb
   );
 
   assign tail_slot = tail_q[IDX_W-1:0];
-  assign sent_lag = tail_q - sent_q;
+  assign sent_lag  = tail_q - sent_q;
   assign open_slot = open_seq[IDX_W-1:0];
 
   // Work out byte enables
@@ -479,7 +476,7 @@ module odr_wcb
     end
   end
 
-  assign line.desc_more  = desc_more_q && !drop;
+  assign line.desc_more = desc_more_q && !drop;
 
   // Fetch line data behind the descriptors
   odr_wcb_data #(
@@ -508,10 +505,7 @@ module odr_wcb
       .out_ready      (line.data_ready),
       .out_data       (line.data),
       .bypass         (bypass),
-      .near_push      (near_push),
-      .near_pop       (near_pop),
       .store_read     (store_read),
-      .store_write    (store_write),
       .read_pending   (read_pending)
   );
 

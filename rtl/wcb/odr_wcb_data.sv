@@ -44,16 +44,16 @@ module odr_wcb_data
 
     // Steps seen by the checker
     output logic bypass,
-    output logic near_push,
-    output logic near_pop,
     output logic store_read,
-    output logic store_write,
     output logic read_pending
 );
 
   localparam int ENTRY_W = SEQ_W + LINE_W;
 
   logic [IDX_W-1:0] data_slot;
+  logic near_push;
+  logic near_pop;
+  logic store_write;
   logic [IDX_W-1:0] open_slot;
   logic data_pending;
   logic data_live;
