@@ -314,3 +314,73 @@ write-combining section of the interface specification and found five cases.
        now says so.
      - ``test_doorbell``: ``test_random_doorbell_mix`` changes the hold limit
        only between its phases. No test changes it while lines are open.
+
+Completions judged after a trigger
+----------------------------------
+
+The rule for completions received before containment and judged after the
+trigger, and the line store's bank choice, were reviewed in the same way from
+the requirements and the specification alone. Five faults were found, all in
+the completion rule. None has been fixed yet, and each is a known issue. The
+bank choice held in the cases worked through (a close and a read of one cycle,
+a full ring of one-DW writes, slot reuse, a line sent from staging,
+supersede of a closed line, discard and release with lines in the store).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - An MRd of 128 bytes is answered by two CplDs at the RCB. A trigger
+       comes at the first beat of the second, and both are judged after it.
+       Judged against the requests as they stood at the trigger, the second
+       fails its byte-count check, while a check that advances with the first
+       passes it.
+     - undefined count
+     - Not yet changed. The rule must say that each completion judged after
+       the trigger advances its request's expected byte count and address as
+       before the trigger.
+     - Not yet covered. ``test_check_error_before_software_trigger`` sends
+       single completions only.
+   * - R2
+     - A CplD with a wrong byte count has its first beat at cycle 96, and a
+       malformed MWr triggers containment at 100. The checks judge the CplD
+       at 101 and log it in that cycle, ahead of the trigger's error, which
+       is taken at 102 and finds the log full.
+     - first-error log order
+     - Not yet changed. Taking an error found by the checks 2 cycles after
+       its error cycle, like every other error, would keep the order.
+     - Not yet covered.
+   * - R3
+     - A 9-beat CplD has its first beat in the trigger cycle, and the host
+       writes ARM and RELEASE back to back. Release can take effect before
+       the checks judge the completion, which is then judged against the
+       released port's tags and can count an error on the released port or
+       contain it again.
+     - undefined count, second containment
+     - Not yet changed. ``DRAINED`` should wait until every completion
+       received before the trigger has been judged.
+     - Not yet covered.
+   * - R4
+     - The final CplD of a read has its first beat in the cycle in which the
+       read's timeout fires. The meeting table applies the completion, while
+       the rule for completions whose tag times out after the first beat can
+       be read as making it unexpected.
+     - undefined outcome
+     - Not yet changed. The specification must say that a timeout in the
+       cycle of the first beat is not after it.
+     - ``test_corner``: ``test_completion_at_timeout`` checks one answer on
+       either side of the timeout, not the outcome in that exact cycle.
+   * - R5
+     - ``link_up`` falls while a CplD is part-way through the receive stream
+       and no more of it arrives. No rule says what ends the open TLP, and
+       completions are checked in the order in which they were received.
+     - undefined outcome
+     - Not yet changed. The parser ends an open TLP at the next start, which
+       the specification should state for a link-down.
+     - Not yet covered.
