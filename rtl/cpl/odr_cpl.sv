@@ -35,115 +35,115 @@ module odr_cpl
   localparam int FENCE_W = TAG_W + 2 * UP_FENCE_W;
 
   // Tag table and list heads, under the register names that the bound checkers read
-  tag_state_e                           state_q         [TAGS];
-  logic       [         TAGS-1:0]       failed_q;
-  logic       [         TAGS-1:0]       armed_q;
-  logic       [    TAG_GEN_W-1:0]       gen_q           [TAGS];
-  np_kind_e                             kind_q          [TAGS];
-  logic       [     AXI_ID_W-1:0]       id_q            [TAGS];
-  logic       [HOST_B_SLOT_W-1:0]       b_slot_q        [TAGS];
-  rd_shape_t                            shape_q         [TAGS];
-  logic       [              7:0]       next_q          [TAGS];
-  logic       [              8:0]       end_q           [TAGS];
-  logic       [              6:0]       end_dw_q        [TAGS];
-  logic       [         TAGS-1:0]       trigger_wait_q;
-  np_kind_e                             check_kind_q    [TAGS];
-  logic       [      AXI_IDS-1:0]       list_valid_q;
-  logic       [        TAG_W-1:0]       list_head_q     [AXI_IDS];
+  tag_state_e                                    state_q         [   TAGS];
+  logic       [         TAGS-1:0]                failed_q;
+  logic       [         TAGS-1:0]                armed_q;
+  logic       [    TAG_GEN_W-1:0]                gen_q           [   TAGS];
+  np_kind_e                                      kind_q          [   TAGS];
+  logic       [     AXI_ID_W-1:0]                id_q            [   TAGS];
+  logic       [HOST_B_SLOT_W-1:0]                b_slot_q        [   TAGS];
+  rd_shape_t                                     shape_q         [   TAGS];
+  logic       [              7:0]                next_q          [   TAGS];
+  logic       [              8:0]                end_q           [   TAGS];
+  logic       [              6:0]                end_dw_q        [   TAGS];
+  logic       [         TAGS-1:0]                trigger_wait_q;
+  np_kind_e                                      check_kind_q    [   TAGS];
+  logic       [      AXI_IDS-1:0]                list_valid_q;
+  logic       [        TAG_W-1:0]                list_head_q     [AXI_IDS];
 
   // Allocation
-  logic       [          TAG_W:0]       fresh_q;
-  logic                                 fresh_left;
-  logic                                 free_valid;
-  logic       [        TAG_W-1:0]       free_head;
-  logic                                 free_push;
-  logic       [        TAG_W-1:0]       free_push_idx;
-  logic                                 tag_avail;
-  logic                                 alloc;
-  logic       [        TAG_W-1:0]       alloc_idx;
-  logic       [    TAG_IDX_W-1:0]       alloc_tag;
-  logic                                 alloc_listed;
-  logic       [              7:0]       alloc_start;
-  logic       [              8:0]       alloc_end;
-  logic       [              6:0]       alloc_end_dw;
-  logic                                 release_q;
+  logic       [          TAG_W:0]                fresh_q;
+  logic                                          fresh_left;
+  logic                                          free_valid;
+  logic       [        TAG_W-1:0]                free_head;
+  logic                                          free_push;
+  logic       [        TAG_W-1:0]                free_push_idx;
+  logic                                          tag_avail;
+  logic                                          alloc;
+  logic       [        TAG_W-1:0]                alloc_idx;
+  logic       [    TAG_IDX_W-1:0]                alloc_tag;
+  logic                                          alloc_listed;
+  logic       [              7:0]                alloc_start;
+  logic       [              8:0]                alloc_end;
+  logic       [              6:0]                alloc_end_dw;
+  logic                                          release_q;
 
   // Forwarding
-  logic                                 fwd_in_ready;
-  logic                                 fwd_out_valid;
-  logic       [        FWD_W-1:0]       fwd_in_data;
-  logic       [        FWD_W-1:0]       fwd_out_data;
+  logic                                          fwd_in_ready;
+  logic                                          fwd_out_valid;
+  logic       [        FWD_W-1:0]                fwd_in_data;
+  logic       [        FWD_W-1:0]                fwd_out_data;
 
   // Completion checks
-  logic       [    TAG_IDX_W-1:0]       look_idx;
-  logic       [        TAG_W-1:0]       look_slot;
-  logic       [    TAG_IDX_W-1:0]       live_idx;
-  logic       [        TAG_W-1:0]       live_slot;
-  logic                                 live_known;
-  logic       [1:0][TAG_IDX_W-1:0]      screen_idx;
-  logic       [1:0][    TAG_W-1:0]      screen_slot;
-  logic       [1:0]                     screen_known;
-  logic       [1:0]                     screen_wait;
-  logic       [1:0][TAG_GEN_W-1:0]      screen_gen;
-  logic                                 apply_valid;
-  logic       [    TAG_IDX_W-1:0]       apply_idx;
-  logic       [        TAG_W-1:0]       apply_slot;
-  logic       [              7:0]       apply_next;
-  logic                                 apply_end;
-  logic                                 apply_failed;
-  logic                                 late_valid;
-  logic                                 wq_word;
-  logic                                 wq_done;
-  logic       [    TAG_IDX_W-1:0]       wq_done_idx;
-  logic       [        TAG_W-1:0]       done_slot;
-  logic       [   UP_FENCE_W-1:0]       wq_wr_fence;
-  logic       [   UP_FENCE_W-1:0]       wq_msi_fence;
-  logic                                 wq_valid;
-  logic                                 wq_ready;
-  logic                                 wq_urgent;
-  logic       [              7:0]       wq_addr;
-  logic       [       LINE_W-1:0]       wq_data;
-  logic       [    ERR_TYPES-1:0]       check_evt;
-  logic                                 check_repeat;
-  logic                                 check_hdr_valid;
-  logic       [              3:0][31:0] check_hdr;
+  logic       [    TAG_IDX_W-1:0]                look_idx;
+  logic       [        TAG_W-1:0]                look_slot;
+  logic       [    TAG_IDX_W-1:0]                live_idx;
+  logic       [        TAG_W-1:0]                live_slot;
+  logic                                          live_known;
+  logic       [              1:0][TAG_IDX_W-1:0] screen_idx;
+  logic       [              1:0][    TAG_W-1:0] screen_slot;
+  logic       [              1:0]                screen_known;
+  logic       [              1:0]                screen_wait;
+  logic       [              1:0][TAG_GEN_W-1:0] screen_gen;
+  logic                                          apply_valid;
+  logic       [    TAG_IDX_W-1:0]                apply_idx;
+  logic       [        TAG_W-1:0]                apply_slot;
+  logic       [              7:0]                apply_next;
+  logic                                          apply_end;
+  logic                                          apply_failed;
+  logic                                          late_valid;
+  logic                                          wq_word;
+  logic                                          wq_done;
+  logic       [    TAG_IDX_W-1:0]                wq_done_idx;
+  logic       [        TAG_W-1:0]                done_slot;
+  logic       [   UP_FENCE_W-1:0]                wq_wr_fence;
+  logic       [   UP_FENCE_W-1:0]                wq_msi_fence;
+  logic                                          wq_valid;
+  logic                                          wq_ready;
+  logic                                          wq_urgent;
+  logic       [              7:0]                wq_addr;
+  logic       [       LINE_W-1:0]                wq_data;
+  logic       [    ERR_TYPES-1:0]                check_evt;
+  logic                                          check_repeat;
+  logic                                          check_hdr_valid;
+  logic       [              3:0][         31:0] check_hdr;
 
   // Upstream fence queue
-  logic                                 fence_valid;
-  logic       [      FENCE_W-1:0]       fence_head;
-  logic       [        TAG_W-1:0]       fence_idx;
-  logic       [   UP_FENCE_W-1:0]       fence_wr;
-  logic       [   UP_FENCE_W-1:0]       fence_msi;
-  logic       [   UP_FENCE_W-1:0]       fence_wr_gap;
-  logic       [   UP_FENCE_W-1:0]       fence_msi_gap;
+  logic                                          fence_valid;
+  logic       [      FENCE_W-1:0]                fence_head;
+  logic       [        TAG_W-1:0]                fence_idx;
+  logic       [   UP_FENCE_W-1:0]                fence_wr;
+  logic       [   UP_FENCE_W-1:0]                fence_msi;
+  logic       [   UP_FENCE_W-1:0]                fence_wr_gap;
+  logic       [   UP_FENCE_W-1:0]                fence_msi_gap;
 
-  logic                                 fence_pop;
+  logic                                          fence_pop;
 
   // Timeout scan
-  logic                                 timeout_valid;
-  logic                                 timeout_fire;
-  logic       [        TAG_W-1:0]       scan2_idx_q;
-  logic                                 sent_hit;
-  logic       [        TAG_W-1:0]       sent_idx;
+  logic                                          timeout_valid;
+  logic                                          timeout_fire;
+  logic       [        TAG_W-1:0]                scan2_idx_q;
+  logic                                          sent_hit;
+  logic       [        TAG_W-1:0]                sent_idx;
 
   // Read-out
-  logic                                 sel_fire;
-  logic       [    TAG_IDX_W-1:0]       sel_tag;
-  logic                                 sel_room;
-  logic       [    TAG_IDX_W-1:0]       out_look_tag;
-  logic       [        TAG_W-1:0]       out_look_slot;
-  logic                                 rd_free_valid;
-  logic       [    TAG_IDX_W-1:0]       rd_free_idx;
-  logic       [        TAG_W-1:0]       rd_free_slot;
+  logic                                          sel_fire;
+  logic       [    TAG_IDX_W-1:0]                sel_tag;
+  logic                                          sel_room;
+  logic       [    TAG_IDX_W-1:0]                out_look_tag;
+  logic       [        TAG_W-1:0]                out_look_slot;
+  logic                                          rd_free_valid;
+  logic       [    TAG_IDX_W-1:0]                rd_free_idx;
+  logic       [        TAG_W-1:0]                rd_free_slot;
 
   // Configuration write responses
-  logic       [         TAGS-1:0]       wd_pend;
-  logic                                 wd_any;
-  logic       [        TAG_W-1:0]       wd_pick;
-  logic                                 wd_valid_q;
-  logic       [        TAG_W-1:0]       wd_idx_q;
-  logic                                 wd_go;
-  logic       [              1:0]       err_resp;
+  logic       [         TAGS-1:0]                wd_pend;
+  logic                                          wd_any;
+  logic       [        TAG_W-1:0]                wd_pick;
+  logic                                          wd_valid_q;
+  logic       [        TAG_W-1:0]                wd_idx_q;
+  logic                                          wd_go;
+  logic       [              1:0]                err_resp;
 
   assign err_resp = glb_cfg.err_all_ones ? AXI_OKAY : AXI_SLVERR;
 
@@ -269,8 +269,8 @@ module odr_cpl
   // Map tag fields onto table slots
   // A tracker with fewer tags than the tag field can name treats the unused indices as never
   // waiting, so their completions are unexpected.
-  assign look_slot = look_idx[TAG_W-1:0];
-  assign live_slot = live_idx[TAG_W-1:0];
+  assign look_slot  = look_idx[TAG_W-1:0];
+  assign live_slot  = live_idx[TAG_W-1:0];
   assign live_known = 32'(live_idx) < TAGS;
   // Look up the tag at each start position, so that the start position selects only the result
   always_comb begin

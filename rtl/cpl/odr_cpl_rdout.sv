@@ -226,11 +226,7 @@ module odr_cpl_rdout
       (data_half_q ? word[LINE_W-1:DATA_W] : word[DATA_W-1:0]);
 
   assign beat_entry = {
-    push_data,
-    data_failed_q ? fail_resp : AXI_OKAY,
-    data_last_q,
-    data_rlast_q,
-    data_tag_q
+    push_data, data_failed_q ? fail_resp : AXI_OKAY, data_last_q, data_rlast_q, data_tag_q
   };
 
   // Queue beats for the read return
@@ -254,8 +250,8 @@ module odr_cpl_rdout
   // A tag that was ready before the trigger is not failed, so its beats are formed with data.
   // The override is placed after the beat queue to reach the R register from the first
   // contained cycle, including the rest of a segment already started.
-  assign beat_data = contained ? fail_data : queue_data;
-  assign beat_resp = contained ? fail_resp : queue_resp;
+  assign beat_data  = contained ? fail_data : queue_data;
+  assign beat_resp  = contained ? fail_resp : queue_resp;
 
   assign free_valid = beat_valid && beat_ready && beat_last;
 

@@ -9,7 +9,7 @@ interface odr_apb_if;
   logic                  penable;
   logic                  pwrite;
   logic [APB_DATA_W-1:0] pwdata;
-  logic [3:0]            pstrb;
+  logic [           3:0] pstrb;
   logic [APB_DATA_W-1:0] prdata;
   logic                  pready;
   logic                  pslverr;

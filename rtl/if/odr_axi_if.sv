@@ -9,12 +9,12 @@ interface odr_axi_if #(
   localparam int STRB_W = DATA_W / 8;
 
   // Write address
-  logic [ID_W-1:0]   awid;
+  logic [  ID_W-1:0] awid;
   logic [ADDR_W-1:0] awaddr;
-  logic [7:0]        awlen;
-  logic [2:0]        awsize;
-  logic [1:0]        awburst;
-  logic [3:0]        awcache;
+  logic [       7:0] awlen;
+  logic [       2:0] awsize;
+  logic [       1:0] awburst;
+  logic [       3:0] awcache;
   logic              awvalid;
   logic              awready;
 
@@ -26,25 +26,25 @@ interface odr_axi_if #(
   logic              wready;
 
   // Write response
-  logic [ID_W-1:0]   bid;
-  logic [1:0]        bresp;
+  logic [  ID_W-1:0] bid;
+  logic [       1:0] bresp;
   logic              bvalid;
   logic              bready;
 
   // Read address
-  logic [ID_W-1:0]   arid;
+  logic [  ID_W-1:0] arid;
   logic [ADDR_W-1:0] araddr;
-  logic [7:0]        arlen;
-  logic [2:0]        arsize;
-  logic [1:0]        arburst;
-  logic [3:0]        arcache;
+  logic [       7:0] arlen;
+  logic [       2:0] arsize;
+  logic [       1:0] arburst;
+  logic [       3:0] arcache;
   logic              arvalid;
   logic              arready;
 
   // Read data
-  logic [ID_W-1:0]   rid;
+  logic [  ID_W-1:0] rid;
   logic [DATA_W-1:0] rdata;
-  logic [1:0]        rresp;
+  logic [       1:0] rresp;
   logic              rlast;
   logic              rvalid;
   logic              rready;

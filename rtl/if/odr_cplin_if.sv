@@ -4,28 +4,28 @@ interface odr_cplin_if;
 
   import odr_pkg::*;
 
-  logic                  valid;
-  logic                  ready;
-  logic                  sop;
-  logic                  eop;
-  cpl_hdr_t              hdr;
-  logic [3:0][31:0]      raw;
-  logic [DATA_W-1:0]     data;
+  logic                             valid;
+  logic                             ready;
+  logic                             sop;
+  logic                             eop;
+  cpl_hdr_t                         hdr;
+  logic     [            3:0][31:0] raw;
+  logic     [     DATA_W-1:0]       data;
   // A tracker can place payload from lower_addr and length alone and leave dw_en unread.
   // verilator lint_off UNUSEDSIGNAL
-  logic [DW_PER_BEAT-1:0] dw_en;
+  logic     [DW_PER_BEAT-1:0]       dw_en;
   // verilator lint_on UNUSEDSIGNAL
-  logic [UP_FENCE_W-1:0] wr_fence;
-  logic [UP_FENCE_W-1:0] msi_fence;
-  logic                  waiting;
+  logic     [ UP_FENCE_W-1:0]       wr_fence;
+  logic     [ UP_FENCE_W-1:0]       msi_fence;
+  logic                             waiting;
 
   // Tag lookup for the receive screen
-  logic [1:0][7:0]       look_tag;
-  logic [1:0]            look_waiting;
+  logic     [            1:0][ 7:0] look_tag;
+  logic     [            1:0]       look_waiting;
 
   // Upstream fence counters, free running
-  logic [UP_FENCE_W-1:0] bresp_count;
-  logic [UP_FENCE_W-1:0] msi_count;
+  logic     [ UP_FENCE_W-1:0]       bresp_count;
+  logic     [ UP_FENCE_W-1:0]       msi_count;
 
   // hdr, raw, waiting and the two fences are valid on the sop beat. Payload DW n of the completion
   // is on lane (lower_addr[4:2] + n) mod 8, so beat k covers the 32-byte block at

@@ -4,9 +4,9 @@ interface odr_err_if;
 
   import odr_pkg::*;
 
-  logic [ERR_TYPES-1:0] evt;
-  logic                 hdr_valid;
-  logic [3:0][31:0]     hdr;
+  logic [ERR_TYPES-1:0]       evt;
+  logic                       hdr_valid;
+  logic [          3:0][31:0] hdr;
 
   // evt bits are one-cycle pulses by error code. hdr_valid marks that hdr holds the four
   // header DWs of the TLP that caused the events of this cycle. Codes 13 (software trigger)

@@ -7,7 +7,7 @@ interface odr_msi_if;
   logic              valid;
   logic              ready;
   logic [ADDR_W-1:0] addr;
-  logic [31:0]       data;
+  logic [      31:0] data;
 
   modport src(output valid, addr, data, input ready);
   modport snk(input valid, addr, data, output ready);

@@ -4,30 +4,30 @@ interface odr_np_if;
 
   import odr_pkg::*;
 
-  logic                    valid;
-  logic                    ready;
-  np_kind_e                kind;
-  logic [ADDR_W-1:2]       addr;
-  logic [15:0]             bdf;
-  logic [NP_LEN_W-1:0]     len;
-  logic [3:0]              first_be;
-  logic [3:0]              last_be;
-  logic [31:0]             wdata;
-  logic [AXI_ID_W-1:0]     id;
-  logic [HOST_B_SLOT_W-1:0] b_slot;
-  rd_shape_t               shape;
+  logic                          valid;
+  logic                          ready;
+  np_kind_e                      kind;
+  logic      [       ADDR_W-1:2] addr;
+  logic      [             15:0] bdf;
+  logic      [     NP_LEN_W-1:0] len;
+  logic      [              3:0] first_be;
+  logic      [              3:0] last_be;
+  logic      [             31:0] wdata;
+  logic      [     AXI_ID_W-1:0] id;
+  logic      [HOST_B_SLOT_W-1:0] b_slot;
+  rd_shape_t                     shape;
 
   // Configuration write responses, in any order across IDs
-  logic                    wdone_valid;
-  logic [AXI_ID_W-1:0]     wdone_id;
-  logic [HOST_B_SLOT_W-1:0] wdone_slot;
-  logic [1:0]              wdone_resp;
+  logic                          wdone_valid;
+  logic      [     AXI_ID_W-1:0] wdone_id;
+  logic      [HOST_B_SLOT_W-1:0] wdone_slot;
+  logic      [              1:0] wdone_resp;
 
   // The port is contained, so new requests to it are answered without forwarding
-  logic                    contained;
+  logic                          contained;
 
   // A host request of the port is outstanding on the MMIO slave
-  logic                    host_busy;
+  logic                          host_busy;
 
   // One request is one MRd segment of at most 256 bytes that never crosses 256 bytes, or
   // one configuration access. addr is the PCIe DW address of an MRd and carries the

@@ -8,11 +8,11 @@ interface odr_rdord_if #(
 
   logic                 valid;
   logic                 ready;
-  logic [AXI_ID_W-1:0]  id;
+  logic [ AXI_ID_W-1:0] id;
   logic                 local_resp;
-  logic [PORT_W-1:0]    port;
+  logic [   PORT_W-1:0] port;
   logic [AXI_LEN_W-1:0] len;
-  logic [1:0]           resp;
+  logic [          1:0] resp;
   logic                 ones;
 
   // One entry per AR, pushed in AR handshake order. A forwarded read names its port, whose

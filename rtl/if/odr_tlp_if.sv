@@ -6,7 +6,7 @@ interface odr_tlp_if;
 
   logic                valid;
   logic                ready;
-  logic [DATA_W-1:0]   data;
+  logic [  DATA_W-1:0] data;
   logic                sop;
   logic                sop_pos;
   logic                eop;

@@ -7,15 +7,15 @@ interface odr_wr_if;
   logic                   valid;
   logic                   ready;
   logic [BEAT_ADDR_W-1:0] addr;
-  logic [DATA_W-1:0]      data;
-  logic [STRB_W-1:0]      strb;
+  logic [     DATA_W-1:0] data;
+  logic [     STRB_W-1:0] strb;
   logic                   first;
   logic                   last;
   logic                   combine;
   logic                   barrier;
   logic                   db_touch;
   logic                   db_full;
-  logic [DB_IDX_W-1:0]    db_index;
+  logic [   DB_IDX_W-1:0] db_index;
   logic                   barrier_done;
   logic                   barrier_fail;
 

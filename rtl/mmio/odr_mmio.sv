@@ -20,84 +20,84 @@ module odr_mmio
   localparam int NPQ_COUNT_W = $clog2(NPQ_DEPTH + 1);
 
   // Port state
-  logic     [   NUM_PORTS-1:0]                  contained;
-  logic     [             1:0]                  err_resp;
+  logic     [ NUM_PORTS-1:0]                  contained;
+  logic     [           1:0]                  err_resp;
 
   // Response slot allocation
-  logic                                         alloc_valid;
-  logic     [    AXI_ID_W-1:0]                  alloc_id;
-  logic     [     AXI_IDS-1:0]                  alloc_full;
-  logic     [     AXI_IDS-1:0][   B_SLOT_W-1:0] alloc_slot;
+  logic                                       alloc_valid;
+  logic     [  AXI_ID_W-1:0]                  alloc_id;
+  logic     [   AXI_IDS-1:0]                  alloc_full;
+  logic     [   AXI_IDS-1:0][   B_SLOT_W-1:0] alloc_slot;
 
   // Decoded response
-  logic                                         resp_valid;
-  logic     [    AXI_ID_W-1:0]                  resp_id;
-  logic     [    B_SLOT_W-1:0]                  resp_slot;
-  logic     [             1:0]                  resp_code;
-  logic                                         resp_barrier;
-  logic     [      PORT_W-1:0]                  resp_port;
+  logic                                       resp_valid;
+  logic     [  AXI_ID_W-1:0]                  resp_id;
+  logic     [  B_SLOT_W-1:0]                  resp_slot;
+  logic     [           1:0]                  resp_code;
+  logic                                       resp_barrier;
+  logic     [    PORT_W-1:0]                  resp_port;
 
   // Command queue head
-  logic                                         cmd_valid;
-  logic                                         cmd_ready;
-  logic     [      PORT_W-1:0]                  cmd_port;
-  wr_cmd_t                                      cmd;
+  logic                                       cmd_valid;
+  logic                                       cmd_ready;
+  logic     [    PORT_W-1:0]                  cmd_port;
+  wr_cmd_t                                    cmd;
 
   // Beats to the port buffers
-  logic     [   NUM_PORTS-1:0]                  wr_valid;
-  logic     [   NUM_PORTS-1:0]                  wr_ready;
-  wr_beat_t [   NUM_PORTS-1:0]                  wr_beat;
-  logic     [   NUM_PORTS-1:0]                  wr_barrier_done;
-  logic     [   NUM_PORTS-1:0]                  wr_barrier_fail;
+  logic     [ NUM_PORTS-1:0]                  wr_valid;
+  logic     [ NUM_PORTS-1:0]                  wr_ready;
+  wr_beat_t [ NUM_PORTS-1:0]                  wr_beat;
+  logic     [ NUM_PORTS-1:0]                  wr_barrier_done;
+  logic     [ NUM_PORTS-1:0]                  wr_barrier_fail;
 
   // Write completion
-  logic     [   NUM_PORTS-1:0]                  fwd_done_valid;
-  logic     [   NUM_PORTS-1:0]                  fwd_done_fail;
-  logic     [   NUM_PORTS-1:0][   AXI_ID_W-1:0] fwd_done_id;
-  logic     [   NUM_PORTS-1:0][   B_SLOT_W-1:0] fwd_done_slot;
-  logic                                         drop_done_valid;
-  logic     [    AXI_ID_W-1:0]                  drop_done_id;
-  logic     [    B_SLOT_W-1:0]                  drop_done_slot;
+  logic     [ NUM_PORTS-1:0]                  fwd_done_valid;
+  logic     [ NUM_PORTS-1:0]                  fwd_done_fail;
+  logic     [ NUM_PORTS-1:0][   AXI_ID_W-1:0] fwd_done_id;
+  logic     [ NUM_PORTS-1:0][   B_SLOT_W-1:0] fwd_done_slot;
+  logic                                       drop_done_valid;
+  logic     [  AXI_ID_W-1:0]                  drop_done_id;
+  logic     [  B_SLOT_W-1:0]                  drop_done_slot;
 
   // Configuration writes
-  logic                                         cw_valid;
-  logic                                         cw_ready;
-  logic     [      PORT_W-1:0]                  cw_port;
-  np_req_t                                      cw_req;
-  logic                                         cfg_drop_valid;
-  logic     [    AXI_ID_W-1:0]                  cfg_drop_id;
-  logic     [    B_SLOT_W-1:0]                  cfg_drop_slot;
-  logic     [   NUM_PORTS-1:0]                  cfg_done_valid;
-  logic     [   NUM_PORTS-1:0][   AXI_ID_W-1:0] cfg_done_id;
-  logic     [   NUM_PORTS-1:0][   B_SLOT_W-1:0] cfg_done_slot;
-  logic     [   NUM_PORTS-1:0][            1:0] cfg_done_resp;
+  logic                                       cw_valid;
+  logic                                       cw_ready;
+  logic     [    PORT_W-1:0]                  cw_port;
+  np_req_t                                    cw_req;
+  logic                                       cfg_drop_valid;
+  logic     [  AXI_ID_W-1:0]                  cfg_drop_id;
+  logic     [  B_SLOT_W-1:0]                  cfg_drop_slot;
+  logic     [ NUM_PORTS-1:0]                  cfg_done_valid;
+  logic     [ NUM_PORTS-1:0][   AXI_ID_W-1:0] cfg_done_id;
+  logic     [ NUM_PORTS-1:0][   B_SLOT_W-1:0] cfg_done_slot;
+  logic     [ NUM_PORTS-1:0][            1:0] cfg_done_resp;
 
   // Forwarded reads
-  logic                                         rd_valid;
-  logic                                         rd_ready;
-  np_kind_e                                     rd_kind;
-  logic     [      PORT_W-1:0]                  rd_port;
-  logic     [      PAGE_W-1:0]                  rd_page;
-  logic     [  PAGE_OFF_W-1:0]                  rd_start;
-  logic     [  PAGE_OFF_W-1:0]                  rd_end;
-  logic     [             2:0]                  rd_size;
-  logic     [    AXI_ID_W-1:0]                  rd_id;
-  logic     [            15:0]                  rd_bdf;
-  logic     [             3:0]                  rd_first_be;
+  logic                                       rd_valid;
+  logic                                       rd_ready;
+  np_kind_e                                   rd_kind;
+  logic     [    PORT_W-1:0]                  rd_port;
+  logic     [    PAGE_W-1:0]                  rd_page;
+  logic     [PAGE_OFF_W-1:0]                  rd_start;
+  logic     [PAGE_OFF_W-1:0]                  rd_end;
+  logic     [           2:0]                  rd_size;
+  logic     [  AXI_ID_W-1:0]                  rd_id;
+  logic     [          15:0]                  rd_bdf;
+  logic     [           3:0]                  rd_first_be;
 
   // Requests to the ports
-  logic     [   NUM_PORTS-1:0]                  np_valid;
-  logic     [   NUM_PORTS-1:0]                  np_ready;
-  np_req_t  [   NUM_PORTS-1:0]                  np_req;
+  logic     [ NUM_PORTS-1:0]                  np_valid;
+  logic     [ NUM_PORTS-1:0]                  np_ready;
+  np_req_t  [ NUM_PORTS-1:0]                  np_req;
 
   // Host requests held per port
-  logic     [   NUM_PORTS-1:0]                  write_busy;
-  logic     [   NUM_PORTS-1:0]                  read_busy;
-  logic     [   NUM_PORTS-1:0]                  host_busy;
+  logic     [ NUM_PORTS-1:0]                  write_busy;
+  logic     [ NUM_PORTS-1:0]                  read_busy;
+  logic     [ NUM_PORTS-1:0]                  host_busy;
 
   // Occupancy of the request queues, read by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  logic     [   NUM_PORTS-1:0][NPQ_COUNT_W-1:0] npq_count;
+  logic     [ NUM_PORTS-1:0][NPQ_COUNT_W-1:0] npq_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // Collect port state
@@ -107,7 +107,7 @@ module odr_mmio
 
   assign host_busy = write_busy | read_busy;
 
-  assign err_resp = glb_cfg.err_all_ones ? AXI_OKAY : AXI_SLVERR;
+  assign err_resp  = glb_cfg.err_all_ones ? AXI_OKAY : AXI_SLVERR;
 
   odr_mmio_decode #(
       .NUM_PORTS(NUM_PORTS)

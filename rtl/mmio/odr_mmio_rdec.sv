@@ -66,57 +66,57 @@ module odr_mmio_rdec
   localparam int ORDER_PTR_W = $clog2(READS_PER_ID);
 
   // Reads held per ID
-  logic                                ar_open;
-  logic                                ar_space;
-  logic                                ar_fire;
-  logic                                r_done;
-  logic [AXI_IDS-1:0][     HELD_W-1:0] reads_held;
-  logic [AXI_IDS-1:0][     HELD_W-1:0] reads_next;
-  logic [AXI_IDS-1:0]                  reads_full;
+  logic                                   ar_open;
+  logic                                   ar_space;
+  logic                                   ar_fire;
+  logic                                   r_done;
+  logic [   AXI_IDS-1:0][     HELD_W-1:0] reads_held;
+  logic [   AXI_IDS-1:0][     HELD_W-1:0] reads_next;
+  logic [   AXI_IDS-1:0]                  reads_full;
 
   // Slice output
-  logic                  a0_valid;
-  logic                  a0_go;
-  logic [  AXI_ID_W-1:0] a0_id;
-  logic [    ADDR_W-1:0] a0_addr;
-  logic [ AXI_LEN_W-1:0] a0_len;
-  logic [           2:0] a0_size;
-  logic [           1:0] a0_burst;
+  logic                                   a0_valid;
+  logic                                   a0_go;
+  logic [  AXI_ID_W-1:0]                  a0_id;
+  logic [    ADDR_W-1:0]                  a0_addr;
+  logic [ AXI_LEN_W-1:0]                  a0_len;
+  logic [           2:0]                  a0_size;
+  logic [           1:0]                  a0_burst;
 
   // Stage 1 shape
-  logic [PAGE_OFF_W-1:0] size_mask;
-  logic [     END_W-1:0] end_sum;
-  logic [PAGE_OFF_W-1:0] end_offset;
-  logic [PAGE_OFF_W-1:0] last_byte;
-  logic [           3:0] dw_be;
+  logic [PAGE_OFF_W-1:0]                  size_mask;
+  logic [     END_W-1:0]                  end_sum;
+  logic [PAGE_OFF_W-1:0]                  end_offset;
+  logic [PAGE_OFF_W-1:0]                  last_byte;
+  logic [           3:0]                  dw_be;
 
   // Stage 1 registers
-  logic                  a1_valid;
-  logic                  a1_go;
-  logic [  AXI_ID_W-1:0] a1_id;
-  logic [    ADDR_W-1:0] a1_addr;
-  logic [ AXI_LEN_W-1:0] a1_len;
-  logic [           2:0] a1_size;
-  logic [PAGE_OFF_W-1:0] a1_end;
-  logic                  a1_burst_ok;
-  logic                  a1_cfg_shape;
-  logic [           3:0] a1_dw_be;
+  logic                                   a1_valid;
+  logic                                   a1_go;
+  logic [  AXI_ID_W-1:0]                  a1_id;
+  logic [    ADDR_W-1:0]                  a1_addr;
+  logic [ AXI_LEN_W-1:0]                  a1_len;
+  logic [           2:0]                  a1_size;
+  logic [PAGE_OFF_W-1:0]                  a1_end;
+  logic                                   a1_burst_ok;
+  logic                                   a1_cfg_shape;
+  logic [           3:0]                  a1_dw_be;
 
   // Stage 2 select
-  logic                  sel_hit;
-  logic                  sel_mem;
-  logic                  sel_contained;
-  logic [    PORT_W-1:0] sel_port;
-  logic                  forward;
-  logic [           1:0] err_resp;
+  logic                                   sel_hit;
+  logic                                   sel_mem;
+  logic                                   sel_contained;
+  logic [    PORT_W-1:0]                  sel_port;
+  logic                                   forward;
+  logic [           1:0]                  err_resp;
 
   // Port of every read per ID, in AR order
-  logic [     PORT_W-1:0]                   order_port   [AXI_IDS][READS_PER_ID];
-  logic                                     order_counted[AXI_IDS][READS_PER_ID];
-  logic [    AXI_IDS-1:0][ ORDER_PTR_W-1:0] order_wr;
-  logic [    AXI_IDS-1:0][ ORDER_PTR_W-1:0] order_rd;
-  logic [     PORT_W-1:0]                   done_port;
-  logic                                     done_counted;
+  logic [    PORT_W-1:0]                  order_port    [AXI_IDS][READS_PER_ID];
+  logic                                   order_counted [AXI_IDS][READS_PER_ID];
+  logic [   AXI_IDS-1:0][ORDER_PTR_W-1:0] order_wr;
+  logic [   AXI_IDS-1:0][ORDER_PTR_W-1:0] order_rd;
+  logic [    PORT_W-1:0]                  done_port;
+  logic                                   done_counted;
 
   // Count every read from its AR to its last R beat
   assign ar_fire = ar_valid && ar_ready;

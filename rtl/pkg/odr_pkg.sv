@@ -204,34 +204,34 @@ package odr_pkg;
 
   // Window and port settings
   typedef struct packed {
-    logic                   mem_en;
-    logic                   mem_combine;
-    logic [5:0]             mem_size_log2;
-    logic [ADDR_W-1:12]     mem_axi_base;
-    logic [ADDR_W-1:12]     mem_pcie_base;
-    logic                   cfg_en;
-    logic [ADDR_W-1:20]     cfg_axi_base;
-    logic                   db_en;
-    logic [ADDR_W-1:12]     db_base;
-    logic [3:0]             db_stride_log2;
-    logic [DB_CNT_W-1:0]    db_count;
-    logic [15:0]            hold_limit;
-    logic [15:0]            requester_id;
-    logic [7:0]             sec_bus;
-    logic [2:0]             mps;
-    logic                   rcb128;
-    logic [2:0]             cpl_boundary;
+    logic                mem_en;
+    logic                mem_combine;
+    logic [5:0]          mem_size_log2;
+    logic [ADDR_W-1:12]  mem_axi_base;
+    logic [ADDR_W-1:12]  mem_pcie_base;
+    logic                cfg_en;
+    logic [ADDR_W-1:20]  cfg_axi_base;
+    logic                db_en;
+    logic [ADDR_W-1:12]  db_base;
+    logic [3:0]          db_stride_log2;
+    logic [DB_CNT_W-1:0] db_count;
+    logic [15:0]         hold_limit;
+    logic [15:0]         requester_id;
+    logic [7:0]          sec_bus;
+    logic [2:0]          mps;
+    logic                rcb128;
+    logic [2:0]          cpl_boundary;
   } port_cfg_t;
 
   // Global settings
   typedef struct packed {
-    logic                err_all_ones;
-    logic                msi_en;
-    logic [ADDR_W-1:2]   msi_base;
-    logic [ADDR_W-1:2]   msi_mask;
-    logic [15:0]         tick_prescale;
-    logic [19:0]         cpl_timeout_us;
-    logic [19:0]         stall_timeout_us;
+    logic              err_all_ones;
+    logic              msi_en;
+    logic [ADDR_W-1:2] msi_base;
+    logic [ADDR_W-1:2] msi_mask;
+    logic [15:0]       tick_prescale;
+    logic [19:0]       cpl_timeout_us;
+    logic [19:0]       stall_timeout_us;
   } glb_cfg_t;
 
   // Counter events of one port, each a one-cycle pulse

@@ -39,7 +39,7 @@ module odr_rx
   logic      [  ERR_TYPES-1:0]       screen_detect;
   logic      [  ERR_TYPES-1:0]       screen_cpl_detect;
   logic                              screen_waiting;
-  logic      [       1:0][7:0]       screen_look_tag;
+  logic      [            1:0][ 7:0] screen_look_tag;
   logic      [            1:0]       screen_look_waiting;
   logic                              parsed_valid;
   logic                              parsed_ready;
@@ -103,11 +103,11 @@ module odr_rx
   odr_skid #(
       .WIDTH(IN_W)
   ) u_in (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rx.valid),
-      .in_ready (rx.ready),
-      .in_data  ({
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rx.valid),
+      .in_ready(rx.ready),
+      .in_data({
         rx.data,
         rx.sop,
         rx.sop_pos,
@@ -120,7 +120,7 @@ module odr_rx
       }),
       .out_valid(in_valid),
       .out_ready(in_ready),
-      .out_data (in_data)
+      .out_data(in_data)
   );
 
   assign {

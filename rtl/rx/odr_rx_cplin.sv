@@ -4,22 +4,22 @@ module odr_rx_cplin
   import odr_pkg::*;
   import odr_rx_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              flush,
-    input  logic                              hdr_push,
-    input  rx_cplin_t                         hdr_entry,
-    output logic                              hdr_ready,
-    input  logic                              data_push,
-    input  logic                              data_final,
-    input  logic            [     DATA_W-1:0] data,
-    input  logic            [DW_PER_BEAT-1:0] dw_en,
-    output logic                              data_ready,
-    input  logic            [ UP_FENCE_W-1:0] bresp_count,
-    input  logic            [ UP_FENCE_W-1:0] msi_count,
-    input  logic            [       1:0][7:0] look_tag,
-    output logic            [            1:0] look_waiting,
-           odr_cplin_if.src                   cplin
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   flush,
+    input  logic                                   hdr_push,
+    input  rx_cplin_t                              hdr_entry,
+    output logic                                   hdr_ready,
+    input  logic                                   data_push,
+    input  logic                                   data_final,
+    input  logic            [     DATA_W-1:0]      data,
+    input  logic            [DW_PER_BEAT-1:0]      dw_en,
+    output logic                                   data_ready,
+    input  logic            [ UP_FENCE_W-1:0]      bresp_count,
+    input  logic            [ UP_FENCE_W-1:0]      msi_count,
+    input  logic            [            1:0][7:0] look_tag,
+    output logic            [            1:0]      look_waiting,
+           odr_cplin_if.src                        cplin
 );
 
   localparam int DATA_ENTRY_W = 1 + DW_PER_BEAT + DATA_W;

@@ -31,8 +31,8 @@ module odr_rx_frame
   localparam logic [BEAT_DW_W-1:0] BEAT_DWS = BEAT_DW_W'(DW_PER_BEAT);
   localparam int SLACK_W = BEAT_DW_W + 1;
 
-  logic [ TLP_DW_W-1:0] dws_left;
-  logic [  SLACK_W-1:0] new_slack;
+  logic [TLP_DW_W-1:0] dws_left;
+  logic [ SLACK_W-1:0] new_slack;
   logic [TLP_DW_W+1:0] new_left;
 
   // Assign the end of beat to the old or the new TLP

@@ -234,8 +234,9 @@ module odr_rx_parse
   )));
   assign new_msi_push = new_settle && !new_length_bad && (new_cls == RX_CLS_MSI);
   assign new_malformed = in_sop && ((seen_cls == RX_CLS_BAD) || new_length_bad);
-  assign new_evt = ((new_settle && !new_length_bad) ? rx_cls_events(seen_cls) : '0) |
-      (in_sop ? in_cpl_evt : '0);
+  assign new_evt = ((new_settle && !new_length_bad) ? rx_cls_events(
+      seen_cls
+  ) : '0) | (in_sop ? in_cpl_evt : '0);
 
   // Hand over to the queues, oldest first
   assign np_push = {new_np_push && take, old_np_push && take};

@@ -35,18 +35,18 @@ module odr_port
   odr_err_if err_cpl_if ();
   odr_err_if err_rx_if ();
 
-  wcb_evt_t             wcb_evt;
-  tx_evt_t              tx_evt;
-  credit_stat_t         credit_p;
-  credit_stat_t         credit_np;
-  credit_stat_t         credit_cpl;
-  logic [ERR_TYPES-1:0][ERR_STEP_W-1:0] err_evt;
-  logic [ERR_TYPES-1:0] err_status;
-  err_log_t             err_log;
-  logic                 contained;
-  logic                 drained;
-  logic                 armed;
-  logic [TAG_IDX_W:0]   tags_used;
+  wcb_evt_t                                     wcb_evt;
+  tx_evt_t                                      tx_evt;
+  credit_stat_t                                 credit_p;
+  credit_stat_t                                 credit_np;
+  credit_stat_t                                 credit_cpl;
+  logic         [ERR_TYPES-1:0][ERR_STEP_W-1:0] err_evt;
+  logic         [ERR_TYPES-1:0]                 err_status;
+  err_log_t                                     err_log;
+  logic                                         contained;
+  logic                                         drained;
+  logic                                         armed;
+  logic         [  TAG_IDX_W:0]                 tags_used;
 
   odr_wcb #(
       .WCB_LINES(WCB_LINES),

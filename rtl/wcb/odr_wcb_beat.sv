@@ -82,31 +82,31 @@ module odr_wcb_beat
   localparam logic [SEQ_W-1:0] RING_SIZE = SEQ_W'(WCB_LINES);
   localparam logic [SEQ_W-1:0] LAG_LIMIT = SEQ_W'(2 * WCB_LINES - 1);
 
-  logic                     wr_combinable;
-  logic                     wr_same_line;
-  logic                     wr_blocked;
-  logic                     youngest_open;
-  logic [              1:0] lines_ahead;
-  logic [        SEQ_W-1:0] lag_needed;
-  logic                     lag_room;
-  logic [BARRIER_CNT_W:0]   barrier_total;
-  logic                     barrier_room;
+  logic                   wr_combinable;
+  logic                   wr_same_line;
+  logic                   wr_blocked;
+  logic                   youngest_open;
+  logic [            1:0] lines_ahead;
+  logic [      SEQ_W-1:0] lag_needed;
+  logic                   lag_room;
+  logic [BARRIER_CNT_W:0] barrier_total;
+  logic                   barrier_room;
 
-  logic                     check_upper;
-  logic [       DATA_W-1:0] check_data;
-  logic [       STRB_W-1:0] check_strb;
-  logic                     check_first;
-  logic                     check_last;
-  logic                     check_combinable;
-  logic                     check_barrier;
-  logic                     check_db;
-  logic                     check_blocked;
-  logic [       TIME_W-1:0] check_deadline;
+  logic                   check_upper;
+  logic [     DATA_W-1:0] check_data;
+  logic [     STRB_W-1:0] check_strb;
+  logic                   check_first;
+  logic                   check_last;
+  logic                   check_combinable;
+  logic                   check_barrier;
+  logic                   check_db;
+  logic                   check_blocked;
+  logic [     TIME_W-1:0] check_deadline;
 
-  logic                     beat_upper;
-  logic [       STRB_W-1:0] beat_strb;
-  logic                     beat_same_line;
-  logic                     beat_blocked;
+  logic                   beat_upper;
+  logic [     STRB_W-1:0] beat_strb;
+  logic                   beat_same_line;
+  logic                   beat_blocked;
 
   // Predict whether the beat merges
   // The youngest line, once the beats ahead are placed, is the line of the last beat accepted,

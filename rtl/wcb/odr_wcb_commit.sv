@@ -83,25 +83,25 @@ module odr_wcb_commit
   localparam int DESC_AHEAD = 2;
   localparam logic [SEQ_W-1:0] RING_SIZE = SEQ_W'(WCB_LINES);
 
-  logic             open_committed;
-  logic             ring_pressure;
-  logic [SEQ_W-1:0] lines_short;
-  logic [SEQ_W-1:0] commit_offset;
-  logic [SEQ_W-1:0] desc_waiting;
-  logic             commit_dead;
-  logic             commit_demand;
-  logic             expire_valid;
-  logic [SEQ_W-1:0] expire_seq;
-  logic [SEQ_W-1:0] expire_offset;
-  logic [SEQ_W-1:0] expire_target;
-  logic             merge_inflight;
-  logic             hold_valid;
-  logic [SEQ_W-1:0] hold_seq;
-  logic [SEQ_W-1:0] hold_offset;
+  logic              open_committed;
+  logic              ring_pressure;
+  logic [ SEQ_W-1:0] lines_short;
+  logic [ SEQ_W-1:0] commit_offset;
+  logic [ SEQ_W-1:0] desc_waiting;
+  logic              commit_dead;
+  logic              commit_demand;
+  logic              expire_valid;
+  logic [ SEQ_W-1:0] expire_seq;
+  logic [ SEQ_W-1:0] expire_offset;
+  logic [ SEQ_W-1:0] expire_target;
+  logic              merge_inflight;
+  logic              hold_valid;
+  logic [ SEQ_W-1:0] hold_seq;
+  logic [ SEQ_W-1:0] hold_offset;
   logic [TIME_W-1:0] open_elapsed;
   logic              open_reached;
-  logic [SEQ_W-1:0] write_start_next;
-  logic             write_passed;
+  logic [ SEQ_W-1:0] write_start_next;
+  logic              write_passed;
 
   // Place the beat in the ring
   assign open_seq = tail_q - 1'b1;

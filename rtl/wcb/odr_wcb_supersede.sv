@@ -61,21 +61,21 @@ module odr_wcb_supersede
     output logic [ SEQ_W-1:0] floor_q
 );
 
-  logic             check_entry_valid;
-  logic [SEQ_W-1:0] check_entry_seq;
-  logic             check_forward;
-  logic             check_addr_match;
-  logic             check_candidate;
-  logic [SEQ_W-1:0] check_target;
-  logic             beat_candidate;
+  logic              check_entry_valid;
+  logic [ SEQ_W-1:0] check_entry_seq;
+  logic              check_forward;
+  logic              check_addr_match;
+  logic              check_candidate;
+  logic [ SEQ_W-1:0] check_target;
+  logic              beat_candidate;
 
-  logic [SEQ_W-1:0] target_offset;
-  logic [SEQ_W-1:0] floor_offset;
-  logic [SEQ_W-1:0] uncommitted_count;
-  logic             seal_passed;
-  logic [SEQ_W-1:0] floor_next;
-  logic             floor_raise;
-  logic             floor_passed;
+  logic [ SEQ_W-1:0] target_offset;
+  logic [ SEQ_W-1:0] floor_offset;
+  logic [ SEQ_W-1:0] uncommitted_count;
+  logic              seal_passed;
+  logic [ SEQ_W-1:0] floor_next;
+  logic              floor_raise;
+  logic              floor_passed;
 
   logic [TIME_W-1:0] base_deadline;
   logic [TIME_W-1:0] deadline_gap;
