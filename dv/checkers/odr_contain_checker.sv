@@ -215,7 +215,8 @@ module odr_contain_checker
   cover property (@(posedge clk) disable iff (!rst_n) armed && ctl_in.release_req && !idle);
 
   a_contain_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) drained == (contained && idle))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drained == (contained && $past(contained) && idle))
   else $error("odr_contain: DRAINED %0b with contained %0b and idle %0b", drained, contained, idle);
   c_contain_drained :
   cover property (@(posedge clk) disable iff (!rst_n) contained && !drained ##1 drained);

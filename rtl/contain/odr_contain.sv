@@ -206,8 +206,11 @@ module odr_contain
   // Decide on release
   // host_busy covers the host requests that the MMIO slave holds for the port, such as a write
   // that still owes its W beats, which no unit of the port sees.
+  // The first contained cycle never drains, because the idle flags still show the trigger
+  // cycle, in which the completion checks can take the last beat of a completion that the
+  // receive side no longer holds.
   assign units_idle = ctl.wcb_idle && ctl.tx_idle && ctl.cpl_idle && ctl.rx_idle;
-  assign drained = contained_q && units_idle && !host_busy;
+  assign drained = contained_q && contained_age[0] && units_idle && !host_busy;
   assign release_ok = ctl_in.release_req && armed_q && drained && link_up && !trigger;
 
   // Track the containment state

@@ -92,6 +92,7 @@ module odr_cpl
   logic                                          apply_end;
   logic                                          apply_failed;
   logic                                          late_valid;
+  logic                                          check_busy;
   logic                                          wq_word;
   logic                                          wq_done;
   logic       [    TAG_IDX_W-1:0]                wq_done_idx;
@@ -312,6 +313,7 @@ module odr_cpl
       .apply_end   (apply_end),
       .apply_failed(apply_failed),
       .late_valid  (late_valid),
+      .busy        (check_busy),
       .wq_valid    (wq_valid),
       .wq_ready    (wq_ready),
       .wq_urgent   (wq_urgent),
@@ -535,11 +537,14 @@ module odr_cpl
     end
   end
 
+  // Drain only once the checks hold no completion received before the trigger
+  // The receive side covers a completion up to the cycle in which the checks take its last beat,
+  // so the checks count from that cycle to keep the two views overlapping.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctl.cpl_idle <= 1'b1;
     end else begin
-      ctl.cpl_idle <= (tags_used == '0) && !alloc;
+      ctl.cpl_idle <= (tags_used == '0) && !alloc && !(ctl.contained && check_busy);
     end
   end
 

@@ -32,6 +32,8 @@ module odr_cpl_check
     output logic                                            apply_end,
     output logic                                            apply_failed,
     output logic                                            late_valid,
+    // A completion is taken or in the checks
+    output logic                                            busy,
     // Reassembly buffer writes
     output logic                                            wq_valid,
     input  logic                                            wq_ready,
@@ -135,6 +137,7 @@ module odr_cpl_check
   // Accept a beat only if every beat in flight can still place its word
   assign cplin.ready = (32'(wq_count) + 32'(s1_push_q) + 32'(s2_push_q) + 1) <= WQ_DEPTH;
   assign take = cplin.valid && cplin.ready;
+  assign busy = take || s1_valid_q || s2_valid_q;
 
   // Predict whether the beat will close a 64-byte word
   assign in_parity = cplin.sop ? cplin.hdr.lower_addr[5] : in_parity_q;

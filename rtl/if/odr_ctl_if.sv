@@ -39,8 +39,10 @@ interface odr_ctl_if;
   // cpl_repeat marks that the completion errors of the tracker's odr_err_if report in this cycle
   // were reported by the receive unit from the completion's header, so they neither trigger nor
   // count again. It does not cover the completion timeout.
-  // cpl_idle means no host read or configuration access of the port is outstanding,
-  // rx_idle that no DMA transaction is outstanding on the port's AXI master.
+  // cpl_idle means no host read or configuration access of the port is outstanding and, while
+  // contained, no completion is in the checks. rx_idle means no DMA transaction is outstanding
+  // on the port's AXI master and no TLP received before containment is still in the receive
+  // path.
 
   modport ctl(
       output contained, tx_block, release_pulse,

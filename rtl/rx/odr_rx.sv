@@ -78,6 +78,7 @@ module odr_rx
   logic                              read_idle;
   logic                              err_b_resp;
   logic                              err_r_resp;
+  logic                              cplin_busy;
 
   // Read engine and CplD formation
   logic                              job_push;
@@ -245,6 +246,7 @@ module odr_rx
       .msi_count   (msi_count),
       .look_tag    (screen_look_tag),
       .look_waiting(screen_look_waiting),
+      .busy        (cplin_busy),
       .cplin       (cplin)
   );
 
@@ -330,7 +332,11 @@ module odr_rx
       .cpl_tlp      (cpl_tlp)
   );
 
-  assign ctl.rx_idle = write_idle && read_idle;
+  // Keep the port from draining while a TLP received before containment is still on its way
+  // A completion received in the trigger cycle is judged after it, and a release before that
+  // would judge it against the released port's tags. Beats received in containment are left
+  // out, so that receive traffic cannot hold the port.
+  assign ctl.rx_idle = write_idle && read_idle && !cplin_busy && !(in_valid && !beat_contained);
 
   // Trigger codes in their error cycle
   // The report below comes from the parser and the engines a cycle or more later, so the trigger

@@ -19,6 +19,7 @@ module odr_rx_cplin
     input  logic            [ UP_FENCE_W-1:0]      msi_count,
     input  logic            [            1:0][7:0] look_tag,
     output logic            [            1:0]      look_waiting,
+    output logic                                   busy,
            odr_cplin_if.src                        cplin
 );
 
@@ -106,6 +107,9 @@ module odr_rx_cplin
   assign look_waiting = cplin.look_waiting;
   assign cplin.bresp_count = bresp_count;
   assign cplin.msi_count = msi_count;
+
+  // Hold a completion in the drain condition from its header to its last beat
+  assign busy = head_valid || mid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

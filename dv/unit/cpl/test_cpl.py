@@ -703,6 +703,51 @@ async def test_contain_release(dut):
 
 
 @cocotb.test()
+async def test_idle_waits_for_late_completion(dut):
+    """A completion taken in the cycle that containment starts keeps the tracker from idling until it is through.
+
+    The CplD is longer than its request, so the checks count it as unexpected after the trigger.
+    """
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    read = Read(1, 0xB0000, 5, 0)
+    env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) == 1, 300, "the request")
+    await env.cycles(10)
+
+    # Answer the one-beat read with a CplD of 512 bytes, which outlasts the read's error answer
+    request = env.forwarded[0]
+    late = mrd_completions(env.rng, request["tag"], request["addr"], 128, 0xF, 0xF, 128, 0)
+    assert len(late) == 1 and len(late[0].beats) > 4, "expected one completion of several beats"
+
+    # Record every handshake and the idle flag, and contain the tracker at the first beat
+    fires = []
+    idle = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            idle.append((env.cycle, int(dut.cpl_idle.value)))
+            if int(dut.cpl_valid.value) and int(dut.cpl_ready.value):
+                fires.append(env.cycle)
+                if len(fires) == 1:
+                    env.contained = 1
+
+    watcher = cocotb.start_soon(watch())
+    env.send_completion(late[0])
+    await env.wait_for(lambda: len(fires) == len(late[0].beats), 200, "the completion's beats")
+    await finish(env, [read])
+    watcher.cancel()
+    dut._log.info("cpl: completion taken in cycles %d to %d, idle from cycle %s", fires[0], fires[-1],
+                  next((cycle for cycle, value in idle if value and cycle > fires[0]), None))
+    early = [cycle for cycle, value in idle if value and fires[0] <= cycle <= fires[-1]]
+    assert not early, f"tracker idle in cycles {early} while the completion was still being taken"
+    check_reads(env, [read], failed=[read])
+    codes = [code for _, code in env.errors]
+    assert codes == [ERR_CPL_UNEXP], f"errors {env.errors}, expected one unexpected completion from the checks"
+
+
+@cocotb.test()
 async def test_random_reads(dut):
     """Random reads of every shape with random stalls, checked per ID."""
     s = seed()

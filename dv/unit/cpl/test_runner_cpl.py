@@ -29,6 +29,7 @@ TESTS = [
     "test_tag_exhaustion",
     "test_contain_latency",
     "test_contain_release",
+    "test_idle_waits_for_late_completion",
     "test_read_rate",
     "test_cfg_write_meets_read_return",
 ]
