@@ -37,6 +37,9 @@ REPORT_LAG = 2
 # The completion checks judge a completion at least this many cycles after its first beat
 CHECK_LAG = 5
 
+# Read completion boundary, 64 bytes or 128 with RCB128
+RCB_BYTES = 64
+
 
 class Undecided(Exception):
     """The outcome depends on a cycle that the specification leaves open and the test did not give."""
@@ -61,9 +64,31 @@ class Request:
     """
     ended: int = None
     ended_received: int = None
+    read: "ReadShape" = None
 
     def open(self):
         return self.ended is None and self.ended_received is None
+
+
+@dataclass
+class ReadShape:
+    """The bytes of an MRd that its successful completions must still return, as the checks of its type see them."""
+    address: int
+    end: int
+    rcb: int = RCB_BYTES
+
+    def judge(self, byte_count, lower_address, length):
+        """Return whether a successful CplD passes the MRd check and whether it is the final one."""
+        remaining = self.end - self.address
+        end_dw = (self.address & ~0x3) + 4 * length
+        last_dw = (self.end + 3) & ~0x3
+        final = end_dw == last_dw
+        fits = (length != 0 and byte_count == remaining and lower_address == self.address & 0x7F and
+                (final or end_dw < last_dw and end_dw % self.rcb == 0))
+        return fits, final
+
+    def advance(self, length):
+        self.address = (self.address & ~0x3) + 4 * length
 
 
 @dataclass
@@ -136,9 +161,9 @@ class ErrorModel:
         return True
 
     # Completion checks of host requests
-    def request(self, port, key):
-        """Start a host request that waits for its completions."""
-        self.ports[port].requests[key] = Request()
+    def request(self, port, key, read=None):
+        """Start a host request that waits for its completions, with the ReadShape of an MRd that the model checks."""
+        self.ports[port].requests[key] = Request(read=read)
 
     def timeout(self, port, key, cycle):
         """Fail a waiting request by its completion timeout in the given cycle, and report the timeout."""
@@ -148,17 +173,23 @@ class ErrorModel:
         request.ended = cycle
         return self.error(port, ERR_CPL_TIMEOUT, cycle)
 
-    def completion(self, port, key, received, header, judged=None, status=None, fits=True, final=True, order=0):
+    def completion(self, port, key, received, header, judged=None, status=None, fits=True, final=True, order=0,
+                   shape=None):
         """Report the errors of one completion of a request, with the right requester ID and a known status.
 
         Call it in receive order, because the checks judge the completions of a port in that order. received is
         the cycle of the first beat and judged the cycle in which the completion checks judge it, or None where
         the test knows only that it is CHECK_LAG or more cycles later. status is the code of a poisoned, UR, CA or
         CRS completion, fits tells whether a successful completion passes the check of its request type, and
-        final whether it ends its request. Return the codes reported, or raise Undecided.
+        final whether it ends its request. For a request with a ReadShape, shape gives the CplD's byte count, lower
+        address and length instead, and the model judges it. Every completion that passes advances the expected
+        byte count and address, whether it is judged before or after a trigger. Return the codes reported, or raise
+        Undecided.
         """
         request = self.ports[port].requests[key]
         earliest = received + CHECK_LAG if judged is None else judged
+        if request.read is not None and shape is not None:
+            fits, final = request.read.judge(*shape)
 
         # Find whether the tag still waited at the first beat, which it stops doing in the cycle after its end
         if request.ended is not None:
@@ -185,6 +216,8 @@ class ErrorModel:
         else:
             ended = request.ended_received is not None
         if fits and not ended:
+            if request.read is not None and shape is not None:
+                request.read.advance(shape[2])
             if final:
                 self._end(request, received, judged)
             return []

@@ -18,7 +18,7 @@ from odr_device import MEMORY_READS  # noqa: E402
 from odr_error_model import (CHECK_LAG, CLASS_RESET, ERR_AXI, ERR_CA_CPL, ERR_COR_MSG, ERR_CPL_TIMEOUT,  # noqa: E402
                              ERR_CRS_CPL, ERR_FATAL_MSG, ERR_LINK_DOWN, ERR_MALFORMED, ERR_POISONED, ERR_STALL,
                              ERR_SW_TRIGGER, ERR_UNEXPECTED_CPL, ERR_UNSUPPORTED, ERR_UR_CPL, ERROR_CODES, REPORT_LAG,
-                             TRIGGER_RESET, ErrorModel, Undecided)
+                             TRIGGER_RESET, ErrorModel, ReadShape, Undecided)
 from odr_rx_driver import Message, tlp_to_dws  # noqa: E402
 from test_contain import (ALL_CODES, LOG_VALID, SLVERR, TIMEOUT_US, answer_data, axi_base, dma_base,  # noqa: E402
                           make_completion, make_mrd, make_mwr)
@@ -764,6 +764,310 @@ async def test_check_error_before_software_trigger(dut):
         missing = set(CHECK_OFFSETS) - reached.get(kind, set())
         log.info("%s: offsets reached %s", kind, sorted(reached.get(kind, set())))
         bench.check(not missing, f"{kind}: no round with the trigger {sorted(missing)} cycles after the first beat")
+    bench.finish()
+
+
+# Split and long completions around a software trigger
+SPLIT_BYTES = 128
+SPLIT_OFFSETS = range(-4, 5)
+LONG_BYTES = 256
+LONG_OFFSETS = range(0, 5)
+LONG_MPS = 1
+
+
+async def read_of(bench, address, length, arid):
+    """Start a host read of one segment, and return it with the MRd that the device received."""
+    env = bench.env
+    records = []
+
+    def listener(_, record):
+        if record.tlp.fmt_type in MEMORY_READS and not records:
+            records.append(record)
+
+    env.devices[bench.port].np_listeners.append(listener)
+    read = cocotb.start_soon(env.host_read(address, length, arid=arid))
+    await wait_for(env, lambda: records, 400)
+    env.devices[bench.port].np_listeners.remove(listener)
+    if not bench.check(records, f"read of {length} bytes at {address:#x}: MRd never reached the device"):
+        return read, None
+    return read, records[0].tlp
+
+
+def split_completions(request, pieces):
+    """Answer an MRd with CplDs of the given byte counts in address order, each ending on an RCB boundary."""
+    data = answer_data(request.address, 4 * request.length)
+    completions = []
+    done = 0
+    for size in pieces:
+        tlp = make_completion(request, data[done:done + size])
+        tlp.lower_address = (request.address + done) & 0x7F
+        tlp.byte_count = len(data) - done
+        completions.append(tlp)
+        done += size
+    return completions
+
+
+async def send_and_trigger(bench, completions, lead):
+    """Hand the completions to the receive driver and write TRIGGER lead cycles later, or earlier for a negative lead."""
+    env = bench.env
+    port = bench.port
+    if lead < 0:
+        trigger = cocotb.start_soon(bench.software_trigger(port))
+        await env.wait_cycles(-lead)
+    for tlp in completions:
+        env.rx[port].send(tlp, start=0)
+    if lead < 0:
+        await trigger
+    else:
+        await env.wait_cycles(lead)
+        await bench.software_trigger(port)
+
+
+async def trigger_round(bench, address, length, pieces, lead, arid, release=False):
+    """Answer one read with the given completions and write TRIGGER lead cycles after handing them over.
+
+    With release, ARM and RELEASE follow the TRIGGER write back to back. Return the first beat cycle of every
+    completion, the trigger cycle, the host read's result and the completions, or None when the round could not
+    run.
+    """
+    env = bench.env
+    port = bench.port
+    read, request = await read_of(bench, address, length, arid)
+    if request is None:
+        return None
+    completions = split_completions(request, pieces)
+    starts = len(bench.beats.starts)
+    triggers = len(bench.software_triggers)
+    await send_and_trigger(bench, completions, lead)
+    if release:
+        await env.reg_write_fields("CONTAIN_CTRL", port, ARM=1)
+        await env.reg_write_fields("CONTAIN_CTRL", port, RELEASE=1)
+    await wait_for(env, lambda: len(bench.beats.starts) >= starts + len(completions) and
+                   len(bench.software_triggers) > triggers, 400)
+    if not bench.check(len(bench.beats.starts) >= starts + len(completions) and
+                       len(bench.software_triggers) > triggers, "the completions or the trigger not seen"):
+        return None
+    result = await read
+    return bench.beats.starts[starts:starts + len(completions)], bench.software_triggers[-1], result, completions
+
+
+def model_round(bench, key, low_address, length, received, trigger, completions):
+    """Give the model the trigger and the completions, and return the codes that the completions report.
+
+    Only the address bits below the RCB and the lower address field matter to the checks, so the request is given
+    from its lower address.
+    """
+    model = bench.errors
+    port = bench.port
+    model.request(port, key, ReadShape(low_address, low_address + length))
+    model.error(port, ERR_SW_TRIGGER, trigger)
+    codes = []
+    for tlp, beat in zip(completions, received):
+        codes += model.completion(port, key, beat, bench.header_of(tlp),
+                                  shape=(tlp.byte_count, tlp.lower_address, tlp.length))
+    return codes
+
+
+async def aim_offsets(bench, offsets, play):
+    """Run play(lead, index) until every offset of the trigger from the aimed first beat has been met."""
+    reached = set()
+    index = 0
+    shift = None
+    for target in offsets:
+        lead = target if shift is None else target - shift
+        for _ in range(CHECK_TRIES):
+            index += 1
+            distance = await play(lead, index)
+            await bench.end_round()
+            if distance is None:
+                break
+            reached.add(distance)
+            shift = distance - lead
+            if distance == target:
+                break
+            lead += target - distance
+    return reached
+
+
+# A read answered by two CplDs at the RCB counts no error when a software trigger meets the second's first beat,
+# because every completion judged after the trigger advances its request's expected byte count and address
+@cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
+async def test_split_completion_at_software_trigger(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    port = bench.port
+
+    async def play(lead, index):
+        await bench.begin_round()
+        address = axi_base(port) + 0xA000 + SPLIT_BYTES * (index % 32)
+        outcome = await trigger_round(bench, address, SPLIT_BYTES, (64, 64), lead, index % 16)
+        if outcome is None:
+            return None
+        received, trigger, result, completions = outcome
+        distance = trigger - received[-1]
+        log.info("round %d: CplDs first beats in cycles %s, trigger in cycle %d, %d cycles after the second", index,
+                 received, trigger, distance)
+        bench.check(int(result.resp) == SLVERR, f"round {index}: host read answered {result.resp}, expected SLVERR")
+        codes = model_round(bench, index, completions[0].lower_address, SPLIT_BYTES, received, trigger, completions)
+        log.info("round %d: the model expects %s from the completions", index, codes or "no error")
+        await bench.compare(f"split read, trigger {distance} cycles after the second CplD's first beat")
+        return distance
+
+    reached = await aim_offsets(bench, SPLIT_OFFSETS, play)
+    log.info("offsets reached %s", sorted(reached))
+    missing = set(SPLIT_OFFSETS) - reached
+    bench.check(not missing, f"no round with the trigger {sorted(missing)} cycles after the second CplD's first beat")
+    bench.finish()
+
+
+# A 9-beat CplD met by a software trigger is judged before the port drains, so ARM and RELEASE written right after
+# the trigger never judge it against the released port's tags
+@cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
+async def test_release_after_trigger_on_long_completion(dut):
+    bench = CountBench(dut)
+    bench.mps = LONG_MPS
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    trigger_mask = TRIGGER_RESET | 1 << ERR_UNEXPECTED_CPL
+
+    async def play(lead, index):
+        await bench.begin_round(trigger_mask)
+        address = axi_base(port) + 0xC000 + LONG_BYTES * (index % 16)
+        outcome = await trigger_round(bench, address, LONG_BYTES, (LONG_BYTES,), lead, index % 16, release=True)
+        if outcome is None:
+            return None
+        received, trigger, result, completions = outcome
+        distance = trigger - received[0]
+        bench.check(int(result.resp) == SLVERR, f"round {index}: host read answered {result.resp}, expected SLVERR")
+        await env.wait_cycles(SETTLE_CYCLES)
+
+        # Release again where the first RELEASE found the port not drained
+        status = await bench.status(port)
+        log.info("round %d: CplD first beat in cycle %d, trigger in cycle %d, CONTAIN_STATUS after ARM and RELEASE "
+                 "%s", index, received[0], trigger, status)
+        if status["CONTAINED"]:
+            await bench.release(port)
+        bench.ledger.release(port)
+        bench.tx[port].close()
+        bench.dma[port].trigger = None
+        codes = model_round(bench, index, completions[0].lower_address, LONG_BYTES, received, trigger, completions)
+        bench.errors.release(port)
+        log.info("round %d: the model expects %s from the completion", index, codes or "no error")
+        await bench.compare(f"long CplD, trigger {distance} cycles after its first beat, ARM and RELEASE at once")
+        return distance
+
+    reached = await aim_offsets(bench, LONG_OFFSETS, play)
+    log.info("offsets reached %s", sorted(reached))
+    missing = set(LONG_OFFSETS) - reached
+    bench.check(not missing, f"no round with the trigger {sorted(missing)} cycles after the CplD's first beat")
+    bench.finish()
+
+
+# DRAINED is not shown before a completion received in the trigger cycle has been judged
+@cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
+async def test_drained_after_long_completion_judged(dut):
+    bench = CountBench(dut)
+    bench.mps = LONG_MPS
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    seen = []
+
+    async def play(lead, index):
+        await bench.begin_round()
+        address = axi_base(port) + 0xC000 + LONG_BYTES * (index % 16)
+        read, request = await read_of(bench, address, LONG_BYTES, index % 16)
+        if request is None:
+            return None
+        completion = split_completions(request, (LONG_BYTES,))[0]
+        starts = len(bench.beats.starts)
+        triggers = len(bench.software_triggers)
+        await send_and_trigger(bench, [completion], lead)
+
+        # Poll DRAINED as fast as the register port allows
+        drained_at = []
+        for _ in range(64):
+            status = await bench.status(port)
+            if status["DRAINED"]:
+                drained_at.append(env.cycle)
+                break
+        await read
+        if not bench.check(len(bench.beats.starts) > starts and len(bench.software_triggers) > triggers,
+                           f"round {index}: the completion or the trigger not seen"):
+            return None
+        first_beat = bench.beats.starts[starts]
+        trigger = bench.software_triggers[-1]
+        distance = trigger - first_beat
+        log.info("round %d: CplD first beat in cycle %d, trigger in cycle %d, DRAINED read back in cycle %s", index,
+                 first_beat, trigger, drained_at or "none")
+        if distance >= 0 and drained_at:
+            seen.append(distance)
+            bench.check(drained_at[0] >= first_beat + CHECK_LAG,
+                        f"round {index}: DRAINED read back in cycle {drained_at[0]}, before the checks can judge the "
+                        f"CplD received in cycle {first_beat}")
+        bench.errors.error(port, ERR_SW_TRIGGER, trigger)
+        return distance
+
+    reached = await aim_offsets(bench, LONG_OFFSETS, play)
+    log.info("offsets reached %s, DRAINED read at %s", sorted(reached), sorted(set(seen)))
+    missing = set(LONG_OFFSETS) - reached
+    bench.check(not missing, f"no round with the trigger {sorted(missing)} cycles after the CplD's first beat")
+    bench.finish()
+
+
+# A CplD cut short by a link down is judged from its header, and the next TLP start ends it as malformed
+@cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+async def test_link_down_mid_completion(dut):
+    bench = CountBench(dut)
+    bench.mps = LONG_MPS
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    model = bench.errors
+    rx = env.rx[port]
+    await bench.begin_round()
+
+    # Cut a 9-beat CplD after its third beat and drop the link
+    address = axi_base(port) + 0xC000
+    read, request = await read_of(bench, address, LONG_BYTES, 3)
+    if request is None:
+        bench.finish()
+        return
+    completion = split_completions(request, (LONG_BYTES,))[0]
+    starts = len(bench.beats.starts)
+    ends = len(bench.beats.ends)
+    rx.send(completion, start=0)
+    await wait_for(env, lambda: len(bench.beats.starts) > starts, 400)
+    await env.wait_cycles(2)
+    rx.clear()
+    await bench.link_down(port)
+    bench.check(len(bench.beats.ends) == ends, "the CplD ended although the link went down part-way through it")
+    first_beat = bench.beats.starts[starts]
+    log.info("CplD first beat in cycle %d, link down in cycle %d", first_beat, bench.ledger.contained[port])
+    model.error(port, ERR_LINK_DOWN, bench.ledger.contained[port])
+    model.request(port, "cut", ReadShape(completion.lower_address, completion.lower_address + LONG_BYTES))
+    codes = model.completion(port, "cut", first_beat, bench.header_of(completion),
+                             shape=(completion.byte_count, completion.lower_address, completion.length))
+    result = await read
+    bench.check(int(result.resp) == SLVERR, f"host read answered {result.resp}, expected SLVERR")
+    await env.wait_cycles(20)
+    await bench.link_up(port)
+    log.info("the model expects %s from the cut CplD", codes or "no error")
+    await bench.compare("CplD cut by a link down")
+
+    # Release with the cut TLP still open, then start one TLP
+    await bench.release(port)
+    model.release(port)
+    write = make_mwr(bench.rng, dma_base(port) + 0x2000, 4)
+    starts = len(bench.beats.starts)
+    rx.send(write, start=0)
+    await wait_for(env, lambda: len(bench.beats.starts) > starts, 400)
+    start = bench.beats.starts[starts]
+    bench.triggered(port, start, "malformed TLP")
+    model.error(port, ERR_MALFORMED, start, header=bench.header_of(completion))
+    await bench.compare("first TLP start after the release")
+    await bench.end_round()
     bench.finish()
 
 
