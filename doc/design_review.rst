@@ -321,7 +321,8 @@ Completions judged after a trigger
 The rule for completions received before containment and judged after the
 trigger, and the line store's bank choice, were reviewed in the same way from
 the requirements and the specification alone. Five faults were found, all in
-the completion rule. None has been fixed yet, and each is a known issue. The
+the completion rule. R1, R3 and R5 are settled as the table shows, and R2 and
+R4 are still known issues. The
 bank choice held in the cases worked through (a close and a read of one cycle,
 a full ring of one-DW writes, slot reuse, a line sent from staging,
 supersede of a closed line, discard and release with lines in the store).
@@ -342,11 +343,12 @@ supersede of a closed line, discard and release with lines in the store).
        fails its byte-count check, while a check that advances with the first
        passes it.
      - undefined count
-     - Not yet changed. The rule must say that each completion judged after
-       the trigger advances its request's expected byte count and address as
-       before the trigger.
-     - Not yet covered. ``test_check_error_before_software_trigger`` sends
-       single completions only.
+     - No change to the design, which already advances the expected byte
+       count and address with every completion that the checks pass in
+       containment. The specification now says so.
+     - ``test_error_counts``: ``test_split_completion_at_software_trigger``
+       puts the trigger from 4 cycles before to 4 cycles after the first beat
+       of the second CplD and compares the counts with the error model.
    * - R2
      - A CplD with a wrong byte count has its first beat at cycle 96, and a
        malformed MWr triggers containment at 100. The checks judge the CplD
@@ -363,9 +365,17 @@ supersede of a closed line, discard and release with lines in the store).
        released port's tags and can count an error on the released port or
        contain it again.
      - undefined count, second containment
-     - Not yet changed. ``DRAINED`` should wait until every completion
-       received before the trigger has been judged.
-     - Not yet covered.
+     - ``DRAINED`` now waits until every completion received before the
+       trigger has left the receive path and the completion checks, and it is
+       never set in the first contained cycle. Beats received in containment
+       are not waited for, and containment ends a completion with zero data,
+       so the wait does not depend on the link partner.
+     - ``dv/unit/cpl``: ``test_idle_waits_for_late_completion``, which fails
+       on the earlier design. ``test_error_counts``:
+       ``test_release_after_trigger_on_long_completion`` and
+       ``test_drained_after_long_completion_judged`` also pass on the earlier
+       design, because the read's own error answer keeps the port from
+       draining for longer than the checks take.
    * - R4
      - The final CplD of a read has its first beat in the cycle in which the
        read's timeout fires. The meeting table applies the completion, while
@@ -373,7 +383,10 @@ supersede of a closed line, discard and release with lines in the store).
        be read as making it unexpected.
      - undefined outcome
      - Not yet changed. The specification must say that a timeout in the
-       cycle of the first beat is not after it.
+       cycle of the first beat is not after it. The design does not agree
+       yet, because ``odr_cpl`` holds back a timeout only for a final
+       completion judged in the same cycle, so such a completion is judged
+       unexpected five or more cycles later.
      - ``test_corner``: ``test_completion_at_timeout`` checks one answer on
        either side of the timeout, not the outcome in that exact cycle.
    * - R5
@@ -381,6 +394,9 @@ supersede of a closed line, discard and release with lines in the store).
        and no more of it arrives. No rule says what ends the open TLP, and
        completions are checked in the order in which they were received.
      - undefined outcome
-     - Not yet changed. The parser ends an open TLP at the next start, which
-       the specification should state for a link-down.
-     - Not yet covered.
+     - No change to the design. The specification now states that a cut CplD
+       is judged from its header with zero data, and that the next start
+       ends the cut TLP, which is then reported as malformed and can contain
+       a port that was released in between.
+     - Not yet covered by a test. The outcome was read from ``odr_rx_frame``,
+       ``odr_rx_parse`` and ``odr_rx_dma``.

@@ -788,13 +788,29 @@ completion checks find after the trigger. The checks judge such a completion
 against the requests as they stood at the end of the trigger cycle. A tag that
 was still waiting then goes on waiting for them, with its generation of that
 cycle, until a completion that they judge ends its request, and no request
-times out after the trigger cycle. Such a completion is therefore unexpected
-when it fails the check of its request type, when its request had ended or
-timed out by the end of the trigger cycle, or when an earlier completion has
-ended its request since. Its error is counted and sets its ``ERR_STATUS`` bit
+times out after the trigger cycle. Every such completion that passes the check
+of its request type advances the byte count and address that its request still
+expects, as it would before the trigger. For example, a 128-byte MRd answered
+by two CplDs at the RCB passes both checks when the trigger comes at the first
+beat of the second CplD and both are judged after it. Such a completion is
+therefore unexpected when it fails the check of its request type, when its
+request had ended or timed out by the end of the trigger cycle, or when an
+earlier completion has ended its request since. Its error is counted and sets its ``ERR_STATUS`` bit
 in the cycle in which the checks judge it, and it is logged only if the log is
 still empty then, as for a further trigger. Its data is discarded, and its
 request stays failed.
+
+When ``link_up`` falls while a TLP is part-way through the receive stream, the
+rest of that TLP is not awaited. A CplD cut short this way was received before
+containment, and the checks judge it from its header as above, with the
+missing payload taken as zero and discarded, so completions received after it
+are never held behind it. The receive parser keeps the cut TLP open until the
+next TLP starts on the port, and that start ends it. Because its DW count then
+differs from its header, it is reported as a malformed TLP with its own
+header, and the trigger cycle is the cycle of that start. While the port is
+still contained this is a further trigger. If the port was released before
+any TLP arrived after the link came up, the malformed TLP contains the port
+again, unless ``ERR_TRIGGER`` excludes code 0.
 
 A completion error is detected from the completion's header and its tag's
 state, so its trigger cycle is the handshake of the completion's first beat on
@@ -816,10 +832,16 @@ unexpected, by checks    the cycle in which the completion checks judge it, 5
 When nothing of the port is outstanding on either AXI interface, the port
 reports drained. A host write counts for its port from its decode to its B
 handshake and a host read from its decode to its last R beat, so a write
-that still owes W beats keeps the port from draining. Release
-needs the link up, the port drained, and two
-register writes in order: ``CONTAIN_CTRL.ARM``, then
-``CONTAIN_CTRL.RELEASE``. ARM is accepted only while the port is contained.
+that still owes W beats keeps the port from draining. The port also waits
+until every completion received before containment has been judged by the
+completion checks and has left the receive path and the checks, and it never
+reports drained in the first cycle of containment. Such a completion needs no
+further receive beats to get there, because containment ends it with zero
+data, so it delays drained by a few cycles only. Beats received in containment
+do not keep the port from draining.
+
+Release needs the link up, the port drained, and two register writes in
+order: ``CONTAIN_CTRL.ARM``, then ``CONTAIN_CTRL.RELEASE``. ARM is accepted only while the port is contained.
 Every RELEASE write clears ARMED, and a RELEASE without ARMED, with the link
 down or with the port not drained is ignored, so software must write ARM
 again. A write with ARM and RELEASE both set is judged on ARMED before the
