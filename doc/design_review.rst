@@ -398,5 +398,6 @@ supersede of a closed line, discard and release with lines in the store).
        is judged from its header with zero data, and that the next start
        ends the cut TLP, which is then reported as malformed and can contain
        a port that was released in between.
-     - Not yet covered by a test. The outcome was read from ``odr_rx_frame``,
-       ``odr_rx_parse`` and ``odr_rx_dma``.
+     - ``test_error_counts``: ``test_link_down_mid_completion`` cuts a 9-beat
+       CplD after its third beat, then releases the port and sends one MWr,
+       and compares the counts and ``CONTAINED`` with the error model.
