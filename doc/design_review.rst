@@ -322,10 +322,10 @@ The rule for completions received before containment and judged after the
 trigger, and the line store's bank choice, were reviewed in the same way from
 the requirements and the specification alone. Five faults were found, all in
 the completion rule. R1, R3 and R5 are settled as the table shows, and R2 and
-R4 are still known issues. The
-bank choice held in the cases worked through (a close and a read of one cycle,
-a full ring of one-DW writes, slot reuse, a line sent from staging,
-supersede of a closed line, discard and release with lines in the store).
+R4 are still known issues. The bank choice held in the cases worked through (a
+close and a read of one cycle, a full ring of one-DW writes, slot reuse, a line
+sent from staging, supersede of a closed line, discard and release with lines
+in the store).
 
 .. list-table::
    :header-rows: 1
