@@ -1,7 +1,5 @@
 # Odemira-RC timing constraints
 
-current_design odr_top
-
 set clk_period 1876
 set io_delay [expr {$clk_period * 0.3}]
 
