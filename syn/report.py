@@ -21,9 +21,9 @@ def unit_of(name):
     return match.group(1) if match else "top"
 
 
-def read_netlist(netlist):
+def read_netlist(netlists):
     """Give each module's own cells and the modules it instantiates."""
-    lines = Path(netlist).read_text().splitlines()
+    lines = [line for netlist in netlists for line in Path(netlist).read_text().splitlines()]
     modules = {m.group(1).lstrip("\\") for m in map(MODULE.match, lines) if m}
     cells = defaultdict(int)
     children = defaultdict(lambda: defaultdict(int))
@@ -44,49 +44,74 @@ def read_netlist(netlist):
     return modules, cells, children
 
 
-def read_areas(stat):
-    """Give each module's own area from the synthesis statistics."""
-    areas = {}
-    for line in Path(stat).read_text().splitlines():
-        match = STAT_AREA.match(line)
-        if match:
-            areas[match.group(1)] = float(match.group(2))
-    return areas
-
-
-def main(timing_log, netlist, stat):
-    text = Path(timing_log).read_text()
-    for key in ("wns", "tns", "worst slack"):
-        if not re.search(rf"^{key} ", text, re.M):
-            sys.exit(f"report: '{key}' missing from {timing_log}")
-
-    # Read endpoint slacks
-    worst = defaultdict(lambda: float("inf"))
-    failing = defaultdict(int)
-    section = text.split("timing: endpoints", 1)[1].split("timing: cell count", 1)[0]
-    parsed = 0
-    for line in section.splitlines():
-        match = ENDPOINT.match(line)
-        if not match or match.group(1) in ("Endpoint",):
-            continue
-        unit = unit_of(match.group(1))
-        slack = float(match.group(4))
-        worst[unit] = min(worst[unit], slack)
-        failing[unit] += slack < 0
-        parsed += 1
-    if not parsed:
-        sys.exit("report: no endpoint parsed")
-
-    # Add up cells and area per unit over every instance of each kept module (syn/config.mk), so
-    # that a module shared by several ports counts once per port
-    modules, own_cells, children = read_netlist(netlist)
-    areas = read_areas(stat)
-    missing = [module for module in modules if module not in areas]
-    if missing:
-        sys.exit(f"report: no area for {missing[0]} in {stat}")
+def top_module(netlist):
+    """Give the one module of a netlist that no other module in it instantiates."""
+    modules, _, children = read_netlist([netlist])
     tops = modules - {child for kids in children.values() for child in kids}
     if len(tops) != 1:
         sys.exit(f"report: {len(tops)} top modules in {netlist}")
+    return tops.pop()
+
+
+def read_areas(stats):
+    """Give each module's own area from the synthesis statistics."""
+    areas = {}
+    for stat in stats:
+        for line in Path(stat).read_text().splitlines():
+            match = STAT_AREA.match(line)
+            if match:
+                areas[match.group(1)] = float(match.group(2))
+    return areas
+
+
+def read_timing(timing_log):
+    """Give the summary lines and the endpoint slacks of one timing log."""
+    text = Path(timing_log).read_text()
+    summary = {}
+    for key in ("wns", "tns", "worst slack"):
+        match = re.search(rf"^{key} .*$", text, re.M)
+        if not match:
+            sys.exit(f"report: '{key}' missing from {timing_log}")
+        summary[key] = match.group(0)
+    if "timing: endpoints" not in text or "timing: done" not in text:
+        sys.exit(f"report: endpoint section missing from {timing_log}")
+    section = text.split("timing: endpoints", 1)[1].split("\ntiming: ", 1)[0]
+    slacks = []
+    for line in section.splitlines():
+        match = ENDPOINT.match(line)
+        if match and match.group(1) != "Endpoint":
+            slacks.append((match.group(1), float(match.group(4))))
+    if not slacks:
+        sys.exit(f"report: no endpoint parsed in {timing_log}")
+    return summary, slacks
+
+
+def main(design, blocks):
+    # Read endpoint slacks. A black-box block's own endpoints are counted only inside its
+    # units, because its ports are timed at the top against its model.
+    worst = defaultdict(lambda: float("inf"))
+    failing = defaultdict(int)
+    summary, slacks = read_timing(design[0])
+    block_summaries = []
+    for block in blocks:
+        block_summary, block_slacks = read_timing(block[0])
+        block_summaries.append((top_module(block[1]), block_summary))
+        slacks += [(name, slack) for name, slack in block_slacks if unit_of(name) != "top"]
+    for name, slack in slacks:
+        unit = unit_of(name)
+        worst[unit] = min(worst[unit], slack)
+        failing[unit] += slack < 0
+
+    # Add up cells and area per unit over every instance of each kept module (syn/config.mk), so
+    # that a module shared by several ports counts once per port
+    netlists = [design[1]] + [block[1] for block in blocks]
+    stats = [design[2]] + [block[2] for block in blocks]
+    modules, own_cells, children = read_netlist(netlists)
+    areas = read_areas(stats)
+    missing = [module for module in modules if module not in areas]
+    if missing:
+        sys.exit(f"report: no area for {missing[0]} in {' '.join(stats)}")
+    top = top_module(design[1])
     cells = defaultdict(int)
     area = defaultdict(float)
 
@@ -99,12 +124,15 @@ def main(timing_log, netlist, stat):
         for child, instances in children[module].items():
             add(child, unit, count * instances)
 
-    add(tops.pop(), "top", 1)
+    add(top, "top", 1)
     if len(cells) < 2:
-        sys.exit(f"report: no unit module found in {netlist}")
+        sys.exit(f"report: no unit module found in {design[1]}")
 
-    print(re.search(r"^wns .*$", text, re.M).group(0))
-    print(re.search(r"^tns .*$", text, re.M).group(0))
+    print(summary["wns"])
+    print(summary["tns"])
+    for name, block_summary in block_summaries:
+        print(f"{name} {block_summary['wns']}")
+        print(f"{name} {block_summary['tns']}")
     print(f"cells {sum(cells.values())}")
     print(f"area {sum(area.values()):.1f} um2")
     print(f"{'unit':10} {'cells':>10} {'area um2':>10} {'worst slack ps':>15} {'failing endpoints':>18}")
@@ -114,6 +142,8 @@ def main(timing_log, netlist, stat):
 
 
 if __name__ == "__main__":
-    if len(sys.argv) != 4:
-        sys.exit("usage: report.py TIMING_LOG NETLIST SYNTH_STAT")
-    main(*sys.argv[1:])
+    args = sys.argv[1:]
+    if not args or len(args) % 3:
+        sys.exit("usage: report.py TIMING_LOG NETLIST SYNTH_STAT [BLOCK_TIMING_LOG BLOCK_NETLIST BLOCK_SYNTH_STAT]...")
+    runs = [args[index:index + 3] for index in range(0, len(args), 3)]
+    main(runs[0], runs[1:])
