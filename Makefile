@@ -48,17 +48,33 @@ coverage:
 
 SYNTH_BUILDS ?= small
 FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+SYN = $(abspath $(BUILD))/syn
 
-synth:
+# Flow designs of each build, named as in syn/config.mk. The large build is its port on its
+# own, then the top with every port a black box of the port's timing model.
+synth_designs_small := small
+synth_designs_large := large_port large
+synth_netlist = $(SYN)/$(1)/results/asap7/odr_$(1)/base/1_2_yosys.v
+synth_figures = $(SYN)/$(1).timing.log $(call synth_netlist,$(1)) $(SYN)/$(1)/reports/asap7/odr_$(1)/base/synth_stat.txt
+
+# Stop the large top at its netlist, because the flow's database step needs a LEF view of the port
+synth_target_large = $(call synth_netlist,large)
+synth_blocks_large = $(call synth_figures,large_port)
+
+synth: $(addprefix synth-,$(foreach build,$(SYNTH_BUILDS),$(or $(synth_designs_$(build)),$(build))))
+
+synth-large: synth-large_port
+
+synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@for b in $(SYNTH_BUILDS); do \
-	  work=$(abspath $(BUILD))/syn/$$b; mkdir -p $$work; \
-	  echo "synth: $$b build"; \
-	  $(FLOW_MAKE) ODR_BUILD=$$b WORK_HOME=$$work synth > $$work.synth.log 2>&1 || { tail -20 $$work.synth.log; exit 1; }; \
-	  echo "synth: timing the $$b build at the slow corner"; \
-	  $(FLOW_MAKE) ODR_BUILD=$$b WORK_HOME=$$work RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run > $$work.timing.log 2>&1 || { tail -20 $$work.timing.log; exit 1; }; \
-	  $(PYTHON) syn/report.py $$work.timing.log $$work/results/asap7/odr_$$b/base/1_2_yosys.v $$work/reports/asap7/odr_$$b/base/synth_stat.txt || exit 1; \
-	done
+	@mkdir -p $(SYN)/$*
+	@echo "synth: $* build"
+	@$(FLOW_MAKE) ODR_BUILD=$* WORK_HOME=$(SYN)/$* $(or $(synth_target_$*),synth) > $(SYN)/$*.synth.log 2>&1 \
+	  || { tail -20 $(SYN)/$*.synth.log; exit 1; }
+	@echo "synth: timing the $* build at the slow corner"
+	@$(FLOW_MAKE) ODR_BUILD=$* WORK_HOME=$(SYN)/$* RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run > $(SYN)/$*.timing.log 2>&1 \
+	  || { tail -20 $(SYN)/$*.timing.log; exit 1; }
+	@$(PYTHON) syn/report.py $(call synth_figures,$*) $(synth_blocks_$*)
 
 # Units laid out on their own, named as in syn/pnr.mk
 PNR_UNITS ?= tx wcb_data_large cpl_rdout rx_rd contain irq rdret regs

@@ -14,21 +14,29 @@ export VERILOG_FILES = $(abspath $(call odr_files,$(ODR_ROOT)/rtl/odr.f))
 export VERILOG_DEFINES = -D ODR_ASAP7
 export SDC_FILE = $(ODR_ROOT)/syn/constraint.sdc
 
-# The large_port build is one port of the large build (32-line buffer) in a
-# two-port top, for when the whole large build does not fit the machine
+# The large build (8 ports, 32-line buffer) is timed by port. The large_port build is
+# one port with the large build's parameters, timed with the top's port delays, and it
+# writes a timing model of the port. The large build maps the top with every port a
+# black box of that model.
+odr_port_model = $(abspath $(WORK_HOME)/../large_port/odr_port.lib)
 ifeq ($(ODR_BUILD),large)
 export VERILOG_TOP_PARAMS = NUM_PORTS 8 WCB_LINES 32
-# Map the port once. Every port instance is pointed at the first port's module
-# before synthesis, and that module and its units are kept.
 export SYNTH_CANONICALIZE_TCL = $(ODR_ROOT)/syn/share_port.tcl
-odr_ports := 0
-odr_port_modules := odr_port$$odr_top.g_port[0].u_port
+export ODR_PORT_MODEL = $(odr_port_model)
+# Time in OpenSTA, because OpenROAD will not link the port model without a LEF view
+export OPENROAD_EXE = $(OPENSTA_EXE)
+odr_keep := $(foreach unit,mmio rdret regs irq tick,odr_$(unit)$$odr_top.u_$(unit))
 else ifeq ($(ODR_BUILD),large_port)
-export VERILOG_TOP_PARAMS = NUM_PORTS 2 WCB_LINES 32
-odr_ports := 0 1
+export DESIGN_NAME = odr_port
+# SEQ_W is derived in odr_top from the line count, as $clog2(32) + 2
+export VERILOG_TOP_PARAMS = WCB_LINES 32 SEQ_W 7
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+export ODR_MODEL_OUT = $(odr_port_model)
+odr_keep := $(foreach unit,wcb tx cpl rx contain,odr_$(unit)$$odr_port.u_$(unit))
 else
 export VERILOG_TOP_PARAMS = NUM_PORTS 2 WCB_LINES 8
-odr_ports := 0 1
+odr_keep := $(foreach unit,mmio rdret regs irq tick,odr_$(unit)$$odr_top.u_$(unit)) \
+  $(foreach port,0 1,$(foreach unit,wcb tx cpl rx contain,odr_$(unit)$$odr_top.g_port[$(port)].u_port.u_$(unit)))
 endif
 
 export SYNTH_HDL_FRONTEND = slang
@@ -36,10 +44,7 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
 
 # Keep each unit a module of its own, so that cells can be counted per unit
-odr_port_units := wcb tx cpl rx contain
-export SYNTH_KEEP_MODULES = $(foreach unit,mmio rdret regs irq tick,odr_$(unit)$$odr_top.u_$(unit)) \
-  $(foreach port,$(odr_ports),$(foreach unit,$(odr_port_units),odr_$(unit)$$odr_top.g_port[$(port)].u_port.u_$(unit))) \
-  $(odr_port_modules)
+export SYNTH_KEEP_MODULES = $(odr_keep)
 export ADDER_MAP_FILE :=
 
 # Line store, reassembly and completion buffers
