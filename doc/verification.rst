@@ -29,7 +29,7 @@ cocotb-coverage          holds the cover points, whose summary is printed at
                          the end of each pytest session
 ``dv/model``             reference model of the downstream posted path, of host
                          reads and configuration accesses, and of the inbound
-                         path
+                         path, and the ideal ring of the coalescing bound
 ``dv/tb/odr_device.py``  link partner on each transmit stream, with credit
                          accounting and byte-enable legality checks, which
                          answers MRd, CfgRd0 and CfgWr0 with completions
@@ -50,13 +50,33 @@ The 18 top-level random and reset tests were run once at seeds 1 to 20 with
 has now run at 21 seeds counting 20240607. Of the 360 runs, 333 passed. The
 8-line coalescing benchmark missed its target at every seed, as it does at the
 CI seeds. ``test_long_random`` failed at seeds 1, 5 and 17, where a held line
-started 17 to 22 idle cycles after its commit or credit return against the
-16 that the specification allows. ``test_system_random`` on the small build
+started 17 to 22 idle cycles after its commit bound or credit return against
+the 16 that the specification allows. ``test_system_random`` on the small build
 failed at seeds 8, 12, 14 and 19 on its stall check, which measured from the
 last posted TLP even when the posted source had no work waiting after it. The
 check now measures from the first write that left work waiting, and the four
-seeds pass. Every failing seed is in the CI list of its test, the
-``test_long_random`` seeds as known issues.
+seeds pass. Every failing seed is in the CI list of its test.
+
+At each failing seed of ``test_long_random`` a write of 7 to 9 lines waited
+for free lines in the 8-line ring, and its later lines entered, and counted
+their deadlines, only as older lines left. The model started the hold of such
+a write once its first line had room, and it now waits until the write's last
+line has room, after which the three seeds pass. Measured from the real commit
+cycles, seed 17 also showed a wait that the model's bound hides. The planner
+held a TLP open for lines still on their way, and a first line started up to
+18 idle cycles after its commit. The planner now stops chaining after 8 held
+cycles with the stream idle. ``test_chained_line_start`` streams full lines at
+MPS 4096 with a hold limit of 0 to show it, and the earlier planner started a
+line there 22 idle cycles after its commit bound.
+
+``test_long_random`` was then run once at seeds 1 to 40 with
+``ODR_SEEDS=1-40``, and 38 passed. Seed 26 failed because the model started
+a queued write's hold at the start of the TLP that freed its ring rather than
+at its end, and it passes since that was changed. Seed 37 fails in the same
+way on the design before these changes. A line reached its deadline as a
+write of an equal byte value arrived, so the buffer sent that byte in two
+lines, and the model matched the first copy to the later write. It is listed
+as a known issue.
 
 The Murphi models of the ordering protocol are
 described in ``doc/models.rst`` and run with ``make model``, outside CI.
@@ -84,12 +104,16 @@ Checker                    Assertions  Main clauses
 ``odr_mmio_host_checker``  8           every B and last R beat answers the oldest open
                                        transaction of its ID, a configuration write's B
                                        after its completion, at most 8 reads per ID
-``odr_wcb_checker``        39          handshakes, ring occupancy, commit between sent
+``odr_wcb_checker``        38          handshakes, ring occupancy, commit between sent
                                        and tail, data behind descriptors, hold bound,
                                        barrier done after transmission, supersede only
                                        in an uncommitted line at or above the floor,
                                        flush of the open line, nothing offered while
                                        contained
+``odr_wcb_store_checker``  4           every line read back as last written, against a
+                                       copy in the checker, only written slots read and
+                                       never the slot being written, a read and a write
+                                       of one cycle in different RAM banks
 ``odr_tx_checker``         22          stream format, stability except ``tx_eop`` and
                                        ``tx_nullify`` in containment, credit test of
                                        every type at every TLP start, no NP or
@@ -224,6 +248,13 @@ Test                                               Stimulus and checks
                                                    1 to 5 cycles before a TRIGGER write,
                                                    counted and logged
 ``test_completion_error_before_fatal_message``     the same before an ERR_FATAL message
+``test_check_error_before_software_trigger``       a completion that only the checks can
+                                                   fail (byte count 4 too high, a duplicate
+                                                   after the final completion, a read timing
+                                                   out after the first beat) with a TRIGGER
+                                                   write 1 to 4 cycles after its first beat,
+                                                   counted and flagged, with the check and
+                                                   timeout cycles taken from ``err_irq``
 ``test_software_trigger_visibility``               status, count and CONTAINED at the next
                                                    APB access, the log from the second
 ``test_triggers_while_contained``                  a second TRIGGER write and a link down
@@ -304,6 +335,56 @@ beat, which must be below 4 cycles. ``test_completion_error_dma_strobes``
 does the same with inbound writes on the DMA master and checks that every W
 beat first offered from the cycle after the completion's beat has zero
 strobes.
+
+Coalescing bound
+----------------
+
+``test_coalescing_benchmark`` records the accesses of port 0 as the host
+slave takes them. Every write to the memory window is recorded at its last W
+handshake with its address, data and strobes, and every read at its AR
+handshake, so the trace holds whatever waits the build imposed on the host.
+After the run the test replays the trace through the ideal ring of
+``dv/model/odr_ideal_ring.py`` at 8 and at 32 lines. The ideal ring applies
+the merge, supersede, floor and commit rules of the specification with no
+pipeline. A line is sent in the cycle it is committed, no line is kept free
+in reserve, and a dead line leaves the ring at once from any position, after
+which the two lines beside it are joined when they have the same address. A
+write that must open a line in a full ring commits the oldest line, a read or
+a non-combinable write commits every line, and a line's hold deadline of 256
+cycles commits that line and every older one. Each run of contiguous live
+bytes in a committed line counts as one TLP, which the TLP rules allow. At the
+8-byte doorbell stride every doorbell value sent is therefore one TLP, as it
+is on the block.
+
+The model leaves out the entry and flush latencies, the free lines that the
+block keeps for beats on their way, the descriptor queue, the transmit side
+and its credits. It never lets two lines share a TLP, which this trace cannot
+offer because no doorbell reaches the end of a line. A write and a read in
+the same cycle are taken write first, because the specification leaves their
+order free.
+
+The replay fails the test when a write is sent ahead of an older one, when a
+value is sent after the hold limit of the oldest value that it superseded,
+when a byte does not end with its last written value, or when a queue's last
+tail value is not the last one delivered. The test also fails unless the
+ideal 8-line ring stays below the target of 4 and the ideal 32-line ring
+exceeds it, so the 8-line miss is checked to be a limit of the ring's size.
+The small build's run is a listed known issue, so this check is enforced by
+the large build's run, whose trace has the same writes at slightly different
+handshake cycles.
+
+The figures below are doorbell writes per doorbell TLP at seed 20240607,
+from ``make test`` (``test_doorbell[test_coalescing_benchmark-seed20240607]``
+and ``test_doorbell_large[test_coalescing_benchmark-seed20240607]``). Even
+with one TLP per committed line, the ideal 8-line ring would give only 3.60
+on the small build's trace (4,455 lines for 16,044 writes).
+
+===========  ========  =================  ==================
+Trace        Measured  Ideal, 8 lines     Ideal, 32 lines
+===========  ========  =================  ==================
+small build  1.22      2.44 (6,579 TLPs)  12.37 (1,297 TLPs)
+large build  12.12     2.51 (6,382 TLPs)  12.30 (1,304 TLPs)
+===========  ========  =================  ==================
 
 System test
 -----------
@@ -596,72 +677,161 @@ Group                              Bins  Sampled in
 The checkers' cover properties are read from the same coverage data, and
 ``make coverage`` lists every one that never fired, because its assertion may
 then have passed without ever being tested. In the run above 237 of 248 were
-reached. These were not, and the table gives what would reach each of them.
+reached. The directed tests in ``dv/tests/test_covers.py`` and
+``test_cfg_write_meets_read_return`` in the tracker testbench were written for
+the other eleven. Three of them now fire, which ``dv/coverage_report.py``
+shows on the run folders of those tests, so 240 of 248 are reached once the
+suite runs with them. The other eight cannot be reached by legal stimulus, or
+were not reached by any that was tried, and the table gives the reason for
+each. Their assertions are still evaluated on every cycle in which their
+antecedent holds.
 
 ===============================  ===============================================
-Cover property                   Condition and what reaches it
+Cover property                   Outcome
 ===============================  ===============================================
-``c_contain_count``              two poisoned reports in one cycle (an inbound
-                                 MWr and a completion)
-``c_contain_start_cpl``          a completion error selected in ``ERR_TRIGGER``
-                                 while the transmit stream is busy
-``c_cpl_return_once``            a read's tag return and a configuration write's
-                                 end in one cycle
-``c_mmio_aw_slice``              three AWs between handshake and decode
-``c_mmio_rdord_stable``          a read order entry held while it is not taken
-``c_rx_b_hold``,                 ``bvalid`` while ``bready`` is low on a DMA
-``c_rx_b_stable``                master, which a legal slave cannot cause,
-                                 because ``bready`` is high whenever a write is
-                                 outstanding
-``c_rx_np_room``                 two NP requests pushed from one beat
-``c_rx_detect_merge``            a poisoned completion at the screen and a
-                                 poisoned report of the completion checks in
-                                 one cycle
-``c_wcb_table_live``             a doorbell table entry while the ring is empty
-``c_wcb_slot_reuse``             a line opened into the last free slot of the
-                                 ring
+``c_contain_count``              reached by
+                                 ``test_poisoned_write_and_completion_one_beat``
+``c_rx_detect_merge``            reached by the same test
+``c_contain_start_cpl``          reached by
+                                 ``test_checked_completion_meets_waiting_beat``
+``c_cpl_return_once``            now covers any tag return. It covered a
+                                 read's tag return and a configuration write's
+                                 end in one cycle, which the ``cpl_apart`` task
+                                 below proves never happens, and which
+                                 ``a_cpl_return_apart`` now asserts in every
+                                 simulation, with ``c_cpl_return_apart`` for
+                                 the two in adjacent cycles. In the sweep of
+                                 ``test_cfg_write_meets_read_return`` the write
+                                 response moves one cycle later where the two
+                                 would meet.
+``c_mmio_aw_slice``              reached by ``test_writes_ahead_of_decode``
+                                 once the bound was corrected. The AW skid
+                                 takes no AW while its second entry is full, so
+                                 at most 2 AWs are ever between handshake and
+                                 decode, and ``a_mmio_aw_slice`` now asserts 2
+                                 where it allowed 3.
+``c_mmio_rdord_stable``          not reached. An order entry can only wait
+                                 while the read return holds 8 reads of an ID
+                                 (the limit of ``a_rdret_order_limit``), and
+                                 the slave takes no AR for any ID while an ID
+                                 has 8 reads, so no entry is formed then.
+                                 ``test_local_reads_backlog`` holds 113 reads,
+                                 the most that this rule allows.
+``c_rx_b_hold``,                 unreachable. ``bvalid`` comes from the slave,
+``c_rx_b_stable``                which raises it only for a write whose AW and
+                                 last W it has taken, and the DMA master keeps
+                                 ``bready`` high while a write is outstanding.
+                                 Both assertions are kept, because they would
+                                 catch a change that lets ``bready`` fall
+                                 while a response is owed.
+``c_rx_np_room``                 not reached. A beat ends at most one TLP, and
+                                 in ``test_np_shapes_in_shared_beats`` 25 beats
+                                 that each end one non-posted request in DW0 to
+                                 DW3 and start the next at DW4 never pushed two.
+                                 A second push from one beat would need a second
+                                 TLP end in it, which ``rx_eop`` and
+                                 ``rx_eop_dw`` cannot signal. The parser also
+                                 ends an open TLP at the next start without
+                                 ``rx_eop``, a framing that the stream rules
+                                 do not allow, and only that framing can push
+                                 two.
+``c_wcb_table_live``             now covers an entry that names the only line
+                                 of the ring. It covered a valid entry in an
+                                 empty ring, which is exactly the failure of
+                                 ``a_wcb_table_live``, so it could never fire
+                                 while the assertion held.
+``c_wcb_slot_reuse``             not reached at the top level.
+                                 ``test_ring_last_slot`` opens lines back to
+                                 back from an empty ring, with and without
+                                 posted credits. The ``wcb_reuse`` task below
+                                 reaches it in the 4-line harness only with the
+                                 beats of one non-combinable write placed in
+                                 alternating lines, which a host INCR burst
+                                 cannot produce.
 ===============================  ===============================================
+
+You run the top-level tests on the small build with ``-k test_covers``.
+
+===============================================  ===========================================
+Test                                             Stimulus and checks
+===============================================  ===========================================
+``test_poisoned_write_and_completion_one_beat``  a poisoned MWr that ends in DW0 and a
+                                                 poisoned CplD of a held host read that
+                                                 starts at DW4 of the same beat, both
+                                                 counted in one cycle with the MWr logged,
+                                                 the read answered SLVERR and no DMA write
+``test_checked_completion_meets_waiting_beat``   a CplD whose byte count fails the MRd
+                                                 check, with unexpected completions selected
+                                                 in ``ERR_TRIGGER`` and a posted beat
+                                                 waiting for ``tx_ready``, which leaves once
+                                                 as a nullified end, with status, count, log
+                                                 and ``CONTAINED`` against the error model
+``test_local_reads_backlog``                     decode-miss reads on 16 IDs with ``RREADY``
+                                                 low, all 64 of four per ID taken and 113 of
+                                                 eight per ID, each answered DECERR
+``test_writes_ahead_of_decode``                  40 single-DW writes whose W beats are held
+                                                 back, once with posted credits withheld,
+                                                 against the reference model
+``test_ring_last_slot``                          single-beat writes that each open a line,
+                                                 back to back from an empty ring, against
+                                                 the reference model
+``test_np_shapes_in_shared_beats``               chains of MRds and AtomicOps of 5 to 8 DWs
+                                                 in shared beats, each answered in its place
+                                                 with data or UR, one ``rx_np_release`` per
+                                                 request and the unsupported requests
+                                                 counted
+===============================================  ===========================================
 
 Formal proofs
 -------------
 
-Two SymbiYosys proofs cover what simulation reaches least easily. They run
+SymbiYosys proofs cover what simulation reaches least easily. They run
 with ``make formal``, which is part of CI, and the target fails when a proof
 fails, errors or ends undecided, when a bounded task does not pass to its
 stated depth, or when a cover property is not reached. The tasks run in
 parallel (``FORMAL_JOBS``, 4 by default). Each harness under ``dv/formal``
 instantiates the unit with its interfaces, drives every input from a free
-value and states the interface protocol as assumptions. Two writes, or one
-tag, are chosen freely and followed through the unit, so that a pass holds for
-every choice.
+value and states the interface protocol as assumptions. Two writes, one tag
+or one line slot are chosen freely and followed through the unit, so that a
+pass holds for every choice.
 
-=================  ==========================  ===================  ==================================
-Task               Unit                        Result               Properties
-=================  ==========================  ===================  ==================================
-``odr_wcb_prove``  ``odr_wcb``, 4 lines        proved, k-induction  surviving writes leave in write
-                                               of length 8          order, a cancel follows the
-                                                                    doorbell supersede rule, a
-                                                                    cancelled byte never leaves, a
-                                                                    surviving byte leaves once with
-                                                                    its line, and a committed live
-                                                                    line is sent within 5 cycles
-                                                                    while both readies are high
-``odr_wcb_cover``  ``odr_wcb``, 4 lines        every cover reached  includes a cancel after a full
-                                               within 22 cycles     wrap of the 4-bit line sequence
-                                                                    (step 20)
-``odr_wcb_lag``    ``odr_wcb``, 4 lines        bounded, 20 cycles   the sent pointer stays within half
-                                                                    the sequence range of the tail
-``odr_cpl_prove``  ``odr_cpl``, 8 tags         proved, k-induction  no tag issued while outstanding,
-                                               of length 2          only a waiting tag of the
-                                                                    matching generation retired,
-                                                                    anything else reported as
-                                                                    unexpected without a state
-                                                                    change, one end and one return
-                                                                    per issue, every tag fresh, free
-                                                                    or outstanding exactly once
-``odr_cpl_cover``  ``odr_cpl``, 8 tags         every cover reached  includes a full turn of a tag's
-                                               within 32 cycles     2-bit generation (step 31)
-=================  ==========================  ===================  ==================================
+=======================  ==========================  ===================  ==================================
+Task                     Unit                        Result               Properties
+=======================  ==========================  ===================  ==================================
+``odr_wcb_prove``        ``odr_wcb``, 4 lines        proved, k-induction  surviving writes leave in write
+                                                     of length 8          order, a cancel follows the
+                                                                          doorbell supersede rule, a
+                                                                          cancelled byte never leaves, a
+                                                                          surviving byte leaves once with
+                                                                          its line, and a committed live
+                                                                          line is sent within 5 cycles
+                                                                          while both readies are high
+``odr_wcb_cover``        ``odr_wcb``, 4 lines        every cover reached  includes a cancel after a full
+                                                     within 22 cycles     wrap of the 4-bit line sequence
+                                                                          (step 20)
+``odr_wcb_lag``          ``odr_wcb``, 4 lines        bounded, 20 cycles   the sent pointer stays within half
+                                                                          the sequence range of the tail
+``odr_wcb_store_prove``  ``odr_wcb_store``, RAM,     proved, k-induction  a read returns the line last
+                         4 lines of 2 bits           of length 5          written to its slot, and a read
+                                                                          and a write of one cycle use
+                                                                          different banks
+``odr_wcb_store_cover``  ``odr_wcb_store``, RAM,     every cover reached  includes a line read back after
+                         4 lines of 2 bits           within 12 cycles     its slot moved to the other bank
+``odr_cpl_prove``        ``odr_cpl``, 8 tags         proved, k-induction  no tag issued while outstanding,
+                                                     of length 2          only a waiting tag of the
+                                                                          matching generation retired,
+                                                                          anything else reported as
+                                                                          unexpected without a state
+                                                                          change, one end and one return
+                                                                          per issue, every tag fresh, free
+                                                                          or outstanding exactly once,
+                                                                          and a completion judged in
+                                                                          containment matches only a tag
+                                                                          still waiting at the end of the
+                                                                          trigger cycle
+``odr_cpl_cover``        ``odr_cpl``, 8 tags         every cover reached  includes a full turn of a tag's
+                                                     within 32 cycles     2-bit generation (step 31)
+=======================  ==========================  ===================  ==================================
 
 The buffer proof checks the rules of the "Doorbell supersede" and "Outcome at
 the device" sections of the specification. It tracks one byte of each of two
@@ -684,6 +854,13 @@ outstanding tags. The tracker is built with ``TAGS`` set to 8, and the tag
 field keeps its 8-bit layout. Completions may arrive in any cycle around a
 release, because the proof no longer assumes the receive side's flush.
 
+The store proof runs the large build's line store, two single-port banks
+behind ``odr_spram``, and follows one freely chosen slot. Every read of that
+slot must return the line last written to it, and a read and a write in the
+same cycle must use different banks. The data side is assumed never to read
+the slot that it writes, because it waits while the data pointer is at the
+open line.
+
 Induction closes because the invariants below are asserted and proved in the
 same task, never assumed:
 
@@ -698,6 +875,7 @@ same task, never assumed:
   its order with the other tracked byte, and a protected doorbell byte stays
   below the floor;
 - FIFO read pointers below their depth and counts matching the pointers;
+- for the line store, the tracked line held in the bank that its flag names;
 - for the tracker, the per-tag free list, tag state, list positions,
   read-out stages and fence ends.
 
@@ -717,6 +895,8 @@ should keep this in mind when you read a pass.
   of each beat, zero data, two doorbells at fixed free places, hold limits of
   0 to 3 cycles, and target decode that matches the address (a full-cover
   write is one beat enabling its doorbell's DW alone).
+- The line store holds 4 lines of 2 bits, because the bank choice depends
+  on neither the line width nor the ring size.
 - The tracker sees two AXI IDs, segments of one or two R beats, requests of
   at most 7 DWs, a timeout of 0 or 1 microsecond with a free tick, fences
   that a free input opens, and a requester ID that either matches or differs.
@@ -724,8 +904,31 @@ should keep this in mind when you read a pass.
   most 256 bytes).
 
 Every formal property is also written as a concurrent assertion with a cover
-property, in ``odr_wcb_order_checker`` and ``odr_cpl_tag_checker``, which
-follow every write and every tag in each simulation.
+property, in ``odr_wcb_order_checker``, ``odr_wcb_store_checker`` and
+``odr_cpl_tag_checker``, which follow every write, every stored line and
+every tag in each simulation.
+
+Reach tasks
+~~~~~~~~~~~
+
+The file ``dv/formal/odr_reach.sby`` holds three more tasks on the same
+harnesses, which settle cover properties that simulation reaches rarely or
+never. They run in ``make formal`` with the others.
+
+==============  ============  ==============================  ========================================
+Task            Mode          Result                          What it shows
+==============  ============  ==============================  ========================================
+``cpl_apart``   prove         proved, k-induction of length   ``rd_free_valid`` and ``wd_go`` of
+                              2, 289 s                        ``odr_cpl`` are never high together, with
+                                                              the invariants and cut nets of
+                                                              ``odr_cpl_prove``
+``cpl_return``  cover, 32     every cover reached             a configuration write's end and a read's
+                              (step 3 and 7)                  tag return, each on its own
+``wcb_reuse``   cover, 24     every cover reached             a line opened with 1, 2 or 3 lines of the
+                              (steps 4 to 6)                  4-line ring not yet described, the last
+                                                              only with one write's beats placed in
+                                                              alternating lines
+==============  ============  ==============================  ========================================
 
 Review cases
 ------------

@@ -412,12 +412,13 @@ class OdrModel:
         """Start the bound of a write that may wait for a free line once the rings it can wait on have room.
 
         A W beat that waited with WREADY low can be queued behind any port, so such a write waits on every
-        ring. A write that found its own ring full waits on that ring only.
+        ring. A write that found its own ring full waits on that ring only. A write that spans more lines than
+        are free enters line by line as older lines leave, so its own ring must have room for its last line.
         """
         waiting = []
         for write in self.queued_writes:
             ports = range(self.num_ports) if write.w_waited else [write.port]
-            full = any(self.backlog(port, write.first_chain if port == write.port else None) >= self.wcb_lines
+            full = any(self.backlog(port, write.last_chain if port == write.port else None) >= self.wcb_lines
                        for port in ports)
             if full:
                 waiting.append(write)
@@ -689,8 +690,10 @@ class OdrModel:
         elif possible:
             self.counts[port]["db_tlp_maybe"] += 1
         self._check_barriers(arrival)
+
+        # Free the TLP's lines from its end beat, which a queued write may have waited for
         if self.queued_writes:
-            self._start_queued(arrival)
+            self._start_queued(record.end_cycle)
 
     def _idle_since_commit(self, port, entry, start):
         """Idle cycles before a TLP start, counted from the latest commit or the latest credit return after it,

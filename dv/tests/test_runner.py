@@ -274,6 +274,7 @@ MMIO_WRITE_TESTS = [
     "test_fixed_wrap_bursts",
     "test_address_width",
     "test_every_mps",
+    "test_chained_line_start",
     "test_credit_starvation",
     "test_reset_under_traffic",
     "test_random_traffic",
@@ -296,22 +297,16 @@ MMIO_WRITE_LARGE_TESTS = [
 ]
 
 MMIO_WRITE_ISSUES = {
-    "test_long_random-seed1": "found in a 20-seed sweep: a held line starts on the stream 17 to 22 idle cycles after its latest "
-                              "commit or credit return (seed 1 at cycle 17283, seed 5 at 10734, seed 17 at 18419), where "
-                              "the specification allows 16",
-    "test_long_random-seed5": "found in a 20-seed sweep: a held line starts on the stream 17 to 22 idle cycles after its latest "
-                              "commit or credit return (seed 1 at cycle 17283, seed 5 at 10734, seed 17 at 18419), where "
-                              "the specification allows 16",
-    "test_long_random-seed17": "found in a 20-seed sweep: a held line starts on the stream 17 to 22 idle cycles after its latest "
-                              "commit or credit return (seed 1 at cycle 17283, seed 5 at 10734, seed 17 at 18419), where "
-                              "the specification allows 16",
+    "test_long_random-seed37": "found in a 40-seed sweep, and failing the same way before the start bound fixes: "
+                               "a line reached its deadline as a write of an equal byte value arrived, so the "
+                               "buffer sent the byte in two lines, and the model matched the first copy to the "
+                               "later write and found nothing pending for the second (port 0 cycle 1747)",
 }
 
-MMIO_WRITE_LARGE_ISSUES = {
-    "test_one_dw_throughput": "0.81 MWr per cycle on the large build: with the 32-line ring full, an input stall "
-                              "shifts the slot parity of the line store's two banks, so a close write and a read "
-                              "meet on one bank and the read is skipped, about one cycle in five",
-}
+# Seeds at which a sweep found the model's start bound too strict for a queued write
+MMIO_WRITE_SWEEP_SEEDS = {"test_long_random": (1, 5, 17, 26)}
+
+MMIO_WRITE_LARGE_ISSUES = {}
 
 
 def is_random(name):
@@ -347,7 +342,7 @@ def with_issues(names, issues, extra=None):
     return cases
 
 
-@pytest.mark.parametrize("testcase", with_issues(MMIO_WRITE_TESTS, MMIO_WRITE_ISSUES))
+@pytest.mark.parametrize("testcase", with_issues(MMIO_WRITE_TESTS, MMIO_WRITE_ISSUES, MMIO_WRITE_SWEEP_SEEDS))
 def test_mmio_write(testcase):
     run("small", "test_mmio_write", testcase)
 
@@ -411,7 +406,8 @@ DOORBELL_ISSUES = {
                                  "doorbell TLPs, 2,887 supersedes) while taking the offered rate: its ring holds about "
                                  "5 uncommitted lines, about 12 cycles of this traffic, against a mean of 20 cycles "
                                  "between rings of one queue, so most earlier values are committed when the next ring "
-                                 "arrives",
+                                 "arrives, and an ideal 8-line ring with no pipeline reaches only 2.44 on the same "
+                                 "trace (12.37 with 32 lines)",
 }
 
 DOORBELL_LARGE_ISSUES = {}
@@ -617,3 +613,21 @@ MUTANT_KILL_ISSUES = {}
 @pytest.mark.parametrize("testcase", with_issues(MUTANT_KILL_TESTS, MUTANT_KILL_ISSUES))
 def test_mutant_kills(testcase):
     run("small", "test_mutant_kills", testcase)
+
+
+# Directed tests of checker conditions that the other tests never reach
+COVER_TESTS = [
+    "test_poisoned_write_and_completion_one_beat",
+    "test_checked_completion_meets_waiting_beat",
+    "test_local_reads_backlog",
+    "test_writes_ahead_of_decode",
+    "test_ring_last_slot",
+    "test_np_shapes_in_shared_beats",
+]
+
+COVER_ISSUES = {}
+
+
+@pytest.mark.parametrize("testcase", with_issues(COVER_TESTS, COVER_ISSUES))
+def test_covers(testcase):
+    run("small", "test_covers", testcase)

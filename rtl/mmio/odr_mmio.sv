@@ -20,99 +20,84 @@ module odr_mmio
   localparam int NPQ_COUNT_W = $clog2(NPQ_DEPTH + 1);
 
   // Port state
-  logic     [   NUM_PORTS-1:0]                  contained;
-  logic     [             1:0]                  err_resp;
+  logic     [ NUM_PORTS-1:0]                  contained;
+  logic     [           1:0]                  err_resp;
 
   // Response slot allocation
-  logic                                         alloc_valid;
-  logic     [    AXI_ID_W-1:0]                  alloc_id;
-  logic     [     AXI_IDS-1:0]                  alloc_full;
-  logic     [     AXI_IDS-1:0][   B_SLOT_W-1:0] alloc_slot;
+  logic                                       alloc_valid;
+  logic     [  AXI_ID_W-1:0]                  alloc_id;
+  logic     [   AXI_IDS-1:0]                  alloc_full;
+  logic     [   AXI_IDS-1:0][   B_SLOT_W-1:0] alloc_slot;
 
   // Decoded response
-  logic                                         resp_valid;
-  logic     [    AXI_ID_W-1:0]                  resp_id;
-  logic     [    B_SLOT_W-1:0]                  resp_slot;
-  logic     [             1:0]                  resp_code;
-  logic                                         resp_barrier;
-  logic     [      PORT_W-1:0]                  resp_port;
+  logic                                       resp_valid;
+  logic     [  AXI_ID_W-1:0]                  resp_id;
+  logic     [  B_SLOT_W-1:0]                  resp_slot;
+  logic     [           1:0]                  resp_code;
+  logic                                       resp_barrier;
+  logic     [    PORT_W-1:0]                  resp_port;
 
   // Command queue head
-  logic                                         cmd_valid;
-  logic                                         cmd_ready;
-  logic                                         cmd_forward;
-  logic                                         cmd_cfg;
-  logic     [            15:0]                  cmd_bdf;
-  logic     [      PORT_W-1:0]                  cmd_port;
-  logic     [      PAGE_W-1:0]                  cmd_page;
-  logic     [  PAGE_OFF_W-1:0]                  cmd_offset;
-  logic     [             2:0]                  cmd_size;
-  logic     [   AXI_LEN_W-1:0]                  cmd_len;
-  logic                                         cmd_combine;
-  logic                                         cmd_barrier;
-  logic     [    AXI_ID_W-1:0]                  cmd_id;
-  logic     [    B_SLOT_W-1:0]                  cmd_slot;
-  logic                                         cmd_db_hit;
-  logic     [   DB_PAGE_W-1:0]                  cmd_db_page;
-  logic     [  DB_LIMIT_W-1:0]                  cmd_db_limit;
-  logic     [DB_SHIFT_MAX-1:0]                  cmd_db_align;
-  logic     [  DB_SHIFT_W-1:0]                  cmd_db_shift;
+  logic                                       cmd_valid;
+  logic                                       cmd_ready;
+  logic     [    PORT_W-1:0]                  cmd_port;
+  wr_cmd_t                                    cmd;
 
   // Beats to the port buffers
-  logic     [   NUM_PORTS-1:0]                  wr_valid;
-  logic     [   NUM_PORTS-1:0]                  wr_ready;
-  wr_beat_t [   NUM_PORTS-1:0]                  wr_beat;
-  logic     [   NUM_PORTS-1:0]                  wr_barrier_done;
-  logic     [   NUM_PORTS-1:0]                  wr_barrier_fail;
+  logic     [ NUM_PORTS-1:0]                  wr_valid;
+  logic     [ NUM_PORTS-1:0]                  wr_ready;
+  wr_beat_t [ NUM_PORTS-1:0]                  wr_beat;
+  logic     [ NUM_PORTS-1:0]                  wr_barrier_done;
+  logic     [ NUM_PORTS-1:0]                  wr_barrier_fail;
 
   // Write completion
-  logic     [   NUM_PORTS-1:0]                  fwd_done_valid;
-  logic     [   NUM_PORTS-1:0]                  fwd_done_fail;
-  logic     [   NUM_PORTS-1:0][   AXI_ID_W-1:0] fwd_done_id;
-  logic     [   NUM_PORTS-1:0][   B_SLOT_W-1:0] fwd_done_slot;
-  logic                                         drop_done_valid;
-  logic     [    AXI_ID_W-1:0]                  drop_done_id;
-  logic     [    B_SLOT_W-1:0]                  drop_done_slot;
+  logic     [ NUM_PORTS-1:0]                  fwd_done_valid;
+  logic     [ NUM_PORTS-1:0]                  fwd_done_fail;
+  logic     [ NUM_PORTS-1:0][   AXI_ID_W-1:0] fwd_done_id;
+  logic     [ NUM_PORTS-1:0][   B_SLOT_W-1:0] fwd_done_slot;
+  logic                                       drop_done_valid;
+  logic     [  AXI_ID_W-1:0]                  drop_done_id;
+  logic     [  B_SLOT_W-1:0]                  drop_done_slot;
 
   // Configuration writes
-  logic                                         cw_valid;
-  logic                                         cw_ready;
-  logic     [      PORT_W-1:0]                  cw_port;
-  np_req_t                                      cw_req;
-  logic                                         cfg_drop_valid;
-  logic     [    AXI_ID_W-1:0]                  cfg_drop_id;
-  logic     [    B_SLOT_W-1:0]                  cfg_drop_slot;
-  logic     [   NUM_PORTS-1:0]                  cfg_done_valid;
-  logic     [   NUM_PORTS-1:0][   AXI_ID_W-1:0] cfg_done_id;
-  logic     [   NUM_PORTS-1:0][   B_SLOT_W-1:0] cfg_done_slot;
-  logic     [   NUM_PORTS-1:0][            1:0] cfg_done_resp;
+  logic                                       cw_valid;
+  logic                                       cw_ready;
+  logic     [    PORT_W-1:0]                  cw_port;
+  np_req_t                                    cw_req;
+  logic                                       cfg_drop_valid;
+  logic     [  AXI_ID_W-1:0]                  cfg_drop_id;
+  logic     [  B_SLOT_W-1:0]                  cfg_drop_slot;
+  logic     [ NUM_PORTS-1:0]                  cfg_done_valid;
+  logic     [ NUM_PORTS-1:0][   AXI_ID_W-1:0] cfg_done_id;
+  logic     [ NUM_PORTS-1:0][   B_SLOT_W-1:0] cfg_done_slot;
+  logic     [ NUM_PORTS-1:0][            1:0] cfg_done_resp;
 
   // Forwarded reads
-  logic                                         rd_valid;
-  logic                                         rd_ready;
-  np_kind_e                                     rd_kind;
-  logic     [      PORT_W-1:0]                  rd_port;
-  logic     [      PAGE_W-1:0]                  rd_page;
-  logic     [  PAGE_OFF_W-1:0]                  rd_start;
-  logic     [  PAGE_OFF_W-1:0]                  rd_end;
-  logic     [             2:0]                  rd_size;
-  logic     [    AXI_ID_W-1:0]                  rd_id;
-  logic     [            15:0]                  rd_bdf;
-  logic     [             3:0]                  rd_first_be;
+  logic                                       rd_valid;
+  logic                                       rd_ready;
+  np_kind_e                                   rd_kind;
+  logic     [    PORT_W-1:0]                  rd_port;
+  logic     [    PAGE_W-1:0]                  rd_page;
+  logic     [PAGE_OFF_W-1:0]                  rd_start;
+  logic     [PAGE_OFF_W-1:0]                  rd_end;
+  logic     [           2:0]                  rd_size;
+  logic     [  AXI_ID_W-1:0]                  rd_id;
+  logic     [          15:0]                  rd_bdf;
+  logic     [           3:0]                  rd_first_be;
 
   // Requests to the ports
-  logic     [   NUM_PORTS-1:0]                  np_valid;
-  logic     [   NUM_PORTS-1:0]                  np_ready;
-  np_req_t  [   NUM_PORTS-1:0]                  np_req;
+  logic     [ NUM_PORTS-1:0]                  np_valid;
+  logic     [ NUM_PORTS-1:0]                  np_ready;
+  np_req_t  [ NUM_PORTS-1:0]                  np_req;
 
   // Host requests held per port
-  logic     [   NUM_PORTS-1:0]                  write_busy;
-  logic     [   NUM_PORTS-1:0]                  read_busy;
-  logic     [   NUM_PORTS-1:0]                  host_busy;
+  logic     [ NUM_PORTS-1:0]                  write_busy;
+  logic     [ NUM_PORTS-1:0]                  read_busy;
+  logic     [ NUM_PORTS-1:0]                  host_busy;
 
   // Occupancy of the request queues, read by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  logic     [   NUM_PORTS-1:0][NPQ_COUNT_W-1:0] npq_count;
+  logic     [ NUM_PORTS-1:0][NPQ_COUNT_W-1:0] npq_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // Collect port state
@@ -122,7 +107,7 @@ module odr_mmio
 
   assign host_busy = write_busy | read_busy;
 
-  assign err_resp = glb_cfg.err_all_ones ? AXI_OKAY : AXI_SLVERR;
+  assign err_resp  = glb_cfg.err_all_ones ? AXI_OKAY : AXI_SLVERR;
 
   odr_mmio_decode #(
       .NUM_PORTS(NUM_PORTS)
@@ -152,23 +137,8 @@ module odr_mmio
       .resp_port   (resp_port),
       .cmd_valid   (cmd_valid),
       .cmd_ready   (cmd_ready),
-      .cmd_forward (cmd_forward),
-      .cmd_cfg     (cmd_cfg),
-      .cmd_bdf     (cmd_bdf),
       .cmd_port    (cmd_port),
-      .cmd_page    (cmd_page),
-      .cmd_offset  (cmd_offset),
-      .cmd_size    (cmd_size),
-      .cmd_len     (cmd_len),
-      .cmd_combine (cmd_combine),
-      .cmd_barrier (cmd_barrier),
-      .cmd_id      (cmd_id),
-      .cmd_slot    (cmd_slot),
-      .cmd_db_hit  (cmd_db_hit),
-      .cmd_db_page (cmd_db_page),
-      .cmd_db_limit(cmd_db_limit),
-      .cmd_db_align(cmd_db_align),
-      .cmd_db_shift(cmd_db_shift)
+      .cmd         (cmd)
   );
 
   odr_mmio_wpath #(
@@ -178,23 +148,8 @@ module odr_mmio
       .rst_n          (rst_n),
       .cmd_valid      (cmd_valid),
       .cmd_ready      (cmd_ready),
-      .cmd_forward    (cmd_forward),
-      .cmd_cfg        (cmd_cfg),
-      .cmd_bdf        (cmd_bdf),
       .cmd_port       (cmd_port),
-      .cmd_page       (cmd_page),
-      .cmd_offset     (cmd_offset),
-      .cmd_size       (cmd_size),
-      .cmd_len        (cmd_len),
-      .cmd_combine    (cmd_combine),
-      .cmd_barrier    (cmd_barrier),
-      .cmd_id         (cmd_id),
-      .cmd_slot       (cmd_slot),
-      .cmd_db_hit     (cmd_db_hit),
-      .cmd_db_page    (cmd_db_page),
-      .cmd_db_limit   (cmd_db_limit),
-      .cmd_db_align   (cmd_db_align),
-      .cmd_db_shift   (cmd_db_shift),
+      .cmd            (cmd),
       .w_data         (host.wdata),
       .w_strb         (host.wstrb),
       .w_valid        (host.wvalid),

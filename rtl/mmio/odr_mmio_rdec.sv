@@ -64,63 +64,59 @@ module odr_mmio_rdec
   localparam int READS_PER_ID = 8;
   localparam int HELD_W = $clog2(READS_PER_ID + 1);
   localparam int ORDER_PTR_W = $clog2(READS_PER_ID);
-  localparam int PORT_COUNT_W = $clog2(AXI_IDS * READS_PER_ID + 1);
 
   // Reads held per ID
-  logic                                ar_open;
-  logic                                ar_space;
-  logic                                ar_fire;
-  logic                                r_done;
-  logic [AXI_IDS-1:0][     HELD_W-1:0] reads_held;
-  logic [AXI_IDS-1:0][     HELD_W-1:0] reads_next;
-  logic [AXI_IDS-1:0]                  reads_full;
+  logic                                   ar_open;
+  logic                                   ar_space;
+  logic                                   ar_fire;
+  logic                                   r_done;
+  logic [   AXI_IDS-1:0][     HELD_W-1:0] reads_held;
+  logic [   AXI_IDS-1:0][     HELD_W-1:0] reads_next;
+  logic [   AXI_IDS-1:0]                  reads_full;
 
   // Slice output
-  logic                  a0_valid;
-  logic                  a0_go;
-  logic [  AXI_ID_W-1:0] a0_id;
-  logic [    ADDR_W-1:0] a0_addr;
-  logic [ AXI_LEN_W-1:0] a0_len;
-  logic [           2:0] a0_size;
-  logic [           1:0] a0_burst;
+  logic                                   a0_valid;
+  logic                                   a0_go;
+  logic [  AXI_ID_W-1:0]                  a0_id;
+  logic [    ADDR_W-1:0]                  a0_addr;
+  logic [ AXI_LEN_W-1:0]                  a0_len;
+  logic [           2:0]                  a0_size;
+  logic [           1:0]                  a0_burst;
 
   // Stage 1 shape
-  logic [PAGE_OFF_W-1:0] size_mask;
-  logic [     END_W-1:0] end_sum;
-  logic [PAGE_OFF_W-1:0] end_offset;
-  logic [PAGE_OFF_W-1:0] last_byte;
-  logic [           3:0] dw_be;
+  logic [PAGE_OFF_W-1:0]                  size_mask;
+  logic [     END_W-1:0]                  end_sum;
+  logic [PAGE_OFF_W-1:0]                  end_offset;
+  logic [PAGE_OFF_W-1:0]                  last_byte;
+  logic [           3:0]                  dw_be;
 
   // Stage 1 registers
-  logic                  a1_valid;
-  logic                  a1_go;
-  logic [  AXI_ID_W-1:0] a1_id;
-  logic [    ADDR_W-1:0] a1_addr;
-  logic [ AXI_LEN_W-1:0] a1_len;
-  logic [           2:0] a1_size;
-  logic [PAGE_OFF_W-1:0] a1_end;
-  logic                  a1_burst_ok;
-  logic                  a1_cfg_shape;
-  logic [           3:0] a1_dw_be;
+  logic                                   a1_valid;
+  logic                                   a1_go;
+  logic [  AXI_ID_W-1:0]                  a1_id;
+  logic [    ADDR_W-1:0]                  a1_addr;
+  logic [ AXI_LEN_W-1:0]                  a1_len;
+  logic [           2:0]                  a1_size;
+  logic [PAGE_OFF_W-1:0]                  a1_end;
+  logic                                   a1_burst_ok;
+  logic                                   a1_cfg_shape;
+  logic [           3:0]                  a1_dw_be;
 
   // Stage 2 select
-  logic                  sel_hit;
-  logic                  sel_mem;
-  logic                  sel_contained;
-  logic [    PORT_W-1:0] sel_port;
-  logic                  forward;
-  logic [           1:0] err_resp;
+  logic                                   sel_hit;
+  logic                                   sel_mem;
+  logic                                   sel_contained;
+  logic [    PORT_W-1:0]                  sel_port;
+  logic                                   forward;
+  logic [           1:0]                  err_resp;
 
   // Port of every read per ID, in AR order
-  logic [     PORT_W-1:0]                   order_port   [AXI_IDS][READS_PER_ID];
-  logic                                     order_counted[AXI_IDS][READS_PER_ID];
-  logic [    AXI_IDS-1:0][ ORDER_PTR_W-1:0] order_wr;
-  logic [    AXI_IDS-1:0][ ORDER_PTR_W-1:0] order_rd;
-  logic [     PORT_W-1:0]                   done_port;
-  logic                                     done_counted;
-  logic [  NUM_PORTS-1:0][PORT_COUNT_W-1:0] port_count;
-  logic [  NUM_PORTS-1:0][PORT_COUNT_W-1:0] port_next;
-  logic [  NUM_PORTS-1:0]                   port_held;
+  logic [    PORT_W-1:0]                  order_port    [AXI_IDS][READS_PER_ID];
+  logic                                   order_counted [AXI_IDS][READS_PER_ID];
+  logic [   AXI_IDS-1:0][ORDER_PTR_W-1:0] order_wr;
+  logic [   AXI_IDS-1:0][ORDER_PTR_W-1:0] order_rd;
+  logic [    PORT_W-1:0]                  done_port;
+  logic                                   done_counted;
 
   // Count every read from its AR to its last R beat
   assign ar_fire = ar_valid && ar_ready;
@@ -306,31 +302,18 @@ module odr_mmio_rdec
   assign done_counted = order_counted[r_id][order_rd[r_id]];
 
   // Count the reads of each port from decode to the last R beat
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_next[p] = port_count[p]
-          + PORT_COUNT_W'(a1_go && sel_hit && (sel_port == PORT_W'(p)))
-          - PORT_COUNT_W'(r_done && done_counted && (done_port == PORT_W'(p)));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      port_count <= '0;
-      port_held  <= '0;
-    end else begin
-      port_count <= port_next;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        port_held[p] <= port_next[p] != '0;
-      end
-    end
-  end
-
-  // Flag every port that holds a read, the one in decode included
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_busy[p] = port_held[p] || (a1_valid && sel_hit && (sel_port == PORT_W'(p)));
-    end
-  end
+  odr_mmio_count #(
+      .NUM_PORTS(NUM_PORTS),
+      .MAX_COUNT(AXI_IDS * READS_PER_ID)
+  ) u_port_count (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .decode_valid(a1_valid && sel_hit),
+      .decode_done (a1_go && sel_hit),
+      .decode_port (sel_port),
+      .retire_valid(r_done && done_counted),
+      .retire_port (done_port),
+      .port_busy   (port_busy)
+  );
 
 endmodule
