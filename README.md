@@ -105,7 +105,7 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 | `make formal` | SymbiYosys proofs by k-induction of supersede order and line progress on a 4-line buffer and of tag ownership on an 8-tag tracker, their cover runs, and a bounded check of the sent-pointer lag (`FORMAL_JOBS` tasks at a time, 4 by default) |
 | `make mutants` | the 30 deliberate faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its test, in parallel workers |
 | `make model` | the Murphi models of the ordering protocol (outside CI, needs `rumur`) |
-| `make synth` | OpenROAD flow synthesis on ASAP7 and pre-placement timing at the slow corner of the `small`, `large` or `large_port` build (`SYNTH_BUILDS`), with cells, area and worst slack per unit (outside CI, needs `FLOW_HOME`) |
+| `make synth` | OpenROAD flow synthesis on ASAP7 and pre-placement timing at the slow corner of the `small` or `large` build (`SYNTH_BUILDS`), with cells, area and worst slack per unit. The large build is timed by port: `odr_port` is synthesized on its own with the large build's parameters and the same port delays, and its OpenSTA timing model stands for each of the eight ports when the top is timed (outside CI, needs `FLOW_HOME`) |
 | `make pnr` | the stock OpenROAD flow on the units named in `PNR_UNITS`, each as its own layout from `syn/pnr.mk` and `syn/pnr.sdc`, with a check of slack at both corners, router DRC and unrouted nets (outside CI) |
 | `make gate` | the small build's netlist from `make synth` under Icarus, started from X, with a reset check of every control output and one top-level test (outside CI) |
 
@@ -144,10 +144,10 @@ test_random_reads_mix`.
 | Each tag owned once, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
-| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +88.4 ps (from `link_up` into the transmit unit's credit refund), no failing endpoint (677,291 cells, 113,857 um2) | `make synth` (`SYNTH_BUILDS=small`) |
-| Whole large build, synthesis with the port mapped once (2,703,621 cells, 496,510 um2) | timed at 1,876 ps | synthesized in 1 h 20 min, timing step stopped at 12.8 GB of memory (known issue) | `make synth` (`SYNTH_BUILDS=large`) |
-| One port of the large build (32-line buffer, two-port top) at the slow corner before placement, on an earlier design (699,476 cells, 128,108 um2) | 0 ps or more | +143.4 ps, no failing endpoint | `make synth` (`SYNTH_BUILDS=large_port`) |
-| Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model | `make gate` |
+| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +117.6 ps (from the completion lists of one port through the read return into the other's), no failing endpoint (678,363 cells, 114,120 um2) | `make synth` (`SYNTH_BUILDS=small`) |
+| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port, on the design before the line store's bank choice | 0 ps or more | −3.0 ps on 2 endpoints, from `wr.addr` into the chip enable of line-store bank 1 (known issue), 315,200 cells, 59,309 um2 | `make synth` (`SYNTH_BUILDS=large`) |
+| Whole large build at the slow corner before placement, each port timed as its model, on the same earlier design | 0 ps or more | +104.2 ps (from `rx_data` into the port), no failing endpoint at the top, 2,744,988 cells and 504,410 um2, of which 8 × 315,200 cells and 8 × 59,309 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
+| Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 
@@ -156,17 +156,17 @@ synth` (`SYNTH_BUILDS=small`), with both ports' units added together:
 
 | Unit | Cells | Area (um2) | Worst slack (ps) |
 |---|---|---|---|
-| `odr_rx` | 254,109 | 45,389.8 | 318.2 |
-| `odr_cpl` | 171,218 | 33,774.3 | 252.6 |
-| `odr_wcb` | 100,893 | 14,215.9 | 458.7 |
-| `odr_tx` | 67,243 | 9,028.6 | 88.4 |
-| `odr_mmio` | 46,934 | 6,410.2 | 690.0 |
-| `odr_rdret` | 17,851 | 2,320.9 | 712.6 |
+| `odr_rx` | 253,676 | 45,428.5 | 322.6 |
+| `odr_cpl` | 173,347 | 34,042.9 | 117.6 |
+| `odr_wcb` | 100,975 | 14,202.6 | 469.7 |
+| `odr_tx` | 66,383 | 8,996.4 | 119.7 |
+| `odr_mmio` | 46,914 | 6,404.4 | 727.1 |
+| `odr_rdret` | 18,025 | 2,327.7 | 680.5 |
 | `odr_regs` | 16,045 | 2,261.8 | 873.7 |
-| `odr_contain` | 2,482 | 364.4 | 123.5 |
+| `odr_contain` | 2,482 | 364.4 | 127.9 |
 | `odr_irq` | 280 | 61.9 | 1,030.4 |
 | `odr_tick` | 211 | 27.2 | 1,265.8 |
-| top level | 25 | 1.8 | 835.8 |
+| top level | 25 | 1.8 | 780.0 |
 
 Layouts from `make pnr` at the small build's sizes, with 30% of the period as
 delay on every port. Units with RAM macros take a 10 um halo and 25%
@@ -174,7 +174,7 @@ utilization.
 
 | Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets |
 |---|---|---|---|---|---|---|
-| `odr_contain` | 1,702 | 237.0 | 518.0 / 644.3 | 89.1 / 45.0 | 0 | 0 |
+| `odr_contain` | 2,482 | 364.4 | 127.9 |
 | `odr_irq` (2 ports) | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 |
 
 ## Known issues
@@ -193,7 +193,7 @@ with the same reason, so that CI passes while they remain visible.
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
-| Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. `make synth SYNTH_BUILDS=large` maps the whole large build with the port mapped once, but its timing step was stopped at 12.8 GB of memory on this machine, so the large build is timed only as one port (`large_port`), and that figure was taken on an earlier design. |
+| Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there, and its figures were taken before the line store's bank choice and the late completion changes. On its own, the port misses by 3.0 ps from the write command's address through the same-line compare and the commit decision into the chip enable of line-store bank 1, against an input delay of 30% of the period. At the top, `odr_mmio` drives that address by 401.9 ps, so the path passes there by 157.9 ps. The small build's figures were taken before the late completion changes to the drain condition. |
 | Layout | Only `odr_contain` and `odr_irq` are laid out. `odr_tx` (33,529 cells) and the large build's line data path (21,924 cells and four macros) had not finished routing, and the line data path failed global routing with congestion on its first attempt. `odr_cpl_rdout`, `odr_rx_rd`, `odr_rdret` and `odr_regs` have not been run. `odr_rx`, `odr_cpl`, `odr_wcb` and `odr_mmio` are over 40,000 cells and have been neither split for layout nor run at a reduced size. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
 | Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 11 of the 248 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
