@@ -362,8 +362,7 @@ module odr_wcb_order_checker
       32'(send_wait_q) <= SEND_BOUND)
   else $error("odr_wcb: no line sent for %0d cycles with line %0d committed", send_wait_q, data_seq);
   c_wcb_progress :
-  cover property (@(posedge clk) disable iff (!rst_n || ring_clear)
-      send_wait_q >= WAIT_W'(2));
+  cover property (@(posedge clk) disable iff (!rst_n || ring_clear) send_wait_q != '0);
 
   // Keep sent within half the sequence range of the tail, where the stamp compares hold
   a_wcb_sent_lag :

@@ -83,8 +83,10 @@ parameters of `odr_top`.
   after the trigger with no TLP start from the fourth cycle (received TLPs,
   and completions with their tag's state, are screened at the port input),
   nullify on a waiting beat, every AXI transaction answered once in either
-  response mode, drain status that also counts the host requests of the
-  port, and release by ARM then RELEASE.
+  response mode, error counts for completions received before containment
+  and judged after it, drain status that also counts the host requests of
+  the port and waits for those completions to be judged, and release by ARM
+  then RELEASE.
 - Registers: the complete APB register map with flop outputs, and the C
   header `sw/odr_regs.h`.
 
