@@ -676,14 +676,17 @@ Group                              Bins  Sampled in
 
 The checkers' cover properties are read from the same coverage data, and
 ``make coverage`` lists every one that never fired, because its assertion may
-then have passed without ever being tested. In the run above 237 of 248 were
-reached. The directed tests in ``dv/tests/test_covers.py`` and
-``test_cfg_write_meets_read_return`` in the tracker testbench were written for
-the other eleven. Three of them now fire, which ``dv/coverage_report.py``
-shows on the run folders of those tests, so 240 of 248 are reached once the
-suite runs with them. The other eight cannot be reached by legal stimulus, or
-were not reached by any that was tried, and the table gives the reason for
-each. Their assertions are still evaluated on every cycle in which their
+then have passed without ever being tested. In the last full run of
+``make test`` and ``make coverage`` 249 of 255 were reached. Eleven had never
+fired in earlier runs. The directed tests in ``dv/tests/test_covers.py`` and
+``test_cfg_write_meets_read_return`` in the tracker testbench reach three of
+them, three were corrected in the checkers and now fire, and the table gives
+the reason for each of the five that remain. A sixth, ``c_wcb_progress``,
+stopped firing when the line store's bank choice was changed, because no
+committed line has since waited with both readies high. It now covers a wait
+of one cycle, which the tests of the posted path have not reached either, and
+the ``odr_wcb_prove`` task proves the bound of its assertion. The assertions
+of covers that never fire are still evaluated on every cycle in which their
 antecedent holds.
 
 ===============================  ===============================================

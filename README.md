@@ -140,7 +140,7 @@ test_random_reads_mix`.
 | RTL lines covered, per unit | 90% | 99.2% (`rx`) to 100%, 99.8% over all units, `top` has no points | `make coverage` |
 | RTL branches covered, per unit | 90% | 100% in every unit | `make coverage` |
 | Testbench cover point bins hit | every bin | every bin of 29 groups | `make coverage` |
-| Checker cover properties reached | every cover | 237 of 248 (11 never fire, listed in `doc/verification.rst`) | `make coverage` |
+| Checker cover properties reached | every cover | 249 of 255 (6 never fire, each with its reason in `doc/verification.rst`) | `make coverage` |
 | Supersede never reorders surviving writes, 4-line buffer | proof | proved by k-induction of length 8 | `make formal` |
 | A committed live line with both readies high, 4-line buffer | bounded wait | sent within 5 cycles, proved in the same task | `make formal` |
 | Each tag owned once, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
@@ -198,5 +198,5 @@ with the same reason, so that CI passes while they remain visible.
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there, and its figures were taken before the line store's bank choice and the late completion changes. On its own, the port misses by 3.0 ps from the write command's address through the same-line compare and the commit decision into the chip enable of line-store bank 1, against an input delay of 30% of the period. At the top, `odr_mmio` drives that address by 401.9 ps, so the path passes there by 157.9 ps. The small build's figures were taken before the late completion changes to the drain condition. |
 | Layout | Only `odr_contain` and `odr_irq` are laid out. `odr_tx` (33,529 cells) and the large build's line data path (21,924 cells and four macros) had not finished routing, and the line data path failed global routing with congestion on its first attempt. `odr_cpl_rdout`, `odr_rx_rd`, `odr_rdret` and `odr_regs` have not been run. `odr_rx`, `odr_cpl`, `odr_wcb` and `odr_mmio` are over 40,000 cells and have been neither split for layout nor run at a reduced size. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
-| Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 11 of the 248 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
+| Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 6 of the 255 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
 | Mutants m09 and m18 are waived | Both are argued equivalent at the outputs and not proved. eqy did not finish partitioning the flattened small build in 11 minutes. The reasons are in `dv/mutants/mutants.tsv`. |
