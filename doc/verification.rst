@@ -605,15 +605,15 @@ Results
 ~~~~~~~
 
 These figures come from the ``make test`` and ``make coverage`` steps of one
-run of ``.ci/run``, with 332 tests passed and 7 known issues.
+run of ``.ci/run``, with 353 tests passed and 4 known issues.
 
 =========  ==================  ==================
 Unit       Lines               Branches
 =========  ==================  ==================
-mmio       535 of 537, 99.6%   120 of 120, 100%
-wcb        317 of 317, 100%    88 of 88, 100%
-tx         530 of 530, 100%    196 of 196, 100%
-cpl        443 of 443, 100%    172 of 172, 100%
+mmio       518 of 520, 99.6%   118 of 118, 100%
+wcb        321 of 321, 100%    90 of 90, 100%
+tx         537 of 537, 100%    198 of 198, 100%
+cpl        460 of 460, 100%    184 of 184, 100%
 rx         655 of 660, 99.2%   260 of 260, 100%
 contain    79 of 79, 100%      20 of 20, 100%
 regs       199 of 199, 100%    38 of 38, 100%

@@ -114,10 +114,11 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 The test command is `make lint elab test coverage formal mutants`, which is
 what `.ci/run` calls after installing the packages it uses. The mutation
 copies are built without coverage counts. A run of `.ci/run` in a fresh clone
-with an empty HOME took 21 minutes on 8 cores, with a synthesis run beside it:
-`make lint` 26 s, `make elab` 90 s, `make test` 392 s (332 passed, 7 listed
-known issues), `make coverage` 5 s, `make formal` 127 s and `make mutants`
-622 s. Random and reset tests can be run at other seeds outside CI with
+with an empty HOME passed in 48 minutes on 8 cores, shared with layout runs
+and a synthesis: `make lint` 30 s, `make elab` 140 s, `make test` 1,429 s (353
+passed, 4 listed known issues), `make coverage` 7 s, `make formal` 203 s and
+`make mutants` 1,059 s. An earlier run on an unloaded machine took 21 minutes.
+Random and reset tests can be run at other seeds outside CI with
 `ODR_SEEDS`, for example `ODR_SEEDS=1-20 python3 -m pytest -n 2 -k
 test_random_reads_mix`.
 
