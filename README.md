@@ -171,14 +171,25 @@ synth` (`SYNTH_BUILDS=small`), with both ports' units added together:
 | `odr_tick` | 211 | 27.2 | 1,265.8 |
 | top level | 25 | 1.8 | 780.0 |
 
-Layouts from `make pnr` at the small build's sizes, with 30% of the period as
-delay on every port. Units with RAM macros take a 10 um halo and 25%
-utilization.
+Layouts from `make pnr`, each unit or sub-module on its own at the small
+build's sizes, with 30% of the period as delay on every port and one config
+(`syn/pnr.mk`) and SDC (`syn/pnr.sdc`). Units with RAM macros take a 10 um
+halo and 25% utilization, and the transmit unit 25% utilization and a
+placement density of 0.45. The receive, completion, write-combining and MMIO
+units are past 40,000 cells, so they are laid out as their sub-modules. A
+sub-module's ports carry the same 30% delays as a unit's, which is stricter
+than its place inside the unit.
 
-| Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets |
-|---|---|---|---|---|---|---|
-| `odr_contain` | 2,482 | 364.4 | 127.9 |
-| `odr_irq` (2 ports) | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 |
+| Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|
+| `odr_tx` | 32,776 | 4,683.0 | 162.9 / 515.0 | 91.8 / 43.7 | 0 | 0 | pass, on the design before the planner's hold limit |
+| `odr_rx_screen` | 1,003 | 104.0 | 47.2 / 425.2 | 104.4 / 50.6 | 0 | 0 | pass |
+| `odr_wcb_supersede` | 2,422 | 219.0 | 51.6 / 433.0 | 104.7 / 50.9 | 0 | 0 | pass |
+| `odr_wcb_barrier` | 616 | 90.0 | 856.0 / 1,111.4 | 105.7 / 51.4 | 0 | 0 | pass |
+| `odr_wcb_commit` | 1,737 | 200.0 | −110.5 / 349.1 | 104.8 / 47.2 | 0 | 0 | fails setup at WC (known issue) |
+| `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass |
+| `odr_contain` | 1,702 | 237.0 | 518.0 / 644.3 | 89.1 / 45.0 | 0 | 0 | pass, on an earlier design |
+| `odr_irq` (2 ports) | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 | pass, on an earlier design |
 
 ## Known issues
 
