@@ -12,6 +12,22 @@ odr_params_regs := NUM_PORTS 2 WCB_LINES 8
 odr_params_rdret := NUM_PORTS 2
 odr_params_wcb_data_large := LINES 32 SEQ_W 7 USE_RAM 1
 
+# Units over about 40,000 cells are laid out as their sub-modules
+odr_params_wcb_beat := WCB_LINES 8 SEQ_W 5 TIME_W 17 BARRIER_DEPTH 4
+odr_params_wcb_supersede := WCB_LINES 8 SEQ_W 5 TIME_W 17
+odr_params_wcb_commit := WCB_LINES 8 SEQ_W 5 TIME_W 17
+odr_params_wcb_doorbell := SEQ_W 5
+odr_params_wcb_data := LINES 8 SEQ_W 5 USE_RAM 0
+odr_params_wcb_barrier := SEQ_W 5 DEPTH 4
+odr_params_cpl_scan := TAGS 64
+odr_params_cpl_tags := TAGS 64
+odr_params_cpl_lists := TAGS 64
+odr_params_mmio_decode := NUM_PORTS 2
+odr_params_mmio_wpath := NUM_PORTS 2
+odr_params_mmio_bresp := NUM_PORTS 2
+odr_params_mmio_rdec := NUM_PORTS 2
+odr_params_mmio_rseg := NUM_PORTS 2
+
 export DESIGN_NAME = $(or $(odr_module_$(ODR_UNIT)),odr_$(ODR_UNIT))
 export DESIGN_NICKNAME = odr_$(ODR_UNIT)
 export VERILOG_TOP_PARAMS = $(odr_params_$(ODR_UNIT))
