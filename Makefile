@@ -60,8 +60,14 @@ synth:
 	  $(PYTHON) syn/report.py $$work.timing.log $$work/results/asap7/odr_$$b/base/1_2_yosys.v $$work/reports/asap7/odr_$$b/base/synth_stat.txt || exit 1; \
 	done
 
-# Units laid out on their own, named as in syn/pnr.mk
-PNR_UNITS ?= tx wcb_data_large cpl_rdout rx_rd contain irq rdret regs
+# Units laid out on their own, named as in syn/pnr.mk. The rx, cpl, wcb and mmio
+# units are over 40,000 cells, so their sub-modules are laid out instead.
+PNR_UNITS ?= tx wcb_data_large cpl_rdout rx_rd \
+  rx_screen rx_parse rx_dma rx_cplin rx_msi rx_cpld \
+  cpl_check cpl_scan cpl_tags cpl_lists \
+  wcb_beat wcb_doorbell wcb_supersede wcb_commit wcb_data wcb_barrier \
+  mmio_decode mmio_wpath mmio_bresp mmio_rdec mmio_rseg \
+  contain irq rdret regs tick
 PNR_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk
 
 pnr:
