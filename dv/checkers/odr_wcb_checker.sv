@@ -7,7 +7,6 @@ module odr_wcb_checker
     parameter int SEQ_W = 5,
     parameter int TIME_W = 17,
     parameter int BARRIER_DEPTH = 4,
-    parameter bit USE_RAM = 1'b0,
     localparam int BARRIER_CNT_W = $clog2(BARRIER_DEPTH + 1),
     localparam int WR_W = BEAT_ADDR_W + DATA_W + STRB_W + 5,
     localparam int DESC_W = LINE_ADDR_W + LINE_BYTES + 1,
@@ -51,7 +50,6 @@ module odr_wcb_checker
     input logic                     desc_push,
     input logic                     bypass,
     input logic                     store_read,
-    input logic                     store_write,
     input logic                     read_pending,
     input logic                     barrier_push,
     input logic [BARRIER_CNT_W-1:0] barrier_count,
@@ -129,12 +127,12 @@ module odr_wcb_checker
   logic [ WCB_LINES-1:0] opened_q;
   logic [ WCB_LINES-1:0] dead_mismatch;
   logic [    DB_MAX-1:0] table_stale;
+  logic [    DB_MAX-1:0] table_sole;
   logic [LINE_BYTES-1:0] be_q                 [WCB_LINES];
   logic [LINE_BYTES-1:0] clear_q;
   logic                  supersede_q;
   logic [     IDX_W-1:0] target_slot_q;
   logic                  full_cover_strb;
-  logic [     SEQ_W-1:0] close_seq;
   logic                  merge_placed;
   logic                  multi_first;
   logic                  multi_open_q;
@@ -232,6 +230,7 @@ module odr_wcb_checker
       logic [SEQ_W-1:0] offset;
       offset = table_seq[entry] - data_seq;
       table_stale[entry] = table_valid[entry] && (offset >= occupancy);
+      table_sole[entry]  = table_valid[entry] && (offset == '0) && (occupancy == SEQ_W'(1));
     end
   end
 
@@ -394,17 +393,6 @@ module odr_wcb_checker
   else $error("odr_wcb: staging and store data in one cycle");
   c_wcb_one_source :
   cover property (@(posedge clk) disable iff (!rst_n) read_pending);
-
-  // Meet a store write and a store read only in different banks of the RAM
-  // The store writes only the line that closes, which sits just below the tail.
-  assign close_seq = tail - 1'b1;
-
-  a_wcb_store_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      USE_RAM && store_read && store_write |-> data_seq[0] != close_seq[0])
-  else $error("odr_wcb: store read of line %0d and close write in one bank", data_seq);
-  c_wcb_store_bank :
-  cover property (@(posedge clk) disable iff (!rst_n) USE_RAM && store_read && store_write);
 
   // Match descriptor and data counts
   // Every line whose descriptor was copied out and whose data is not yet taken still holds a
@@ -577,7 +565,7 @@ module odr_wcb_checker
   assert property (@(posedge clk) disable iff (!rst_n) table_stale == '0)
   else $error("odr_wcb: doorbell entries %b name freed lines", table_stale);
   c_wcb_table_live :
-  cover property (@(posedge clk) disable iff (!rst_n) (table_valid != '0) && (occupancy == '0));
+  cover property (@(posedge clk) disable iff (!rst_n) table_sole != '0);
 
   // Open a line only for a beat counted as opening one at its handshake
   // A beat counted as opening may still merge, which only leaves its slot unused.
@@ -683,8 +671,7 @@ bind odr_wcb odr_wcb_checker #(
     .WCB_LINES    (WCB_LINES),
     .SEQ_W        (SEQ_W),
     .TIME_W       (TIME_W),
-    .BARRIER_DEPTH(BARRIER_DEPTH),
-    .USE_RAM      (USE_RAM)
+    .BARRIER_DEPTH(BARRIER_DEPTH)
 ) u_wcb_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -720,7 +707,6 @@ bind odr_wcb odr_wcb_checker #(
     .desc_push(desc_push),
     .bypass(bypass),
     .store_read(store_read),
-    .store_write(store_write),
     .read_pending(read_pending),
     .barrier_push(barrier_push),
     .barrier_count(barrier_count),

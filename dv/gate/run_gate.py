@@ -12,7 +12,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[2]
 GATE = REPO / "dv" / "gate"
 CELL_MODELS = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
-MACRO_MODELS = sorted(GATE.glob("fakeram7_*.v"))
+MACRO_MODELS = [GATE / "odr_gate_fakeram.v", *sorted(GATE.glob("fakeram7_*.v"))]
 PACKAGE = REPO / "rtl" / "pkg" / "odr_pkg.sv"
 HARNESS = REPO / "dv" / "tb" / "odr_tb.sv"
 PARAMETERS = {"NUM_PORTS": 2, "WCB_LINES": 8}
@@ -57,8 +57,9 @@ def reset_check(gate, build):
     step("compiling the reset check under Icarus")
     binary = build / "reset.vvp"
     started = time.time()
-    subprocess.run(["iverilog", "-g2012", "-o", str(binary), "-s", "odr_gate_reset_tb", str(PACKAGE),
-                    str(GATE / "odr_gate_reset_tb.sv"), *map(str, MACRO_MODELS), *map(str, cell_models()), str(gate)],
+    subprocess.run(["iverilog", "-g2012", "-I", str(HARNESS.parent), "-o", str(binary), "-s", "odr_gate_reset_tb",
+                    str(PACKAGE), str(GATE / "odr_gate_reset_tb.sv"), *map(str, MACRO_MODELS), *map(str, cell_models()),
+                    str(gate)],
                    check=True)
     step(f"compiled in {time.time() - started:.0f} s, running from X")
     passed = False

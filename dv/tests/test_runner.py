@@ -307,11 +307,7 @@ MMIO_WRITE_ISSUES = {
                               "the specification allows 16",
 }
 
-MMIO_WRITE_LARGE_ISSUES = {
-    "test_one_dw_throughput": "0.81 MWr per cycle on the large build: with the 32-line ring full, an input stall "
-                              "shifts the slot parity of the line store's two banks, so a close write and a read "
-                              "meet on one bank and the read is skipped, about one cycle in five",
-}
+MMIO_WRITE_LARGE_ISSUES = {}
 
 
 def is_random(name):
@@ -411,7 +407,8 @@ DOORBELL_ISSUES = {
                                  "doorbell TLPs, 2,887 supersedes) while taking the offered rate: its ring holds about "
                                  "5 uncommitted lines, about 12 cycles of this traffic, against a mean of 20 cycles "
                                  "between rings of one queue, so most earlier values are committed when the next ring "
-                                 "arrives",
+                                 "arrives, and an ideal 8-line ring with no pipeline reaches only 2.44 on the same "
+                                 "trace (12.37 with 32 lines)",
 }
 
 DOORBELL_LARGE_ISSUES = {}
@@ -617,3 +614,21 @@ MUTANT_KILL_ISSUES = {}
 @pytest.mark.parametrize("testcase", with_issues(MUTANT_KILL_TESTS, MUTANT_KILL_ISSUES))
 def test_mutant_kills(testcase):
     run("small", "test_mutant_kills", testcase)
+
+
+# Directed tests of checker conditions that the other tests never reach
+COVER_TESTS = [
+    "test_poisoned_write_and_completion_one_beat",
+    "test_checked_completion_meets_waiting_beat",
+    "test_local_reads_backlog",
+    "test_writes_ahead_of_decode",
+    "test_ring_last_slot",
+    "test_np_shapes_in_shared_beats",
+]
+
+COVER_ISSUES = {}
+
+
+@pytest.mark.parametrize("testcase", with_issues(COVER_TESTS, COVER_ISSUES))
+def test_covers(testcase):
+    run("small", "test_covers", testcase)
