@@ -14,15 +14,15 @@ Builds and parameters
 
 Both builds come from one source and differ only in two top-level parameters.
 
-=================================  ===========  ===========
-Parameter                          Small build  Large build
-=================================  ===========  ===========
-``NUM_PORTS``                      2            8
-``WCB_LINES`` (64-byte lines)      8            32
-Non-posted tags per port           64           64
-Doorbells per port (``DB_MAX``)    64           64
-Inbound NP queue (``RX_NP_DEPTH``) 32           32
-=================================  ===========  ===========
+===================================  ===========  ===========
+Parameter                            Small build  Large build
+===================================  ===========  ===========
+``NUM_PORTS``                        2            8
+``WCB_LINES`` (64-byte lines)        8            32
+Non-posted tags per port             64           64
+Doorbells per port (``DB_MAX``)      64           64
+Inbound NP queue (``RX_NP_DEPTH``)   32           32
+===================================  ===========  ===========
 
 Clock and reset
 ---------------
@@ -273,17 +273,17 @@ write-combining buffer with its byte strobes limited to the lanes that the
 beat's address and size allow. A write with ``AWCACHE[0]`` clear is a
 barrier.
 
-========================  =====================================================
-Write                     B response
-========================  =====================================================
-memory window, bufferable OKAY, once its last beat is in the buffer
-memory window, barrier    OKAY, once the barrier and every older write of its
-                          port have left on the transmit stream
-configuration window      after its CfgWr0 completion returns, or once its
-                          request fails (below)
-decode miss               DECERR after the last beat
-FIXED, WRAP or oversize   error response after the last beat
-========================  =====================================================
+==========================  =====================================================
+Write                       B response
+==========================  =====================================================
+memory window, bufferable   OKAY, once its last beat is in the buffer
+memory window, barrier      OKAY, once the barrier and every older write of its
+                            port have left on the transmit stream
+configuration window        after its CfgWr0 completion returns, or once its
+                            request fails (below)
+decode miss                 DECERR after the last beat
+FIXED, WRAP or oversize     error response after the last beat
+==========================  =====================================================
 
 B responses keep AXI order per ID across every port. A response for one ID
 can pass a response for another ID. At most 4 writes of one ID are accepted
