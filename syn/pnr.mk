@@ -52,3 +52,9 @@ ifeq ($(ODR_UNIT),tx)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.45
 endif
+
+# Spread the units whose ports need a longer die edge than 40% utilization gives
+odr_pin_units := cpl_tags
+ifneq ($(filter $(ODR_UNIT),$(odr_pin_units)),)
+export CORE_UTILIZATION = 25
+endif
