@@ -40,7 +40,7 @@ export PLACE_DENSITY = 0.55
 
 # Give the RAM macros a wider halo and the core more room, because their pins congest the
 # global route at a 2 um halo and 40% utilization
-odr_macro_units := wcb_data_large cpl_rdout rx_rd
+odr_macro_units := wcb_data_large cpl_rdout rx_rd_place
 ifneq ($(filter $(ODR_UNIT),$(odr_macro_units)),)
 export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 25

@@ -162,6 +162,29 @@ package odr_rx_pkg;
     logic [PAGE_W-1:0] err_addr;
   } rx_done_t;
 
+  // One completion as the former sees it
+  typedef struct packed {
+    logic        has_data;
+    logic [2:0]  status;
+    logic [11:0] byte_count;
+    logic [6:0]  lower_addr;
+    logic [10:0] length;
+    logic [7:0]  halves;
+    logic [2:0]  start_lane;
+    logic [15:0] requester_id;
+    logic [7:0]  tag;
+    logic [2:0]  tc;
+    logic [2:0]  attr;
+  } rx_cpl_fmt_t;
+
+  // The buffer words of one completion
+  typedef struct packed {
+    logic [CBUF_PTR_W-1:0] first_word;
+    logic                  first_half;
+    logic                  last_half;
+    logic [6:0]            words;
+  } rx_cpl_read_t;
+
   // Classify a decoded header outside containment
   // Only the kind, message code and the flags are read.
   // verilator lint_off UNUSEDSIGNAL

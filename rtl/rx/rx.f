@@ -7,6 +7,12 @@ odr_rx_parse.sv
 odr_rx_dma.sv
 odr_rx_cplin.sv
 odr_rx_msi.sv
+odr_rx_rd_queue.sv
+odr_rx_rd_plan.sv
+odr_rx_rd_place.sv
 odr_rx_rd.sv
+odr_rx_cpld_walk.sv
+odr_rx_cpld_fetch.sv
+odr_rx_cpld_form.sv
 odr_rx_cpld.sv
 odr_rx.sv

@@ -1,0 +1,73 @@
+// Receive NP queue
+
+module odr_rx_rd_queue
+  import odr_pkg::*;
+  import odr_rx_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         link_up,
+    input  logic         release_pulse,
+    // Requests from the parser
+    input  logic   [1:0] np_push,
+    input  rx_np_t [1:0] np_entry,
+    output logic   [1:0] np_room,
+    input  logic   [1:0] np_drop,
+    output logic         np_release,
+    // Queue head
+    output logic         head_valid,
+    input  logic         head_pop,
+    output rx_np_t       head
+);
+
+  logic [NP_CNT_W-1:0] np_count;
+  logic [NP_CNT_W-1:0] stale;
+  logic                stale_pop;
+  logic [         2:0] release_inc;
+  logic [         5:0] release_pending;
+  logic [         5:0] release_total;
+
+  // Request queue
+  odr_rx_fifo2 #(
+      .WIDTH($bits(rx_np_t)),
+      .DEPTH(RX_NP_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (release_pulse),
+      .in_valid (np_push),
+      .in_data  (np_entry),
+      .in_room  (np_room),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
+      .count    (np_count)
+  );
+
+  // Give no credit back for requests received before the link went down
+  assign stale_pop = head_pop && (stale != '0);
+  assign release_inc = (link_up ? {1'b0, np_drop} : 3'd0) + 3'(head_pop && !stale_pop && link_up);
+  assign release_total = release_pending + 6'(release_inc);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale           <= '0;
+      release_pending <= '0;
+      np_release      <= 1'b0;
+    end else begin
+      if (!link_up) begin
+        stale <= np_count + NP_CNT_W'(np_push[0]) + NP_CNT_W'(np_push[1]) - NP_CNT_W'(head_pop);
+      end else if (stale_pop) begin
+        stale <= stale - 1'b1;
+      end
+      if (!link_up) begin
+        release_pending <= '0;
+        np_release      <= 1'b0;
+      end else begin
+        release_pending <= release_total - 6'(release_total != '0);
+        np_release      <= (release_total != '0);
+      end
+    end
+  end
+
+endmodule
