@@ -78,8 +78,9 @@ synth-%:
 
 # Units laid out on their own, named as in syn/pnr.mk. The rx, cpl, wcb and mmio
 # units are over 40,000 cells, so their sub-modules are laid out instead.
-PNR_UNITS ?= tx wcb_data_large cpl_rdout rx_rd \
-  rx_screen rx_parse rx_dma rx_cplin rx_msi rx_cpld \
+PNR_UNITS ?= tx wcb_data_large cpl_rdout rx_rd_place \
+  rx_screen rx_parse rx_dma rx_cplin rx_msi rx_rd_queue rx_rd_plan \
+  rx_cpld_walk rx_cpld_fetch rx_cpld_form \
   cpl_check cpl_scan cpl_tags cpl_lists \
   wcb_beat wcb_doorbell wcb_supersede wcb_commit wcb_data wcb_barrier \
   mmio_decode mmio_wpath mmio_bresp mmio_rdec mmio_rseg \

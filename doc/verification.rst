@@ -586,16 +586,16 @@ One rule excludes points, and it is held in ``EXCLUSIONS`` in
 ``dv/coverage_report.py``, which prints every exclusion with its reason and
 the lines that it removed.
 
-=================================  ==============================================
-Excluded                           Reason
-=================================  ==============================================
-bodies of functions that return    Verilator 5.052 does not count a case item or
-from more than one place           ``if`` arm that ends in a ``return`` inside a
-(``first_byte`` and ``last_byte``  function. In a small example such items read
-in ``odr_cpl``, ``next_ptr`` in    zero in every cycle in which they ran. A
-``odr_fifo``, ``low_byte`` and     function written with one result variable and
-``high_end`` in ``odr_rx_rd``)     one ``return`` is counted normally.
-=================================  ==============================================
+===================================  ==============================================
+Excluded                             Reason
+===================================  ==============================================
+bodies of functions that return      Verilator 5.052 does not count a case item or
+from more than one place             ``if`` arm that ends in a ``return`` inside a
+(``first_byte`` and ``last_byte``    function. In a small example such items read
+in ``odr_cpl``, ``next_ptr`` in      zero in every cycle in which they ran. A
+``odr_fifo``, ``low_byte`` and       function written with one result variable and
+``high_end`` in ``odr_rx_rd_plan``)  one ``return`` is counted normally.
+===================================  ==============================================
 
 The top unit (``odr_top`` and ``odr_port``) holds only instances and plain
 assignments, so it has no line or branch point, and ``make coverage`` reports

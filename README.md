@@ -195,6 +195,20 @@ than its place inside the unit.
 | `odr_contain` | 1,702 | 237.0 | 518.0 / 644.3 | 89.1 / 45.0 | 0 | 0 | pass, on an earlier design |
 | `odr_irq` (2 ports) | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 | pass, on an earlier design |
 
+The DMA read engine (`odr_rx_rd`) and CplD formation (`odr_rx_cpld`) are laid
+out as the sub-modules below. Their cells are from the flow's `synth` target
+with `syn/pnr.mk`, the first step of `make pnr`. Synthesized with its
+sub-modules kept, neither parent has cells of its own.
+
+| Sub-module | Contains | Cells |
+|---|---|---|
+| `odr_rx_rd_queue` | receive NP queue and credit release | 26,966 |
+| `odr_rx_rd_plan` | request splitter, AR register and read tracking | 7,498 |
+| `odr_rx_rd_place` | read data placement, completion buffer (two fakeram macros) and done queue | 14,952 |
+| `odr_rx_cpld_walk` | request queue, completion boundary and completion walk | 26,791 |
+| `odr_rx_cpld_fetch` | completion buffer reads and word queue | 10,878 |
+| `odr_rx_cpld_form` | CplD header, payload rotation and output register | 7,371 |
+
 ## Known issues
 
 Each line gives the failing case, missed target or missing feature and its
@@ -212,7 +226,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there, and its figures were taken before the line store's bank choice and the late completion changes. On its own, the port misses by 3.0 ps from the write command's address through the same-line compare and the commit decision into the chip enable of line-store bank 1, against an input delay of 30% of the period. At the top, `odr_mmio` drives that address by 401.9 ps, so the path passes there by 157.9 ps. The small build's figures were taken before the late completion changes to the drain condition. |
-| Layout | `make pnr` passes on 11 of its runs (table above). `odr_wcb_commit` fails setup at WC by 110.5 ps on a path straight through it, from `data_seq` to `close_committed`, which keeps only 40% of the period once both ports carry 30%; it needs a register on that output. The large build's line data path (`wcb_data_large`, 22,881 cells and four macros) now routes globally with no overflow, but its detailed route was stopped by the machine running out of memory, and the detailed route of `odr_cpl_rdout` (two macros) was stopped to free memory. `odr_rx_rd` (49,981 cells) and `odr_rx_cpld` (44,570) are past 40,000 cells with no parameter to reduce them. Not laid out: `odr_rx_cplin`, `odr_rx_parse`, `odr_cpl_check`, `odr_cpl_scan`, `odr_cpl_tags`, `odr_wcb_doorbell`, `odr_wcb_data`, the five MMIO sub-modules, `odr_rdret` and `odr_regs`. The logic of a parent unit outside its sub-modules (about 29,600 cells of `odr_cpl` and 9,000 of `odr_wcb`) is in no run. `odr_tx` and `odr_rx_dma` were laid out on the design before this release's RTL changes, and `odr_tx_plan` has changed since. |
+| Layout | `make pnr` passes on 11 of its runs (table above). `odr_wcb_commit` fails setup at WC by 110.5 ps on a path straight through it, from `data_seq` to `close_committed`, which keeps only 40% of the period once both ports carry 30%; it needs a register on that output. The large build's line data path (`wcb_data_large`, 22,881 cells and four macros) now routes globally with no overflow, but its detailed route was stopped by the machine running out of memory, and the detailed route of `odr_cpl_rdout` (two macros) was stopped to free memory. `odr_rx_rd` (49,981 cells) and `odr_rx_cpld` (44,570) are split into the sub-modules of the table above, which have been synthesized but not laid out. Not laid out: the six receive read and CplD sub-modules, `odr_rx_cplin`, `odr_rx_parse`, `odr_cpl_check`, `odr_cpl_scan`, `odr_cpl_tags`, `odr_wcb_doorbell`, `odr_wcb_data`, the five MMIO sub-modules, `odr_rdret` and `odr_regs`. The logic of a parent unit outside its sub-modules (about 29,600 cells of `odr_cpl` and 9,000 of `odr_wcb`) is in no run. `odr_tx` and `odr_rx_dma` were laid out on the design before this release's RTL changes, and `odr_tx_plan` has changed since. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
 | Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 6 of the 255 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
 | Mutants m09 and m18 are waived | Both are argued equivalent at the outputs and not proved. eqy did not finish partitioning the flattened small build in 11 minutes. The reasons are in `dv/mutants/mutants.tsv`. |
