@@ -1040,7 +1040,9 @@ of ``odr_rx_cpld`` was put into two column banks, which moved the line of m01,
 and ``make mutants`` in CI runs every row on the current design. The run took 843 s of wall time and 4,306 s of processor
 time on a shared 8-core machine, most of it in building the 30 copies. A
 ``--clean`` run on the same design passed every row's test, and no row was
-stale.
+stale. Rows m01 and m20 were run again, and killed, after the read engine and
+CplD formation were split into sub-modules, which moved them into
+``odr_rx_cpld_form`` and ``odr_rx_rd_plan``.
 
 ==========================  ====
 Result                      Rows
