@@ -586,16 +586,16 @@ One rule excludes points, and it is held in ``EXCLUSIONS`` in
 ``dv/coverage_report.py``, which prints every exclusion with its reason and
 the lines that it removed.
 
-=================================  ==============================================
-Excluded                           Reason
-=================================  ==============================================
-bodies of functions that return    Verilator 5.052 does not count a case item or
-from more than one place           ``if`` arm that ends in a ``return`` inside a
-(``first_byte`` and ``last_byte``  function. In a small example such items read
-in ``odr_cpl``, ``next_ptr`` in    zero in every cycle in which they ran. A
-``odr_fifo``, ``low_byte`` and     function written with one result variable and
-``high_end`` in ``odr_rx_rd``)     one ``return`` is counted normally.
-=================================  ==============================================
+===================================  ==============================================
+Excluded                             Reason
+===================================  ==============================================
+bodies of functions that return      Verilator 5.052 does not count a case item or
+from more than one place             ``if`` arm that ends in a ``return`` inside a
+(``first_byte`` and ``last_byte``    function. In a small example such items read
+in ``odr_cpl``, ``next_ptr`` in      zero in every cycle in which they ran. A
+``odr_fifo``, ``low_byte`` and       function written with one result variable and
+``high_end`` in ``odr_rx_rd_plan``)  one ``return`` is counted normally.
+===================================  ==============================================
 
 The top unit (``odr_top`` and ``odr_port``) holds only instances and plain
 assignments, so it has no line or branch point, and ``make coverage`` reports
@@ -1040,7 +1040,9 @@ of ``odr_rx_cpld`` was put into two column banks, which moved the line of m01,
 and ``make mutants`` in CI runs every row on the current design. The run took 843 s of wall time and 4,306 s of processor
 time on a shared 8-core machine, most of it in building the 30 copies. A
 ``--clean`` run on the same design passed every row's test, and no row was
-stale.
+stale. Rows m01 and m20 were run again, and killed, after the read engine and
+CplD formation were split into sub-modules, which moved them into
+``odr_rx_cpld_form`` and ``odr_rx_rd_plan``.
 
 ==========================  ====
 Result                      Rows
