@@ -30,8 +30,8 @@ TRIGGER_ALWAYS = 1 << ERR_SW_TRIGGER | 1 << ERR_LINK_DOWN
 COMPLETION_ERRORS = (ERR_UNEXPECTED_CPL, ERR_POISONED, ERR_UR_CPL, ERR_CA_CPL, ERR_CRS_CPL)
 NO_HEADER = (ERR_STALL, ERR_SW_TRIGGER, ERR_LINK_DOWN)
 
-# Errors reach the log, status and counters this many cycles after their error cycle, except an unexpected
-# completion that only the completion checks find, which is taken in its error cycle
+# Errors reach the log, status and counters this many cycles after their error cycle. For an unexpected
+# completion that only the completion checks find, the error cycle is the cycle in which they judge it.
 REPORT_LAG = 2
 
 # The completion checks judge a completion at least this many cycles after its first beat
@@ -138,12 +138,11 @@ class ErrorModel:
         trigger = self.ports[port].contained_at
         return trigger is not None and cycle > trigger
 
-    def error(self, port, code, cycle, header=None, order=0, received=None, checks=False, later=False):
+    def error(self, port, code, cycle, header=None, order=0, received=None, later=False):
         """Report one error, and return False when containment drops it unreported.
 
-        received is the cycle of a completion's first beat when that differs from the error cycle, and checks marks
-        an unexpected completion that only the completion checks find, which is taken in its error cycle. later
-        says that the error cycle is only known to be no earlier than the one given.
+        received is the cycle of a completion's first beat when that differs from the error cycle. later says that
+        the error cycle is only known to be no earlier than the one given.
         """
         state = self.ports[port]
         if code in COMPLETION_ERRORS and self.contained(port, cycle if received is None else received):
@@ -151,9 +150,8 @@ class ErrorModel:
         state.status |= 1 << code
         state.counts[code] = (state.counts[code] + 1) % COUNTER_RANGE
         if state.logged is None:
-            taken = cycle if checks else cycle + REPORT_LAG
-            state.candidates.append(ErrorEvent(code, cycle, order, None if code in NO_HEADER else header, taken,
-                                               later))
+            state.candidates.append(ErrorEvent(code, cycle, order, None if code in NO_HEADER else header,
+                                               cycle + REPORT_LAG, later))
         if state.trigger_mask >> code & 1 and (state.contained_at is None or later and state.contained_at >= cycle):
             if later:
                 raise Undecided("the error cycle decides when the port was contained")
@@ -221,8 +219,7 @@ class ErrorModel:
             if final:
                 self._end(request, received, judged)
             return []
-        if self.error(port, ERR_UNEXPECTED_CPL, earliest, header, order, received=received, checks=True,
-                      later=judged is None):
+        if self.error(port, ERR_UNEXPECTED_CPL, earliest, header, order, received=received, later=judged is None):
             return [ERR_UNEXPECTED_CPL]
         return []
 

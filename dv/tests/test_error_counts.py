@@ -704,7 +704,7 @@ async def check_error_round(bench, kind, lead, index, aim):
             codes = model.completion(port, key, first_beat, bench.header_of(completion))
             checks_only = timeout is not None and first_beat <= timeout <= trigger and codes == [ERR_UNEXPECTED_CPL]
         else:
-            judged = None if rise is None else rise - IRQ_LAG
+            judged = None if rise is None else rise - IRQ_LAG - REPORT_LAG
             log.info("%s: first beat in cycle %d, trigger in cycle %d, judged in cycle %s", kind, first_beat,
                      trigger, judged)
             if judged is not None:
