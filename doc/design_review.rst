@@ -399,5 +399,7 @@ in the store).
        ends the cut TLP, which is then reported as malformed and can contain
        a port that was released in between.
      - ``test_error_counts``: ``test_link_down_mid_completion`` cuts a 9-beat
-       CplD after its third beat, then releases the port and sends one MWr,
-       and compares the counts and ``CONTAINED`` with the error model.
+       CplD after its third beat, then releases the port and sends one MWr.
+       It then cuts a 9-beat MWr and sends one MWr while the port is still
+       contained and one after the release. Each step compares the counts,
+       the log and ``CONTAINED`` with the error model.

@@ -255,6 +255,9 @@ Test                                               Stimulus and checks
                                                    write 1 to 4 cycles after its first beat,
                                                    counted and flagged, with the check and
                                                    timeout cycles taken from ``err_irq``
+``test_link_down_mid_completion``                  a CplD and an MWr cut by a link down, then
+                                                   one MWr after a release and one while
+                                                   contained, with no error for either
 ``test_software_trigger_visibility``               status, count and CONTAINED at the next
                                                    APB access, the log from the second
 ``test_triggers_while_contained``                  a second TRIGGER write and a link down

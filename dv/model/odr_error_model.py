@@ -100,15 +100,17 @@ class PortErrors:
     trigger_mask: int = TRIGGER_RESET
     contained_at: int = None
     requests: dict = field(default_factory=dict)
+    receiving: tuple = None
 
 
 class ErrorModel:
     """ERR_STATUS, ERR_COUNT, ERR_LOG and containment of every port, from the errors a test reports to it.
 
     A test calls error() with the cycle in which the unit detects the error (the last receive beat of the TLP, the
-    handshake of an error response, the access phase of a TRIGGER write, the first cycle with link_up low), and
-    completion() with the cycles of a host request's completions. The log takes the error taken first since it was
-    cleared, the lowest code among errors taken in one cycle and the older TLP among two of one beat.
+    handshake of an error response, the access phase of a TRIGGER write), link_down() with the first cycle with
+    link_up low, and completion() with the cycles of a host request's completions. The log takes the error taken
+    first since it was cleared, the lowest code among errors taken in one cycle and the older TLP among two of one
+    beat.
     """
 
     def __init__(self, num_ports):
@@ -157,6 +159,28 @@ class ErrorModel:
                 raise Undecided("the error cycle decides when the port was contained")
             state.contained_at = cycle
         return True
+
+    # Receive stream
+    def tlp_start(self, port, cycle, header):
+        """Open a TLP on the receive stream at its first beat. A start reports no error of its own."""
+        self.ports[port].receiving = (cycle, header)
+
+    def tlp_end(self, port):
+        self.ports[port].receiving = None
+
+    def link_down(self, port, cycle):
+        """Report a fall of link_up in the first cycle it is sampled low, and return the TLP that it cut.
+
+        The fall ends a TLP that is open on the receive stream, which raises no error of its own because the link
+        down contains the port. The cut TLP is returned as (first beat cycle, header), or None, so that a test can
+        give a cut CplD to completion(), which judges it from its header. The next start after the link comes up
+        is an ordinary start.
+        """
+        state = self.ports[port]
+        cut = state.receiving
+        state.receiving = None
+        self.error(port, ERR_LINK_DOWN, cycle)
+        return cut
 
     # Completion checks of host requests
     def request(self, port, key, read=None):

@@ -1016,7 +1016,55 @@ async def test_drained_after_long_completion_judged(dut):
     bench.finish()
 
 
-# A CplD cut short by a link down is judged from its header, and the next TLP start ends it as malformed
+async def cut_by_link_down(bench, tlp, label):
+    """Drop the link after the third beat of a TLP, and return the cut TLP as the model has it."""
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    starts = len(bench.beats.starts)
+    ends = len(bench.beats.ends)
+    beats = rx.beats_sent
+    rx.send(tlp, start=0)
+    await wait_for(env, lambda: len(bench.beats.starts) > starts, 400)
+    if not bench.check(len(bench.beats.starts) > starts, f"{label}: the TLP never started on the receive stream"):
+        return None
+    bench.errors.tlp_start(port, bench.beats.starts[starts], bench.header_of(tlp))
+    await env.wait_cycles(2)
+    rx.clear()
+    await bench.link_down(port)
+    bench.check(len(bench.beats.ends) == ends, f"{label}: the TLP ended although the link went down part-way "
+                                               "through it")
+    log.info("%s: first beat in cycle %d, %d beats taken, link down in cycle %d", label, bench.beats.starts[starts],
+             rx.beats_sent - beats, bench.ledger.contained[port])
+    return bench.errors.link_down(port, bench.ledger.contained[port])
+
+
+async def receive_one(bench, tlp, start, label):
+    """Send one whole TLP and give it to the model, and return whether it ended on the receive stream."""
+    env = bench.env
+    rx = env.rx[bench.port]
+    starts = len(bench.beats.starts)
+    ends = len(bench.beats.ends)
+    rx.send(tlp, start=start)
+    await rx.wait_idle()
+    await wait_for(env, lambda: len(bench.beats.ends) > ends, 400)
+    if not bench.check(len(bench.beats.starts) > starts and len(bench.beats.ends) > ends,
+                       f"{label}: the TLP did not start and end on the receive stream"):
+        return False
+    bench.errors.tlp_start(bench.port, bench.beats.starts[starts], bench.header_of(tlp))
+    bench.errors.tlp_end(bench.port)
+    return True
+
+
+async def write_lands(bench, tlp, label):
+    ram = bench.env.dma[bench.port]
+    data = bytes(tlp.data)
+    landed = await wait_for(bench.env, lambda: ram.read(tlp.address, len(data)) == data, 400)
+    bench.check(landed, f"{label}: MWr at {tlp.address:#x} not in host memory")
+
+
+# A link down ends a TLP that is open on the receive stream without an error of its own, a cut CplD is judged
+# from its header, and the next TLP start is an ordinary start, after a release or while still contained
 @cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
 async def test_link_down_mid_completion(dut):
     bench = CountBench(dut)
@@ -1025,29 +1073,20 @@ async def test_link_down_mid_completion(dut):
     env = bench.env
     port = bench.port
     model = bench.errors
-    rx = env.rx[port]
     await bench.begin_round()
 
-    # Cut a 9-beat CplD after its third beat and drop the link
-    address = axi_base(port) + 0xC000
-    read, request = await read_of(bench, address, LONG_BYTES, 3)
+    # Cut a 9-beat CplD after its third beat
+    read, request = await read_of(bench, axi_base(port) + 0xC000, LONG_BYTES, 3)
     if request is None:
         bench.finish()
         return
     completion = split_completions(request, (LONG_BYTES,))[0]
-    starts = len(bench.beats.starts)
-    ends = len(bench.beats.ends)
-    rx.send(completion, start=0)
-    await wait_for(env, lambda: len(bench.beats.starts) > starts, 400)
-    await env.wait_cycles(2)
-    rx.clear()
-    await bench.link_down(port)
-    bench.check(len(bench.beats.ends) == ends, "the CplD ended although the link went down part-way through it")
-    first_beat = bench.beats.starts[starts]
-    log.info("CplD first beat in cycle %d, link down in cycle %d", first_beat, bench.ledger.contained[port])
-    model.error(port, ERR_LINK_DOWN, bench.ledger.contained[port])
+    cut = await cut_by_link_down(bench, completion, "CplD")
+    if cut is None:
+        bench.finish()
+        return
     model.request(port, "cut", ReadShape(completion.lower_address, completion.lower_address + LONG_BYTES))
-    codes = model.completion(port, "cut", first_beat, bench.header_of(completion),
+    codes = model.completion(port, "cut", cut[0], cut[1],
                              shape=(completion.byte_count, completion.lower_address, completion.length))
     result = await read
     bench.check(int(result.resp) == SLVERR, f"host read answered {result.resp}, expected SLVERR")
@@ -1056,17 +1095,39 @@ async def test_link_down_mid_completion(dut):
     log.info("the model expects %s from the cut CplD", codes or "no error")
     await bench.compare("CplD cut by a link down")
 
-    # Release with the cut TLP still open, then start one TLP
+    # Release before any TLP arrives, then receive one MWr from DW0
     await bench.release(port)
     model.release(port)
     write = make_mwr(bench.rng, dma_base(port) + 0x2000, 4)
-    starts = len(bench.beats.starts)
-    rx.send(write, start=0)
-    await wait_for(env, lambda: len(bench.beats.starts) > starts, 400)
-    start = bench.beats.starts[starts]
-    bench.triggered(port, start, "malformed TLP")
-    model.error(port, ERR_MALFORMED, start, header=bench.header_of(completion))
-    await bench.compare("first TLP start after the release")
+    if await receive_one(bench, write, 0, "MWr after the release"):
+        await bench.compare("first TLP after the release")
+        await write_lands(bench, write, "first TLP after the release")
+    status = await bench.status(port)
+    if bench.check(status["CONTAINED"] == 0, f"port contained again after the first TLP, {status}"):
+        await bench.check_writes_land(port)
+    await bench.end_round()
+
+    # Cut a 9-beat MWr after its third beat, then receive one MWr from DW4 while still contained
+    await bench.begin_round()
+    if await cut_by_link_down(bench, make_mwr(bench.rng, dma_base(port) + 0x4000, LONG_BYTES // 4), "MWr") is None:
+        bench.finish()
+        return
+    await env.wait_cycles(20)
+    await bench.link_up(port)
+    await bench.compare("MWr cut by a link down")
+    await env.reg_write("ERR_LOG", LOG_VALID, port)
+    model.clear_log(port)
+    if await receive_one(bench, make_mwr(bench.rng, dma_base(port) + 0x6000, 4), 4, "MWr while contained"):
+        await bench.compare("first TLP after retraining, port still contained")
+
+    # Release, and the next MWr from DW4 must land
+    await bench.quiet()
+    await bench.release(port)
+    model.release(port)
+    write = make_mwr(bench.rng, dma_base(port) + 0x7000, 4)
+    if await receive_one(bench, write, 4, "MWr after the second release"):
+        await bench.compare("first TLP after the second release")
+        await write_lands(bench, write, "first TLP after the second release")
     await bench.end_round()
     bench.finish()
 

@@ -32,7 +32,10 @@ ERROR_COUNT_TESTS = [
     "test_poisoned_completion_and_write",
 ]
 
-ERROR_COUNT_ISSUES = {}
+ERROR_COUNT_ISSUES = {
+    "test_link_down_mid_completion": "the block still ends a cut TLP at the next start, which counts a malformed "
+                                     "TLP and contains the port again after a release",
+}
 
 
 @pytest.mark.parametrize("testcase", with_issues(ERROR_COUNT_TESTS, ERROR_COUNT_ISSUES))
