@@ -357,7 +357,13 @@ in the store).
      - first-error log order
      - Not yet changed. Taking an error found by the checks 2 cycles after
        its error cycle, like every other error, would keep the order.
-     - Not yet covered.
+     - ``test_error_counts``: ``test_check_error_log_order`` ends a malformed
+       MWr 2 to 8 cycles after the first beat of a CplD with a wrong byte
+       count and compares the log with the error model. It passes on this
+       design, because the checks judge 7 or 8 cycles after the first beat.
+       ``test_check_error_report_delay`` lets the CplD contain the port amid
+       DMA writes and fails, because W beats with strobes are offered up to
+       2 cycles after the check cycle that ``err_irq`` implies.
    * - R3
      - A 9-beat CplD has its first beat in the trigger cycle, and the host
        writes ARM and RELEASE back to back. Release can take effect before

@@ -255,6 +255,13 @@ Test                                               Stimulus and checks
                                                    write 1 to 4 cycles after its first beat,
                                                    counted and flagged, with the check and
                                                    timeout cycles taken from ``err_irq``
+``test_check_error_log_order``                     a CplD with its byte count 4 too high and
+                                                   a malformed MWr ending 2 to 8 cycles after
+                                                   its first beat, the log against the model
+``test_check_error_report_delay``                  the same CplD containing the port amid
+                                                   256-byte MWrs, with no W beat strobed
+                                                   after the check cycle that ``err_irq``
+                                                   implies
 ``test_link_down_mid_completion``                  a CplD and an MWr cut by a link down, then
                                                    one MWr after a release and one while
                                                    contained, with no error for either

@@ -1,5 +1,6 @@
 # Error counting and logging tests
 
+import copy
 import logging
 import sys
 from pathlib import Path
@@ -1013,6 +1014,188 @@ async def test_drained_after_long_completion_judged(dut):
     log.info("offsets reached %s, DRAINED read at %s", sorted(reached), sorted(set(seen)))
     missing = set(LONG_OFFSETS) - reached
     bench.check(not missing, f"no round with the trigger {sorted(missing)} cycles after the CplD's first beat")
+    bench.finish()
+
+
+# A CplD that fails its MRd check, with a malformed MWr ending 2 to 8 cycles after the CplD's first beat
+LOG_ORDER_OFFSETS = range(2, 9)
+LOG_ORDER_BYTES = 16
+
+
+@cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
+async def test_check_error_log_order(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    irq = IrqRises(env)
+
+    async def play(beats, index):
+        await bench.begin_round()
+        await env.reg_write("ERR_IRQ_EN", 1 << ERR_UNEXPECTED_CPL, port)
+        address = axi_base(port) + 0xE000 + 0x40 * (index % 64)
+        read, request = await read_of(bench, address, LOG_ORDER_BYTES, index % 16)
+        if request is None:
+            return None
+
+        # Send a one-beat CplD with its byte count 4 too high, then an MWr of the given beats with one DW too many
+        completion = good_completion(request)
+        completion.byte_count += 4
+        write = make_mwr(bench.rng, dma_base(0) + 0x20000 + 0x400 * (index % 64), 8 * max(1, beats) - 4)
+        starts = len(bench.beats.starts)
+        ends = len(bench.beats.ends)
+        bench.beats.at_end(ends + 1, lambda cycle: bench.triggered(port, cycle, "malformed MWr"))
+        rx.send(completion, start=0)
+        rx.send(write, start=0, dws=tlp_to_dws(write) + [0x5A5A5A5A])
+        await wait_for(env, lambda: len(bench.beats.ends) >= ends + 2, 400)
+        if not bench.check(len(bench.beats.ends) >= ends + 2, f"round {index}: the CplD and the MWr did not both end"):
+            return None
+        first_beat = bench.beats.starts[starts]
+        trigger = bench.beats.ends[ends + 1]
+        result = await read
+        bench.check(int(result.resp) == SLVERR, f"round {index}: host read answered {result.resp}, expected SLVERR")
+        await env.wait_cycles(SETTLE_CYCLES)
+
+        # Check the report delay that err_irq shows, where err_irq rises IRQ_LAG cycles after the error is taken
+        rise = irq.after(first_beat - 1)
+        earliest = first_beat + CHECK_LAG + REPORT_LAG + IRQ_LAG
+        bench.check(rise is not None, f"round {index}: err_irq never rose for the unexpected completion")
+        if rise is not None:
+            bench.check(rise >= earliest, f"round {index}: err_irq rose {rise - first_beat} cycles after the CplD's "
+                                          f"first beat, expected {earliest - first_beat} or more")
+        judged = None if rise is None else rise - IRQ_LAG - REPORT_LAG
+        log.info("round %d: CplD first beat in cycle %d, MWr ends in cycle %d, err_irq rises in cycle %s", index,
+                 first_beat, trigger, rise)
+
+        # Leave the check cycle open where the specification's bound decides the log, else take it from err_irq
+        shape = (completion.byte_count, completion.lower_address, completion.length)
+        for given in (None, judged):
+            model = copy.deepcopy(bench.errors)
+            model.request(port, index, ReadShape(completion.lower_address,
+                                                 completion.lower_address + LOG_ORDER_BYTES))
+            model.error(port, ERR_MALFORMED, trigger, bench.header_of(write))
+            codes = model.completion(port, index, first_beat, bench.header_of(completion), judged=given,
+                                     shape=shape)
+            try:
+                logged = model.log(port)
+                break
+            except Undecided:
+                logged = None
+        bench.errors = model
+        log.info("round %d: the model expects %s from the CplD and ERR_LOG code %s, check cycle %s", index,
+                 codes or "no error", logged and logged[0], "left open" if given is None else given)
+        await bench.compare(f"CplD failing its check {trigger - first_beat} cycles before a malformed MWr")
+        return trigger - first_beat
+
+    reached = await aim_offsets(bench, LOG_ORDER_OFFSETS, play)
+    log.info("offsets reached %s", sorted(reached))
+    missing = set(LOG_ORDER_OFFSETS) - reached
+    bench.check(not missing, f"no round with the MWr ending {sorted(missing)} cycles after the CplD's first beat")
+    bench.finish()
+
+
+class WBeats:
+    """The cycle in which every W beat of a port's DMA master was first offered, and its strobes."""
+
+    def __init__(self, env, port):
+        self.env = env
+        prefix = f"p{port}_m_axi_"
+        self.signals = {name: getattr(env.dut, prefix + name) for name in ("wvalid", "wready", "wstrb")}
+        self.offered = None
+        self.beats = []
+        env.cycle_listeners.append(self.sample)
+
+    def sample(self, cycle):
+        if self.env.in_reset or not int(self.signals["wvalid"].value):
+            return
+        if self.offered is None:
+            self.offered = cycle
+        if int(self.signals["wready"].value):
+            self.beats.append((self.offered, int(self.signals["wstrb"].value)))
+            self.offered = None
+
+
+# A CplD that fails its MRd check contains the port amid a stream of DMA writes
+DELAY_WRITES_BEFORE = (1, 2, 3, 4)
+DELAY_WRITES_AFTER = 3
+DELAY_TRIES = 3
+
+# A round shows the check cycle only if W beats were first offered within this many cycles after it
+DELAY_WINDOW = 2
+
+
+@cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
+async def test_check_error_report_delay(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    irq = IrqRises(env)
+    w_beats = WBeats(env, port)
+    trigger_mask = TRIGGER_RESET | 1 << ERR_UNEXPECTED_CPL
+    covered = 0
+    index = 0
+    for before in DELAY_WRITES_BEFORE:
+        for _ in range(DELAY_TRIES):
+            index += 1
+            await bench.begin_round(trigger_mask)
+            await env.reg_write("ERR_IRQ_EN", 1 << ERR_UNEXPECTED_CPL, port)
+            read, request = await read_of(bench, axi_base(port) + 0xF000 + 0x40 * (index % 64), LOG_ORDER_BYTES,
+                                          index % 16)
+            if request is None:
+                await bench.end_round()
+                break
+
+            # Send 256-byte MWrs back to back with the failing CplD among them
+            completion = good_completion(request)
+            completion.byte_count += 4
+            writes = [make_mwr(bench.rng, dma_base(0) + 0x40000 + 0x1000 * (index % 16) + 0x100 * number, 64)
+                      for number in range(before + DELAY_WRITES_AFTER)]
+            starts = len(bench.beats.starts)
+            first_w = len(w_beats.beats)
+            for tlp in writes[:before] + [completion] + writes[before:]:
+                rx.send(tlp, start=0)
+            await rx.wait_idle()
+            result = await read
+            await bench.quiet()
+            first_beat = bench.beats.starts[starts + before]
+            bench.check(int(result.resp) == SLVERR, f"round {index}: host read answered {result.resp}, expected "
+                                                    "SLVERR")
+
+            # Take the check cycle that the report implies, since the error is taken REPORT_LAG cycles after it
+            rise = irq.after(first_beat - 1)
+            if not bench.check(rise is not None, f"round {index}: err_irq never rose for the unexpected completion"):
+                await bench.end_round()
+                break
+            judged = rise - IRQ_LAG - REPORT_LAG
+            lag = judged - first_beat
+            bench.check(lag >= CHECK_LAG, f"round {index}: the report implies a check {lag} cycles after the CplD's "
+                                          f"first beat, expected {CHECK_LAG} or more")
+            bench.triggered(port, judged, "unexpected completion")
+            bench.errors.request(port, index, ReadShape(completion.lower_address,
+                                                        completion.lower_address + LOG_ORDER_BYTES))
+            codes = bench.errors.completion(port, index, first_beat, bench.header_of(completion), judged=judged,
+                                            shape=(completion.byte_count, completion.lower_address,
+                                                   completion.length))
+
+            # Containment starts in the cycle after the check cycle, so later W beats carry no strobes
+            late = [(offered - judged, strobes) for offered, strobes in w_beats.beats[first_w:] if offered > judged]
+            window = [offset for offset, _ in late if offset <= DELAY_WINDOW]
+            strobed = [beat for beat in late if beat[1]]
+            log.info("round %d: CplD first beat in cycle %d after %d MWrs, err_irq rises in cycle %d, check cycle %d, "
+                     "W beats offered 1 to %d cycles after it %s, strobed beats after it %s, model %s", index,
+                     first_beat, before, rise, judged, DELAY_WINDOW, window, strobed, codes)
+            bench.check(not strobed, f"round {index}: W beats with strobes first offered (cycles after the check "
+                                     f"cycle, strobes) {[(offset, hex(mask)) for offset, mask in strobed]}")
+            await bench.compare(f"CplD failing its check after {before} MWrs")
+            await bench.end_round()
+            if window:
+                covered += 1
+                break
+    log.info("%d rounds offered W beats within %d cycles after the check cycle", covered, DELAY_WINDOW)
+    bench.check(covered, f"no round offered a W beat within {DELAY_WINDOW} cycles after the check cycle")
     bench.finish()
 
 

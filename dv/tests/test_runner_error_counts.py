@@ -16,6 +16,8 @@ ERROR_COUNT_TESTS = [
     "test_completion_error_before_software_trigger",
     "test_completion_error_before_fatal_message",
     "test_check_error_before_software_trigger",
+    "test_check_error_log_order",
+    "test_check_error_report_delay",
     "test_split_completion_at_software_trigger",
     "test_release_after_trigger_on_long_completion",
     "test_drained_after_long_completion_judged",
@@ -33,6 +35,9 @@ ERROR_COUNT_TESTS = [
 ]
 
 ERROR_COUNT_ISSUES = {
+    "test_check_error_report_delay": "the check-found error is still taken in its judging cycle, so err_irq rises "
+                                     "2 cycles early and W beats with strobes are offered 1 and 2 cycles after the "
+                                     "check cycle that the report implies",
     "test_link_down_mid_completion": "the block still ends a cut TLP at the next start, which counts a malformed "
                                      "TLP and contains the port again after a release",
 }
