@@ -918,6 +918,22 @@ async def test_register_changes_under_traffic(dut):
     bench.finish()
 
 
+def reads_sent(device):
+    return sum(1 for record in device.received if record.tlp.fmt_type in MEMORY_READS)
+
+
+async def wait_reads_sent(bench, count, cycles):
+    """Wait for count MRds on port 0, for about cycles at most, and return how many were sent."""
+    env = bench.env
+    device = env.devices[0]
+    start = env.cycle
+    while reads_sent(device) < count:
+        await RisingEdge(bench.dut.clk)
+        if env.cycle - start > cycles:
+            break
+    return reads_sent(device)
+
+
 # Containment latency with 16 single-beat reads, one per ID
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_read_answer_latency(dut):
@@ -927,13 +943,7 @@ async def test_read_answer_latency(dut):
     reads = [cocotb.start_soon(env.host_read(axi_base(0) + 0x100 * index, 32, arid=index)) for index in range(16)]
 
     # Wait for all 16 MRds on the stream, so that every read holds a tag
-    device = env.devices[0]
-    start = env.cycle
-    while sum(1 for record in device.received if record.tlp.fmt_type in MEMORY_READS) < 16:
-        await RisingEdge(dut.clk)
-        if env.cycle - start > 4000:
-            break
-    sent = sum(1 for record in device.received if record.tlp.fmt_type in MEMORY_READS)
+    sent = await wait_reads_sent(bench, 16, 4000)
     bench.check(sent == 16, f"{sent} of 16 MRds sent before the trigger")
     await bench.software_trigger(0)
     for task in reads:
@@ -957,13 +967,7 @@ async def test_read_answer_latency_full(dut):
     await bench.start()
     reads = [cocotb.start_soon(env.host_read(axi_base(0) + 0x1000 * index, 1024, arid=index))
              for index in range(16)]
-    device = env.devices[0]
-    start = env.cycle
-    while sum(1 for record in device.received if record.tlp.fmt_type in MEMORY_READS) < 64:
-        await RisingEdge(dut.clk)
-        if env.cycle - start > 8000:
-            break
-    sent = sum(1 for record in device.received if record.tlp.fmt_type in MEMORY_READS)
+    sent = await wait_reads_sent(bench, 64, 8000)
     tags = await env.reg_read_fields("TAG_STATUS", 0)
     log.info("%d MRds sent, TAG_STATUS %s", sent, tags)
     bench.check(sent == 64, f"{sent} of 64 MRds sent before the trigger")
@@ -993,16 +997,31 @@ async def check_credit_state(bench, port):
 FINITE_CREDITS = {"p": (24, 160), "np": (8, 0), "cpl": (16, 128)}
 
 
+async def start_release_traffic(bench):
+    await bench.start()
+    bench.env.set_tx_ready(0.7, stall_length=3)
+    bench.start_writes(0, size=256)
+    bench.start_writes(1, size=128)
+    await bench.wait_tlps(0, 10)
+
+
+async def check_traffic_after_release(bench):
+    """Writes after the release must land, and the credit counts must still match the link partner's."""
+    bench.start_writes(0, size=256)
+    await bench.wait_tlps(0, 40)
+    await bench.stop_writes()
+    await bench.check_writes_land(0)
+    await bench.quiet()
+    await bench.env.wait_cycles(100)
+    await check_credit_state(bench, 0)
+
+
 # Release after a software trigger with the link up, then traffic under the credit checker
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_release_after_trigger(dut):
     bench = ContainBench(dut, mps=1, credits={0: FINITE_CREDITS, 1: FINITE_CREDITS})
     env = bench.env
-    await bench.start()
-    env.set_tx_ready(0.7, stall_length=3)
-    bench.start_writes(0, size=256)
-    bench.start_writes(1, size=128)
-    await bench.wait_tlps(0, 10)
+    await start_release_traffic(bench)
     await bench.software_trigger(0)
     await env.wait_cycles(100)
     await bench.stop_writes()
@@ -1010,13 +1029,7 @@ async def test_release_after_trigger(dut):
     await check_credit_state(bench, 0)
     await bench.release(0)
     await check_credit_state(bench, 0)
-    bench.start_writes(0, size=256)
-    await bench.wait_tlps(0, 40)
-    await bench.stop_writes()
-    await bench.check_writes_land(0)
-    await bench.quiet()
-    await env.wait_cycles(100)
-    await check_credit_state(bench, 0)
+    await check_traffic_after_release(bench)
     bench.finish()
 
 
@@ -1025,11 +1038,7 @@ async def test_release_after_trigger(dut):
 async def test_release_after_retrain(dut):
     bench = ContainBench(dut, mps=1, credits={0: FINITE_CREDITS, 1: FINITE_CREDITS})
     env = bench.env
-    await bench.start()
-    env.set_tx_ready(0.7, stall_length=3)
-    bench.start_writes(0, size=256)
-    bench.start_writes(1, size=128)
-    await bench.wait_tlps(0, 10)
+    await start_release_traffic(bench)
     await bench.link_down(0)
     await env.wait_cycles(60)
     await bench.stop_writes()
@@ -1046,13 +1055,7 @@ async def test_release_after_retrain(dut):
     bench.check(limit["HDR"] == 12 and limit["DATA"] == 96 and limit["INIT"] == 1,
                 f"port 0 CREDIT_P_LIMIT {limit} after retraining with 12 and 96")
     await bench.release(0)
-    bench.start_writes(0, size=256)
-    await bench.wait_tlps(0, 40)
-    await bench.stop_writes()
-    await bench.check_writes_land(0)
-    await bench.quiet()
-    await env.wait_cycles(100)
-    await check_credit_state(bench, 0)
+    await check_traffic_after_release(bench)
     bench.finish()
 
 
@@ -1216,24 +1219,23 @@ async def wait_sent(bench, port, kinds, count, cycles=400):
     return [record for record in device.received if record.tlp.fmt_type in kinds]
 
 
-# Non-posted credits withheld while posted credits flow
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def test_nonposted_stall(dut):
-    bench = await stall_bench(dut, {0: {"np": (4, 0)}})
-    env = bench.env
+async def withheld_bench(dut, credits):
+    """Port 0 with its credits withheld and posted writes queued, port 1 answering reads."""
+    bench = await stall_bench(dut, {0: credits})
     Completer(bench, [1])
-    env.devices[0].withhold = True
+    bench.env.devices[0].withhold = True
     bench.ledger.contain(0, STALL_EDGE_UNKNOWN)
     bench.start_writes(0, size=128, in_flight=2)
-    reads = [cocotb.start_soon(env.host_read(axi_base(0) + 0x1000 * index, 32, arid=index)) for index in range(8)]
-    sent = await wait_sent(bench, 0, MEMORY_READS, 4)
-    bench.check(len(sent) == 4, f"port 0 sent {len(sent)} MRds on 4 NP header credits")
+    return bench
 
-    # Reads of the other port are answered while port 0 waits
-    other = cocotb.start_soon(other_port_reads(bench, 1, 0x2000, 12, "NP credits"))
+
+async def check_stall_beside_reads(bench, sent, offset, grant, credits, reads=()):
+    """Port 0 must stall out from its last grant while the reads of port 1 are answered, then release."""
+    env = bench.env
+    other = cocotb.start_soon(other_port_reads(bench, 1, offset, 12, credits))
     last = max((record.cycle for record in sent), default=env.cycle)
     elapsed = await wait_contained(bench, 0, last, 4 * STALL_CYCLES)
-    check_stall_time(bench, 0, elapsed, "non-posted")
+    check_stall_time(bench, 0, elapsed, grant)
     await other
     await bench.stop_writes()
     for task in reads:
@@ -1242,33 +1244,32 @@ async def test_nonposted_stall(dut):
     await bench.quiet()
     bench.check((await bench.status(1))["CONTAINED"] == 0, "port 1 contained by the stall of port 0")
     await bench.release(0)
+
+
+# Non-posted credits withheld while posted credits flow
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_nonposted_stall(dut):
+    bench = await withheld_bench(dut, {"np": (4, 0)})
+    env = bench.env
+    reads = [cocotb.start_soon(env.host_read(axi_base(0) + 0x1000 * index, 32, arid=index)) for index in range(8)]
+    sent = await wait_sent(bench, 0, MEMORY_READS, 4)
+    bench.check(len(sent) == 4, f"port 0 sent {len(sent)} MRds on 4 NP header credits")
+
+    # Reads of the other port are answered while port 0 waits
+    await check_stall_beside_reads(bench, sent, 0x2000, "non-posted", "NP credits", reads)
     bench.finish()
 
 
 # Completion credits withheld while posted credits flow
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_completion_stall(dut):
-    bench = await stall_bench(dut, {0: {"cpl": (2, 0)}})
+    bench = await withheld_bench(dut, {"cpl": (2, 0)})
     env = bench.env
-    Completer(bench, [1])
-    env.devices[0].withhold = True
-    bench.ledger.contain(0, STALL_EDGE_UNKNOWN)
-    bench.start_writes(0, size=128, in_flight=2)
     for index in range(6):
         env.rx[0].send(make_mrd(dma_base(0) + index * 0x100, 4, tag=index))
     completions = await wait_sent(bench, 0, {TlpType.CPL_DATA}, 2)
     bench.check(len(completions) == 2, f"port 0 sent {len(completions)} CplD on 2 completion header credits")
-
-    other = cocotb.start_soon(other_port_reads(bench, 1, 0x3000, 12, "completion credits"))
-    last = max((record.cycle for record in completions), default=env.cycle)
-    elapsed = await wait_contained(bench, 0, last, 4 * STALL_CYCLES)
-    check_stall_time(bench, 0, elapsed, "completion")
-    await other
-    await bench.stop_writes()
-    env.devices[0].release_credits()
-    await bench.quiet()
-    bench.check((await bench.status(1))["CONTAINED"] == 0, "port 1 contained by the stall of port 0")
-    await bench.release(0)
+    await check_stall_beside_reads(bench, completions, 0x3000, "completion", "completion credits")
     bench.finish()
 
 
