@@ -518,6 +518,29 @@ class CompleterTap:
         return self.driver.send(tlp, *args, **kwargs)
 
 
+def fail_next_b(ram):
+    """Answer the next B of a DMA master with SLVERR, then put the channel back."""
+    channel = ram.write_if.b_channel
+    send = channel.send
+
+    async def failing_send(beat):
+        beat.bresp = AxiResp.SLVERR
+        channel.send = send
+        await send(beat)
+
+    channel.send = failing_send
+
+
+async def arm_and_release(env):
+    """Wait up to 200 reads for DRAINED on port 0, then write ARM and RELEASE."""
+    for _ in range(200):
+        if (await env.reg_read_fields("CONTAIN_STATUS", 0))["DRAINED"]:
+            break
+    await env.reg_write_fields("CONTAIN_CTRL", 0, ARM=1)
+    await env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1)
+    await ClockCycles(env.dut.clk, 4)
+
+
 class SystemBench:
     def __init__(self, dut):
         self.dut = dut
@@ -1145,16 +1168,7 @@ class SystemBench:
             else:
                 self.send_inbound(port, message, name)
         elif code == 4:
-            ram = env.dma[port]
-            channel = ram.write_if.b_channel
-            send = channel.send
-
-            async def failing_send(beat):
-                beat.bresp = AxiResp.SLVERR
-                channel.send = send
-                await send(beat)
-
-            channel.send = failing_send
+            fail_next_b(env.dma[port])
             self.pending_trigger[port] = "b"
             self.dma[port].on_error_b = lambda cycle: self.contain(port, cycle, name)
             self.send_inbound(port, make_mwr(rng, dma_write_base(port) + 0x40 * rng.randrange(64), 8),
@@ -1536,12 +1550,7 @@ async def test_contain_during_merge(dut):
         await env.wait_host()
 
         # Release, then check that a fresh write of the line reaches the device
-        for _ in range(200):
-            if (await env.reg_read_fields("CONTAIN_STATUS", 0))["DRAINED"]:
-                break
-        await env.reg_write_fields("CONTAIN_CTRL", 0, ARM=1)
-        await env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1)
-        await ClockCycles(dut.clk, 4)
+        await arm_and_release(env)
         status = await env.reg_read_fields("CONTAIN_STATUS", 0)
         if status["CONTAINED"]:
             failures.append(f"round {round_number}: still contained after ARM and RELEASE, {status}")
@@ -1611,15 +1620,7 @@ async def strobes_after_trigger(dut, how):
 
         # Fail the next B, receive ERR_FATAL or write TRIGGER while W beats stream
         if how == "axi_error":
-            channel = ram.write_if.b_channel
-            send = channel.send
-
-            async def failing_send(beat, send=send, channel=channel):
-                beat.bresp = AxiResp.SLVERR
-                channel.send = send
-                await send(beat)
-
-            channel.send = failing_send
+            fail_next_b(ram)
             while watch.error_b is None:
                 await RisingEdge(dut.clk)
             trigger = watch.error_b
@@ -1645,12 +1646,7 @@ async def strobes_after_trigger(dut, how):
         watch.beats.clear()
 
         # Release for the next round
-        for _ in range(200):
-            if (await env.reg_read_fields("CONTAIN_STATUS", 0))["DRAINED"]:
-                break
-        await env.reg_write_fields("CONTAIN_CTRL", 0, ARM=1)
-        await env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1)
-        await ClockCycles(dut.clk, 4)
+        await arm_and_release(env)
         if (await env.reg_read_fields("CONTAIN_STATUS", 0))["CONTAINED"]:
             failures.append(f"round {round_number}: still contained after ARM and RELEASE")
     assert not failures, f"{len(failures)} rounds failed, first: {failures[0]}"
@@ -1794,15 +1790,7 @@ async def reads_after_release(dut, how):
             rx.send(make_mwr(rng, dma_write_base(0) + 0x100 * index, 16))
             rx.send(make_mwr(rng, MSI_BASE + 4 * index, 1))
         if how == "axi_error":
-            channel = ram.write_if.b_channel
-            send = channel.send
-
-            async def failing_send(beat, send=send, channel=channel):
-                beat.bresp = AxiResp.SLVERR
-                channel.send = send
-                await send(beat)
-
-            channel.send = failing_send
+            fail_next_b(ram)
             while watch.error_b is None:
                 await RisingEdge(dut.clk)
         else:
@@ -1811,12 +1799,7 @@ async def reads_after_release(dut, how):
         await rx.wait_idle()
         await ClockCycles(dut.clk, 100)
         env.model.contain(0)
-        for _ in range(200):
-            if (await env.reg_read_fields("CONTAIN_STATUS", 0))["DRAINED"]:
-                break
-        await env.reg_write_fields("CONTAIN_CTRL", 0, ARM=1)
-        await env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1)
-        await ClockCycles(dut.clk, 4)
+        await arm_and_release(env)
         status = await env.reg_read_fields("CONTAIN_STATUS", 0)
         env.model.release(0)
         await env.reg_write("ERR_STATUS", ALL_CODES, 0)
@@ -1896,12 +1879,7 @@ async def test_stall_after_release(dut):
         if seen is None or seen - last < STALL_CYCLES - TICK_CYCLES:
             failures.append(f"round {round_number}: stall containment {None if seen is None else seen - last} cycles "
                             f"after the last MWr start, limit {STALL_CYCLES}")
-        for _ in range(200):
-            if (await env.reg_read_fields("CONTAIN_STATUS", 0))["DRAINED"]:
-                break
-        await env.reg_write_fields("CONTAIN_CTRL", 0, ARM=1)
-        await env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1)
-        await ClockCycles(dut.clk, 4)
+        await arm_and_release(env)
         env.model.release(0)
         await env.reg_write("ERR_STATUS", ALL_CODES, 0)
 
