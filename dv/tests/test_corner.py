@@ -189,6 +189,38 @@ async def wait_until(env, condition, cycles, step=1):
     return condition()
 
 
+def failure_log(failures):
+    """Give a function that logs a failure and adds it to failures."""
+    def fail(text):
+        log.error("%s", text)
+        failures.append(text)
+
+    return fail
+
+
+def drop_link_after_start(env, device, ends, lead):
+    """Drop link_up lead + schedule["offset"] cycles after a TLP start, and return the schedule.
+
+    The first start after the offset is set arms the drop, and the schedule then holds the trigger cycle, the cycle
+    after the drop.
+    """
+    schedule = {}
+
+    def arm(cycle, sop, eop):
+        if sop and "offset" in schedule and "armed" not in schedule:
+            schedule["armed"] = cycle + lead + schedule["offset"]
+
+    def drive(cycle):
+        if schedule.get("armed") == cycle:
+            device.link_up.value = 0
+            device.link = False
+            schedule["trigger"] = cycle + 1
+
+    ends.listeners.append(arm)
+    env.cycle_listeners.append(drive)
+    return schedule
+
+
 # Doorbell writes whose strobes leave out doorbell bytes, or add a pad byte, never supersede
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_partial_strobe_doorbell(dut):
@@ -356,10 +388,7 @@ async def test_completion_at_timeout(dut):
     failures = []
     log.info("timeout of %d ticks of %d cycles: a completion up to %d cycles after the send must complete, one "
              "after %d cycles must time out", microseconds, prescale, earliest, latest)
-
-    def fail(text):
-        log.error("%s", text)
-        failures.append(text)
+    fail = failure_log(failures)
 
     # Sweep the arrival of the final completion, and of the first of three, across the timeout
     outcomes = {True: {}, False: {}}
@@ -843,25 +872,10 @@ async def test_completion_at_trigger(dut):
     beats = ReadBeats(env)
     failures = []
     seen_offsets = {}
-    schedule = {}
-
-    def fail(text):
-        log.error("%s", text)
-        failures.append(text)
+    fail = failure_log(failures)
 
     # Drop link_up a set number of cycles after the completion's first beat
-    def drop_link(cycle, sop, eop):
-        if sop and "offset" in schedule and "armed" not in schedule:
-            schedule["armed"] = cycle + 3 + schedule["offset"]
-
-    def drive(cycle):
-        if schedule.get("armed") == cycle:
-            device.link_up.value = 0
-            device.link = False
-            schedule["trigger"] = cycle + 1
-
-    ends.listeners.append(drop_link)
-    env.cycle_listeners.append(drive)
+    schedule = drop_link_after_start(env, device, ends, 3)
 
     for round_number in range(36):
         offset = round_number % 18 - 3
@@ -1048,10 +1062,7 @@ async def test_error_at_register_clear(dut):
         f"ERR_COUNT{ERR_LINK_DOWN}": (env.regs.address(f"ERR_COUNT{ERR_LINK_DOWN}", 0), 0),
     }
     marks = {}
-
-    def fail(text):
-        log.error("%s", text)
-        failures.append(text)
+    fail = failure_log(failures)
 
     # Record the access phase of the write under test and drop link_up at its set cycle
     def watch(cycle):
@@ -1130,25 +1141,10 @@ async def test_errors_in_one_cycle(dut):
     ends = RxEnds(env, 0)
     failures = []
     seen = {}
-    schedule = {}
-
-    def fail(text):
-        log.error("%s", text)
-        failures.append(text)
+    fail = failure_log(failures)
 
     # Drop link_up a set number of cycles after the first beat of the filler write
-    def arm(cycle, sop, eop):
-        if sop and "offset" in schedule and "armed" not in schedule:
-            schedule["armed"] = cycle + 4 + schedule["offset"]
-
-    def drive(cycle):
-        if schedule.get("armed") == cycle:
-            device.link_up.value = 0
-            device.link = False
-            schedule["trigger"] = cycle + 1
-
-    ends.listeners.append(arm)
-    env.cycle_listeners.append(drive)
+    schedule = drop_link_after_start(env, device, ends, 4)
 
     for round_number in range(14):
         offset = round_number % 7 - 3
@@ -1210,10 +1206,7 @@ async def test_write_at_trigger(dut):
     aw_cycles = []
     refused = []
     env.monitor.aw_listeners.append(lambda cycle, *fields: aw_cycles.append(cycle))
-
-    def fail(text):
-        log.error("%s", text)
-        failures.append(text)
+    fail = failure_log(failures)
 
     def drive(cycle):
         if schedule.get("drop") == cycle:
