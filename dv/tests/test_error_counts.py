@@ -890,6 +890,14 @@ async def aim_offsets(bench, offsets, play):
     return reached
 
 
+async def check_offsets(bench, offsets, play, what, after):
+    """Aim the rounds of play at every offset, and fail for each offset that no round met."""
+    reached = await aim_offsets(bench, offsets, play)
+    log.info("offsets reached %s", sorted(reached))
+    missing = set(offsets) - reached
+    bench.check(not missing, f"no round with {what} {sorted(missing)} cycles after {after}")
+
+
 # A read answered by two CplDs at the RCB counts no error when a software trigger meets the second's first beat,
 # because every completion judged after the trigger advances its request's expected byte count and address
 @cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
@@ -914,10 +922,7 @@ async def test_split_completion_at_software_trigger(dut):
         await bench.compare(f"split read, trigger {distance} cycles after the second CplD's first beat")
         return distance
 
-    reached = await aim_offsets(bench, SPLIT_OFFSETS, play)
-    log.info("offsets reached %s", sorted(reached))
-    missing = set(SPLIT_OFFSETS) - reached
-    bench.check(not missing, f"no round with the trigger {sorted(missing)} cycles after the second CplD's first beat")
+    await check_offsets(bench, SPLIT_OFFSETS, play, "the trigger", "the second CplD's first beat")
     bench.finish()
 
 
@@ -958,10 +963,7 @@ async def test_release_after_trigger_on_long_completion(dut):
         await bench.compare(f"long CplD, trigger {distance} cycles after its first beat, ARM and RELEASE at once")
         return distance
 
-    reached = await aim_offsets(bench, LONG_OFFSETS, play)
-    log.info("offsets reached %s", sorted(reached))
-    missing = set(LONG_OFFSETS) - reached
-    bench.check(not missing, f"no round with the trigger {sorted(missing)} cycles after the CplD's first beat")
+    await check_offsets(bench, LONG_OFFSETS, play, "the trigger", "the CplD's first beat")
     bench.finish()
 
 
@@ -1010,10 +1012,8 @@ async def test_drained_after_long_completion_judged(dut):
         bench.errors.error(port, ERR_SW_TRIGGER, trigger)
         return distance
 
-    reached = await aim_offsets(bench, LONG_OFFSETS, play)
-    log.info("offsets reached %s, DRAINED read at %s", sorted(reached), sorted(set(seen)))
-    missing = set(LONG_OFFSETS) - reached
-    bench.check(not missing, f"no round with the trigger {sorted(missing)} cycles after the CplD's first beat")
+    await check_offsets(bench, LONG_OFFSETS, play, "the trigger", "the CplD's first beat")
+    log.info("DRAINED read at offsets %s", sorted(set(seen)))
     bench.finish()
 
 
@@ -1088,10 +1088,7 @@ async def test_check_error_log_order(dut):
         await bench.compare(f"CplD failing its check {trigger - first_beat} cycles before a malformed MWr")
         return trigger - first_beat
 
-    reached = await aim_offsets(bench, LOG_ORDER_OFFSETS, play)
-    log.info("offsets reached %s", sorted(reached))
-    missing = set(LOG_ORDER_OFFSETS) - reached
-    bench.check(not missing, f"no round with the MWr ending {sorted(missing)} cycles after the CplD's first beat")
+    await check_offsets(bench, LOG_ORDER_OFFSETS, play, "the MWr ending", "the CplD's first beat")
     bench.finish()
 
 
@@ -1576,6 +1573,17 @@ async def test_completion_timeout_zero(dut):
     bench.finish()
 
 
+async def check_shared_run(bench, tlps, code, shared, ends, label):
+    """Check that the TLPs shared all but one of their end beats, and give the model each error at its end."""
+    await bench.env.rx[bench.port].wait_idle()
+    await bench.env.wait_cycles(8)
+    run = len(bench.beats.shared) - shared
+    bench.check(run == len(tlps) - 1, f"{label}: {run} shared beats, expected {len(tlps) - 1}")
+    for index, tlp in enumerate(tlps):
+        bench.errors.error(bench.port, code, bench.beats.ends[ends + index], bench.header_of(tlp))
+    return run
+
+
 # Long runs of beats that each end one TLP and start the next, every TLP raising the same error
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_error_backlog(dut):
@@ -1598,12 +1606,7 @@ async def test_error_backlog(dut):
         tlps = [make(index) for index in range(run_length)]
         for index, tlp in enumerate(tlps):
             rx.send(tlp, start=4 if index == 0 else "dense")
-        await rx.wait_idle()
-        await env.wait_cycles(8)
-        run = len(bench.beats.shared) - shared
-        bench.check(run == run_length - 1, f"{label}: {run} shared beats, expected {run_length - 1}")
-        for index, tlp in enumerate(tlps):
-            bench.errors.error(port, code, bench.beats.ends[ends + index], bench.header_of(tlp))
+        run = await check_shared_run(bench, tlps, code, shared, ends, label)
         log.info("%s: %d TLPs over %d shared beats in a row", label, run_length, run)
         await bench.compare(f"{run_length} {label} in consecutive shared beats")
         await bench.end_round()
@@ -1631,12 +1634,7 @@ async def test_error_backlog_alternating(dut):
             tlp = make_mwr(bench.rng, dma_base(0) + 0x50FF8 + 0x1000 * index, 3)
             rx.send(tlp, start="dense")
         tlps.append(tlp)
-    await rx.wait_idle()
-    await env.wait_cycles(8)
-    run = len(bench.beats.shared) - shared
-    bench.check(run == run_length - 1, f"{run} shared beats, expected {run_length - 1}")
-    for index, tlp in enumerate(tlps):
-        bench.errors.error(port, ERR_MALFORMED, bench.beats.ends[ends + index], bench.header_of(tlp))
+    await check_shared_run(bench, tlps, ERR_MALFORMED, shared, ends, "DW-count and header faults in turn")
     await bench.compare(f"{run_length} malformed MWrs, DW-count and header faults in turn")
     await bench.end_round()
     bench.finish()
