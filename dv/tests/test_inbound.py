@@ -1386,19 +1386,20 @@ async def test_inbound_throughput(dut):
     assert not slow, f"ports {slow} below 0.90 W beats per cycle"
 
 
+async def report_throughput(dut, start, seed):
+    figures = await measure_throughput(dut, start, seed=seed)
+    for port, figure in figures:
+        log.info("inbound throughput port %d, DW%d starts: %.3f W beats per cycle", port, start, figure)
+    assert all(figure > 0 for _, figure in figures), "a port wrote nothing"
+
+
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_inbound_throughput_dw0(dut):
     """The same load with every TLP starting at DW0, reported for information."""
-    figures = await measure_throughput(dut, 0, seed=23)
-    for port, figure in figures:
-        log.info("inbound throughput port %d, DW0 starts: %.3f W beats per cycle", port, figure)
-    assert all(figure > 0 for _, figure in figures), "a port wrote nothing"
+    await report_throughput(dut, 0, seed=23)
 
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_inbound_throughput_dw4(dut):
     """The same load with every TLP starting at DW4, reported for information."""
-    figures = await measure_throughput(dut, 4, seed=24)
-    for port, figure in figures:
-        log.info("inbound throughput port %d, DW4 starts: %.3f W beats per cycle", port, figure)
-    assert all(figure > 0 for _, figure in figures), "a port wrote nothing"
+    await report_throughput(dut, 4, seed=24)
