@@ -488,46 +488,31 @@ async def test_several_doorbells(dut):
     other = others(fresh, 4)
     base = doorbell_base(0)
 
-    a, b = fresh.values(2)
-    block = fresh.data(16)
-    await rounds.run(
-        "16 bytes over the doorbell",
-        [ring(0, a), other[0], dict(address=base, data=block, size=4), other[1], ring(0, b)],
-        {0: [full(a), doorbell_bytes(block, 0), full(b)], 1: [doorbell_bytes(block, 1)]},
-        supersedes=0,
+    # Ring one doorbell around a write of several, which reaches every checked doorbell between the two rings
+    rows = (
+        # Name, rung doorbell, write offset, bytes and size, other lines between, checked doorbell and its block lane
+        ("16 bytes over the doorbell", 0, 0, 16, 4, (0, 1), {0: 0, 1: 1}),
+        ("16 bytes over other doorbells", 0, 0x10, 16, 4, (2, 3), {2: 0}),
+        ("two-beat write", 0, 0, 8, 2, (0, 1), {0: 0}),
+        ("doorbell and its pad", 0, 0, 8, 3, (2, 3), {0: 0}),
+        ("32-byte beat", 6, 0, 32, 5, (0,), {1: 1}),
     )
-    a, b = fresh.values(2)
-    block = fresh.data(16)
-    await rounds.run(
-        "16 bytes over other doorbells",
-        [ring(0, a), other[2], dict(address=base + 0x10, data=block, size=4), other[3], ring(0, b)],
-        {0: [full(a), full(b)], 2: [doorbell_bytes(block, 0)]},
-        supersedes=0,
-    )
-    a, b = fresh.values(2)
-    block = fresh.data(8)
-    await rounds.run(
-        "two-beat write",
-        [ring(0, a), other[0], dict(address=base, data=block, size=2), other[1], ring(0, b)],
-        {0: [full(a), doorbell_bytes(block, 0), full(b)]},
-        supersedes=0,
-    )
-    a, b = fresh.values(2)
-    block = fresh.data(8)
-    await rounds.run(
-        "doorbell and its pad",
-        [ring(0, a), other[2], dict(address=base, data=block, size=3), other[3], ring(0, b)],
-        {0: [full(a), doorbell_bytes(block, 0), full(b)]},
-        supersedes=0,
-    )
-    a, b = fresh.values(2)
-    block = fresh.data(32)
-    await rounds.run(
-        "32-byte beat",
-        [ring(6, a), other[0], dict(address=base, data=block, size=5), ring(6, b)],
-        {6: [full(a), full(b)], 1: [doorbell_bytes(block, 1)]},
-        supersedes=0,
-    )
+    for name, number, offset, length, size, between, checked in rows:
+        a, b = fresh.values(2)
+        block = fresh.data(length)
+        write = dict(address=base + offset, data=block, size=size)
+        expected = {number: [full(a), full(b)]}
+        for covered, lane in checked.items():
+            if covered == number:
+                expected[number].insert(1, doorbell_bytes(block, lane))
+            else:
+                expected[covered] = [doorbell_bytes(block, lane)]
+        await rounds.run(
+            name,
+            [ring(number, a), other[between[0]], write, *[other[index] for index in between[1:]], ring(number, b)],
+            expected,
+            supersedes=0,
+        )
     await rounds.finish()
 
 
