@@ -559,8 +559,8 @@ class IrqRises:
         return next((rise for rise in self.rises if rise > cycle), None)
 
 
-async def read_with_request(bench, index, offset=0):
-    """Start a 32-byte host read, and return it with its start cycle and the MRd that the device received."""
+async def watched_read(bench, address, length, arid, label):
+    """Start a host read, and return it with its start cycle and the record of the MRd that the device received."""
     env = bench.env
     records = []
 
@@ -569,14 +569,19 @@ async def read_with_request(bench, index, offset=0):
             records.append(record)
 
     env.devices[bench.port].np_listeners.append(listener)
-    address = axi_base(bench.port) + 0x9000 + 0x40 * ((2 * index + offset) % 64)
     start = env.cycle
-    read = cocotb.start_soon(env.host_read(address, 32, arid=index % 16))
+    read = cocotb.start_soon(env.host_read(address, length, arid=arid))
     await wait_for(env, lambda: records, 400)
     env.devices[bench.port].np_listeners.remove(listener)
-    if not bench.check(records, f"read {index}: MRd never reached the device"):
+    if not bench.check(records, f"{label}: MRd never reached the device"):
         return read, start, None
     return read, start, records[0]
+
+
+async def read_with_request(bench, index, offset=0):
+    """Start a 32-byte host read, and return it with its start cycle and the MRd that the device received."""
+    address = axi_base(bench.port) + 0x9000 + 0x40 * ((2 * index + offset) % 64)
+    return await watched_read(bench, address, 32, index % 16, f"read {index}")
 
 
 def good_completion(request):
@@ -778,20 +783,8 @@ LONG_MPS = 1
 
 async def read_of(bench, address, length, arid):
     """Start a host read of one segment, and return it with the MRd that the device received."""
-    env = bench.env
-    records = []
-
-    def listener(_, record):
-        if record.tlp.fmt_type in MEMORY_READS and not records:
-            records.append(record)
-
-    env.devices[bench.port].np_listeners.append(listener)
-    read = cocotb.start_soon(env.host_read(address, length, arid=arid))
-    await wait_for(env, lambda: records, 400)
-    env.devices[bench.port].np_listeners.remove(listener)
-    if not bench.check(records, f"read of {length} bytes at {address:#x}: MRd never reached the device"):
-        return read, None
-    return read, records[0].tlp
+    read, _, record = await watched_read(bench, address, length, arid, f"read of {length} bytes at {address:#x}")
+    return read, None if record is None else record.tlp
 
 
 def split_completions(request, pieces):
