@@ -518,6 +518,19 @@ class CompleterTap:
         return self.driver.send(tlp, *args, **kwargs)
 
 
+async def combining_port(dut, seed_offset, credits=None, rx=False):
+    """Bring up port 0 with a combining window, its posted credits and receive drivers as asked for."""
+    env = OdrEnv(dut, seed_from_env() + seed_offset)
+    if credits:
+        env.set_credits(0, "p", *credits)
+    await env.start()
+    if rx:
+        env.attach_rx_drivers(gap=0.0, start=0)
+    await env.setup_port(0)
+    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2, combine=True)
+    return env
+
+
 def fail_next_b(ram):
     """Answer the next B of a DMA master with SLVERR, then put the channel back."""
     channel = ram.write_if.b_channel
@@ -1518,11 +1531,8 @@ MERGE_ROUNDS = 24
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_contain_during_merge(dut):
-    env = OdrEnv(dut, seed_from_env() + 5)
+    env = await combining_port(dut, 5)
     rng = env.rng
-    await env.start()
-    await env.setup_port(0)
-    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2, combine=True)
     await env.set_hold(0, 4000)
     failures = []
     for round_number in range(MERGE_ROUNDS):
@@ -1674,12 +1684,9 @@ FLUSH_HOLD = 16
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_flush_during_merge(dut):
-    env = OdrEnv(dut, seed_from_env() + 7)
+    env = await combining_port(dut, 7, rx=True)
     rng = env.rng
-    await env.start()
-    rx = env.attach_rx_drivers(gap=0.0, start=0)[0]
-    await env.setup_port(0)
-    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2, combine=True)
+    rx = env.rx[0]
     await env.set_hold(0, FLUSH_HOLD)
     env.devices[0].attach_completer(rx)
     reads = ReadModel(env.model, env.devices).attach(env)
@@ -1725,12 +1732,8 @@ FULL_RING_ROUNDS = 8
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_full_ring_merge(dut):
-    env = OdrEnv(dut, seed_from_env() + 11)
+    env = await combining_port(dut, 11, credits=(8, 64))
     rng = env.rng
-    env.set_credits(0, "p", 8, 64)
-    await env.start()
-    await env.setup_port(0)
-    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2, combine=True)
     await env.set_hold(0, 64)
     env.set_tx_ready(0.7, stall_length=3)
     device = env.devices[0]
@@ -1847,12 +1850,8 @@ STALL_ROUNDS = 3
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_stall_after_release(dut):
-    env = OdrEnv(dut, seed_from_env() + 17)
+    env = await combining_port(dut, 17, credits=(8, 64))
     rng = env.rng
-    env.set_credits(0, "p", 8, 64)
-    await env.start()
-    await env.setup_port(0)
-    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2, combine=True)
     await env.reg_write("TICK_PRESCALE", TICK_CYCLES)
     await env.reg_write("STALL_TIMEOUT", STALL_TIMEOUT_US)
     env.model.check_id_limit = False
@@ -1896,12 +1895,9 @@ TIMEOUT_ROUNDS = 4
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_reads_around_timeout(dut):
-    env = OdrEnv(dut, seed_from_env() + 19)
+    env = await combining_port(dut, 19, rx=True)
     rng = env.rng
-    await env.start()
-    rx = env.attach_rx_drivers(gap=0.0, start=0)[0]
-    await env.setup_port(0)
-    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2, combine=True)
+    rx = env.rx[0]
     await env.reg_write("TICK_PRESCALE", TICK_CYCLES)
     await env.reg_write("CPL_TIMEOUT", CPL_TIMEOUT_US)
     device = env.devices[0]
