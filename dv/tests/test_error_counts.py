@@ -817,16 +817,17 @@ async def send_and_trigger(bench, completions, lead):
         await bench.software_trigger(port)
 
 
-async def trigger_round(bench, address, length, pieces, lead, arid, release=False):
-    """Answer one read with the given completions and write TRIGGER lead cycles after handing them over.
+async def trigger_round(bench, index, address, length, pieces, lead, trigger=TRIGGER_RESET, release=False):
+    """Run one round that answers a read with the given completions and writes TRIGGER lead cycles after them.
 
-    With release, ARM and RELEASE follow the TRIGGER write back to back. Return the first beat cycle of every
-    completion, the trigger cycle, the host read's result and the completions, or None when the round could not
-    run.
+    The round starts with ERR_TRIGGER set to trigger, and with release, ARM and RELEASE follow the TRIGGER write back
+    to back. The read must end with SLVERR. Return the first beat cycle of every completion, the trigger cycle and
+    the completions, or None when the round could not run.
     """
     env = bench.env
     port = bench.port
-    read, request = await read_of(bench, address, length, arid)
+    await bench.begin_round(trigger)
+    read, request = await read_of(bench, address, length, index % 16)
     if request is None:
         return None
     completions = split_completions(request, pieces)
@@ -842,7 +843,8 @@ async def trigger_round(bench, address, length, pieces, lead, arid, release=Fals
                        len(bench.software_triggers) > triggers, "the completions or the trigger not seen"):
         return None
     result = await read
-    return bench.beats.starts[starts:starts + len(completions)], bench.software_triggers[-1], result, completions
+    bench.check(int(result.resp) == SLVERR, f"round {index}: host read answered {result.resp}, expected SLVERR")
+    return bench.beats.starts[starts:starts + len(completions)], bench.software_triggers[-1], completions
 
 
 def model_round(bench, key, low_address, length, received, trigger, completions):
@@ -900,16 +902,14 @@ async def test_split_completion_at_software_trigger(dut):
     port = bench.port
 
     async def play(lead, index):
-        await bench.begin_round()
         address = axi_base(port) + 0xA000 + SPLIT_BYTES * (index % 32)
-        outcome = await trigger_round(bench, address, SPLIT_BYTES, (64, 64), lead, index % 16)
+        outcome = await trigger_round(bench, index, address, SPLIT_BYTES, (64, 64), lead)
         if outcome is None:
             return None
-        received, trigger, result, completions = outcome
+        received, trigger, completions = outcome
         distance = trigger - received[-1]
         log.info("round %d: CplDs first beats in cycles %s, trigger in cycle %d, %d cycles after the second", index,
                  received, trigger, distance)
-        bench.check(int(result.resp) == SLVERR, f"round {index}: host read answered {result.resp}, expected SLVERR")
         codes = model_round(bench, index, completions[0].lower_address, SPLIT_BYTES, received, trigger, completions)
         log.info("round %d: the model expects %s from the completions", index, codes or "no error")
         await bench.compare(f"split read, trigger {distance} cycles after the second CplD's first beat")
@@ -931,14 +931,13 @@ async def test_release_after_trigger_on_long_completion(dut):
     trigger_mask = TRIGGER_RESET | 1 << ERR_UNEXPECTED_CPL
 
     async def play(lead, index):
-        await bench.begin_round(trigger_mask)
         address = axi_base(port) + 0xC000 + LONG_BYTES * (index % 16)
-        outcome = await trigger_round(bench, address, LONG_BYTES, (LONG_BYTES,), lead, index % 16, release=True)
+        outcome = await trigger_round(bench, index, address, LONG_BYTES, (LONG_BYTES,), lead, trigger_mask,
+                                      release=True)
         if outcome is None:
             return None
-        received, trigger, result, completions = outcome
+        received, trigger, completions = outcome
         distance = trigger - received[0]
-        bench.check(int(result.resp) == SLVERR, f"round {index}: host read answered {result.resp}, expected SLVERR")
         await env.wait_cycles(SETTLE_CYCLES)
 
         # Release again where the first RELEASE found the port not drained
