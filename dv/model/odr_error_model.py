@@ -30,8 +30,8 @@ TRIGGER_ALWAYS = 1 << ERR_SW_TRIGGER | 1 << ERR_LINK_DOWN
 COMPLETION_ERRORS = (ERR_UNEXPECTED_CPL, ERR_POISONED, ERR_UR_CPL, ERR_CA_CPL, ERR_CRS_CPL)
 NO_HEADER = (ERR_STALL, ERR_SW_TRIGGER, ERR_LINK_DOWN)
 
-# Errors reach the log, status and counters this many cycles after their error cycle, except an unexpected
-# completion that only the completion checks find, which is taken in its error cycle
+# Errors reach the log, status and counters this many cycles after their error cycle. For an unexpected
+# completion that only the completion checks find, the error cycle is the cycle in which they judge it.
 REPORT_LAG = 2
 
 # The completion checks judge a completion at least this many cycles after its first beat
@@ -100,15 +100,17 @@ class PortErrors:
     trigger_mask: int = TRIGGER_RESET
     contained_at: int = None
     requests: dict = field(default_factory=dict)
+    receiving: tuple = None
 
 
 class ErrorModel:
     """ERR_STATUS, ERR_COUNT, ERR_LOG and containment of every port, from the errors a test reports to it.
 
     A test calls error() with the cycle in which the unit detects the error (the last receive beat of the TLP, the
-    handshake of an error response, the access phase of a TRIGGER write, the first cycle with link_up low), and
-    completion() with the cycles of a host request's completions. The log takes the error taken first since it was
-    cleared, the lowest code among errors taken in one cycle and the older TLP among two of one beat.
+    handshake of an error response, the access phase of a TRIGGER write), link_down() with the first cycle with
+    link_up low, and completion() with the cycles of a host request's completions. The log takes the error taken
+    first since it was cleared, the lowest code among errors taken in one cycle and the older TLP among two of one
+    beat.
     """
 
     def __init__(self, num_ports):
@@ -138,12 +140,11 @@ class ErrorModel:
         trigger = self.ports[port].contained_at
         return trigger is not None and cycle > trigger
 
-    def error(self, port, code, cycle, header=None, order=0, received=None, checks=False, later=False):
+    def error(self, port, code, cycle, header=None, order=0, received=None, later=False):
         """Report one error, and return False when containment drops it unreported.
 
-        received is the cycle of a completion's first beat when that differs from the error cycle, and checks marks
-        an unexpected completion that only the completion checks find, which is taken in its error cycle. later
-        says that the error cycle is only known to be no earlier than the one given.
+        received is the cycle of a completion's first beat when that differs from the error cycle. later says that
+        the error cycle is only known to be no earlier than the one given.
         """
         state = self.ports[port]
         if code in COMPLETION_ERRORS and self.contained(port, cycle if received is None else received):
@@ -151,14 +152,35 @@ class ErrorModel:
         state.status |= 1 << code
         state.counts[code] = (state.counts[code] + 1) % COUNTER_RANGE
         if state.logged is None:
-            taken = cycle if checks else cycle + REPORT_LAG
-            state.candidates.append(ErrorEvent(code, cycle, order, None if code in NO_HEADER else header, taken,
-                                               later))
+            state.candidates.append(ErrorEvent(code, cycle, order, None if code in NO_HEADER else header,
+                                               cycle + REPORT_LAG, later))
         if state.trigger_mask >> code & 1 and (state.contained_at is None or later and state.contained_at >= cycle):
             if later:
                 raise Undecided("the error cycle decides when the port was contained")
             state.contained_at = cycle
         return True
+
+    # Receive stream
+    def tlp_start(self, port, cycle, header):
+        """Open a TLP on the receive stream at its first beat. A start reports no error of its own."""
+        self.ports[port].receiving = (cycle, header)
+
+    def tlp_end(self, port):
+        self.ports[port].receiving = None
+
+    def link_down(self, port, cycle):
+        """Report a fall of link_up in the first cycle it is sampled low, and return the TLP that it cut.
+
+        The fall ends a TLP that is open on the receive stream, which raises no error of its own because the link
+        down contains the port. The cut TLP is returned as (first beat cycle, header), or None, so that a test can
+        give a cut CplD to completion(), which judges it from its header. The next start after the link comes up
+        is an ordinary start.
+        """
+        state = self.ports[port]
+        cut = state.receiving
+        state.receiving = None
+        self.error(port, ERR_LINK_DOWN, cycle)
+        return cut
 
     # Completion checks of host requests
     def request(self, port, key, read=None):
@@ -221,8 +243,7 @@ class ErrorModel:
             if final:
                 self._end(request, received, judged)
             return []
-        if self.error(port, ERR_UNEXPECTED_CPL, earliest, header, order, received=received, checks=True,
-                      later=judged is None):
+        if self.error(port, ERR_UNEXPECTED_CPL, earliest, header, order, received=received, later=judged is None):
             return [ERR_UNEXPECTED_CPL]
         return []
 

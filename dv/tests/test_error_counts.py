@@ -1,5 +1,6 @@
 # Error counting and logging tests
 
+import copy
 import logging
 import sys
 from pathlib import Path
@@ -558,8 +559,8 @@ class IrqRises:
         return next((rise for rise in self.rises if rise > cycle), None)
 
 
-async def read_with_request(bench, index, offset=0):
-    """Start a 32-byte host read, and return it with its start cycle and the MRd that the device received."""
+async def watched_read(bench, address, length, arid, label):
+    """Start a host read, and return it with its start cycle and the record of the MRd that the device received."""
     env = bench.env
     records = []
 
@@ -568,14 +569,19 @@ async def read_with_request(bench, index, offset=0):
             records.append(record)
 
     env.devices[bench.port].np_listeners.append(listener)
-    address = axi_base(bench.port) + 0x9000 + 0x40 * ((2 * index + offset) % 64)
     start = env.cycle
-    read = cocotb.start_soon(env.host_read(address, 32, arid=index % 16))
+    read = cocotb.start_soon(env.host_read(address, length, arid=arid))
     await wait_for(env, lambda: records, 400)
     env.devices[bench.port].np_listeners.remove(listener)
-    if not bench.check(records, f"read {index}: MRd never reached the device"):
+    if not bench.check(records, f"{label}: MRd never reached the device"):
         return read, start, None
     return read, start, records[0]
+
+
+async def read_with_request(bench, index, offset=0):
+    """Start a 32-byte host read, and return it with its start cycle and the MRd that the device received."""
+    address = axi_base(bench.port) + 0x9000 + 0x40 * ((2 * index + offset) % 64)
+    return await watched_read(bench, address, 32, index % 16, f"read {index}")
 
 
 def good_completion(request):
@@ -704,7 +710,7 @@ async def check_error_round(bench, kind, lead, index, aim):
             codes = model.completion(port, key, first_beat, bench.header_of(completion))
             checks_only = timeout is not None and first_beat <= timeout <= trigger and codes == [ERR_UNEXPECTED_CPL]
         else:
-            judged = None if rise is None else rise - IRQ_LAG
+            judged = None if rise is None else rise - IRQ_LAG - REPORT_LAG
             log.info("%s: first beat in cycle %d, trigger in cycle %d, judged in cycle %s", kind, first_beat,
                      trigger, judged)
             if judged is not None:
@@ -777,20 +783,8 @@ LONG_MPS = 1
 
 async def read_of(bench, address, length, arid):
     """Start a host read of one segment, and return it with the MRd that the device received."""
-    env = bench.env
-    records = []
-
-    def listener(_, record):
-        if record.tlp.fmt_type in MEMORY_READS and not records:
-            records.append(record)
-
-    env.devices[bench.port].np_listeners.append(listener)
-    read = cocotb.start_soon(env.host_read(address, length, arid=arid))
-    await wait_for(env, lambda: records, 400)
-    env.devices[bench.port].np_listeners.remove(listener)
-    if not bench.check(records, f"read of {length} bytes at {address:#x}: MRd never reached the device"):
-        return read, None
-    return read, records[0].tlp
+    read, _, record = await watched_read(bench, address, length, arid, f"read of {length} bytes at {address:#x}")
+    return read, None if record is None else record.tlp
 
 
 def split_completions(request, pieces):
@@ -823,16 +817,17 @@ async def send_and_trigger(bench, completions, lead):
         await bench.software_trigger(port)
 
 
-async def trigger_round(bench, address, length, pieces, lead, arid, release=False):
-    """Answer one read with the given completions and write TRIGGER lead cycles after handing them over.
+async def trigger_round(bench, index, address, length, pieces, lead, trigger=TRIGGER_RESET, release=False):
+    """Run one round that answers a read with the given completions and writes TRIGGER lead cycles after them.
 
-    With release, ARM and RELEASE follow the TRIGGER write back to back. Return the first beat cycle of every
-    completion, the trigger cycle, the host read's result and the completions, or None when the round could not
-    run.
+    The round starts with ERR_TRIGGER set to trigger, and with release, ARM and RELEASE follow the TRIGGER write back
+    to back. The read must end with SLVERR. Return the first beat cycle of every completion, the trigger cycle and
+    the completions, or None when the round could not run.
     """
     env = bench.env
     port = bench.port
-    read, request = await read_of(bench, address, length, arid)
+    await bench.begin_round(trigger)
+    read, request = await read_of(bench, address, length, index % 16)
     if request is None:
         return None
     completions = split_completions(request, pieces)
@@ -848,7 +843,8 @@ async def trigger_round(bench, address, length, pieces, lead, arid, release=Fals
                        len(bench.software_triggers) > triggers, "the completions or the trigger not seen"):
         return None
     result = await read
-    return bench.beats.starts[starts:starts + len(completions)], bench.software_triggers[-1], result, completions
+    bench.check(int(result.resp) == SLVERR, f"round {index}: host read answered {result.resp}, expected SLVERR")
+    return bench.beats.starts[starts:starts + len(completions)], bench.software_triggers[-1], completions
 
 
 def model_round(bench, key, low_address, length, received, trigger, completions):
@@ -889,6 +885,14 @@ async def aim_offsets(bench, offsets, play):
     return reached
 
 
+async def check_offsets(bench, offsets, play, what, after):
+    """Aim the rounds of play at every offset, and fail for each offset that no round met."""
+    reached = await aim_offsets(bench, offsets, play)
+    log.info("offsets reached %s", sorted(reached))
+    missing = set(offsets) - reached
+    bench.check(not missing, f"no round with {what} {sorted(missing)} cycles after {after}")
+
+
 # A read answered by two CplDs at the RCB counts no error when a software trigger meets the second's first beat,
 # because every completion judged after the trigger advances its request's expected byte count and address
 @cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
@@ -898,25 +902,20 @@ async def test_split_completion_at_software_trigger(dut):
     port = bench.port
 
     async def play(lead, index):
-        await bench.begin_round()
         address = axi_base(port) + 0xA000 + SPLIT_BYTES * (index % 32)
-        outcome = await trigger_round(bench, address, SPLIT_BYTES, (64, 64), lead, index % 16)
+        outcome = await trigger_round(bench, index, address, SPLIT_BYTES, (64, 64), lead)
         if outcome is None:
             return None
-        received, trigger, result, completions = outcome
+        received, trigger, completions = outcome
         distance = trigger - received[-1]
         log.info("round %d: CplDs first beats in cycles %s, trigger in cycle %d, %d cycles after the second", index,
                  received, trigger, distance)
-        bench.check(int(result.resp) == SLVERR, f"round {index}: host read answered {result.resp}, expected SLVERR")
         codes = model_round(bench, index, completions[0].lower_address, SPLIT_BYTES, received, trigger, completions)
         log.info("round %d: the model expects %s from the completions", index, codes or "no error")
         await bench.compare(f"split read, trigger {distance} cycles after the second CplD's first beat")
         return distance
 
-    reached = await aim_offsets(bench, SPLIT_OFFSETS, play)
-    log.info("offsets reached %s", sorted(reached))
-    missing = set(SPLIT_OFFSETS) - reached
-    bench.check(not missing, f"no round with the trigger {sorted(missing)} cycles after the second CplD's first beat")
+    await check_offsets(bench, SPLIT_OFFSETS, play, "the trigger", "the second CplD's first beat")
     bench.finish()
 
 
@@ -932,14 +931,13 @@ async def test_release_after_trigger_on_long_completion(dut):
     trigger_mask = TRIGGER_RESET | 1 << ERR_UNEXPECTED_CPL
 
     async def play(lead, index):
-        await bench.begin_round(trigger_mask)
         address = axi_base(port) + 0xC000 + LONG_BYTES * (index % 16)
-        outcome = await trigger_round(bench, address, LONG_BYTES, (LONG_BYTES,), lead, index % 16, release=True)
+        outcome = await trigger_round(bench, index, address, LONG_BYTES, (LONG_BYTES,), lead, trigger_mask,
+                                      release=True)
         if outcome is None:
             return None
-        received, trigger, result, completions = outcome
+        received, trigger, completions = outcome
         distance = trigger - received[0]
-        bench.check(int(result.resp) == SLVERR, f"round {index}: host read answered {result.resp}, expected SLVERR")
         await env.wait_cycles(SETTLE_CYCLES)
 
         # Release again where the first RELEASE found the port not drained
@@ -957,10 +955,7 @@ async def test_release_after_trigger_on_long_completion(dut):
         await bench.compare(f"long CplD, trigger {distance} cycles after its first beat, ARM and RELEASE at once")
         return distance
 
-    reached = await aim_offsets(bench, LONG_OFFSETS, play)
-    log.info("offsets reached %s", sorted(reached))
-    missing = set(LONG_OFFSETS) - reached
-    bench.check(not missing, f"no round with the trigger {sorted(missing)} cycles after the CplD's first beat")
+    await check_offsets(bench, LONG_OFFSETS, play, "the trigger", "the CplD's first beat")
     bench.finish()
 
 
@@ -1009,14 +1004,239 @@ async def test_drained_after_long_completion_judged(dut):
         bench.errors.error(port, ERR_SW_TRIGGER, trigger)
         return distance
 
-    reached = await aim_offsets(bench, LONG_OFFSETS, play)
-    log.info("offsets reached %s, DRAINED read at %s", sorted(reached), sorted(set(seen)))
-    missing = set(LONG_OFFSETS) - reached
-    bench.check(not missing, f"no round with the trigger {sorted(missing)} cycles after the CplD's first beat")
+    await check_offsets(bench, LONG_OFFSETS, play, "the trigger", "the CplD's first beat")
+    log.info("DRAINED read at offsets %s", sorted(set(seen)))
     bench.finish()
 
 
-# A CplD cut short by a link down is judged from its header, and the next TLP start ends it as malformed
+# A CplD that fails its MRd check, with a malformed MWr ending 2 to 8 cycles after the CplD's first beat
+LOG_ORDER_OFFSETS = range(2, 9)
+LOG_ORDER_BYTES = 16
+
+
+@cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
+async def test_check_error_log_order(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    irq = IrqRises(env)
+
+    async def play(beats, index):
+        await bench.begin_round()
+        await env.reg_write("ERR_IRQ_EN", 1 << ERR_UNEXPECTED_CPL, port)
+        address = axi_base(port) + 0xE000 + 0x40 * (index % 64)
+        read, request = await read_of(bench, address, LOG_ORDER_BYTES, index % 16)
+        if request is None:
+            return None
+
+        # Send a one-beat CplD with its byte count 4 too high, then an MWr of the given beats with one DW too many
+        completion = good_completion(request)
+        completion.byte_count += 4
+        write = make_mwr(bench.rng, dma_base(0) + 0x20000 + 0x400 * (index % 64), 8 * max(1, beats) - 4)
+        starts = len(bench.beats.starts)
+        ends = len(bench.beats.ends)
+        bench.beats.at_end(ends + 1, lambda cycle: bench.triggered(port, cycle, "malformed MWr"))
+        rx.send(completion, start=0)
+        rx.send(write, start=0, dws=tlp_to_dws(write) + [0x5A5A5A5A])
+        await wait_for(env, lambda: len(bench.beats.ends) >= ends + 2, 400)
+        if not bench.check(len(bench.beats.ends) >= ends + 2, f"round {index}: the CplD and the MWr did not both end"):
+            return None
+        first_beat = bench.beats.starts[starts]
+        trigger = bench.beats.ends[ends + 1]
+        result = await read
+        bench.check(int(result.resp) == SLVERR, f"round {index}: host read answered {result.resp}, expected SLVERR")
+        await env.wait_cycles(SETTLE_CYCLES)
+
+        # Check the report delay that err_irq shows, where err_irq rises IRQ_LAG cycles after the error is taken
+        rise = irq.after(first_beat - 1)
+        earliest = first_beat + CHECK_LAG + REPORT_LAG + IRQ_LAG
+        bench.check(rise is not None, f"round {index}: err_irq never rose for the unexpected completion")
+        if rise is not None:
+            bench.check(rise >= earliest, f"round {index}: err_irq rose {rise - first_beat} cycles after the CplD's "
+                                          f"first beat, expected {earliest - first_beat} or more")
+        judged = None if rise is None else rise - IRQ_LAG - REPORT_LAG
+        log.info("round %d: CplD first beat in cycle %d, MWr ends in cycle %d, err_irq rises in cycle %s", index,
+                 first_beat, trigger, rise)
+
+        # Leave the check cycle open where the specification's bound decides the log, else take it from err_irq
+        shape = (completion.byte_count, completion.lower_address, completion.length)
+        for given in (None, judged):
+            model = copy.deepcopy(bench.errors)
+            model.request(port, index, ReadShape(completion.lower_address,
+                                                 completion.lower_address + LOG_ORDER_BYTES))
+            model.error(port, ERR_MALFORMED, trigger, bench.header_of(write))
+            codes = model.completion(port, index, first_beat, bench.header_of(completion), judged=given,
+                                     shape=shape)
+            try:
+                logged = model.log(port)
+                break
+            except Undecided:
+                logged = None
+        bench.errors = model
+        log.info("round %d: the model expects %s from the CplD and ERR_LOG code %s, check cycle %s", index,
+                 codes or "no error", logged and logged[0], "left open" if given is None else given)
+        await bench.compare(f"CplD failing its check {trigger - first_beat} cycles before a malformed MWr")
+        return trigger - first_beat
+
+    await check_offsets(bench, LOG_ORDER_OFFSETS, play, "the MWr ending", "the CplD's first beat")
+    bench.finish()
+
+
+class WBeats:
+    """The cycle in which every W beat of a port's DMA master was first offered, and its strobes."""
+
+    def __init__(self, env, port):
+        self.env = env
+        prefix = f"p{port}_m_axi_"
+        self.signals = {name: getattr(env.dut, prefix + name) for name in ("wvalid", "wready", "wstrb")}
+        self.offered = None
+        self.beats = []
+        env.cycle_listeners.append(self.sample)
+
+    def sample(self, cycle):
+        if self.env.in_reset or not int(self.signals["wvalid"].value):
+            return
+        if self.offered is None:
+            self.offered = cycle
+        if int(self.signals["wready"].value):
+            self.beats.append((self.offered, int(self.signals["wstrb"].value)))
+            self.offered = None
+
+
+# A CplD that fails its MRd check contains the port amid a stream of DMA writes
+DELAY_WRITES_BEFORE = (1, 2, 3, 4)
+DELAY_WRITES_AFTER = 3
+DELAY_TRIES = 3
+
+# A round shows the check cycle only if W beats were first offered within this many cycles after it
+DELAY_WINDOW = 2
+
+
+@cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
+async def test_check_error_report_delay(dut):
+    bench = CountBench(dut)
+    await bench.start()
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    irq = IrqRises(env)
+    w_beats = WBeats(env, port)
+    trigger_mask = TRIGGER_RESET | 1 << ERR_UNEXPECTED_CPL
+    covered = 0
+    index = 0
+    for before in DELAY_WRITES_BEFORE:
+        for _ in range(DELAY_TRIES):
+            index += 1
+            await bench.begin_round(trigger_mask)
+            await env.reg_write("ERR_IRQ_EN", 1 << ERR_UNEXPECTED_CPL, port)
+            read, request = await read_of(bench, axi_base(port) + 0xF000 + 0x40 * (index % 64), LOG_ORDER_BYTES,
+                                          index % 16)
+            if request is None:
+                await bench.end_round()
+                break
+
+            # Send 256-byte MWrs back to back with the failing CplD among them
+            completion = good_completion(request)
+            completion.byte_count += 4
+            writes = [make_mwr(bench.rng, dma_base(0) + 0x40000 + 0x1000 * (index % 16) + 0x100 * number, 64)
+                      for number in range(before + DELAY_WRITES_AFTER)]
+            starts = len(bench.beats.starts)
+            first_w = len(w_beats.beats)
+            for tlp in writes[:before] + [completion] + writes[before:]:
+                rx.send(tlp, start=0)
+            await rx.wait_idle()
+            result = await read
+            await bench.quiet()
+            first_beat = bench.beats.starts[starts + before]
+            bench.check(int(result.resp) == SLVERR, f"round {index}: host read answered {result.resp}, expected "
+                                                    "SLVERR")
+
+            # Take the check cycle that the report implies, since the error is taken REPORT_LAG cycles after it
+            rise = irq.after(first_beat - 1)
+            if not bench.check(rise is not None, f"round {index}: err_irq never rose for the unexpected completion"):
+                await bench.end_round()
+                break
+            judged = rise - IRQ_LAG - REPORT_LAG
+            lag = judged - first_beat
+            bench.check(lag >= CHECK_LAG, f"round {index}: the report implies a check {lag} cycles after the CplD's "
+                                          f"first beat, expected {CHECK_LAG} or more")
+            bench.triggered(port, judged, "unexpected completion")
+            bench.errors.request(port, index, ReadShape(completion.lower_address,
+                                                        completion.lower_address + LOG_ORDER_BYTES))
+            codes = bench.errors.completion(port, index, first_beat, bench.header_of(completion), judged=judged,
+                                            shape=(completion.byte_count, completion.lower_address,
+                                                   completion.length))
+
+            # Containment starts in the cycle after the check cycle, so later W beats carry no strobes
+            late = [(offered - judged, strobes) for offered, strobes in w_beats.beats[first_w:] if offered > judged]
+            window = [offset for offset, _ in late if offset <= DELAY_WINDOW]
+            strobed = [beat for beat in late if beat[1]]
+            log.info("round %d: CplD first beat in cycle %d after %d MWrs, err_irq rises in cycle %d, check cycle %d, "
+                     "W beats offered 1 to %d cycles after it %s, strobed beats after it %s, model %s", index,
+                     first_beat, before, rise, judged, DELAY_WINDOW, window, strobed, codes)
+            bench.check(not strobed, f"round {index}: W beats with strobes first offered (cycles after the check "
+                                     f"cycle, strobes) {[(offset, hex(mask)) for offset, mask in strobed]}")
+            await bench.compare(f"CplD failing its check after {before} MWrs")
+            await bench.end_round()
+            if window:
+                covered += 1
+                break
+    log.info("%d rounds offered W beats within %d cycles after the check cycle", covered, DELAY_WINDOW)
+    bench.check(covered, f"no round offered a W beat within {DELAY_WINDOW} cycles after the check cycle")
+    bench.finish()
+
+
+async def cut_by_link_down(bench, tlp, label):
+    """Drop the link after the third beat of a TLP, and return the cut TLP as the model has it."""
+    env = bench.env
+    port = bench.port
+    rx = env.rx[port]
+    starts = len(bench.beats.starts)
+    ends = len(bench.beats.ends)
+    beats = rx.beats_sent
+    rx.send(tlp, start=0)
+    await wait_for(env, lambda: len(bench.beats.starts) > starts, 400)
+    if not bench.check(len(bench.beats.starts) > starts, f"{label}: the TLP never started on the receive stream"):
+        return None
+    bench.errors.tlp_start(port, bench.beats.starts[starts], bench.header_of(tlp))
+    await env.wait_cycles(2)
+    rx.clear()
+    await bench.link_down(port)
+    bench.check(len(bench.beats.ends) == ends, f"{label}: the TLP ended although the link went down part-way "
+                                               "through it")
+    log.info("%s: first beat in cycle %d, %d beats taken, link down in cycle %d", label, bench.beats.starts[starts],
+             rx.beats_sent - beats, bench.ledger.contained[port])
+    return bench.errors.link_down(port, bench.ledger.contained[port])
+
+
+async def receive_one(bench, tlp, start, label):
+    """Send one whole TLP and give it to the model, and return whether it ended on the receive stream."""
+    env = bench.env
+    rx = env.rx[bench.port]
+    starts = len(bench.beats.starts)
+    ends = len(bench.beats.ends)
+    rx.send(tlp, start=start)
+    await rx.wait_idle()
+    await wait_for(env, lambda: len(bench.beats.ends) > ends, 400)
+    if not bench.check(len(bench.beats.starts) > starts and len(bench.beats.ends) > ends,
+                       f"{label}: the TLP did not start and end on the receive stream"):
+        return False
+    bench.errors.tlp_start(bench.port, bench.beats.starts[starts], bench.header_of(tlp))
+    bench.errors.tlp_end(bench.port)
+    return True
+
+
+async def write_lands(bench, tlp, label):
+    ram = bench.env.dma[bench.port]
+    data = bytes(tlp.data)
+    landed = await wait_for(bench.env, lambda: ram.read(tlp.address, len(data)) == data, 400)
+    bench.check(landed, f"{label}: MWr at {tlp.address:#x} not in host memory")
+
+
+# A link down ends a TLP that is open on the receive stream without an error of its own, a cut CplD is judged
+# from its header, and the next TLP start is an ordinary start, after a release or while still contained
 @cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
 async def test_link_down_mid_completion(dut):
     bench = CountBench(dut)
@@ -1025,29 +1245,20 @@ async def test_link_down_mid_completion(dut):
     env = bench.env
     port = bench.port
     model = bench.errors
-    rx = env.rx[port]
     await bench.begin_round()
 
-    # Cut a 9-beat CplD after its third beat and drop the link
-    address = axi_base(port) + 0xC000
-    read, request = await read_of(bench, address, LONG_BYTES, 3)
+    # Cut a 9-beat CplD after its third beat
+    read, request = await read_of(bench, axi_base(port) + 0xC000, LONG_BYTES, 3)
     if request is None:
         bench.finish()
         return
     completion = split_completions(request, (LONG_BYTES,))[0]
-    starts = len(bench.beats.starts)
-    ends = len(bench.beats.ends)
-    rx.send(completion, start=0)
-    await wait_for(env, lambda: len(bench.beats.starts) > starts, 400)
-    await env.wait_cycles(2)
-    rx.clear()
-    await bench.link_down(port)
-    bench.check(len(bench.beats.ends) == ends, "the CplD ended although the link went down part-way through it")
-    first_beat = bench.beats.starts[starts]
-    log.info("CplD first beat in cycle %d, link down in cycle %d", first_beat, bench.ledger.contained[port])
-    model.error(port, ERR_LINK_DOWN, bench.ledger.contained[port])
+    cut = await cut_by_link_down(bench, completion, "CplD")
+    if cut is None:
+        bench.finish()
+        return
     model.request(port, "cut", ReadShape(completion.lower_address, completion.lower_address + LONG_BYTES))
-    codes = model.completion(port, "cut", first_beat, bench.header_of(completion),
+    codes = model.completion(port, "cut", cut[0], cut[1],
                              shape=(completion.byte_count, completion.lower_address, completion.length))
     result = await read
     bench.check(int(result.resp) == SLVERR, f"host read answered {result.resp}, expected SLVERR")
@@ -1056,17 +1267,39 @@ async def test_link_down_mid_completion(dut):
     log.info("the model expects %s from the cut CplD", codes or "no error")
     await bench.compare("CplD cut by a link down")
 
-    # Release with the cut TLP still open, then start one TLP
+    # Release before any TLP arrives, then receive one MWr from DW0
     await bench.release(port)
     model.release(port)
     write = make_mwr(bench.rng, dma_base(port) + 0x2000, 4)
-    starts = len(bench.beats.starts)
-    rx.send(write, start=0)
-    await wait_for(env, lambda: len(bench.beats.starts) > starts, 400)
-    start = bench.beats.starts[starts]
-    bench.triggered(port, start, "malformed TLP")
-    model.error(port, ERR_MALFORMED, start, header=bench.header_of(completion))
-    await bench.compare("first TLP start after the release")
+    if await receive_one(bench, write, 0, "MWr after the release"):
+        await bench.compare("first TLP after the release")
+        await write_lands(bench, write, "first TLP after the release")
+    status = await bench.status(port)
+    if bench.check(status["CONTAINED"] == 0, f"port contained again after the first TLP, {status}"):
+        await bench.check_writes_land(port)
+    await bench.end_round()
+
+    # Cut a 9-beat MWr after its third beat, then receive one MWr from DW4 while still contained
+    await bench.begin_round()
+    if await cut_by_link_down(bench, make_mwr(bench.rng, dma_base(port) + 0x4000, LONG_BYTES // 4), "MWr") is None:
+        bench.finish()
+        return
+    await env.wait_cycles(20)
+    await bench.link_up(port)
+    await bench.compare("MWr cut by a link down")
+    await env.reg_write("ERR_LOG", LOG_VALID, port)
+    model.clear_log(port)
+    if await receive_one(bench, make_mwr(bench.rng, dma_base(port) + 0x6000, 4), 4, "MWr while contained"):
+        await bench.compare("first TLP after retraining, port still contained")
+
+    # Release, and the next MWr from DW4 must land
+    await bench.quiet()
+    await bench.release(port)
+    model.release(port)
+    write = make_mwr(bench.rng, dma_base(port) + 0x7000, 4)
+    if await receive_one(bench, write, 4, "MWr after the second release"):
+        await bench.compare("first TLP after the second release")
+        await write_lands(bench, write, "first TLP after the second release")
     await bench.end_round()
     bench.finish()
 
@@ -1332,6 +1565,17 @@ async def test_completion_timeout_zero(dut):
     bench.finish()
 
 
+async def check_shared_run(bench, tlps, code, shared, ends, label):
+    """Check that the TLPs shared all but one of their end beats, and give the model each error at its end."""
+    await bench.env.rx[bench.port].wait_idle()
+    await bench.env.wait_cycles(8)
+    run = len(bench.beats.shared) - shared
+    bench.check(run == len(tlps) - 1, f"{label}: {run} shared beats, expected {len(tlps) - 1}")
+    for index, tlp in enumerate(tlps):
+        bench.errors.error(bench.port, code, bench.beats.ends[ends + index], bench.header_of(tlp))
+    return run
+
+
 # Long runs of beats that each end one TLP and start the next, every TLP raising the same error
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_error_backlog(dut):
@@ -1354,12 +1598,7 @@ async def test_error_backlog(dut):
         tlps = [make(index) for index in range(run_length)]
         for index, tlp in enumerate(tlps):
             rx.send(tlp, start=4 if index == 0 else "dense")
-        await rx.wait_idle()
-        await env.wait_cycles(8)
-        run = len(bench.beats.shared) - shared
-        bench.check(run == run_length - 1, f"{label}: {run} shared beats, expected {run_length - 1}")
-        for index, tlp in enumerate(tlps):
-            bench.errors.error(port, code, bench.beats.ends[ends + index], bench.header_of(tlp))
+        run = await check_shared_run(bench, tlps, code, shared, ends, label)
         log.info("%s: %d TLPs over %d shared beats in a row", label, run_length, run)
         await bench.compare(f"{run_length} {label} in consecutive shared beats")
         await bench.end_round()
@@ -1387,12 +1626,7 @@ async def test_error_backlog_alternating(dut):
             tlp = make_mwr(bench.rng, dma_base(0) + 0x50FF8 + 0x1000 * index, 3)
             rx.send(tlp, start="dense")
         tlps.append(tlp)
-    await rx.wait_idle()
-    await env.wait_cycles(8)
-    run = len(bench.beats.shared) - shared
-    bench.check(run == run_length - 1, f"{run} shared beats, expected {run_length - 1}")
-    for index, tlp in enumerate(tlps):
-        bench.errors.error(port, ERR_MALFORMED, bench.beats.ends[ends + index], bench.header_of(tlp))
+    await check_shared_run(bench, tlps, ERR_MALFORMED, shared, ends, "DW-count and header faults in turn")
     await bench.compare(f"{run_length} malformed MWrs, DW-count and header faults in turn")
     await bench.end_round()
     bench.finish()

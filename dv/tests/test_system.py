@@ -518,6 +518,42 @@ class CompleterTap:
         return self.driver.send(tlp, *args, **kwargs)
 
 
+async def combining_port(dut, seed_offset, credits=None, rx=False):
+    """Bring up port 0 with a combining window, its posted credits and receive drivers as asked for."""
+    env = OdrEnv(dut, seed_from_env() + seed_offset)
+    if credits:
+        env.set_credits(0, "p", *credits)
+    await env.start()
+    if rx:
+        env.attach_rx_drivers(gap=0.0, start=0)
+    await env.setup_port(0)
+    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2, combine=True)
+    return env
+
+
+def fail_next_b(ram):
+    """Answer the next B of a DMA master with SLVERR, then put the channel back."""
+    channel = ram.write_if.b_channel
+    send = channel.send
+
+    async def failing_send(beat):
+        beat.bresp = AxiResp.SLVERR
+        channel.send = send
+        await send(beat)
+
+    channel.send = failing_send
+
+
+async def arm_and_release(env):
+    """Wait up to 200 reads for DRAINED on port 0, then write ARM and RELEASE."""
+    for _ in range(200):
+        if (await env.reg_read_fields("CONTAIN_STATUS", 0))["DRAINED"]:
+            break
+    await env.reg_write_fields("CONTAIN_CTRL", 0, ARM=1)
+    await env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1)
+    await ClockCycles(env.dut.clk, 4)
+
+
 class SystemBench:
     def __init__(self, dut):
         self.dut = dut
@@ -1145,16 +1181,7 @@ class SystemBench:
             else:
                 self.send_inbound(port, message, name)
         elif code == 4:
-            ram = env.dma[port]
-            channel = ram.write_if.b_channel
-            send = channel.send
-
-            async def failing_send(beat):
-                beat.bresp = AxiResp.SLVERR
-                channel.send = send
-                await send(beat)
-
-            channel.send = failing_send
+            fail_next_b(env.dma[port])
             self.pending_trigger[port] = "b"
             self.dma[port].on_error_b = lambda cycle: self.contain(port, cycle, name)
             self.send_inbound(port, make_mwr(rng, dma_write_base(port) + 0x40 * rng.randrange(64), 8),
@@ -1504,11 +1531,8 @@ MERGE_ROUNDS = 24
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_contain_during_merge(dut):
-    env = OdrEnv(dut, seed_from_env() + 5)
+    env = await combining_port(dut, 5)
     rng = env.rng
-    await env.start()
-    await env.setup_port(0)
-    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2, combine=True)
     await env.set_hold(0, 4000)
     failures = []
     for round_number in range(MERGE_ROUNDS):
@@ -1536,12 +1560,7 @@ async def test_contain_during_merge(dut):
         await env.wait_host()
 
         # Release, then check that a fresh write of the line reaches the device
-        for _ in range(200):
-            if (await env.reg_read_fields("CONTAIN_STATUS", 0))["DRAINED"]:
-                break
-        await env.reg_write_fields("CONTAIN_CTRL", 0, ARM=1)
-        await env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1)
-        await ClockCycles(dut.clk, 4)
+        await arm_and_release(env)
         status = await env.reg_read_fields("CONTAIN_STATUS", 0)
         if status["CONTAINED"]:
             failures.append(f"round {round_number}: still contained after ARM and RELEASE, {status}")
@@ -1611,15 +1630,7 @@ async def strobes_after_trigger(dut, how):
 
         # Fail the next B, receive ERR_FATAL or write TRIGGER while W beats stream
         if how == "axi_error":
-            channel = ram.write_if.b_channel
-            send = channel.send
-
-            async def failing_send(beat, send=send, channel=channel):
-                beat.bresp = AxiResp.SLVERR
-                channel.send = send
-                await send(beat)
-
-            channel.send = failing_send
+            fail_next_b(ram)
             while watch.error_b is None:
                 await RisingEdge(dut.clk)
             trigger = watch.error_b
@@ -1645,12 +1656,7 @@ async def strobes_after_trigger(dut, how):
         watch.beats.clear()
 
         # Release for the next round
-        for _ in range(200):
-            if (await env.reg_read_fields("CONTAIN_STATUS", 0))["DRAINED"]:
-                break
-        await env.reg_write_fields("CONTAIN_CTRL", 0, ARM=1)
-        await env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1)
-        await ClockCycles(dut.clk, 4)
+        await arm_and_release(env)
         if (await env.reg_read_fields("CONTAIN_STATUS", 0))["CONTAINED"]:
             failures.append(f"round {round_number}: still contained after ARM and RELEASE")
     assert not failures, f"{len(failures)} rounds failed, first: {failures[0]}"
@@ -1678,12 +1684,9 @@ FLUSH_HOLD = 16
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_flush_during_merge(dut):
-    env = OdrEnv(dut, seed_from_env() + 7)
+    env = await combining_port(dut, 7, rx=True)
     rng = env.rng
-    await env.start()
-    rx = env.attach_rx_drivers(gap=0.0, start=0)[0]
-    await env.setup_port(0)
-    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2, combine=True)
+    rx = env.rx[0]
     await env.set_hold(0, FLUSH_HOLD)
     env.devices[0].attach_completer(rx)
     reads = ReadModel(env.model, env.devices).attach(env)
@@ -1729,12 +1732,8 @@ FULL_RING_ROUNDS = 8
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_full_ring_merge(dut):
-    env = OdrEnv(dut, seed_from_env() + 11)
+    env = await combining_port(dut, 11, credits=(8, 64))
     rng = env.rng
-    env.set_credits(0, "p", 8, 64)
-    await env.start()
-    await env.setup_port(0)
-    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2, combine=True)
     await env.set_hold(0, 64)
     env.set_tx_ready(0.7, stall_length=3)
     device = env.devices[0]
@@ -1794,15 +1793,7 @@ async def reads_after_release(dut, how):
             rx.send(make_mwr(rng, dma_write_base(0) + 0x100 * index, 16))
             rx.send(make_mwr(rng, MSI_BASE + 4 * index, 1))
         if how == "axi_error":
-            channel = ram.write_if.b_channel
-            send = channel.send
-
-            async def failing_send(beat, send=send, channel=channel):
-                beat.bresp = AxiResp.SLVERR
-                channel.send = send
-                await send(beat)
-
-            channel.send = failing_send
+            fail_next_b(ram)
             while watch.error_b is None:
                 await RisingEdge(dut.clk)
         else:
@@ -1811,12 +1802,7 @@ async def reads_after_release(dut, how):
         await rx.wait_idle()
         await ClockCycles(dut.clk, 100)
         env.model.contain(0)
-        for _ in range(200):
-            if (await env.reg_read_fields("CONTAIN_STATUS", 0))["DRAINED"]:
-                break
-        await env.reg_write_fields("CONTAIN_CTRL", 0, ARM=1)
-        await env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1)
-        await ClockCycles(dut.clk, 4)
+        await arm_and_release(env)
         status = await env.reg_read_fields("CONTAIN_STATUS", 0)
         env.model.release(0)
         await env.reg_write("ERR_STATUS", ALL_CODES, 0)
@@ -1864,12 +1850,8 @@ STALL_ROUNDS = 3
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_stall_after_release(dut):
-    env = OdrEnv(dut, seed_from_env() + 17)
+    env = await combining_port(dut, 17, credits=(8, 64))
     rng = env.rng
-    env.set_credits(0, "p", 8, 64)
-    await env.start()
-    await env.setup_port(0)
-    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2, combine=True)
     await env.reg_write("TICK_PRESCALE", TICK_CYCLES)
     await env.reg_write("STALL_TIMEOUT", STALL_TIMEOUT_US)
     env.model.check_id_limit = False
@@ -1896,12 +1878,7 @@ async def test_stall_after_release(dut):
         if seen is None or seen - last < STALL_CYCLES - TICK_CYCLES:
             failures.append(f"round {round_number}: stall containment {None if seen is None else seen - last} cycles "
                             f"after the last MWr start, limit {STALL_CYCLES}")
-        for _ in range(200):
-            if (await env.reg_read_fields("CONTAIN_STATUS", 0))["DRAINED"]:
-                break
-        await env.reg_write_fields("CONTAIN_CTRL", 0, ARM=1)
-        await env.reg_write_fields("CONTAIN_CTRL", 0, RELEASE=1)
-        await ClockCycles(dut.clk, 4)
+        await arm_and_release(env)
         env.model.release(0)
         await env.reg_write("ERR_STATUS", ALL_CODES, 0)
 
@@ -1918,12 +1895,9 @@ TIMEOUT_ROUNDS = 4
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_reads_around_timeout(dut):
-    env = OdrEnv(dut, seed_from_env() + 19)
+    env = await combining_port(dut, 19, rx=True)
     rng = env.rng
-    await env.start()
-    rx = env.attach_rx_drivers(gap=0.0, start=0)[0]
-    await env.setup_port(0)
-    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2, combine=True)
+    rx = env.rx[0]
     await env.reg_write("TICK_PRESCALE", TICK_CYCLES)
     await env.reg_write("CPL_TIMEOUT", CPL_TIMEOUT_US)
     device = env.devices[0]
