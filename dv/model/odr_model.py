@@ -141,6 +141,8 @@ class ByteWrite:
     start: int = None
     segment: int = 0
     discarded: bool = False
+    arrival: int = None
+    alias: object = None
 
 
 @dataclass
@@ -659,26 +661,33 @@ class OdrModel:
             else:
                 groups.append([(address, value)])
         entries = []
+        recovered = []
         for group in groups:
             self.stats["received"] += len(group)
-            entries.extend(self._match_dw(state, port, group, arrival))
+            entries.extend(self._match_dw(state, port, group, arrival, recovered))
+        entries = [entry for entry in entries if entry is not None]
+
+        # Give a byte that may stand for an older equal value the segments of both, until a copy decides it
         for entry in entries:
-            if entry is None:
-                continue
-            segments.setdefault(entry.chain, set()).add(entry.segment)
+            entry.arrival = start
+            low = entry.alias.segment if entry.alias else entry.segment
+            segments.setdefault(entry.chain, []).append((low, entry.segment))
+
+        # Check the start of this TLP, and of an earlier one whose byte turned out to be an older value
+        for entry in entries + recovered:
             if entry.start is None:
                 continue
-            idle = self._idle_since_commit(port, entry, start)
+            idle = self._idle_since_commit(port, entry, entry.arrival)
             if idle is None:
                 continue
             if self.stats["start_idle"] is None or idle > self.stats["start_idle"]:
                 self.stats["start_idle"] = idle
             if idle > START_LATENCY:
-                late.append((entry, start - entry.start, idle))
+                late.append((entry, entry.arrival - entry.start, idle))
         if late:
             entry, delay, idle = late[0]
             self.error(
-                f"port {port} cycle {start}: byte {entry.address:#x} written at cycle {entry.cycle} "
+                f"port {port} cycle {entry.arrival}: byte {entry.address:#x} written at cycle {entry.cycle} "
                 f"(last beat of its write at {entry.start}, hold {entry.hold}) started on the stream after "
                 f"{delay} cycles, {idle} idle cycles after its latest commit or credit return, "
                 f"{len(late)} late bytes in this TLP"
@@ -729,26 +738,37 @@ class OdrModel:
         return placed + COMMIT_LATENCY
 
     def _doorbell_tlp(self, state, segments):
-        """Whether a TLP carries bytes of a doorbell line, for certain and possibly, under deadline splits."""
+        """Whether a TLP carries bytes of a doorbell line, for certain and possibly, under deadline splits.
+
+        Each byte comes with the lowest and highest segment it may have been written in.
+        """
         certain = possible = False
-        for number, seen in segments.items():
+        for number, ranges in segments.items():
             chain = state.chains.get(number)
             if chain is None:
                 continue
-            low, high = min(seen), max(seen)
+            below = min(high for _, high in ranges)
+            above = max(low for low, _ in ranges)
 
-            # Drop split points inside the TLP, because one TLP takes its bytes from one line
-            chain.splits -= set(range(low + 1, high + 1))
+            # Drop split points that bytes of the TLP lie on both sides of, because one TLP takes its bytes from
+            # one line
+            chain.splits -= set(range(below + 1, above + 1))
 
             # Count the TLP as possible when any segment that may share its line is a doorbell segment
+            low = min(low for low, _ in ranges)
+            high = max(high for _, high in ranges)
             first, last = chain.line_segments(low, high)
-            certain |= any(chain.doorbell[low : high + 1])
+            certain |= any(chain.doorbell[below : above + 1])
             possible |= any(chain.doorbell[first : last + 1])
         return certain, possible
 
-    def _match_dw(self, state, port, group, cycle):
-        """Entries for the received bytes of one DW, taken from one line where the host writes allow it."""
+    def _match_dw(self, state, port, group, cycle, recovered):
+        """Entries for the received bytes of one DW, taken from one line where the host writes allow it.
+
+        An older entry found to be what an earlier TLP carried is added to recovered.
+        """
         options = {}
+        copies = {}
         for address, value in group:
             history = state.history.get(address)
             where = f"port {port} cycle {cycle}: byte {address:#x} = {value:#04x}"
@@ -757,6 +777,12 @@ class OdrModel:
                 continue
             start = state.pointer.get(address, 0)
             candidates = [index for index in range(start, len(history)) if history[index].value == value]
+            older = None if candidates else self._split_copy(state, history, start, value)
+            if older is not None:
+                # Take this copy as the later write and the earlier copy as the older value
+                copies[address] = older
+                options[address] = (history, [start - 1], [start - 1])
+                continue
             if not candidates:
                 values = [f"{entry.value:#04x}" for entry in history[start:]]
                 earlier = [f"{entry.value:#04x}@{entry.cycle}" for entry in history[max(0, start - 4):start]]
@@ -813,8 +839,59 @@ class OdrModel:
                 entries.append(None)
                 continue
             history = options[address][0]
+            older = copies.get(address)
+            if older is not None:
+                taken = history[picks[address]]
+                older.received = True
+                older.skipped = False
+                older.arrival = taken.arrival
+                taken.alias = None
+                recovered.append(older)
+            else:
+                history[picks[address]].alias = self._split_alias(state, history, picks[address])
             entries.append(self._accept(state, port, address, value, cycle, history, picks[address]))
         return entries
+
+    @staticmethod
+    def _split_alias(state, history, pick):
+        """Older unreceived entry of a byte with the picked value that a line closed at a possible split before
+        the pick would have held instead, or None.
+
+        A beat merged as its line reached the deadline may have opened a line of its own, and then an equal value
+        can arrive twice, first from the older line.
+        """
+        entry = history[pick]
+        chain = state.chains.get(entry.chain)
+        if chain is None:
+            return None
+        splits = chain.splits | chain.known_splits
+        start = state.pointer.get(entry.address, 0)
+        for index in range(pick - 1, start - 1, -1):
+            older = history[index]
+            if older.chain != entry.chain or older.received:
+                return None
+            if any(older.segment < split <= entry.segment for split in splits):
+                return older if older.value == entry.value else None
+        return None
+
+    @staticmethod
+    def _split_copy(state, history, start, value):
+        """Older entry that the previous copy of a byte stood for, when this copy repeats its value, or None.
+
+        The previous copy is taken as the older value only while a split between the two can still have
+        happened, so a repeated byte that no split explains still fails.
+        """
+        if start == 0:
+            return None
+        taken = history[start - 1]
+        older = taken.alias
+        if older is None or older.received or not taken.received or taken.value != value:
+            return None
+        chain = state.chains.get(taken.chain)
+        splits = chain.splits | chain.known_splits if chain else set()
+        if not any(older.segment < split <= taken.segment for split in splits):
+            return None
+        return older
 
     @staticmethod
     def _match_writes(options, pools, picks):
