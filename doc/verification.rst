@@ -78,6 +78,11 @@ write of an equal byte value arrived, so the buffer sent that byte in two
 lines, and the model matched the first copy to the later write. It is listed
 as a known issue.
 
+The same sweep with the repeated byte alone in its beat
+(``test_equal_byte_alone_at_deadline``) found that such a write is neither
+merged nor sent when its W beat comes 24 to 31 cycles after the beat that
+opened the line, with a hold limit of 24. It is listed as a known issue.
+
 The Murphi models of the ordering protocol are
 described in ``doc/models.rst`` and run with ``make model``, outside CI.
 

@@ -6,7 +6,7 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import Combine, FallingEdge, with_timeout
+from cocotb.triggers import ClockCycles, Combine, FallingEdge, with_timeout
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 from cocotbext.axi import AxiBurstType
 
@@ -324,6 +324,63 @@ async def test_hold_limits(dut):
         if hold == 0:
             assert merged == 0, f"CNT_MERGE {merged} with combining turned off"
     await finish(env)
+
+
+# Equal byte value written again as its line reaches the deadline
+async def repeat_at_deadline(dut, strobe):
+    hold = 24
+    repeated = 7
+    env = await bring_up(dut, combine=True, hold=hold, tx_ready=1.0, w_gap=0.0, b_stall=0.0)
+    rng = env.rng
+    failures = []
+    split = 0
+
+    # Sweep the second write across the first one's deadline
+    for round_number, delay in enumerate(range(hold - 12, hold + 8)):
+        await env.drain(quiet_cycles=16)
+        await env.reg_write("CNT_MERGE", 0, 0)
+        env.model.clear_counts(0)
+        offset = 0x3000 + 64 * round_number
+        first = rng.randbytes(16)
+        second = bytes(value if lane == repeated else value ^ 0xFF for lane, value in enumerate(first))
+        since = len(env.devices[0].received)
+
+        # Write the line, then the same value of one byte again with the strobes given
+        opening = env.host_write_nowait(axi_base(0) + offset, first, size=4)
+        await ClockCycles(env.dut.clk, delay)
+        repeat = env.host_write_nowait(axi_base(0) + offset, second, size=4, strobes=[strobe])
+        responses = [(await opening).resp, (await repeat).resp]
+        assert responses == [OKAY, OKAY], f"delay {delay}: responses {responses}"
+        await env.drain(quiet_cycles=16)
+
+        # Count the copies of the repeated byte at the device and the merges the port counted
+        address = pcie_base(0) + offset + repeated
+        copies = sum(1 for record in env.devices[0].received[since:] for written, _ in record.bytes_written
+                     if written == address)
+        merged = await env.reg_read("CNT_MERGE", 0)
+        at_deadline = env.model.counts[0]["merge_maybe"] > 0
+        split += at_deadline and copies == 2
+        log.info("delay %d: repeated byte sent %d times, CNT_MERGE %d, beat %s the deadline", delay, copies, merged,
+                 "near" if at_deadline else "away from")
+
+        # Expect one copy from a merged beat, and otherwise a second copy from the line the beat opened
+        if not env.model.count_matches(0, "merge", merged):
+            failures.append(f"delay {delay}: CNT_MERGE {merged}, expected {env.model.count_text(0, 'merge')}")
+        if copies != 2 - merged:
+            failures.append(f"delay {delay}: repeated byte sent {copies} times with CNT_MERGE {merged}")
+    await finish(env)
+    assert not failures, f"{len(failures)} rounds failed, first: {failures[0]}"
+    assert split, "no round sent the repeated byte in two lines with the beat near the deadline"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_equal_byte_at_deadline(dut):
+    await repeat_at_deadline(dut, strobe=0xFF80)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_equal_byte_alone_at_deadline(dut):
+    await repeat_at_deadline(dut, strobe=0x0080)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")

@@ -267,6 +267,8 @@ MMIO_WRITE_TESTS = [
     "test_non_combinable",
     "test_barrier",
     "test_hold_limits",
+    "test_equal_byte_at_deadline",
+    "test_equal_byte_alone_at_deadline",
     "test_byte_enable_review",
     "test_random_sparse_combining",
     "test_two_ports",
@@ -301,6 +303,11 @@ MMIO_WRITE_ISSUES = {
                                "a line reached its deadline as a write of an equal byte value arrived, so the "
                                "buffer sent the byte in two lines, and the model matched the first copy to the "
                                "later write and found nothing pending for the second (port 0 cycle 1747)",
+    "test_equal_byte_alone_at_deadline": "a write whose only enabled byte repeats the value already in its line, "
+                                         "with its W beat 24 to 31 cycles after the beat that opened the line and a "
+                                         "hold limit of 24, is neither merged (CNT_MERGE stays 0) nor sent in a "
+                                         "line of its own, while the same write with one bit of that value changed "
+                                         "is sent",
 }
 
 # Seeds at which a sweep found the model's start bound too strict for a queued write
