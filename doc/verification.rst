@@ -72,11 +72,17 @@ line there 22 idle cycles after its commit bound.
 ``test_long_random`` was then run once at seeds 1 to 40 with
 ``ODR_SEEDS=1-40``, and 38 passed. Seed 26 failed because the model started
 a queued write's hold at the start of the TLP that freed its ring rather than
-at its end, and it passes since that was changed. Seed 37 fails in the same
+at its end, and it passes since that was changed. Seed 37 failed in the same
 way on the design before these changes. A line reached its deadline as a
 write of an equal byte value arrived, so the buffer sent that byte in two
-lines, and the model matched the first copy to the later write. It is listed
-as a known issue.
+lines, as the specification allows, and the model matched the first copy to
+the later write and found nothing owed for the second. The model now takes a
+repeated copy as the later write and the first copy as the older one, as long
+as a deadline split between the two writes is still possible. After that
+change ``test_long_random`` passed at all 40 seeds (``ODR_SEEDS=1-40``), and
+seed 37 is kept in its CI list. ``test_equal_byte_at_deadline`` recreates the
+case by sweeping the second write across the deadline, and it failed on the
+model before the change.
 
 The same sweep with the repeated byte alone in its beat
 (``test_equal_byte_alone_at_deadline``) found that such a write is neither

@@ -299,10 +299,6 @@ MMIO_WRITE_LARGE_TESTS = [
 ]
 
 MMIO_WRITE_ISSUES = {
-    "test_long_random-seed37": "found in a 40-seed sweep, and failing the same way before the start bound fixes: "
-                               "a line reached its deadline as a write of an equal byte value arrived, so the "
-                               "buffer sent the byte in two lines, and the model matched the first copy to the "
-                               "later write and found nothing pending for the second (port 0 cycle 1747)",
     "test_equal_byte_alone_at_deadline": "a write whose only enabled byte repeats the value already in its line, "
                                          "with its W beat 24 to 31 cycles after the beat that opened the line and a "
                                          "hold limit of 24, is neither merged (CNT_MERGE stays 0) nor sent in a "
@@ -310,8 +306,9 @@ MMIO_WRITE_ISSUES = {
                                          "is sent",
 }
 
-# Seeds at which a sweep found the model's start bound too strict for a queued write
-MMIO_WRITE_SWEEP_SEEDS = {"test_long_random": (1, 5, 17, 26)}
+# Seeds at which a sweep found the model too strict, on the start bound of a queued write (1, 5, 17, 26) or on a
+# byte sent in two lines at a deadline (37)
+MMIO_WRITE_SWEEP_SEEDS = {"test_long_random": (1, 5, 17, 26, 37)}
 
 MMIO_WRITE_LARGE_ISSUES = {}
 
