@@ -727,9 +727,10 @@ and, where a TLP caused it, the TLP's four header DWs (HDR3 is undefined for a
 logged, and when two TLPs of one beat raise errors the older TLP's header is
 taken. Transmit stall, software trigger and link down carry no header. The
 log, ``ERR_STATUS`` and the error counters take an error 2 cycles after its
-error cycle, so that errors of one cycle are ordered as they arrived. The
-exception is an unexpected completion that only the completion checks find
-(see the trigger cycles below), which is taken in its error cycle. The
+error cycle, so that errors of one cycle are ordered as they arrived. This
+holds for an unexpected completion that only the completion checks find,
+whose error cycle is the cycle in which the checks judge it (see the trigger
+cycles below), so the log order follows the error cycles. The
 software trigger sets its status bit and its count in the cycle of its write,
 and ERR_LOG shows it from the second APB access after that write. An
 error in the cycle of a W1C of its status bit leaves the bit set, and an error
@@ -795,22 +796,25 @@ by two CplDs at the RCB passes both checks when the trigger comes at the first
 beat of the second CplD and both are judged after it. Such a completion is
 therefore unexpected when it fails the check of its request type, when its
 request had ended or timed out by the end of the trigger cycle, or when an
-earlier completion has ended its request since. Its error is counted and sets its ``ERR_STATUS`` bit
-in the cycle in which the checks judge it, and it is logged only if the log is
-still empty then, as for a further trigger. Its data is discarded, and its
-request stays failed.
+earlier completion has ended its request since. The error report takes its
+error at the same delay after the cycle in which the checks judge it as it
+takes every other error after its error cycle. A completion judged in cycle
+``n`` is counted and sets its ``ERR_STATUS`` bit in cycle ``n + 2``, and it is
+logged in that cycle only if the log is still empty then, as for a further
+trigger. An error whose error cycle is ``n - 1`` or earlier is therefore
+logged ahead of it. Its data is discarded, and its request stays failed.
 
-When ``link_up`` falls while a TLP is part-way through the receive stream, the
-rest of that TLP is not awaited. A CplD cut short this way was received before
-containment, and the checks judge it from its header as above, with the
-missing payload taken as zero and discarded, so completions received after it
-are never held behind it. The receive parser keeps the cut TLP open until the
-next TLP starts on the port, and that start ends it. Because its DW count then
-differs from its header, it is reported as a malformed TLP with its own
-header, and the trigger cycle is the cycle of that start. While the port is
-still contained this is a further trigger. If the port was released before
-any TLP arrived after the link came up, the malformed TLP contains the port
-again, unless ``ERR_TRIGGER`` excludes code 0.
+The fall of ``link_up`` ends a TLP that is open on the receive stream. The
+cut TLP raises no error of its own, because the link down is itself a
+containing error. The fall takes effect before any beat taken in the first
+cycle in which ``link_up`` is sampled low, so such a beat continues no earlier
+TLP, and its DWs outside a TLP that starts in it are ignored. A cut CplD was
+received before containment, and the completion checks judge it from its
+header as above, with the missing payload taken as zero and discarded, so
+completions received after it are never held behind it. A cut MRd or MSI-X
+write is discarded, and a cut MWr is finished on the DMA master as any
+write is in containment. The next TLP start after the link comes up is an
+ordinary start.
 
 A completion error is detected from the completion's header and its tag's
 state, so its trigger cycle is the handshake of the completion's first beat on
