@@ -46,6 +46,8 @@ module odr_contain_checker
   logic [ERR_TYPES-1:0]      axi_q;
   logic [ERR_TYPES-1:0]      axi_second_q;
   logic [ERR_TYPES-1:0]      rx_report;
+  logic [ERR_TYPES-1:0]      cpl_found;
+  logic [ERR_TYPES-1:0]      cpl_found_q;
   logic [ERR_TYPES-1:0]      cpl_report;
   logic [ERR_TYPES-1:0]      reports;
   logic [ERR_TYPES-1:0]      err_clear_q;
@@ -88,17 +90,19 @@ module odr_contain_checker
 
   // Align the reports on the error cycle plus two
   // Receive errors reach the unit two cycles after their last beat, AXI response errors one cycle
-  // after their handshake, and link down, the software trigger, stalls and completion timeouts in
-  // their error cycle. The completion checks are taken as they arrive.
+  // after their handshake, and link down, the software trigger, stalls, completion timeouts and
+  // the completion checks' findings in their error cycle.
   assign early_events = (evt_tx & ~LOCAL_CODES) | (evt_cpl & TIMEOUT_CODE) | (events & LOCAL_CODES);
   assign rx_report = evt_rx & ~(AXI_CODE | LOCAL_CODES);
-  assign cpl_report = cpl_new & ~(TIMEOUT_CODE | LOCAL_CODES);
+  assign cpl_found = cpl_new & ~(TIMEOUT_CODE | LOCAL_CODES);
   assign reports = rx_report | cpl_report | axi_q | early_qq;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       early_q     <= '0;
       early_qq    <= '0;
+      cpl_found_q  <= '0;
+      cpl_report   <= '0;
       axi_q        <= '0;
       axi_second_q <= '0;
       err_clear_q  <= '0;
@@ -106,6 +110,8 @@ module odr_contain_checker
     end else begin
       early_q     <= early_events;
       early_qq    <= early_q;
+      cpl_found_q  <= cpl_found;
+      cpl_report   <= cpl_found_q;
       axi_q        <= evt_rx & AXI_CODE;
       axi_second_q <= rx_second & AXI_CODE;
       err_clear_q <= ctl_in.err_clear;

@@ -23,9 +23,8 @@ module odr_contain
   // Report sources in header priority order
   // The log, status and counters take an error REPORT_LAG cycles after its error cycle, which is
   // the lag of the receive parser. AXI response errors reach this unit one cycle after their
-  // handshake, and link down, the software trigger, transmit stalls and completion timeouts in
-  // their own error cycle, so they are delayed to match. The completion checks report later than
-  // the parser and are taken as they arrive.
+  // handshake, and link down, the software trigger, transmit stalls, completion timeouts and the
+  // completion checks' own findings in their error cycle, so they are delayed to match.
   localparam int REPORT_LAG = 2;
   localparam int SOURCES = 4;
   localparam int SRC_RX = 0;
@@ -48,6 +47,11 @@ module odr_contain
   logic      [ ERR_TYPES-1:0]                      rx_second;
   logic      [ ERR_TYPES-1:0]                      direct_evt;
   logic      [REPORT_LAG-1:0][ERR_TYPES-1:0]       direct_evt_q;
+  logic      [ ERR_TYPES-1:0]                      check_evt;
+  logic                                            check_hdr_valid;
+  logic      [REPORT_LAG-1:0][ERR_TYPES-1:0]       check_evt_q;
+  logic      [REPORT_LAG-1:0]                      check_hdr_valid_q;
+  logic      [REPORT_LAG-1:0][          3:0][31:0] check_hdr_q;
   logic      [   SOURCES-1:0][ERR_TYPES-1:0]       report_evt;
   logic      [   SOURCES-1:0]                      report_hdr_valid;
   logic      [   SOURCES-1:0][          3:0][31:0] report_hdr;
@@ -116,13 +120,31 @@ module odr_contain
     end
   end
 
+  // Delay the completion checks' findings to the report stage
+  assign check_evt = cpl_evt & ~(TIMER_CODES | ERR_TRIGGER_ALWAYS);
+  assign check_hdr_valid = err_cpl.hdr_valid && !ctl.cpl_repeat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_evt_q       <= '0;
+      check_hdr_valid_q <= '0;
+    end else begin
+      check_evt_q       <= {check_evt_q[REPORT_LAG-2:0], check_evt};
+      check_hdr_valid_q <= {check_hdr_valid_q[REPORT_LAG-2:0], check_hdr_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check_hdr_q <= {check_hdr_q[REPORT_LAG-2:0], err_cpl.hdr};
+  end
+
   // Gather the reports
   assign report_evt[SRC_RX] = err_rx.evt & ~(AXI_CODES | ERR_TRIGGER_ALWAYS);
-  assign report_evt[SRC_CPL] = cpl_evt & ~(TIMER_CODES | ERR_TRIGGER_ALWAYS);
+  assign report_evt[SRC_CPL] = check_evt_q[REPORT_LAG-1];
   assign report_evt[SRC_AXI] = axi_evt_q;
   assign report_evt[SRC_DIRECT] = direct_evt_q[REPORT_LAG-1];
-  assign report_hdr_valid = {2'b00, err_cpl.hdr_valid && !ctl.cpl_repeat, err_rx.hdr_valid};
-  assign report_hdr = {{2{128'd0}}, err_cpl.hdr, err_rx.hdr};
+  assign report_hdr_valid = {2'b00, check_hdr_valid_q[REPORT_LAG-1], err_rx.hdr_valid};
+  assign report_hdr = {{2{128'd0}}, check_hdr_q[REPORT_LAG-1], err_rx.hdr};
   assign report_all = report_evt[SRC_RX] | report_evt[SRC_CPL] | report_evt[SRC_AXI]
       | report_evt[SRC_DIRECT];
 

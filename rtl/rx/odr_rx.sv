@@ -22,8 +22,13 @@ module odr_rx
            odr_err_if.src    err
 );
 
-  localparam int IN_W = DATA_W + 4 + DW_IDX_W + 4 + ERR_TYPES;
+  localparam int IN_W = DATA_W + 4 + DW_IDX_W + 5 + ERR_TYPES;
 
+  logic                              link_up_q;
+  logic                              link_fall;
+  logic                              cut_wait;
+  logic                              cut_now;
+  logic                              parse_cut;
   logic                              in_valid;
   logic                              in_ready;
   logic      [       IN_W-1:0]       in_data;
@@ -32,6 +37,7 @@ module odr_rx
   logic                              beat_sop_pos;
   logic                              beat_eop;
   logic      [   DW_IDX_W-1:0]       beat_eop_dw;
+  logic                              beat_cut;
   logic                              beat_contained;
   logic                              beat_waiting;
   logic      [  ERR_TYPES-1:0]       beat_cpl_evt;
@@ -97,6 +103,32 @@ module odr_rx
   logic                              msi_idle;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Detect the fall of link_up
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_up_q <= 1'b0;
+    end else begin
+      link_up_q <= link_up;
+    end
+  end
+
+  assign link_fall = link_up_q && !link_up;
+
+  // Cut the parser's open TLP behind the beats received before the fall
+  // The cut rides on the first beat received from the fall on while the receive register still
+  // holds earlier beats, and reaches the parser at once when the register is empty. The screen
+  // takes the fall itself, because it sees the beats as they arrive.
+  assign cut_now   = link_fall || cut_wait;
+  assign parse_cut = in_valid ? beat_cut : cut_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cut_wait <= 1'b0;
+    end else begin
+      cut_wait <= cut_now && in_valid && !(rx.valid && rx.ready);
+    end
+  end
+
   // Receive register
   // Each beat carries the containment state, MPS, tag state and completion codes of its receive
   // cycle, so that a TLP whose last beat is in the trigger cycle is still processed and reported,
@@ -114,6 +146,7 @@ module odr_rx
         rx.sop_pos,
         rx.eop,
         rx.eop_dw,
+        cut_now && in_valid,
         ctl.contained,
         screen_waiting,
         screen_cpl_detect,
@@ -130,6 +163,7 @@ module odr_rx
     beat_sop_pos,
     beat_eop,
     beat_eop_dw,
+    beat_cut,
     beat_contained,
     beat_waiting,
     beat_cpl_evt,
@@ -144,6 +178,7 @@ module odr_rx
       .requester_id(cfg.requester_id),
       .contained   (ctl.contained),
       .in_take     (rx.valid && rx.ready),
+      .in_cut      (link_fall),
       .in_data     (rx.data),
       .in_sop      (rx.sop),
       .in_sop_pos  (rx.sop_pos),
@@ -169,6 +204,7 @@ module odr_rx
       .in_cpl_evt   (beat_cpl_evt),
       .in_valid     (in_valid),
       .in_ready     (in_ready),
+      .in_cut       (parse_cut),
       .in_data      (beat_data),
       .in_sop       (beat_sop),
       .in_sop_pos   (beat_sop_pos),

@@ -7,6 +7,7 @@ module odr_rx_frame
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 take,
+    input  logic                 cut,
     input  logic                 sop,
     input  logic                 sop_pos,
     input  logic                 eop,
@@ -31,9 +32,13 @@ module odr_rx_frame
   localparam logic [BEAT_DW_W-1:0] BEAT_DWS = BEAT_DW_W'(DW_PER_BEAT);
   localparam int SLACK_W = BEAT_DW_W + 1;
 
+  logic                tlp_open;
   logic [TLP_DW_W-1:0] dws_left;
   logic [ SLACK_W-1:0] new_slack;
   logic [TLP_DW_W+1:0] new_left;
+
+  // End the open TLP at a cut, ahead of this beat
+  assign in_tlp  = tlp_open && !cut;
 
   // Assign the end of beat to the old or the new TLP
   assign eop_new = sop && eop && (!sop_pos || (eop_dw >= DW_IDX_W'(HALF_BEAT_DWS)));
@@ -72,17 +77,15 @@ module odr_rx_frame
   // Track the open TLP
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_tlp   <= 1'b0;
+      tlp_open <= 1'b0;
       dws_left <= '0;
-    end else if (take) begin
-      if (sop) begin
-        in_tlp   <= !eop_new;
-        dws_left <= new_left[TLP_DW_W+1] ? '0 : new_left[TLP_DW_W-1:0];
-      end else if (old_end) begin
-        in_tlp <= 1'b0;
-      end else if (in_tlp) begin
-        dws_left <= (dws_left > TLP_DW_W'(BEAT_DWS)) ? dws_left - TLP_DW_W'(BEAT_DWS) : '0;
-      end
+    end else if (take && sop) begin
+      tlp_open <= !eop_new;
+      dws_left <= new_left[TLP_DW_W+1] ? '0 : new_left[TLP_DW_W-1:0];
+    end else if (cut || (take && old_end)) begin
+      tlp_open <= 1'b0;
+    end else if (take && tlp_open) begin
+      dws_left <= (dws_left > TLP_DW_W'(BEAT_DWS)) ? dws_left - TLP_DW_W'(BEAT_DWS) : '0;
     end
   end
 

@@ -10,6 +10,7 @@ module odr_rx_screen
     input  logic [         15:0]      requester_id,
     input  logic                      contained,
     input  logic                      in_take,
+    input  logic                      in_cut,
     // Only the header DWs at the two start positions are decoded here.
     // verilator lint_off UNUSEDSIGNAL
     input  logic [   DATA_W-1:0]      in_data,
@@ -89,6 +90,7 @@ module odr_rx_screen
       .clk           (clk),
       .rst_n         (rst_n),
       .take          (in_take),
+      .cut           (in_cut),
       .sop           (in_sop),
       .sop_pos       (in_sop_pos),
       .eop           (in_eop),
