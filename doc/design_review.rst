@@ -321,8 +321,8 @@ Completions judged after a trigger
 The rule for completions received before containment and judged after the
 trigger, and the line store's bank choice, were reviewed in the same way from
 the requirements and the specification alone. Five faults were found, all in
-the completion rule. R1, R3 and R5 are settled as the table shows, and R2 and
-R4 are still known issues. The bank choice held in the cases worked through (a
+the completion rule. R1, R2, R3 and R5 are settled as the table shows, and R4
+is still a known issue. The bank choice held in the cases worked through (a
 close and a read of one cycle, a full ring of one-DW writes, slot reuse, a line
 sent from staging, supersede of a closed line, discard and release with lines
 in the store).
@@ -355,9 +355,16 @@ in the store).
        at 101 and log it in that cycle, ahead of the trigger's error, which
        is taken at 102 and finds the log full.
      - first-error log order
-     - Not yet changed. Taking an error found by the checks 2 cycles after
-       its error cycle, like every other error, would keep the order.
-     - Not yet covered.
+     - ``odr_contain`` now holds the findings of the checks and their header
+       for 2 cycles, so the report takes them 2 cycles after the cycle in
+       which the checks judge them, as it takes every other error after its
+       error cycle. The CplD of the case is counted at 103 and finds the
+       trigger's error logged. The specification now says so.
+     - ``dv/unit/contain``: ``test_check_error_after_trigger`` runs the case,
+       and ``test_check_error_order_sweep`` moves the judgement from 3 cycles
+       before to 3 cycles after the trigger. ``test_check_error_at_status_clear``
+       and ``test_check_error_at_log_clear`` judge the CplD in the cycle of a
+       W1C or a log clear. All four fail on the earlier design.
    * - R3
      - A 9-beat CplD has its first beat in the trigger cycle, and the host
        writes ARM and RELEASE back to back. Release can take effect before
@@ -394,10 +401,13 @@ in the store).
        and no more of it arrives. No rule says what ends the open TLP, and
        completions are checked in the order in which they were received.
      - undefined outcome
-     - No change to the design. The specification now states that a cut CplD
-       is judged from its header with zero data, and that the next start
-       ends the cut TLP, which is then reported as malformed and can contain
-       a port that was released in between.
-     - ``test_error_counts``: ``test_link_down_mid_completion`` cuts a 9-beat
-       CplD after its third beat, then releases the port and sends one MWr,
-       and compares the counts and ``CONTAINED`` with the error model.
+     - The fall of ``link_up`` now ends the open TLP in the receive screen and
+       the parser, with no error of its own, and the next start after the
+       link comes up is an ordinary start. The parser takes the cut behind
+       the beats that the receive register still holds from before the fall.
+       A cut CplD is judged from its header with zero data, as before. The
+       specification now says so.
+     - ``dv/unit/rx``: ``test_cut_write_then_start``,
+       ``test_cut_write_behind_held_beats``, ``test_cut_at_dw4_start`` and
+       ``test_cut_completion_judged_with_zero_data`` cut a TLP, release the
+       port and send the next one. All four fail on the earlier design.

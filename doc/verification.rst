@@ -4,7 +4,8 @@ Verification
 The block is verified at the top level against one transaction-level
 reference model, and the three hardest units, the write-combining buffer,
 the transmit unit and the completion tracker, also have testbenches of their
-own. The reference model,
+own. The receive path and the containment unit have small directed
+testbenches for a link down in mid-TLP and for the order of the error report. The reference model,
 the device and data link layer models and the top-level tests are written
 from ``doc/interface.rst`` and ``sw/odr_regs.h`` alone. Where a test and the
 design disagree, the specification decides which one is changed, and a
@@ -530,7 +531,7 @@ Cover point                        Bins
 Coverage
 --------
 
-Every simulator that ``make test`` builds, for the top level and for the three
+Every simulator that ``make test`` builds, for the top level and for the
 unit testbenches, counts lines, branches and cover properties (Verilator
 ``--coverage-line`` and ``--coverage-user``). Each run writes
 ``coverage.dat`` to its run folder beside its results, so one run of the
@@ -784,6 +785,59 @@ Test                                             Stimulus and checks
                                                  request and the unsupported requests
                                                  counted
 ===============================================  ===========================================
+
+Receive path and containment units
+----------------------------------
+
+``dv/unit/rx`` drives ``odr_rx`` with its own model of the containment unit,
+which contains the port from the cycle after a fall of ``link_up``, and a DMA
+slave that writes every W beat into a byte memory. TLPs are built with the
+``Tlp`` class, and an MWr is checked byte for byte against its payload. Each
+test cuts a TLP with a link down, releases the port once ``rx_idle`` is high,
+and sends the next TLP.
+
+=============================================  ===================================
+Test                                           Stimulus and checks
+=============================================  ===================================
+``test_cut_write_then_start``                  a 64-DW MWr cut after 3 beats with
+                                               the receive register empty, an MWr
+                                               sent in containment and one after
+                                               the release, no malformed TLP
+                                               detected or reported, the first
+                                               dropped and the second written
+``test_cut_write_behind_held_beats``           the same with W held, so that the
+                                               cut reaches the parser on the
+                                               first beat after the fall
+``test_cut_at_dw4_start``                      an MWr that starts at DW4 and is
+                                               cut in its second beat, then an
+                                               MWr at DW4, no error
+``test_cut_completion_judged_with_zero_data``  a 16-DW CplD cut after its first
+                                               beat reaches the tracker as 2
+                                               beats with no DW enabled, and the
+                                               next CplD is delivered whole
+=============================================  ===================================
+
+``dv/unit/contain`` drives ``odr_contain`` with the reports of its units at
+the cycles in which those units give them. A malformed TLP triggers in its
+error cycle and is reported 2 cycles later, and the completion checks report
+an unexpected CplD in the cycle in which they judge it.
+
+=============================================  ===================================
+Test                                           Stimulus and checks
+=============================================  ===================================
+``test_check_error_after_trigger``             trigger at 100 and judgement at
+                                               101, the MWr logged with its
+                                               header, counts at 102 and 103
+``test_check_error_order_sweep``               judgement from 3 cycles before to
+                                               3 after the trigger, the log taken
+                                               by the earlier error cycle and on
+                                               a tie by the lower code, the count
+                                               2 cycles after the judgement
+``test_check_error_at_status_clear``           a W1C of bit 7 in the cycle of the
+                                               judgement leaves the bit set
+``test_check_error_at_log_clear``              a log clear in the cycle of the
+                                               judgement logs the CplD
+=============================================  ===================================
 
 Formal proofs
 -------------

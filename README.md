@@ -206,8 +206,6 @@ with the same reason, so that CI passes while they remain visible.
 | 8-line coalescing is 1.22 against 4 (`test_doorbell[test_coalescing_benchmark]`) | The buffer takes the offered rate, but it holds about 5 uncommitted lines, about 12 cycles of this traffic, while a queue rings every 20 cycles on average, so only 2,887 of 16,044 writes find their doorbell's earlier value uncommitted. Lines are committed by ring pressure 7,853 times, as dead lines 576 times and by flushes 91 times. The target is met on the 32-line buffer. An ideal 8-line ring with no pipeline, replaying the same host trace under the specification's ordering rules, reaches only 2.44 writes per TLP (6,579 TLPs) against 12.37 for an ideal 32-line ring, so 8 lines cannot meet the target under these rules. |
 | `test_mmio_write[test_long_random]` at seed 37 | Found in a 40-seed sweep, and failing the same way on the design before the latest start-bound fix. A line reached its deadline as a write of an equal byte value arrived, so the buffer sent the byte in two lines, and the reference model matched the first copy to the later write and found nothing pending for the second. This is a fault of the model's matcher, not of the block. |
 | A CplD whose first beat arrives in the cycle in which its read times out | It is counted as an unexpected completion and the read is answered with the error response, where the specification's meeting table applies the completion. Applying it needs the timeout held back by a completion at the receive input, which lengthens the path from that input. |
-| An unexpected completion found by the completion checks is logged in its own error cycle | It can take `ERR_LOG` ahead of the error of a trigger that came one or two cycles earlier, which every other error would find already logged. |
-| A TLP cut short by a link down | The parser ends it as malformed at the next TLP start. When the port was released after retraining before that start, the malformed TLP contains the port again, unless `ERR_TRIGGER` leaves out its code. |
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
