@@ -51,6 +51,10 @@ module odr_rx_checker
     input logic [ ERR_TYPES-1:0] rx_detect,
     input logic [ ERR_TYPES-1:0] screen_detect,
     input logic [ ERR_TYPES-1:0] cpl_detect,
+    // Open TLP in the screen and the parser
+    input logic                  screen_open,
+    input logic                  parse_open,
+    input logic                  parse_valid,
     // Write engine
     input logic                  old_go,
     input logic                  write_open,
@@ -131,6 +135,10 @@ module odr_rx_checker
 
   // Receive errors detected and not yet reported
   logic                  axi_error;
+
+  // Link falls
+  logic                  link_up_q;
+  logic                  link_fall;
   int                    detect_lag     [ERR_TYPES];
   int                    detect_lag_next[ERR_TYPES];
   logic                  detect_ok;
@@ -179,6 +187,17 @@ module odr_rx_checker
       np_released <= np_released + 32'(rx_np_release);
     end
   end
+
+  // Follow the link for the cut of an open TLP
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_up_q <= 1'b0;
+    end else begin
+      link_up_q <= link_up;
+    end
+  end
+
+  assign link_fall = link_up_q && !link_up;
 
   // Count fence handshakes
   always_ff @(posedge clk) begin
@@ -574,6 +593,22 @@ module odr_rx_checker
   c_rx_detect_report :
   cover property (@(posedge clk) disable iff (!rst_n) rx_detect[ERR_MSG_FATAL] && !parse_take);
 
+  // End the open TLP at a fall of link_up
+  // Only a TLP that starts in the cycle of the fall stays open in the screen. The parser is cut at
+  // once only when its receive register holds no beat from before the fall.
+  a_rx_cut_screen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_fall && !(rx_valid && rx_ready && rx_sop) |=> !screen_open)
+  else $error("odr_rx: screen still in a TLP after a link down");
+  c_rx_cut_screen :
+  cover property (@(posedge clk) disable iff (!rst_n) link_fall && screen_open);
+
+  a_rx_cut_parse :
+  assert property (@(posedge clk) disable iff (!rst_n) link_fall && !parse_valid |=> !parse_open)
+  else $error("odr_rx: parser still in a TLP after a link down with no beat waiting");
+  c_rx_cut_parse :
+  cover property (@(posedge clk) disable iff (!rst_n) link_fall && parse_open);
+
   // Write engine state
   a_rx_old_open :
   assert property (@(posedge clk) disable iff (!rst_n) old_go |-> write_open)
@@ -634,6 +669,9 @@ bind odr_rx odr_rx_checker u_rx_checker (
     .rx_detect      (ctl.rx_detect),
     .screen_detect  (u_screen.detect),
     .cpl_detect     (u_screen.cpl_detect),
+    .screen_open    (u_screen.u_frame.tlp_open),
+    .parse_open     (u_parse.u_frame.tlp_open),
+    .parse_valid    (in_valid),
     .old_go         (u_dma.old_go),
     .write_open     (u_dma.write_open),
     .write_filled   (u_dma.write_filled),
