@@ -594,8 +594,8 @@ module odr_rx_checker
   cover property (@(posedge clk) disable iff (!rst_n) rx_detect[ERR_MSG_FATAL] && !parse_take);
 
   // End the open TLP at a fall of link_up
-  // Only a TLP that starts in the cycle of the fall stays open in the screen. The parser is cut at
-  // once only when its receive register holds no beat from before the fall.
+  // Only a TLP that starts in the cycle of the fall stays open in the screen. With no beat from
+  // before the fall in the receive register, the parser is cut one cycle later.
   a_rx_cut_screen :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_fall && !(rx_valid && rx_ready && rx_sop) |=> !screen_open)
@@ -604,7 +604,8 @@ module odr_rx_checker
   cover property (@(posedge clk) disable iff (!rst_n) link_fall && screen_open);
 
   a_rx_cut_parse :
-  assert property (@(posedge clk) disable iff (!rst_n) link_fall && !parse_valid |=> !parse_open)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_fall && !parse_valid && !(rx_valid && rx_ready && rx_sop) |-> ##2 !parse_open)
   else $error("odr_rx: parser still in a TLP after a link down with no beat waiting");
   c_rx_cut_parse :
   cover property (@(posedge clk) disable iff (!rst_n) link_fall && parse_open);

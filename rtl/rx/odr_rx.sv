@@ -115,17 +115,17 @@ module odr_rx
   assign link_fall = link_up_q && !link_up;
 
   // Cut the parser's open TLP behind the beats received before the fall
-  // The cut rides on the first beat received from the fall on while the receive register still
-  // holds earlier beats, and reaches the parser at once when the register is empty. The screen
-  // takes the fall itself, because it sees the beats as they arrive.
+  // The first beat received from the fall on carries the cut, and a cut still waiting reaches
+  // the parser from its register once the receive register is empty. The parser's cut then comes
+  // from flops only. The screen takes the fall itself, because it sees the beats as they arrive.
   assign cut_now   = link_fall || cut_wait;
-  assign parse_cut = in_valid ? beat_cut : cut_now;
+  assign parse_cut = in_valid ? beat_cut : cut_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cut_wait <= 1'b0;
     end else begin
-      cut_wait <= cut_now && in_valid && !(rx.valid && rx.ready);
+      cut_wait <= (link_fall || (cut_wait && in_valid)) && !(rx.valid && rx.ready);
     end
   end
 
@@ -146,7 +146,7 @@ module odr_rx
         rx.sop_pos,
         rx.eop,
         rx.eop_dw,
-        cut_now && in_valid,
+        cut_now,
         ctl.contained,
         screen_waiting,
         screen_cpl_detect,
