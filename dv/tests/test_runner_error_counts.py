@@ -34,13 +34,7 @@ ERROR_COUNT_TESTS = [
     "test_poisoned_completion_and_write",
 ]
 
-ERROR_COUNT_ISSUES = {
-    "test_check_error_report_delay": "the check-found error is still taken in its judging cycle, so err_irq rises "
-                                     "2 cycles early and W beats with strobes are offered 1 and 2 cycles after the "
-                                     "check cycle that the report implies",
-    "test_link_down_mid_completion": "the block still ends a cut TLP at the next start, which counts a malformed "
-                                     "TLP and contains the port again after a release",
-}
+ERROR_COUNT_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(ERROR_COUNT_TESTS, ERROR_COUNT_ISSUES))
