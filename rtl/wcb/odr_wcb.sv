@@ -337,7 +337,7 @@ module odr_wcb
       .inherit        (inherit),
       .place_deadline (place_deadline),
       .line_deadline  (line_deadline),
-      .data_seq       (data_seq),
+      .data_step      (data_step),
       .desc_seq       (desc_seq_q),
       .line_live      (line_live),
       .tail_q         (tail_q),

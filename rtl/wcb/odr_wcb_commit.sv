@@ -41,7 +41,7 @@ module odr_wcb_commit
     input logic [TIME_W-1:0] line_deadline [WCB_LINES],
 
     // Transmit side, which frees slots
-    input logic [    SEQ_W-1:0] data_seq,
+    input logic                 data_step,
     input logic [    SEQ_W-1:0] desc_seq,
     input logic [WCB_LINES-1:0] line_live,
 
@@ -83,6 +83,7 @@ module odr_wcb_commit
   localparam int DESC_AHEAD = 2;
   localparam logic [SEQ_W-1:0] RING_SIZE = SEQ_W'(WCB_LINES);
 
+  logic [ SEQ_W-1:0] data_seq;
   logic              open_committed;
   logic              ring_pressure;
   logic [ SEQ_W-1:0] lines_short;
@@ -102,6 +103,26 @@ module odr_wcb_commit
   logic              open_reached;
   logic [ SEQ_W-1:0] write_start_next;
   logic              write_passed;
+  logic              cover_tail;
+  logic              cover_tail_next;
+  logic              cover_expire;
+  logic              cover_hold;
+  logic              cover_oldest;
+  logic              close_cover;
+
+  // Keep a copy of the data pointer
+  // The data path registers its own pointer, but reading that one here would run a path from
+  // its flop through the commit decision into near_push. The copy moves on data_step and the
+  // clear exactly as the data path's pointer does.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_seq <= '0;
+    end else if (clear) begin
+      data_seq <= clear_seq;
+    end else begin
+      data_seq <= data_seq + SEQ_W'(data_step);
+    end
+  end
 
   // Place the beat in the ring
   assign open_seq = tail_q - 1'b1;
@@ -205,9 +226,33 @@ module odr_wcb_commit
 
   assign deadline_commit = !commit_all && !seal_want && expire_step;
 
+  // Check each commit target against the open line
   // A closing line is committed when the commit pointer already covers it or moves over it in
-  // this cycle.
-  assign close_committed = open_committed || ((open_seq - commit_q) < (commit_next - commit_q));
+  // this cycle. Each target is compared from flops, and the commit causes only pick the result,
+  // to keep the subtract and compare of commit_next off the path into near_push.
+  assign cover_tail = tail_q != commit_q;
+  assign cover_tail_next = cover_tail && !(line_open && ((tail_q + 1'b1) == commit_q));
+  assign cover_expire = (open_seq - commit_q) < (expire_seq - commit_q);
+  assign cover_hold = (open_seq - commit_q) < (hold_seq - commit_q);
+  assign cover_oldest = open_seq == commit_q;
+
+  always_comb begin
+    if (commit_all) begin
+      close_cover = cover_tail_next;
+    end else if (seal_want && !seal_hold) begin
+      close_cover = cover_tail;
+    end else if (seal_hold) begin
+      close_cover = 1'b0;
+    end else if (expire_step) begin
+      close_cover = expire_hold ? cover_hold : cover_expire;
+    end else if (commit_oldest) begin
+      close_cover = cover_oldest;
+    end else begin
+      close_cover = 1'b0;
+    end
+  end
+
+  assign close_committed = open_committed || close_cover;
 
   // Update pointers and the open flag
   always_ff @(posedge clk) begin
