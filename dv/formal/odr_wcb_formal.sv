@@ -359,6 +359,7 @@ module odr_wcb_formal
         .commit         (u_wcb.commit_q),
         .desc_seq       (u_wcb.desc_seq_q),
         .data_seq       (u_wcb.data_seq),
+        .data_copy      (u_wcb.u_commit.data_seq),
         .floor_seq      (u_wcb.floor_q),
         .write_start    (u_wcb.write_start_q),
         .write_open     (u_wcb.write_open_q),

@@ -19,6 +19,7 @@ module odr_wcb_inv
     input logic [SEQ_W-1:0] commit,
     input logic [SEQ_W-1:0] desc_seq,
     input logic [SEQ_W-1:0] data_seq,
+    input logic [SEQ_W-1:0] data_copy,
     input logic [SEQ_W-1:0] floor_seq,
     input logic [SEQ_W-1:0] write_start,
     input logic             write_open,
@@ -99,6 +100,7 @@ module odr_wcb_inv
       a_wcb_inv_occupancy : assert ((32'(occupancy) + 32'(pending_opens)) <= WCB_LINES);
       a_wcb_inv_pointers :
       assert (((desc_seq - data_seq) <= (commit - data_seq)) && ((commit - data_seq) <= occupancy));
+      a_wcb_inv_data_copy : assert (data_copy == data_seq);
       a_wcb_inv_floor : assert ((floor_seq - commit) <= (tail - commit));
       a_wcb_inv_floored : assert (!open_floored || (floor_seq == tail));
 
