@@ -25,8 +25,8 @@ lag: select -assert-count 1 c:*a_wcb_sent_lag
 lag: chformal -assert -remove t:$check c:*a_wcb_sent_lag %d
 prove: select -assert-count 2 */u_wcb.u_barrier.*.a_fifo_count
 prove: delete */u_wcb.u_barrier.*.a_fifo_count
-prove: select -assert-count 5 w:*u_deadline.reached w:*u_deadline.expire_valid w:*u_deadline.expire_seq w:u_wcb.barrier_count w:u_wcb.armed_count
-prove: cutpoint w:*u_deadline.reached w:*u_deadline.expire_valid w:*u_deadline.expire_seq w:u_wcb.barrier_count w:u_wcb.armed_count
+prove: select -assert-count 5 w:*u_lines.line_reached w:*u_deadline.expire_valid w:*u_deadline.expire_seq w:u_wcb.barrier_count w:u_wcb.armed_count
+prove: cutpoint w:*u_lines.line_reached w:*u_deadline.expire_valid w:*u_deadline.expire_seq w:u_wcb.barrier_count w:u_wcb.armed_count
 opt_clean
 memory_map
 opt -fast

@@ -301,8 +301,8 @@ module odr_wcb_formal
       .floor_seq   (u_wcb.floor_q),
       .entry_valid (u_wcb.u_doorbell.entry_valid_q),
       .entry_seq   (u_wcb.u_doorbell.entry_seq_q),
-      .desc_rd_ptr (u_wcb.u_desc_fifo.rd_ptr),
-      .desc_mem    (u_wcb.u_desc_fifo.mem),
+      .desc_rd_ptr (u_wcb.u_desc.u_fifo.rd_ptr),
+      .desc_mem    (u_wcb.u_desc.u_fifo.mem),
       .db_addr     (db_addr),
       .db_byte     (db_byte),
       .open_floored(open_floored)

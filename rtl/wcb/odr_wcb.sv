@@ -25,7 +25,6 @@ module odr_wcb
   localparam int TIME_W = 17;
   localparam int BARRIER_DEPTH = 4;
   localparam int BARRIER_CNT_W = $clog2(BARRIER_DEPTH + 1);
-  localparam int DESC_W = LINE_ADDR_W + LINE_BYTES + 1;
   localparam int DESC_DEPTH = 2;
   localparam bit USE_RAM = WCB_LINES > 8;
 
@@ -130,21 +129,12 @@ module odr_wcb
   logic [WCB_LINES-1:0] line_db;
   logic [WCB_LINES-1:0] line_live;
   logic [TIME_W-1:0] line_deadline[WCB_LINES];
-  logic [LINE_BYTES-1:0] line_be_next[WCB_LINES];
-  logic [WCB_LINES-1:0] line_be_write;
   logic [LINE_W-1:0] staging;
 
   // Descriptor side
   seq_t desc_seq_q;
-  slot_t desc_slot;
-  logic desc_pending;
-  logic desc_offer;
   logic desc_step;
-  logic desc_in_ready;
   logic desc_push;
-  logic desc_more_q;
-  logic desc_out_valid;
-  logic [DESC_W-1:0] desc_out;
   logic [$clog2(DESC_DEPTH+1)-1:0] desc_count;
 
   // Data side
@@ -174,15 +164,6 @@ module odr_wcb
   assign drop = ctl.contained;
   assign ring_clear = ctl.contained || ctl.release_pulse;
   assign clear_seq = ctl.release_pulse ? '0 : tail_q;
-
-  // Count cycles
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctl.release_pulse) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
 
   // Take beats and decide merges
   odr_wcb_beat #(
@@ -354,7 +335,6 @@ module odr_wcb
       .seal_q         (seal_q),
       .close_valid    (close_valid),
       .close_committed(close_committed),
-      .line_reached   (line_reached),
       .flush          (flush),
       .commit_all     (commit_all),
       .commit_oldest  (commit_oldest),
@@ -372,111 +352,64 @@ module odr_wcb
   assign sent_lag  = tail_q - sent_q;
   assign open_slot = open_seq[IDX_W-1:0];
 
-  // Work out byte enables
-  // The clear is applied before the beat's own bytes, because the superseding write may be
-  // merged into the line that it clears.
-  always_comb begin
-    for (int slot = 0; slot < WCB_LINES; slot++) begin
-      logic clear;
-      logic open;
-      logic merge;
-      clear = supersede && (target_slot == slot_t'(slot));
-      open = line_open && (tail_slot == slot_t'(slot));
-      merge = line_merge && (open_slot == slot_t'(slot));
-      line_be_next[slot] = clear ? (line_be[slot] & ~beat_be) : line_be[slot];
-      if (open) begin
-        line_be_next[slot] = beat_be;
-      end else if (merge) begin
-        line_be_next[slot] = line_be_next[slot] | beat_be;
-      end
-      line_be_write[slot] = clear || open || merge;
-    end
-  end
-
-  // Write line state
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < WCB_LINES; slot++) begin
-      if (line_be_write[slot]) begin
-        line_be[slot]   <= line_be_next[slot];
-        line_live[slot] <= |line_be_next[slot];
-      end
-      if (line_open && (tail_slot == slot_t'(slot))) begin
-        line_addr[slot]     <= beat_line;
-        line_db[slot]       <= beat_db;
-        line_deadline[slot] <= place_deadline;
-      end else if (line_merge && (open_slot == slot_t'(slot))) begin
-        line_db[slot] <= line_db[slot] | beat_db;
-        if (inherit) begin
-          line_deadline[slot] <= victim_deadline;
-        end
-      end
-    end
-  end
-
-  // Merge bytes into staging
-  // Bytes that the new line does not enable are cleared, so no data of an older line leaves
-  // with it.
-  always_ff @(posedge clk) begin
-    for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
-      if ((line_open || line_merge) && beat_be[byte_idx]) begin
-        staging[byte_idx*8+:8] <= beat_data[(byte_idx%STRB_W)*8+:8];
-      end else if (line_open) begin
-        staging[byte_idx*8+:8] <= '0;
-      end
-    end
-  end
-
-  // Offer descriptors up to commit
-  assign desc_slot = desc_seq_q[IDX_W-1:0];
-  assign desc_pending = desc_seq_q != commit_q;
-  assign desc_offer = desc_pending && line_live[desc_slot];
-  assign desc_step = desc_pending && (!line_live[desc_slot] || desc_in_ready);
-  assign desc_push = desc_offer && desc_in_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      desc_seq_q <= '0;
-    end else if (ring_clear) begin
-      desc_seq_q <= clear_seq;
-    end else begin
-      desc_seq_q <= desc_seq_q + SEQ_W'(desc_step);
-    end
-  end
-
-  odr_fifo #(
-      .WIDTH(DESC_W),
-      .DEPTH(DESC_DEPTH)
-  ) u_desc_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (ring_clear),
-      .in_valid (desc_offer),
-      .in_ready (desc_in_ready),
-      .in_data  ({line_addr[desc_slot], line_be[desc_slot], line_db[desc_slot]}),
-      .out_valid(desc_out_valid),
-      .out_ready(line.desc_ready),
-      .out_data (desc_out),
-      .count    (desc_count)
+  // Keep line state, staging and the cycle count
+  odr_wcb_lines #(
+      .WCB_LINES(WCB_LINES),
+      .TIME_W   (TIME_W)
+  ) u_lines (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .release_pulse  (ctl.release_pulse),
+      .now            (now_q),
+      .line_open      (line_open),
+      .line_merge     (line_merge),
+      .tail_slot      (tail_slot),
+      .open_slot      (open_slot),
+      .beat_line      (beat_line),
+      .beat_data      (beat_data),
+      .beat_be        (beat_be),
+      .beat_db        (beat_db),
+      .place_deadline (place_deadline),
+      .supersede      (supersede),
+      .target_slot    (target_slot),
+      .inherit        (inherit),
+      .victim_deadline(victim_deadline),
+      .line_addr      (line_addr),
+      .line_be        (line_be),
+      .line_db        (line_db),
+      .line_live      (line_live),
+      .line_deadline  (line_deadline),
+      .line_reached   (line_reached),
+      .staging        (staging)
   );
 
-  // Withdraw lines at once in containment
-  // The transmit unit drops its posted state in the same cycle, so valid may fall here without
-  // a handshake.
-  assign line.desc_valid = desc_out_valid && !drop;
-  assign {line.desc_addr, line.desc_be, line.desc_db} = desc_out;
-
-  // Flag committed lines on their way to the transmit side
-  // The flag is registered to keep the planner's wait off the pointer compare. It can stay high
-  // for a cycle after its line was taken, which the transmit side covers with its own pipeline.
-  always_ff @(posedge clk) begin
-    if (!rst_n || ring_clear) begin
-      desc_more_q <= 1'b0;
-    end else begin
-      desc_more_q <= desc_offer || desc_out_valid;
-    end
-  end
-
-  assign line.desc_more = desc_more_q && !drop;
+  // Offer descriptors up to commit
+  odr_wcb_desc #(
+      .WCB_LINES(WCB_LINES),
+      .SEQ_W    (SEQ_W),
+      .DEPTH    (DESC_DEPTH)
+  ) u_desc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ring_clear),
+      .clear_seq (clear_seq),
+      .drop      (drop),
+      .commit    (commit_q),
+      .line_addr (line_addr),
+      .line_be   (line_be),
+      .line_db   (line_db),
+      .line_live (line_live),
+      .desc_seq  (desc_seq_q),
+      .desc_step (desc_step),
+      .desc_push (desc_push),
+      .desc_count(desc_count),
+      .desc_valid(line.desc_valid),
+      .desc_ready(line.desc_ready),
+      .desc_addr (line.desc_addr),
+      .desc_be   (line.desc_be),
+      .desc_db   (line.desc_db),
+      .desc_more (line.desc_more)
+  );
 
   // Fetch line data behind the descriptors
   odr_wcb_data #(

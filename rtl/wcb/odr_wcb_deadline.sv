@@ -10,13 +10,11 @@ module odr_wcb_deadline #(
     input  logic              clk,
     input  logic              rst_n,
     input  logic              clear,
-    input  logic [TIME_W-1:0] now,
     input  logic [TIME_W-1:0] deadline    [LINES],
     input  logic [ SEQ_W-1:0] commit,
     input  logic [ SEQ_W-1:0] tail,
     input  logic              write_open,
     input  logic [ SEQ_W-1:0] write_start,
-    output logic [ LINES-1:0] reached,
     output logic              expire_valid,
     output logic [ SEQ_W-1:0] expire_seq
 );
@@ -45,17 +43,6 @@ module odr_wcb_deadline #(
       offset = IDX_W'(slot) - commit_slot;
       uncommitted[slot] = SEQ_W'(offset) < uncommitted_count;
       arriving[slot] = write_open && (SEQ_W'(offset) >= write_offset);
-    end
-  end
-
-  // Compare every deadline with the cycle count
-  // A deadline is at most 2^16 - 1 cycles ahead, so the sign of the 17-bit difference tells
-  // whether it has been reached.
-  always_comb begin
-    for (int slot = 0; slot < LINES; slot++) begin
-      logic [TIME_W-1:0] elapsed;
-      elapsed = now - deadline[slot];
-      reached[slot] = !elapsed[TIME_W-1];
     end
   end
 

@@ -6,4 +6,6 @@ odr_wcb_barrier.sv
 odr_wcb_beat.sv
 odr_wcb_supersede.sv
 odr_wcb_commit.sv
+odr_wcb_lines.sv
+odr_wcb_desc.sv
 odr_wcb.sv

@@ -60,6 +60,8 @@ SOURCES = [
     "rtl/wcb/odr_wcb_beat.sv",
     "rtl/wcb/odr_wcb_supersede.sv",
     "rtl/wcb/odr_wcb_commit.sv",
+    "rtl/wcb/odr_wcb_lines.sv",
+    "rtl/wcb/odr_wcb_desc.sv",
     "rtl/wcb/odr_wcb.sv",
     "dv/checkers/odr_lib_checkers.sv",
     "dv/checkers/odr_wcb_checker.sv",
