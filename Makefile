@@ -81,7 +81,7 @@ synth-%:
 PNR_UNITS ?= tx wcb_data_large cpl_rdout rx_rd \
   rx_screen rx_parse rx_dma rx_cplin rx_msi rx_cpld \
   cpl_check cpl_scan cpl_tags cpl_lists \
-  wcb_beat wcb_doorbell wcb_supersede wcb_commit wcb_data wcb_barrier \
+  wcb_beat wcb_doorbell wcb_supersede wcb_commit wcb_data wcb_barrier wcb_lines wcb_desc \
   mmio_decode mmio_wpath mmio_bresp mmio_rdec mmio_rseg \
   contain irq rdret regs tick
 PNR_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk
