@@ -868,8 +868,9 @@ Induction closes because the invariants below are asserted and proved in the
 same task, never assumed:
 
 - ring pointers in order (data, descriptor, commit, tail), occupancy plus the
-  opens on their way at most 4, the floor between commit and tail, and the
-  open line not passed by the data pointer;
+  opens on their way at most 4, the floor between commit and tail, the
+  open line not passed by the data pointer, and the commit unit's copy of
+  the data pointer equal to the pointer in the data path;
 - every valid doorbell table entry names a line in the ring, and unused
   entries stay invalid;
 - each line's live flag equals its byte enables, and a predicted merge
@@ -883,8 +884,9 @@ same task, never assumed:
   read-out stages and fence ends.
 
 The prove tasks cut a few nets to free inputs, which can only make a pass
-harder: the deadline scan outputs and the barrier counts of the buffer, and
-the timeout age and the two fence distances of the tracker. The cover and lag
+harder: the deadline scan outputs, the reached flags of the line table and
+the barrier counts of the buffer, and the timeout age and the two fence
+distances of the tracker. The cover and lag
 tasks run on the uncut design, and a cut net that is not found by name fails
 its task. The lag check is bounded, because its induction did not close
 within 15 minutes. Twenty cycles reach a full wrap of the 4-bit line sequence
