@@ -227,8 +227,9 @@ module odr_wcb_commit
 
   // Check each commit target against the open line
   // A closing line is committed when the commit pointer already covers it or moves over it in
-  // this cycle. Each target is compared from flops, and the commit causes only pick the result,
-  // to keep the subtract and compare of commit_next off the path into near_push.
+  // this cycle. Each target is compared with the open line from registered pointers, and the
+  // commit causes only pick the result, which keeps the subtract and compare of commit_next off
+  // the path into near_push.
   assign cover_tail = tail_q != commit_q;
   assign cover_tail_next = cover_tail && !(line_open && ((tail_q + 1'b1) == commit_q));
   assign cover_expire = (open_seq - commit_q) < (expire_seq - commit_q);
