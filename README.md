@@ -148,8 +148,8 @@ test_random_reads_mix`.
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
 | Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +117.6 ps (from the completion lists of one port through the read return into the other's), no failing endpoint (678,363 cells, 114,120 um2) | `make synth` (`SYNTH_BUILDS=small`) |
-| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port, on the design before the line store's bank choice | 0 ps or more | −3.0 ps on 2 endpoints, from `wr.addr` into the chip enable of line-store bank 1 (known issue), 315,200 cells, 59,309 um2 | `make synth` (`SYNTH_BUILDS=large`) |
-| Whole large build at the slow corner before placement, each port timed as its model, on the same earlier design | 0 ps or more | +104.2 ps (from `rx_data` into the port), no failing endpoint at the top, 2,744,988 cells and 504,410 um2, of which 8 × 315,200 cells and 8 × 59,309 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
+| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +135.0 ps (from `tx.ready` into the transmit unit's refund data), no failing endpoint, +231.4 ps in `odr_wcb` and +341.3 ps into the chip enable of line-store bank 1, 317,546 cells, 59,688 um2 | `make synth` (`SYNTH_BUILDS=large`) |
+| Whole large build at the slow corner before placement, each port timed as its model, on the design before the line store's bank choice | 0 ps or more | +104.2 ps (from `rx_data` into the port), no failing endpoint at the top, 2,744,988 cells and 504,410 um2, of which 8 × 315,200 cells and 8 × 59,309 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
 | Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
@@ -186,7 +186,7 @@ than its place inside the unit.
 | `odr_rx_screen` | 1,003 | 104.0 | 47.2 / 425.2 | 104.4 / 50.6 | 0 | 0 | pass |
 | `odr_wcb_supersede` | 2,422 | 219.0 | 51.6 / 433.0 | 104.7 / 50.9 | 0 | 0 | pass |
 | `odr_wcb_barrier` | 616 | 90.0 | 856.0 / 1,111.4 | 105.7 / 51.4 | 0 | 0 | pass |
-| `odr_wcb_commit` | 1,737 | 200.0 | −110.5 / 349.1 | 104.8 / 47.2 | 0 | 0 | fails setup at WC (known issue) |
+| `odr_wcb_commit` | 1,678 | 193.0 | 113.8 / 457.0 | 104.9 / 47.3 | 0 | 0 | pass |
 | `odr_wcb_beat` | 3,606 | 547.0 | 141.9 / 472.0 | 102.5 / 50.7 | 0 | 0 | pass |
 | `odr_rx_dma` | 11,898 | 1,683.0 | 35.7 / 390.6 | 97.9 / 46.2 | 0 | 0 | pass |
 | `odr_rx_msi` | 2,966 | 453.0 | 671.4 / 1,031.8 | 103.6 / 51.4 | 0 | 0 | pass |
@@ -211,8 +211,8 @@ with the same reason, so that CI passes while they remain visible.
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
-| Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there, and its figures were taken before the line store's bank choice and the late completion changes. On its own, the port misses by 3.0 ps from the write command's address through the same-line compare and the commit decision into the chip enable of line-store bank 1, against an input delay of 30% of the period. At the top, `odr_mmio` drives that address by 401.9 ps, so the path passes there by 157.9 ps. The small build's figures were taken before the late completion changes to the drain condition. |
-| Layout | `make pnr` passes on 11 of its runs (table above). `odr_wcb_commit` fails setup at WC by 110.5 ps on a path straight through it, from `data_seq` to `close_committed`, which keeps only 40% of the period once both ports carry 30%; it needs a register on that output. The large build's line data path (`wcb_data_large`, 22,881 cells and four macros) now routes globally with no overflow, but its detailed route was stopped by the machine running out of memory, and the detailed route of `odr_cpl_rdout` (two macros) was stopped to free memory. `odr_rx_rd` (49,981 cells) and `odr_rx_cpld` (44,570) are past 40,000 cells with no parameter to reduce them. Not laid out: `odr_rx_cplin`, `odr_rx_parse`, `odr_cpl_check`, `odr_cpl_scan`, `odr_cpl_tags`, `odr_wcb_doorbell`, `odr_wcb_data`, the five MMIO sub-modules, `odr_rdret` and `odr_regs`. The logic of a parent unit outside its sub-modules (about 29,600 cells of `odr_cpl` and 9,000 of `odr_wcb`) is in no run. `odr_tx` and `odr_rx_dma` were laid out on the design before this release's RTL changes, and `odr_tx_plan` has changed since. |
+| Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The whole large build was timed before the line store's bank choice and the late completion changes. The port on its own was timed on the current design before the line table and the descriptor queue were split out of `odr_wcb`, a change that keeps that logic inside `odr_wcb`. The small build's figures were taken before the late completion changes to the drain condition. |
+| Layout | `make pnr` passes on 12 of its runs (table above). The large build's line data path (`wcb_data_large`, 22,881 cells and four macros) now routes globally with no overflow, but its detailed route was stopped by the machine running out of memory, and the detailed route of `odr_cpl_rdout` (two macros) was stopped to free memory. `odr_rx_rd` (49,981 cells) and `odr_rx_cpld` (44,570) are past 40,000 cells with no parameter to reduce them. Not laid out: `odr_rx_cplin`, `odr_rx_parse`, `odr_cpl_check`, `odr_cpl_scan`, `odr_cpl_tags`, `odr_wcb_doorbell`, `odr_wcb_data`, `odr_wcb_lines`, `odr_wcb_desc`, the five MMIO sub-modules, `odr_rdret` and `odr_regs`. The logic of `odr_cpl` outside its sub-modules (about 29,600 cells) is in no run. The line table and the descriptor queue, which held most of the logic of `odr_wcb` outside its sub-modules, are now `odr_wcb_lines` and `odr_wcb_desc`. `odr_tx` and `odr_rx_dma` were laid out on the design before this release's RTL changes, and `odr_tx_plan` has changed since. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
 | Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 6 of the 255 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
 | Mutants m09 and m18 are waived | Both are argued equivalent at the outputs and not proved. eqy did not finish partitioning the flattened small build in 11 minutes. The reasons are in `dv/mutants/mutants.tsv`. |
