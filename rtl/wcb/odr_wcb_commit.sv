@@ -41,26 +41,25 @@ module odr_wcb_commit
     input logic [TIME_W-1:0] line_deadline [WCB_LINES],
 
     // Transmit side, which frees slots
-    input logic [    SEQ_W-1:0] data_seq,
+    input logic                 data_step,
     input logic [    SEQ_W-1:0] desc_seq,
     input logic [WCB_LINES-1:0] line_live,
 
     // Ring pointers and the open line
-    output logic [    SEQ_W-1:0] tail_q,
-    output logic [    SEQ_W-1:0] tail_next,
-    output logic [    SEQ_W-1:0] commit_q,
-    output logic [    SEQ_W-1:0] commit_next,
-    output logic [    SEQ_W-1:0] occupancy,
-    output logic [    SEQ_W-1:0] open_seq,
-    output logic [    SEQ_W-1:0] place_seq,
-    output logic                 open_valid,
-    output logic                 open_live,
-    output logic                 open_due_q,
-    output logic [   TIME_W-1:0] open_deadline_q,
-    output logic                 seal_q,
-    output logic                 close_valid,
-    output logic                 close_committed,
-    output logic [WCB_LINES-1:0] line_reached,
+    output logic [ SEQ_W-1:0] tail_q,
+    output logic [ SEQ_W-1:0] tail_next,
+    output logic [ SEQ_W-1:0] commit_q,
+    output logic [ SEQ_W-1:0] commit_next,
+    output logic [ SEQ_W-1:0] occupancy,
+    output logic [ SEQ_W-1:0] open_seq,
+    output logic [ SEQ_W-1:0] place_seq,
+    output logic              open_valid,
+    output logic              open_live,
+    output logic              open_due_q,
+    output logic [TIME_W-1:0] open_deadline_q,
+    output logic              seal_q,
+    output logic              close_valid,
+    output logic              close_committed,
 
     // Commit causes
     output logic flush,
@@ -83,6 +82,7 @@ module odr_wcb_commit
   localparam int DESC_AHEAD = 2;
   localparam logic [SEQ_W-1:0] RING_SIZE = SEQ_W'(WCB_LINES);
 
+  logic [ SEQ_W-1:0] data_seq;
   logic              open_committed;
   logic              ring_pressure;
   logic [ SEQ_W-1:0] lines_short;
@@ -102,6 +102,26 @@ module odr_wcb_commit
   logic              open_reached;
   logic [ SEQ_W-1:0] write_start_next;
   logic              write_passed;
+  logic              cover_tail;
+  logic              cover_tail_next;
+  logic              cover_expire;
+  logic              cover_hold;
+  logic              cover_oldest;
+  logic              close_cover;
+
+  // Keep a copy of the data pointer
+  // The data path registers its own pointer, but reading that one here would run a path from
+  // its flop through the commit decision into near_push. The copy moves on data_step and the
+  // clear exactly as the data path's pointer does.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_seq <= '0;
+    end else if (clear) begin
+      data_seq <= clear_seq;
+    end else begin
+      data_seq <= data_seq + SEQ_W'(data_step);
+    end
+  end
 
   // Place the beat in the ring
   assign open_seq = tail_q - 1'b1;
@@ -205,9 +225,34 @@ module odr_wcb_commit
 
   assign deadline_commit = !commit_all && !seal_want && expire_step;
 
+  // Check each commit target against the open line
   // A closing line is committed when the commit pointer already covers it or moves over it in
-  // this cycle.
-  assign close_committed = open_committed || ((open_seq - commit_q) < (commit_next - commit_q));
+  // this cycle. Each target is compared with the open line from registered pointers, and the
+  // commit causes only pick the result, which keeps the subtract and compare of commit_next off
+  // the path into near_push.
+  assign cover_tail = tail_q != commit_q;
+  assign cover_tail_next = cover_tail && !(line_open && ((tail_q + 1'b1) == commit_q));
+  assign cover_expire = (open_seq - commit_q) < (expire_seq - commit_q);
+  assign cover_hold = (open_seq - commit_q) < (hold_seq - commit_q);
+  assign cover_oldest = open_seq == commit_q;
+
+  always_comb begin
+    if (commit_all) begin
+      close_cover = cover_tail_next;
+    end else if (seal_want && !seal_hold) begin
+      close_cover = cover_tail;
+    end else if (seal_hold) begin
+      close_cover = 1'b0;
+    end else if (expire_step) begin
+      close_cover = expire_hold ? cover_hold : cover_expire;
+    end else if (commit_oldest) begin
+      close_cover = cover_oldest;
+    end else begin
+      close_cover = 1'b0;
+    end
+  end
+
+  assign close_committed = open_committed || close_cover;
 
   // Update pointers and the open flag
   always_ff @(posedge clk) begin
@@ -273,13 +318,11 @@ module odr_wcb_commit
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (release_pulse),
-      .now         (now),
       .deadline    (line_deadline),
       .commit      (commit_q),
       .tail        (tail_q),
       .write_open  (write_open_q),
       .write_start (write_start_q),
-      .reached     (line_reached),
       .expire_valid(expire_valid),
       .expire_seq  (expire_seq)
   );
