@@ -85,9 +85,16 @@ case by sweeping the second write across the deadline, and it failed on the
 model before the change.
 
 The same sweep with the repeated byte alone in its beat
-(``test_equal_byte_alone_at_deadline``) found that such a write is neither
-merged nor sent when its W beat comes 24 to 31 cycles after the beat that
-opened the line, with a hold limit of 24. It is listed as a known issue.
+(``test_equal_byte_alone_at_deadline``) first reported such a write as neither
+merged nor sent when its W beat came 24 to 31 cycles after the beat that
+opened the line, with a hold limit of 24. The write opens a line of its own,
+and that line is sent as a 1-DW MWr with First BE 1000 once its own hold has
+run out, but the sweep had counted the copies before then. Because the model
+takes the equal byte as delivered by the first line, nothing was pending and
+the drain ended after 16 quiet cycles. Each round now waits for the entry
+latency, the hold, the commit latency and the start latency of the model
+(56 quiet cycles at a hold of 24), and the sweep finds the second copy at
+every delay from 24 to 31.
 
 The Murphi models of the ordering protocol are
 described in ``doc/models.rst`` and run with ``make model``, outside CI.

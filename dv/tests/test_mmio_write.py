@@ -14,7 +14,16 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_env import OdrEnv, seed_from_env  # noqa: E402
-from odr_model import BARRIER_SLACK, BEAT_BYTES, DECERR, OKAY, SLVERR  # noqa: E402
+from odr_model import (  # noqa: E402
+    BARRIER_SLACK,
+    BEAT_BYTES,
+    COMMIT_LATENCY,
+    DECERR,
+    ENTRY_LATENCY,
+    OKAY,
+    SLVERR,
+    START_LATENCY,
+)
 from cocotbext.pcie.core.tlp import Tlp, TlpType  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.test")
@@ -351,7 +360,11 @@ async def repeat_at_deadline(dut, strobe):
         repeat = env.host_write_nowait(axi_base(0) + offset, second, size=4, strobes=[strobe])
         responses = [(await opening).resp, (await repeat).resp]
         assert responses == [OKAY, OKAY], f"delay {delay}: responses {responses}"
-        await env.drain(quiet_cycles=16)
+
+        # Wait out the hold of a line that the repeat may have opened
+        # The model takes an equal byte as delivered by the first line, so the drain sees nothing
+        # pending while that line still waits for its own deadline.
+        await env.drain(quiet_cycles=ENTRY_LATENCY + hold + COMMIT_LATENCY + START_LATENCY)
 
         # Count the copies of the repeated byte at the device and the merges the port counted
         address = pcie_base(0) + offset + repeated

@@ -298,13 +298,7 @@ MMIO_WRITE_LARGE_TESTS = [
     "test_registers",
 ]
 
-MMIO_WRITE_ISSUES = {
-    "test_equal_byte_alone_at_deadline": "a write whose only enabled byte repeats the value already in its line, "
-                                         "with its W beat 24 to 31 cycles after the beat that opened the line and a "
-                                         "hold limit of 24, is neither merged (CNT_MERGE stays 0) nor sent in a "
-                                         "line of its own, while the same write with one bit of that value changed "
-                                         "is sent",
-}
+MMIO_WRITE_ISSUES = {}
 
 # Seeds at which a sweep found the model too strict, on the start bound of a queued write (1, 5, 17, 26) or on a
 # byte sent in two lines at a deadline (37)

@@ -218,7 +218,6 @@ with the same reason, so that CI passes while they remain visible.
 | Item | Reason |
 |---|---|
 | 8-line coalescing is 1.22 against 4 (`test_doorbell[test_coalescing_benchmark]`) | The buffer takes the offered rate, but it holds about 5 uncommitted lines, about 12 cycles of this traffic, while a queue rings every 20 cycles on average, so only 2,887 of 16,044 writes find their doorbell's earlier value uncommitted. Lines are committed by ring pressure 7,853 times, as dead lines 576 times and by flushes 91 times. The target is met on the 32-line buffer. An ideal 8-line ring with no pipeline, replaying the same host trace under the specification's ordering rules, reaches only 2.44 writes per TLP (6,579 TLPs) against 12.37 for an ideal 32-line ring, so 8 lines cannot meet the target under these rules. |
-| `test_mmio_write[test_equal_byte_alone_at_deadline]` | A single-beat write whose only enabled byte repeats the value that its line already holds is neither merged nor sent when its W beat comes 24 to 31 cycles after the W beat that opened the line, with a hold limit of 24. `CNT_MERGE` stays 0 and the byte reaches the device once, from the first line. With one bit of that value changed, or with another byte of the beat changed, the write is sent in an MWr of its own. The device memory ends the same, but the specification allows only a merge, which `CNT_MERGE` counts, or a line of its own that is sent. |
 | A CplD whose first beat arrives in the cycle in which its read times out | It is counted as an unexpected completion and the read is answered with the error response, where the specification's meeting table applies the completion. Applying it needs the timeout held back by a completion at the receive input, which lengthens the path from that input. |
 | An unexpected completion found by the completion checks is taken in the cycle in which the checks judge it (`test_error_counts[test_check_error_report_delay]`) | The specification takes it 2 cycles later, as every other error. `err_irq` rises 2 cycles early, W beats with strobes are still offered 1 and 2 cycles after the check cycle that it implies, and the error can take `ERR_LOG` ahead of a trigger one or two cycles earlier. `test_check_error_log_order` passes, because the checks judge 7 or 8 cycles after the first beat. The specification's bound of 5 cycles then decides the log only at offsets where both rules agree, and at the others the test takes the check cycle from `err_irq`. |
 | A TLP cut short by a link down (`test_error_counts[test_link_down_mid_completion]`) | The parser still ends it at the next TLP start and counts a malformed TLP, where the specification ends it at the link down with no error of its own. While the port is contained the malformed TLP is a further trigger, and when the port was released after retraining it contains the port again, unless `ERR_TRIGGER` leaves out its code. |
