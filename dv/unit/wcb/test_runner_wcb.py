@@ -37,6 +37,7 @@ TESTS = [
     "test_db_random",
     "test_flush_open_line",
     "test_deadline_under_write",
+    "test_equal_byte_at_deadline",
     "test_flush_at_supersede",
     "test_sent_lag",
     "test_contained_discard",

@@ -894,6 +894,63 @@ async def test_deadline_under_write(dut):
 
 
 @cocotb.test()
+async def test_equal_byte_at_deadline(dut):
+    """A repeat of one byte's value near its line's deadline merges or is sent in a line of its own."""
+    hold = 24
+    lane = 7
+    lane_mask = 0xFF << (8 * lane)
+    faults = []
+    outcomes = {}
+    for number, offset in enumerate(range(-4, 5)):
+        bench = WcbBench(dut, seed=130 + number, hold=hold)
+        await bench.start(clock=number == 0)
+        rng = bench.rng
+        addr = 0x3300 + 2 * number
+        data = beat_data(rng)
+        value = (data >> (8 * lane)) & 0xFF
+
+        # Open the line with 16 bytes
+        bench.write([Beat(addr=addr, data=data, strb=0xFFFF, first=True, last=True,
+                          combine=True, barrier=False, db_touch=False)])
+        while not bench.accepted:
+            await FallingEdge(dut.clk)
+        due = bench.accepted[0].cycle + hold
+
+        # Write the same value of one byte again, with every other byte of the beat changed and disabled
+        while bench.cycle < due + offset:
+            await FallingEdge(dut.clk)
+        bench.write([Beat(addr=addr, data=data ^ (((1 << 256) - 1) & ~lane_mask), strb=1 << lane,
+                          first=True, last=True, combine=True, barrier=False, db_touch=False)])
+        await bench.drain()
+        lines = bench.check()
+        taken = bench.accepted[1].cycle - due
+        merged = bench.merge_events
+        dut._log.info("Repeat taken %+d cycles from the deadline: %d lines, %d merges", taken, len(lines),
+                      merged)
+        outcomes[taken] = merged
+
+        # Expect one line with the byte, or a second line that holds the byte alone
+        bytes_of = [((line.data >> (8 * lane)) & 0xFF) for line in lines]
+        if merged == 1:
+            if [line.be for line in lines] != [0xFFFF] or bytes_of != [value]:
+                faults.append(f"{taken:+d}: merged, lines {[hex(line.be) for line in lines]}")
+        elif merged == 0:
+            if [line.be for line in lines] != [0xFFFF, 1 << lane] or bytes_of != [value, value]:
+                faults.append(f"{taken:+d}: not merged, lines {[hex(line.be) for line in lines]}")
+        else:
+            faults.append(f"{taken:+d}: {merged} merges for one repeat")
+
+        # A beat placed before the deadline merges, and one placed after it opens a line
+        if taken < 0 and merged != 1:
+            faults.append(f"{taken:+d}: repeat before the deadline did not merge")
+        if taken > 0 and merged != 0:
+            faults.append(f"{taken:+d}: repeat after the deadline merged")
+        bench.stop()
+    assert not faults, f"{len(faults)} rounds failed: {faults}"
+    assert sorted(set(outcomes.values())) == [0, 1], f"sweep did not cross the deadline: {outcomes}"
+
+
+@cocotb.test()
 async def test_flush_at_supersede(dut):
     """A ring that opens a line as a flush commits every line keeps the value it would cancel."""
     passed = []
