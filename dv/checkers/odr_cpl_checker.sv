@@ -220,7 +220,7 @@ bind odr_cpl odr_cpl_checker u_cpl_checker (
     .rd_free_valid(rd_free_valid),
     .rd_free_idx  (rd_free_idx),
     .wd_go        (wd_go),
-    .wd_idx       (wd_idx_q),
+    .wd_idx       (wd_idx),
     .timeout_fire (timeout_fire),
     .timeout_idx  (scan2_idx_q),
     .timeout_race (timeout_valid && apply_valid && apply_end && (apply_idx == scan2_idx_q)),

@@ -275,10 +275,10 @@ bind odr_cpl odr_cpl_tag_checker #(
     .release_q    (release_q),
     .alloc        (alloc),
     .alloc_idx    (alloc_idx),
-    .fresh        (fresh_q),
-    .free_count   (u_free.count),
-    .free_rd_ptr  (u_free.rd_ptr),
-    .free_mem     (u_free.mem),
+    .fresh        (u_intake.fresh_q),
+    .free_count   (u_intake.u_free.count),
+    .free_rd_ptr  (u_intake.u_free.rd_ptr),
+    .free_mem     (u_intake.u_free.mem),
     .tags_used    (tags_used),
     .judge        (u_check.live),
     .judge_tag    (u_check.h.tag),
@@ -295,7 +295,7 @@ bind odr_cpl odr_cpl_tag_checker #(
     .rd_free_valid(rd_free_valid),
     .rd_free_idx  (rd_free_idx),
     .wd_go        (wd_go),
-    .wd_idx       (wd_idx_q),
+    .wd_idx       (wd_idx),
     .tag_state    (state_q),
     .tag_gen      (gen_q)
 );

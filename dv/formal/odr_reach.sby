@@ -24,8 +24,8 @@ cpl_return: chformal -cover -remove t:$check c:*c_read_return c:*c_write_end %u 
 cpl_apart: read_slang --top odr_cpl_formal rtl/pkg/odr_pkg.sv rtl/if/odr_np_if.sv rtl/if/odr_npreq_if.sv rtl/if/odr_seq_if.sv rtl/if/odr_cplin_if.sv rtl/if/odr_rd_if.sv rtl/if/odr_ctl_if.sv rtl/if/odr_err_if.sv rtl/if/odr_rdord_if.sv rtl/lib/odr_fifo.sv rtl/lib/odr_spram.sv -F rtl/cpl/cpl.f odr_fifo_inv.sv odr_cpl_inv.sv odr_cpl_own.sv odr_cpl_formal.sv odr_cpl_return_cover.sv
 cpl_apart: prep -top odr_cpl_formal
 cpl_apart: select -assert-count 1 c:*a_return_apart
-cpl_apart: select -assert-count 3 w:u_cpl.u_scan.scan2_elapsed_q w:u_cpl.fence_wr_gap w:u_cpl.fence_msi_gap
-cpl_apart: cutpoint w:u_cpl.u_scan.scan2_elapsed_q w:u_cpl.fence_wr_gap w:u_cpl.fence_msi_gap
+cpl_apart: select -assert-count 3 w:u_cpl.u_scan.scan2_elapsed_q w:u_cpl.u_fence.fence_wr_gap w:u_cpl.u_fence.fence_msi_gap
+cpl_apart: cutpoint w:u_cpl.u_scan.scan2_elapsed_q w:u_cpl.u_fence.fence_wr_gap w:u_cpl.u_fence.fence_msi_gap
 wcb_reuse: read_slang --top odr_wcb_formal -G INVARIANTS=0 rtl/pkg/odr_pkg.sv rtl/if/odr_wr_if.sv rtl/if/odr_line_if.sv rtl/if/odr_seq_if.sv rtl/if/odr_ctl_if.sv rtl/lib/odr_fifo.sv -F rtl/wcb/wcb.f odr_fifo_inv.sv odr_wcb_track.sv odr_wcb_order.sv odr_wcb_inv.sv odr_wcb_progress.sv odr_wcb_lag.sv odr_wcb_formal.sv odr_wcb_reuse_cover.sv
 wcb_reuse: prep -top odr_wcb_formal
 wcb_reuse: select -assert-count 3 c:*c_open_three_free c:*c_open_two_free c:*c_open_last_free %u %u

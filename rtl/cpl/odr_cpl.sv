@@ -25,14 +25,7 @@ module odr_cpl
     output logic            [TAG_IDX_W:0] tags_used
 );
 
-  // The free list and the fence queue are sized to the tag count, so their room and
-  // occupancy are left open
-  // verilator lint_off PINCONNECTEMPTY
-
   localparam int TAG_W = $clog2(TAGS);
-  localparam int FWD_DEPTH = 2;
-  localparam int FWD_W = 2 + (ADDR_W - 2) + 16 + NP_LEN_W + 4 + 4 + 32 + 8 + SEQ_W;
-  localparam int FENCE_W = TAG_W + 2 * UP_FENCE_W;
 
   // Tag table and list heads, under the register names that the bound checkers read
   tag_state_e                                    state_q         [   TAGS];
@@ -52,37 +45,25 @@ module odr_cpl
   logic       [        TAG_W-1:0]                list_head_q     [AXI_IDS];
 
   // Allocation
-  logic       [          TAG_W:0]                fresh_q;
-  logic                                          fresh_left;
-  logic                                          free_valid;
-  logic       [        TAG_W-1:0]                free_head;
-  logic                                          free_push;
-  logic       [        TAG_W-1:0]                free_push_idx;
-  logic                                          tag_avail;
+  logic                                          release_q;
   logic                                          alloc;
   logic       [        TAG_W-1:0]                alloc_idx;
-  logic       [    TAG_IDX_W-1:0]                alloc_tag;
   logic                                          alloc_listed;
   logic       [              7:0]                alloc_start;
   logic       [              8:0]                alloc_end;
   logic       [              6:0]                alloc_end_dw;
-  logic                                          release_q;
-
-  // Forwarding
-  logic                                          fwd_in_ready;
-  logic                                          fwd_out_valid;
-  logic       [        FWD_W-1:0]                fwd_in_data;
-  logic       [        FWD_W-1:0]                fwd_out_data;
 
   // Completion checks
   logic       [    TAG_IDX_W-1:0]                look_idx;
-  logic       [        TAG_W-1:0]                look_slot;
+  np_kind_e                                      look_kind;
+  logic       [              7:0]                look_next;
+  logic       [              8:0]                look_end;
+  logic       [              6:0]                look_end_dw;
   logic       [    TAG_IDX_W-1:0]                live_idx;
-  logic       [        TAG_W-1:0]                live_slot;
-  logic                                          live_known;
+  logic                                          live_wait;
+  logic       [    TAG_GEN_W-1:0]                live_gen;
+  logic                                          live_trigger;
   logic       [              1:0][TAG_IDX_W-1:0] screen_idx;
-  logic       [              1:0][    TAG_W-1:0] screen_slot;
-  logic       [              1:0]                screen_known;
   logic       [              1:0]                screen_wait;
   logic       [              1:0][TAG_GEN_W-1:0] screen_gen;
   logic                                          apply_valid;
@@ -96,7 +77,6 @@ module odr_cpl
   logic                                          wq_word;
   logic                                          wq_done;
   logic       [    TAG_IDX_W-1:0]                wq_done_idx;
-  logic       [        TAG_W-1:0]                done_slot;
   logic       [   UP_FENCE_W-1:0]                wq_wr_fence;
   logic       [   UP_FENCE_W-1:0]                wq_msi_fence;
   logic                                          wq_valid;
@@ -110,15 +90,8 @@ module odr_cpl
   logic       [              3:0][         31:0] check_hdr;
 
   // Upstream fence queue
-  logic                                          fence_valid;
-  logic       [      FENCE_W-1:0]                fence_head;
-  logic       [        TAG_W-1:0]                fence_idx;
-  logic       [   UP_FENCE_W-1:0]                fence_wr;
-  logic       [   UP_FENCE_W-1:0]                fence_msi;
-  logic       [   UP_FENCE_W-1:0]                fence_wr_gap;
-  logic       [   UP_FENCE_W-1:0]                fence_msi_gap;
-
   logic                                          fence_pop;
+  logic       [        TAG_W-1:0]                fence_idx;
 
   // Timeout scan
   logic                                          timeout_valid;
@@ -132,160 +105,100 @@ module odr_cpl
   logic       [    TAG_IDX_W-1:0]                sel_tag;
   logic                                          sel_room;
   logic       [    TAG_IDX_W-1:0]                out_look_tag;
-  logic       [        TAG_W-1:0]                out_look_slot;
+  rd_shape_t                                     out_look_shape;
+  logic                                          out_look_failed;
   logic                                          rd_free_valid;
   logic       [    TAG_IDX_W-1:0]                rd_free_idx;
   logic       [        TAG_W-1:0]                rd_free_slot;
 
   // Configuration write responses
-  logic       [         TAGS-1:0]                wd_pend;
-  logic                                          wd_any;
-  logic       [        TAG_W-1:0]                wd_pick;
-  logic                                          wd_valid_q;
-  logic       [        TAG_W-1:0]                wd_idx_q;
   logic                                          wd_go;
-  logic       [              1:0]                err_resp;
-
-  assign err_resp = glb_cfg.err_all_ones ? AXI_OKAY : AXI_SLVERR;
-
-  // Release, registered for fanout
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      release_q <= 1'b0;
-    end else begin
-      release_q <= ctl.release_pulse;
-    end
-  end
-
-  // Pick a tag, never-used indices first, then the one freed longest ago
-  assign fresh_left = !fresh_q[TAG_W];
-  assign tag_avail = fresh_left || free_valid;
-  assign alloc_idx = fresh_left ? fresh_q[TAG_W-1:0] : free_head;
-
-  assign np.ready = tag_avail && (ctl.contained || fwd_in_ready) && !release_q;
+  logic       [        TAG_W-1:0]                wd_idx;
 
   // Tell the MMIO target to answer new requests itself
   assign np.contained = ctl.contained;
-  assign alloc = np.valid && np.ready;
-  assign alloc_listed = (np.kind != NP_CFGWR);
   assign seq.flush_np = alloc;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || release_q) begin
-      fresh_q <= '0;
-    end else if (alloc && fresh_left) begin
-      fresh_q <= fresh_q + 1'b1;
-    end
-  end
-
-  // Return freed tags. A write response waits a cycle when the read-out frees one.
-  assign wd_go = wd_valid_q && !rd_free_valid;
-  assign free_push = rd_free_valid || wd_go;
-  assign free_push_idx = rd_free_valid ? rd_free_slot : wd_idx_q;
-
-  odr_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(TAGS)
-  ) u_free (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (release_q),
-      .in_valid (free_push),
-      .in_ready (),
-      .in_data  (free_push_idx),
-      .out_valid(free_valid),
-      .out_ready(alloc && !fresh_left),
-      .out_data (free_head),
-      .count    ()
-  );
-
-  // Find the bytes of a segment within its slot
-  function automatic logic [1:0] first_byte(input logic [3:0] be);
-    casez (be)
-      4'b???1: return 2'd0;
-      4'b??10: return 2'd1;
-      4'b?100: return 2'd2;
-      4'b1000: return 2'd3;
-      default: return 2'd0;
-    endcase
-  endfunction
-
-  function automatic logic [1:0] last_byte(input logic [3:0] be);
-    casez (be)
-      4'b1???: return 2'd3;
-      4'b01??: return 2'd2;
-      4'b001?: return 2'd1;
-      default: return 2'd0;
-    endcase
-  endfunction
-
-  always_comb begin
-    logic [3:0] end_be;
-    end_be = (np.len == NP_LEN_W'(1)) ? np.first_be : np.last_be;
-    alloc_start = {np.addr[7:2], (np.kind == NP_MRD) ? first_byte(np.first_be) : 2'd0};
-    alloc_end = {1'b0, np.addr[7:2], 2'b00} + {np.len - 1'b1, 2'b00} + 9'(last_byte(end_be)) + 9'd1;
-    alloc_end_dw = 7'(np.addr[7:2]) + np.len;
-  end
-
-  // Queue tagged requests for the transmit unit
-  assign fwd_in_data = {
-    np.kind,
-    np.addr,
-    np.bdf,
-    np.len,
-    np.first_be,
-    np.last_be,
-    np.wdata,
-    gen_q[alloc_idx],
-    alloc_tag,
-    seq.tail
-  };
-
-  odr_fifo #(
-      .WIDTH(FWD_W),
-      .DEPTH(FWD_DEPTH)
-  ) u_fwd (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (ctl.contained || release_q),
-      .in_valid (alloc && !ctl.contained),
-      .in_ready (fwd_in_ready),
-      .in_data  (fwd_in_data),
-      .out_valid(fwd_out_valid),
-      .out_ready(npreq.ready),
-      .out_data (fwd_out_data),
-      .count    ()
-  );
-
-  assign npreq.valid = fwd_out_valid;
-  assign {npreq.kind, npreq.addr, npreq.bdf, npreq.len, npreq.first_be, npreq.last_be,
-          npreq.wdata, npreq.tag, npreq.stamp} = fwd_out_data;
-
-  // Widen the allocated index to the tag field
-  always_comb begin
-    alloc_tag = '0;
-    alloc_tag[TAG_W-1:0] = alloc_idx;
-  end
-
   // Map tag fields onto table slots
-  // A tracker with fewer tags than the tag field can name treats the unused indices as never
-  // waiting, so their completions are unexpected.
-  assign look_slot  = look_idx[TAG_W-1:0];
-  assign live_slot  = live_idx[TAG_W-1:0];
-  assign live_known = 32'(live_idx) < TAGS;
-  // Look up the tag at each start position, so that the start position selects only the result
-  always_comb begin
-    for (int pos = 0; pos < 2; pos++) begin
-      screen_slot[pos]  = screen_idx[pos][TAG_W-1:0];
-      screen_known[pos] = 32'(screen_idx[pos]) < TAGS;
-      screen_wait[pos]  = screen_known[pos] && (state_q[screen_slot[pos]] == TAG_WAIT);
-      screen_gen[pos]   = gen_q[screen_slot[pos]];
-    end
-  end
-  assign apply_slot = apply_idx[TAG_W-1:0];
-  assign done_slot = wq_done_idx[TAG_W-1:0];
-  assign out_look_slot = out_look_tag[TAG_W-1:0];
+  assign apply_slot   = apply_idx[TAG_W-1:0];
   assign rd_free_slot = rd_free_idx[TAG_W-1:0];
+
+  // Take requests and hand out tags
+  odr_cpl_intake #(
+      .SEQ_W(SEQ_W),
+      .TAGS (TAGS)
+  ) u_intake (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .release_pulse   (ctl.release_pulse),
+      .contained       (ctl.contained),
+      .release_q       (release_q),
+      .np_valid        (np.valid),
+      .np_ready        (np.ready),
+      .np_kind         (np.kind),
+      .np_addr         (np.addr),
+      .np_bdf          (np.bdf),
+      .np_len          (np.len),
+      .np_first_be     (np.first_be),
+      .np_last_be      (np.last_be),
+      .np_wdata        (np.wdata),
+      .seq_tail        (seq.tail),
+      .gen             (gen_q),
+      .alloc           (alloc),
+      .alloc_idx       (alloc_idx),
+      .alloc_listed    (alloc_listed),
+      .alloc_start     (alloc_start),
+      .alloc_end       (alloc_end),
+      .alloc_end_dw    (alloc_end_dw),
+      .npreq_valid     (npreq.valid),
+      .npreq_ready     (npreq.ready),
+      .npreq_kind      (npreq.kind),
+      .npreq_addr      (npreq.addr),
+      .npreq_bdf       (npreq.bdf),
+      .npreq_len       (npreq.len),
+      .npreq_first_be  (npreq.first_be),
+      .npreq_last_be   (npreq.last_be),
+      .npreq_wdata     (npreq.wdata),
+      .npreq_tag       (npreq.tag),
+      .npreq_stamp     (npreq.stamp),
+      .read_free_valid (rd_free_valid),
+      .read_free_slot  (rd_free_slot),
+      .write_free_valid(wd_go),
+      .write_free_slot (wd_idx),
+      .tags_used       (tags_used)
+  );
+
+  // Look up the table for the checks
+  odr_cpl_lookup #(
+      .TAGS(TAGS)
+  ) u_lookup (
+      .state        (state_q),
+      .armed        (armed_q),
+      .gen          (gen_q),
+      .next         (next_q),
+      .end_byte     (end_q),
+      .end_dw       (end_dw_q),
+      .trigger_wait (trigger_wait_q),
+      .check_kind   (check_kind_q),
+      .look_idx     (look_idx),
+      .look_kind    (look_kind),
+      .look_next    (look_next),
+      .look_end     (look_end),
+      .look_end_dw  (look_end_dw),
+      .live_idx     (live_idx),
+      .live_wait    (live_wait),
+      .live_gen     (live_gen),
+      .live_trigger (live_trigger),
+      .screen_idx   (screen_idx),
+      .screen_wait  (screen_wait),
+      .screen_gen   (screen_gen),
+      .timeout_valid(timeout_valid),
+      .timeout_idx  (scan2_idx_q),
+      .apply_valid  (apply_valid),
+      .apply_slot   (apply_slot),
+      .apply_end    (apply_end),
+      .timeout_fire (timeout_fire)
+  );
 
   // Check completions against the table
   odr_cpl_check u_check (
@@ -296,14 +209,14 @@ module odr_cpl
       .contained   (ctl.contained),
       .cplin       (cplin),
       .look_idx    (look_idx),
-      .look_kind   (check_kind_q[look_slot]),
-      .look_next   (next_q[look_slot]),
-      .look_end    (end_q[look_slot]),
-      .look_end_dw (end_dw_q[look_slot]),
+      .look_kind   (look_kind),
+      .look_next   (look_next),
+      .look_end    (look_end),
+      .look_end_dw (look_end_dw),
       .live_idx    (live_idx),
-      .live_wait   (live_known && (state_q[live_slot] == TAG_WAIT)),
-      .live_gen    (gen_q[live_slot]),
-      .trigger_wait(live_known && trigger_wait_q[live_slot]),
+      .live_wait   (live_wait),
+      .live_gen    (live_gen),
+      .trigger_wait(live_trigger),
       .screen_idx  (screen_idx),
       .screen_wait (screen_wait),
       .screen_gen  (screen_gen),
@@ -330,28 +243,23 @@ module odr_cpl
       .hdr         (check_hdr)
   );
 
-  // Hold ended requests until their upstream writes and MSI-X writes are through
-  odr_fifo #(
-      .WIDTH(FENCE_W),
-      .DEPTH(TAGS)
+  // Hold ended requests behind their upstream writes
+  odr_cpl_fence #(
+      .TAGS(TAGS)
   ) u_fence (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (ctl.contained || release_q),
-      .in_valid (wq_valid && wq_ready && wq_done && !ctl.contained),
-      .in_ready (),
-      .in_data  ({done_slot, wq_wr_fence, wq_msi_fence}),
-      .out_valid(fence_valid),
-      .out_ready(fence_pop),
-      .out_data (fence_head),
-      .count    ()
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (release_q),
+      .contained     (ctl.contained),
+      .push_valid    (wq_valid && wq_ready && wq_done),
+      .push_idx      (wq_done_idx[TAG_W-1:0]),
+      .push_wr_fence (wq_wr_fence),
+      .push_msi_fence(wq_msi_fence),
+      .bresp_count   (cplin.bresp_count),
+      .msi_count     (cplin.msi_count),
+      .pop_valid     (fence_pop),
+      .pop_idx       (fence_idx)
   );
-
-  assign {fence_idx, fence_wr, fence_msi} = fence_head;
-  assign fence_wr_gap = cplin.bresp_count - fence_wr;
-  assign fence_msi_gap = cplin.msi_count - fence_msi;
-  assign fence_pop = fence_valid && !ctl.contained && !fence_wr_gap[UP_FENCE_W-1] &&
-      !fence_msi_gap[UP_FENCE_W-1];
 
   // Watch the waiting tags for their timeout
   odr_cpl_scan #(
@@ -373,10 +281,6 @@ module odr_cpl
       .timeout_valid(timeout_valid),
       .timeout_idx  (scan2_idx_q)
   );
-
-  // A final completion in the same cycle wins over the timeout
-  assign timeout_fire = timeout_valid && (state_q[scan2_idx_q] == TAG_WAIT) &&
-      armed_q[scan2_idx_q] && !(apply_valid && apply_end && (apply_slot == scan2_idx_q));
 
   // Keep the state and request of every tag
   odr_cpl_tags #(
@@ -410,7 +314,7 @@ module odr_cpl
       .read_free_valid (rd_free_valid),
       .read_free_slot  (rd_free_slot),
       .write_free_valid(wd_go),
-      .write_free_slot (wd_idx_q),
+      .write_free_slot (wd_idx),
       .state           (state_q),
       .failed          (failed_q),
       .armed           (armed_q),
@@ -427,13 +331,6 @@ module odr_cpl
   );
 
   // Keep per ID the segments of the port in request order
-  assign sel_fire = rd.sel_valid && rd.sel_ready;
-
-  always_comb begin
-    sel_tag = '0;
-    sel_tag[TAG_W-1:0] = list_head_q[rd.sel_id];
-  end
-
   odr_cpl_lists #(
       .TAGS(TAGS)
   ) u_lists (
@@ -449,14 +346,29 @@ module odr_cpl
       .head_idx    (list_head_q)
   );
 
-  // Show the head of every list to the read return
-  always_comb begin
-    for (int i = 0; i < AXI_IDS; i++) begin
-      rd.head_valid[i] = list_valid_q[i];
-      rd.head_ready[i] = list_valid_q[i] && (state_q[list_head_q[i]] == TAG_READY);
-      rd.head_rlast[i] = shape_q[list_head_q[i]].rlast;
-    end
-  end
+  // Offer the list heads to the read return
+  odr_cpl_select #(
+      .TAGS(TAGS)
+  ) u_select (
+      .flush      (release_q),
+      .state      (state_q),
+      .shape      (shape_q),
+      .failed     (failed_q),
+      .list_valid (list_valid_q),
+      .list_head  (list_head_q),
+      .head_valid (rd.head_valid),
+      .head_ready (rd.head_ready),
+      .head_rlast (rd.head_rlast),
+      .sel_valid  (rd.sel_valid),
+      .sel_ready  (rd.sel_ready),
+      .sel_id     (rd.sel_id),
+      .sel_fire   (sel_fire),
+      .sel_tag    (sel_tag),
+      .sel_room   (sel_room),
+      .look_tag   (out_look_tag),
+      .look_shape (out_look_shape),
+      .look_failed(out_look_failed)
+  );
 
   // Stream the selected segments
   odr_cpl_rdout u_rdout (
@@ -469,8 +381,8 @@ module odr_cpl
       .sel_tag     (sel_tag),
       .sel_ready   (sel_room),
       .look_tag    (out_look_tag),
-      .look_shape  (shape_q[out_look_slot]),
-      .look_failed (failed_q[out_look_slot]),
+      .look_shape  (out_look_shape),
+      .look_failed (out_look_failed),
       .wq_valid    (wq_valid),
       .wq_urgent   (wq_urgent),
       .wq_word     (wq_word),
@@ -487,85 +399,46 @@ module odr_cpl
       .free_idx    (rd_free_idx)
   );
 
-  assign rd.sel_ready = sel_room && !release_q;
+  // Answer finished configuration writes
+  odr_cpl_wdone #(
+      .TAGS(TAGS)
+  ) u_wdone (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (release_q),
+      .err_all_ones   (glb_cfg.err_all_ones),
+      .state          (state_q),
+      .kind           (kind_q),
+      .id             (id_q),
+      .b_slot         (b_slot_q),
+      .failed         (failed_q),
+      .read_free_valid(rd_free_valid),
+      .free_valid     (wd_go),
+      .free_slot      (wd_idx),
+      .wdone_valid    (np.wdone_valid),
+      .wdone_id       (np.wdone_id),
+      .wdone_slot     (np.wdone_slot),
+      .wdone_resp     (np.wdone_resp)
+  );
 
-  // Pick one finished configuration write per cycle
-  always_comb begin
-    for (int t = 0; t < TAGS; t++) begin
-      wd_pend[t] = (state_q[t] == TAG_READY) && (kind_q[t] == NP_CFGWR) &&
-          !(wd_valid_q && (wd_idx_q == TAG_W'(t)));
-    end
-    wd_any  = |wd_pend;
-    wd_pick = '0;
-    for (int t = TAGS - 1; t >= 0; t--) begin
-      if (wd_pend[t]) begin
-        wd_pick = TAG_W'(t);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || release_q) begin
-      wd_valid_q     <= 1'b0;
-      np.wdone_valid <= 1'b0;
-    end else begin
-      if (!wd_valid_q || wd_go) begin
-        wd_valid_q <= wd_any;
-      end
-      np.wdone_valid <= wd_go;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!wd_valid_q || wd_go) begin
-      wd_idx_q <= wd_pick;
-    end
-    if (wd_go) begin
-      np.wdone_id   <= id_q[wd_idx_q];
-      np.wdone_slot <= b_slot_q[wd_idx_q];
-      np.wdone_resp <= failed_q[wd_idx_q] ? err_resp : AXI_OKAY;
-    end
-  end
-
-  // Count tags in use
-  always_ff @(posedge clk) begin
-    if (!rst_n || release_q) begin
-      tags_used <= '0;
-    end else begin
-      tags_used <= tags_used + (TAG_IDX_W + 1)'(alloc) - (TAG_IDX_W + 1)'(rd_free_valid) -
-          (TAG_IDX_W + 1)'(wd_go);
-    end
-  end
-
-  // Drain only once the checks hold no completion received before the trigger
-  // The receive side covers a completion up to the cycle in which the checks take its last beat,
-  // so the checks count from that cycle to keep the two views overlapping.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctl.cpl_idle <= 1'b1;
-    end else begin
-      ctl.cpl_idle <= (tags_used == '0) && !alloc && !(ctl.contained && check_busy);
-    end
-  end
-
-  // Report errors
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err.evt        <= '0;
-      err.hdr_valid  <= 1'b0;
-      ctl.cpl_repeat <= 1'b0;
-    end else begin
-      err.evt <= check_evt;
-      err.evt[ERR_CPL_TIMEOUT] <= timeout_fire;
-      err.hdr_valid <= check_hdr_valid;
-      ctl.cpl_repeat <= check_repeat;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    err.hdr <= check_hdr;
-  end
-
-  // verilator lint_on PINCONNECTEMPTY
+  // Report errors and the drain status
+  odr_cpl_report u_report (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .contained      (ctl.contained),
+      .tags_used      (tags_used),
+      .alloc          (alloc),
+      .check_busy     (check_busy),
+      .cpl_idle       (ctl.cpl_idle),
+      .check_evt      (check_evt),
+      .check_repeat   (check_repeat),
+      .check_hdr_valid(check_hdr_valid),
+      .check_hdr      (check_hdr),
+      .timeout_fire   (timeout_fire),
+      .err_evt        (err.evt),
+      .err_hdr_valid  (err.hdr_valid),
+      .err_hdr        (err.hdr),
+      .cpl_repeat     (ctl.cpl_repeat)
+  );
 
 endmodule

@@ -1,0 +1,202 @@
+// Completion tag allocation and request intake
+
+module odr_cpl_intake
+  import odr_pkg::*;
+  import odr_cpl_pkg::*;
+#(
+    parameter  int SEQ_W = 5,
+    parameter  int TAGS  = NP_TAGS,
+    localparam int TAG_W = $clog2(TAGS)
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     release_pulse,
+    input  logic                     contained,
+    output logic                     release_q,
+    // Requests from the MMIO target
+    input  logic                     np_valid,
+    output logic                     np_ready,
+    input  np_kind_e                 np_kind,
+    input  logic     [   ADDR_W-1:2] np_addr,
+    input  logic     [         15:0] np_bdf,
+    input  logic     [ NP_LEN_W-1:0] np_len,
+    input  logic     [          3:0] np_first_be,
+    input  logic     [          3:0] np_last_be,
+    input  logic     [         31:0] np_wdata,
+    input  logic     [    SEQ_W-1:0] seq_tail,
+    // Generation of every tag
+    input  logic     [TAG_GEN_W-1:0] gen             [TAGS],
+    // New tag
+    output logic                     alloc,
+    output logic     [    TAG_W-1:0] alloc_idx,
+    output logic                     alloc_listed,
+    output logic     [          7:0] alloc_start,
+    output logic     [          8:0] alloc_end,
+    output logic     [          6:0] alloc_end_dw,
+    // Tagged requests to the transmit unit
+    output logic                     npreq_valid,
+    input  logic                     npreq_ready,
+    output np_kind_e                 npreq_kind,
+    output logic     [   ADDR_W-1:2] npreq_addr,
+    output logic     [         15:0] npreq_bdf,
+    output logic     [ NP_LEN_W-1:0] npreq_len,
+    output logic     [          3:0] npreq_first_be,
+    output logic     [          3:0] npreq_last_be,
+    output logic     [         31:0] npreq_wdata,
+    output logic     [          7:0] npreq_tag,
+    output logic     [    SEQ_W-1:0] npreq_stamp,
+    // Tags returned by the read-out and by a write response
+    input  logic                     read_free_valid,
+    input  logic     [    TAG_W-1:0] read_free_slot,
+    input  logic                     write_free_valid,
+    input  logic     [    TAG_W-1:0] write_free_slot,
+    output logic     [  TAG_IDX_W:0] tags_used
+);
+
+  // The free list is sized to the tag count, so its room and occupancy are left open
+  // verilator lint_off PINCONNECTEMPTY
+
+  localparam int FWD_DEPTH = 2;
+  localparam int FWD_W = 2 + (ADDR_W - 2) + 16 + NP_LEN_W + 4 + 4 + 32 + 8 + SEQ_W;
+
+  // Allocation
+  logic [      TAG_W:0] fresh_q;
+  logic                 fresh_left;
+  logic                 free_valid;
+  logic [    TAG_W-1:0] free_head;
+  logic                 free_push;
+  logic [    TAG_W-1:0] free_push_idx;
+  logic                 tag_avail;
+  logic [TAG_IDX_W-1:0] alloc_tag;
+
+  // Forwarding
+  logic                 fwd_in_ready;
+  logic [    FWD_W-1:0] fwd_in_data;
+  logic [    FWD_W-1:0] fwd_out_data;
+
+  // Register the release for fanout
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= release_pulse;
+    end
+  end
+
+  // Pick a tag, never-used indices first, then the one freed longest ago
+  assign fresh_left = !fresh_q[TAG_W];
+  assign tag_avail = fresh_left || free_valid;
+  assign alloc_idx = fresh_left ? fresh_q[TAG_W-1:0] : free_head;
+
+  assign np_ready = tag_avail && (contained || fwd_in_ready) && !release_q;
+  assign alloc = np_valid && np_ready;
+  assign alloc_listed = (np_kind != NP_CFGWR);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_q) begin
+      fresh_q <= '0;
+    end else if (alloc && fresh_left) begin
+      fresh_q <= fresh_q + 1'b1;
+    end
+  end
+
+  // Return freed tags. A write response waits a cycle when the read-out frees one.
+  assign free_push = read_free_valid || write_free_valid;
+  assign free_push_idx = read_free_valid ? read_free_slot : write_free_slot;
+
+  odr_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(TAGS)
+  ) u_free (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (release_q),
+      .in_valid (free_push),
+      .in_ready (),
+      .in_data  (free_push_idx),
+      .out_valid(free_valid),
+      .out_ready(alloc && !fresh_left),
+      .out_data (free_head),
+      .count    ()
+  );
+
+  // Find the bytes of a segment within its slot
+  function automatic logic [1:0] first_byte(input logic [3:0] be);
+    casez (be)
+      4'b???1: return 2'd0;
+      4'b??10: return 2'd1;
+      4'b?100: return 2'd2;
+      4'b1000: return 2'd3;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] last_byte(input logic [3:0] be);
+    casez (be)
+      4'b1???: return 2'd3;
+      4'b01??: return 2'd2;
+      4'b001?: return 2'd1;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  always_comb begin
+    logic [3:0] end_be;
+    end_be = (np_len == NP_LEN_W'(1)) ? np_first_be : np_last_be;
+    alloc_start = {np_addr[7:2], (np_kind == NP_MRD) ? first_byte(np_first_be) : 2'd0};
+    alloc_end = {1'b0, np_addr[7:2], 2'b00} + {np_len - 1'b1, 2'b00} + 9'(last_byte(end_be)) + 9'd1;
+    alloc_end_dw = 7'(np_addr[7:2]) + np_len;
+  end
+
+  // Widen the allocated index to the tag field
+  always_comb begin
+    alloc_tag = '0;
+    alloc_tag[TAG_W-1:0] = alloc_idx;
+  end
+
+  // Queue tagged requests for the transmit unit
+  assign fwd_in_data = {
+    np_kind,
+    np_addr,
+    np_bdf,
+    np_len,
+    np_first_be,
+    np_last_be,
+    np_wdata,
+    gen[alloc_idx],
+    alloc_tag,
+    seq_tail
+  };
+
+  odr_fifo #(
+      .WIDTH(FWD_W),
+      .DEPTH(FWD_DEPTH)
+  ) u_fwd (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (contained || release_q),
+      .in_valid (alloc && !contained),
+      .in_ready (fwd_in_ready),
+      .in_data  (fwd_in_data),
+      .out_valid(npreq_valid),
+      .out_ready(npreq_ready),
+      .out_data (fwd_out_data),
+      .count    ()
+  );
+
+  assign {npreq_kind, npreq_addr, npreq_bdf, npreq_len, npreq_first_be, npreq_last_be,
+          npreq_wdata, npreq_tag, npreq_stamp} = fwd_out_data;
+
+  // Count tags in use
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_q) begin
+      tags_used <= '0;
+    end else begin
+      tags_used <= tags_used + (TAG_IDX_W + 1)'(alloc) - (TAG_IDX_W + 1)'(read_free_valid) -
+          (TAG_IDX_W + 1)'(write_free_valid);
+    end
+  end
+
+  // verilator lint_on PINCONNECTEMPTY
+
+endmodule
