@@ -81,6 +81,7 @@ synth-%:
 PNR_UNITS ?= tx wcb_data_large cpl_rdout rx_rd \
   rx_screen rx_parse rx_dma rx_cplin rx_msi rx_cpld \
   cpl_check cpl_scan cpl_tags cpl_lists \
+  cpl_intake cpl_lookup cpl_fence cpl_select cpl_wdone cpl_report \
   wcb_beat wcb_doorbell wcb_supersede wcb_commit wcb_data wcb_barrier \
   mmio_decode mmio_wpath mmio_bresp mmio_rdec mmio_rseg \
   contain irq rdret regs tick
