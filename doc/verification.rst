@@ -592,9 +592,10 @@ Excluded                           Reason
 bodies of functions that return    Verilator 5.052 does not count a case item or
 from more than one place           ``if`` arm that ends in a ``return`` inside a
 (``first_byte`` and ``last_byte``  function. In a small example such items read
-in ``odr_cpl``, ``next_ptr`` in    zero in every cycle in which they ran. A
-``odr_fifo``, ``low_byte`` and     function written with one result variable and
-``high_end`` in ``odr_rx_rd``)     one ``return`` is counted normally.
+in ``odr_cpl_intake``,             zero in every cycle in which they ran. A
+``next_ptr`` in ``odr_fifo``,      function written with one result variable and
+``low_byte`` and ``high_end`` in   one ``return`` is counted normally.
+``odr_rx_rd``)
 =================================  ==============================================
 
 The top unit (``odr_top`` and ``odr_port``) holds only instances and plain

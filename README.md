@@ -195,6 +195,22 @@ than its place inside the unit.
 | `odr_contain` | 1,702 | 237.0 | 518.0 / 644.3 | 89.1 / 45.0 | 0 | 0 | pass, on an earlier design |
 | `odr_irq` (2 ports) | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 | pass, on an earlier design |
 
+Apart from the AND terms of the fence push and the list append, the
+completion unit `odr_cpl` is wiring between its eleven sub-modules. The six
+in the table below are not laid out yet, and their cells come from the
+synthesis step of `make pnr` at 64 tags. `odr_cpl_lookup` and
+`odr_cpl_select` hold no register, so every path through them runs from an
+input to an output and keeps 40% of the period in its layout.
+
+| Sub-module | Contains | Cells |
+|---|---|---|
+| `odr_cpl_intake` | release register, tag allocation and free list, request queue to the transmit unit, count of tags in use | 4,004 |
+| `odr_cpl_lookup` | table lookups of the completion checks, timeout decision | 5,153 |
+| `odr_cpl_fence` | queue of ended requests waiting for their upstream writes and MSI-X writes | 13,824 |
+| `odr_cpl_select` | list heads shown to the read return, selection, lookup of the segment being loaded | 6,976 |
+| `odr_cpl_wdone` | configuration write responses | 1,627 |
+| `odr_cpl_report` | error register, repeat flag and drain status | 171 |
+
 ## Known issues
 
 Each line gives the failing case, missed target or missing feature and its
@@ -212,7 +228,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there, and its figures were taken before the line store's bank choice and the late completion changes. On its own, the port misses by 3.0 ps from the write command's address through the same-line compare and the commit decision into the chip enable of line-store bank 1, against an input delay of 30% of the period. At the top, `odr_mmio` drives that address by 401.9 ps, so the path passes there by 157.9 ps. The small build's figures were taken before the late completion changes to the drain condition. |
-| Layout | `make pnr` passes on 11 of its runs (table above). `odr_wcb_commit` fails setup at WC by 110.5 ps on a path straight through it, from `data_seq` to `close_committed`, which keeps only 40% of the period once both ports carry 30%; it needs a register on that output. The large build's line data path (`wcb_data_large`, 22,881 cells and four macros) now routes globally with no overflow, but its detailed route was stopped by the machine running out of memory, and the detailed route of `odr_cpl_rdout` (two macros) was stopped to free memory. `odr_rx_rd` (49,981 cells) and `odr_rx_cpld` (44,570) are past 40,000 cells with no parameter to reduce them. Not laid out: `odr_rx_cplin`, `odr_rx_parse`, `odr_cpl_check`, `odr_cpl_scan`, `odr_cpl_tags`, `odr_wcb_doorbell`, `odr_wcb_data`, the five MMIO sub-modules, `odr_rdret` and `odr_regs`. The logic of a parent unit outside its sub-modules (about 29,600 cells of `odr_cpl` and 9,000 of `odr_wcb`) is in no run. `odr_tx` and `odr_rx_dma` were laid out on the design before this release's RTL changes, and `odr_tx_plan` has changed since. |
+| Layout | `make pnr` passes on 11 of its runs (table above). `odr_wcb_commit` fails setup at WC by 110.5 ps on a path straight through it, from `data_seq` to `close_committed`, which keeps only 40% of the period once both ports carry 30%; it needs a register on that output. The large build's line data path (`wcb_data_large`, 22,881 cells and four macros) now routes globally with no overflow, but its detailed route was stopped by the machine running out of memory, and the detailed route of `odr_cpl_rdout` (two macros) was stopped to free memory. `odr_rx_rd` (49,981 cells) and `odr_rx_cpld` (44,570) are past 40,000 cells with no parameter to reduce them. Not laid out: `odr_rx_cplin`, `odr_rx_parse`, `odr_cpl_check`, `odr_cpl_scan`, `odr_cpl_tags`, the six completion sub-modules below the layout table, `odr_wcb_doorbell`, `odr_wcb_data`, the five MMIO sub-modules, `odr_rdret` and `odr_regs`. The logic of `odr_wcb` outside its sub-modules (about 9,000 cells) and the two AND terms left in `odr_cpl` are in no run. `odr_tx` and `odr_rx_dma` were laid out on the design before this release's RTL changes, and `odr_tx_plan` has changed since. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
 | Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 6 of the 255 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
 | Mutants m09 and m18 are waived | Both are argued equivalent at the outputs and not proved. eqy did not finish partitioning the flattened small build in 11 minutes. The reasons are in `dv/mutants/mutants.tsv`. |
