@@ -2,7 +2,6 @@
 
 module odr_cpl_intake
   import odr_pkg::*;
-  import odr_cpl_pkg::*;
 #(
     parameter  int SEQ_W = 5,
     parameter  int TAGS  = NP_TAGS,
