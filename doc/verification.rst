@@ -621,8 +621,8 @@ Excluded                             Reason
 bodies of functions that return      Verilator 5.052 does not count a case item or
 from more than one place             ``if`` arm that ends in a ``return`` inside a
 (``first_byte`` and ``last_byte``    function. In a small example such items read
-in ``odr_cpl``, ``next_ptr`` in      zero in every cycle in which they ran. A
-``odr_fifo``, ``low_byte`` and       function written with one result variable and
+in ``odr_cpl_intake``, ``next_ptr``  zero in every cycle in which they ran. A
+in ``odr_fifo``, ``low_byte`` and    function written with one result variable and
 ``high_end`` in ``odr_rx_rd_plan``)  one ``return`` is counted normally.
 ===================================  ==============================================
 

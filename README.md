@@ -209,6 +209,22 @@ sub-modules kept, neither parent has cells of its own.
 | `odr_rx_cpld_fetch` | completion buffer reads and word queue | 10,878 |
 | `odr_rx_cpld_form` | CplD header, payload rotation and output register | 7,371 |
 
+Apart from the AND terms of the fence push and the list append, the
+completion unit `odr_cpl` is wiring between its eleven sub-modules. The six
+in the table below are not laid out yet, and their cells come from the
+synthesis step of `make pnr` at 64 tags. `odr_cpl_lookup` and
+`odr_cpl_select` hold no register, so every path through them runs from an
+input to an output and keeps 40% of the period in its layout.
+
+| Sub-module | Contains | Cells |
+|---|---|---|
+| `odr_cpl_intake` | release register, tag allocation and free list, request queue to the transmit unit, count of tags in use | 4,004 |
+| `odr_cpl_lookup` | table lookups of the completion checks, timeout decision | 5,153 |
+| `odr_cpl_fence` | queue of ended requests waiting for their upstream writes and MSI-X writes | 13,824 |
+| `odr_cpl_select` | list heads shown to the read return, selection, lookup of the segment being loaded | 6,976 |
+| `odr_cpl_wdone` | configuration write responses | 1,627 |
+| `odr_cpl_report` | error register, repeat flag and drain status | 171 |
+
 ## Known issues
 
 Each line gives the failing case, missed target or missing feature and its
