@@ -32,18 +32,9 @@ SOURCES = [
     "rtl/lib/odr_skid.sv",
     "rtl/lib/odr_spram.sv",
     "rtl/lib/odr_dw_rotate.sv",
-    "rtl/rx/odr_rx_pkg.sv",
-    "rtl/rx/odr_rx_fifo2.sv",
-    "rtl/rx/odr_rx_hdr.sv",
-    "rtl/rx/odr_rx_frame.sv",
-    "rtl/rx/odr_rx_screen.sv",
-    "rtl/rx/odr_rx_parse.sv",
-    "rtl/rx/odr_rx_dma.sv",
-    "rtl/rx/odr_rx_cplin.sv",
-    "rtl/rx/odr_rx_msi.sv",
-    "rtl/rx/odr_rx_rd.sv",
-    "rtl/rx/odr_rx_cpld.sv",
-    "rtl/rx/odr_rx.sv",
+]
+
+BENCH_SOURCES = [
     "dv/checkers/odr_lib_checkers.sv",
     "dv/checkers/odr_rx_checker.sv",
     "dv/unit/rx/tb_rx.sv",
@@ -54,6 +45,14 @@ COVERAGE = [str(ROOT / "dv" / "coverage.vlt"), "--coverage-line", "--coverage-us
     if os.environ.get("ODR_COVERAGE", "1") != "0" else []
 
 _runner = {}
+
+
+def sources():
+    """Give the shared sources, the inbound path in the order of its file list, then the bench."""
+    rx = ROOT / "rtl" / "rx"
+    files = [ROOT / source for source in SOURCES]
+    files += [rx / name for name in (rx / "rx.f").read_text().split()]
+    return files + [ROOT / source for source in BENCH_SOURCES]
 
 
 def build():
@@ -68,7 +67,7 @@ def build():
         with open(BUILD_ROOT / "tb.lock", "w") as lock:
             fcntl.flock(lock, fcntl.LOCK_EX)
             runner.build(
-                sources=[ROOT / source for source in SOURCES],
+                sources=sources(),
                 hdl_toplevel="tb_rx",
                 build_args=[*COVERAGE, "--assert", "-Wno-fatal", "-CFLAGS", "-O2"],
                 build_dir=directory,
