@@ -147,9 +147,9 @@ test_random_reads_mix`.
 | Each tag owned once, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
-| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +117.6 ps (from the completion lists of one port through the read return into the other's), no failing endpoint (678,363 cells, 114,120 um2) | `make synth` (`SYNTH_BUILDS=small`) |
-| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +135.0 ps (from `tx.ready` into the transmit unit's refund data), no failing endpoint, +231.4 ps in `odr_wcb` and +341.3 ps into the chip enable of line-store bank 1, 317,546 cells, 59,688 um2 | `make synth` (`SYNTH_BUILDS=large`) |
-| Whole large build at the slow corner before placement, each port timed as its model, on the design before the line store's bank choice | 0 ps or more | +104.2 ps (from `rx_data` into the port), no failing endpoint at the top, 2,744,988 cells and 504,410 um2, of which 8 × 315,200 cells and 8 × 59,309 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
+| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +45.0 ps (from `rx_sop_pos` through the receive screen into the containment trigger of port 0), no failing endpoint (679,669 cells, 114,244 um2) | `make synth` (`SYNTH_BUILDS=small`) |
+| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +66.6 ps (from `rx.sop_pos` through the receive screen into containment), no failing endpoint, +100.8 ps in `odr_tx` and +227.7 ps in `odr_wcb`, 317,655 cells, 59,631 um2 | `make synth` (`SYNTH_BUILDS=large`) |
+| Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +63.5 ps (from the read list heads of port 4 through the read return back into that port), no failing endpoint at the top, 2,764,792 cells and 507,024 um2, of which 8 × 317,655 cells and 8 × 59,631 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
 | Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
@@ -159,17 +159,17 @@ synth` (`SYNTH_BUILDS=small`), with both ports' units added together:
 
 | Unit | Cells | Area (um2) | Worst slack (ps) |
 |---|---|---|---|
-| `odr_rx` | 253,676 | 45,428.5 | 322.6 |
-| `odr_cpl` | 173,347 | 34,042.9 | 117.6 |
-| `odr_wcb` | 100,975 | 14,202.6 | 469.7 |
-| `odr_tx` | 66,383 | 8,996.4 | 119.7 |
-| `odr_mmio` | 46,914 | 6,404.4 | 727.1 |
-| `odr_rdret` | 18,025 | 2,327.7 | 680.5 |
+| `odr_rx` | 254,179 | 45,374.7 | 316.9 |
+| `odr_cpl` | 172,937 | 34,028.9 | 139.3 |
+| `odr_wcb` | 101,539 | 14,206.4 | 487.3 |
+| `odr_tx` | 67,476 | 9,059.6 | 127.0 |
+| `odr_mmio` | 46,916 | 6,404.3 | 657.3 |
+| `odr_rdret` | 17,805 | 2,316.5 | 743.0 |
 | `odr_regs` | 16,045 | 2,261.8 | 873.7 |
-| `odr_contain` | 2,482 | 364.4 | 127.9 |
+| `odr_contain` | 2,264 | 501.4 | 45.0 |
 | `odr_irq` | 280 | 61.9 | 1,030.4 |
-| `odr_tick` | 211 | 27.2 | 1,265.8 |
-| top level | 25 | 1.8 | 780.0 |
+| `odr_tick` | 203 | 26.8 | 1,200.5 |
+| top level | 25 | 1.8 | 809.7 |
 
 Layouts from `make pnr`, each unit or sub-module on its own at the small
 build's sizes, with 30% of the period as delay on every port and one config
