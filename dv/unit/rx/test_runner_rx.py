@@ -1,17 +1,12 @@
 # Inbound path test runner
 
-import fcntl
-import os
 import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.check_results import get_results
-from cocotb_tools.runner import get_runner
+from unit_bench import ROOT, UnitBench
 
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
-BUILD_ROOT = Path(os.environ.get("ODR_BUILD_DIR", ROOT / "build")) / "rx_unit"
 
 TESTS = [
     "test_cut_write_then_start",
@@ -40,13 +35,6 @@ BENCH_SOURCES = [
     "dv/unit/rx/tb_rx.sv",
 ]
 
-# Count lines, branches and cover properties in every run, unless ODR_COVERAGE is 0
-COVERAGE = [str(ROOT / "dv" / "coverage.vlt"), "--coverage-line", "--coverage-user"] \
-    if os.environ.get("ODR_COVERAGE", "1") != "0" else []
-
-_runner = {}
-
-
 def sources():
     """Give the shared sources, the inbound path in the order of its file list, then the bench."""
     rx = ROOT / "rtl" / "rx"
@@ -55,45 +43,12 @@ def sources():
     return files + [ROOT / source for source in BENCH_SOURCES]
 
 
-def build():
-    """Build the testbench once per session."""
-    directory = BUILD_ROOT / "tb"
-    if "tb" not in _runner:
-        print(f"rx: building the testbench in {directory}", flush=True)
-        runner = get_runner("verilator")
-
-        # Build under a file lock, so that parallel workers share one build
-        BUILD_ROOT.mkdir(parents=True, exist_ok=True)
-        with open(BUILD_ROOT / "tb.lock", "w") as lock:
-            fcntl.flock(lock, fcntl.LOCK_EX)
-            runner.build(
-                sources=sources(),
-                hdl_toplevel="tb_rx",
-                build_args=[*COVERAGE, "--assert", "-Wno-fatal", "-CFLAGS", "-O2"],
-                build_dir=directory,
-            )
-        _runner["tb"] = runner
-    return directory, _runner["tb"]
+BENCH = UnitBench("rx", "tb_rx", "test_rx", sources(), "rx_unit",
+                  [HERE, ROOT / "dv" / "tb", ROOT / "dv" / "model"])
 
 
 def run(testcase, seed=1):
-    directory, runner = build()
-    name = f"{testcase}_seed{seed}"
-    print(f"rx: running {testcase} with seed {seed}", flush=True)
-    results = runner.test(
-        test_module="test_rx",
-        testcase=testcase,
-        hdl_toplevel="tb_rx",
-        build_dir=directory,
-        test_dir=directory / name,
-        test_args=[],
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed + 1}"],
-        extra_env={"PYTHONPATH": os.pathsep.join(str(path) for path in (
-            HERE, ROOT / "dv" / "tb", ROOT / "dv" / "model"))},
-    )
-    total, failed = get_results(results)
-    assert total == 1 and failed == 0, f"{name} failed"
+    BENCH.run(testcase, f"{testcase}_seed{seed}", seed)
 
 
 @pytest.mark.parametrize("testcase", TESTS)

@@ -1,17 +1,12 @@
 # Write-combining buffer test runner
 
-import fcntl
-import os
 import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.check_results import get_results
-from cocotb_tools.runner import get_runner
+from unit_bench import ROOT, UnitBench
 
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
-BUILD_ROOT = Path(os.environ.get("ODR_BUILD_DIR", ROOT / "build")) / "wcb_unit"
 SEED = 1
 BUILDS = {"small": 8, "large": 32}
 TESTS = [
@@ -70,51 +65,11 @@ SOURCES = [
     "dv/unit/wcb/tb_wcb.sv",
 ]
 
-# Count lines, branches and cover properties in every run, unless ODR_COVERAGE is 0
-COVERAGE = [str(ROOT / "dv" / "coverage.vlt"), "--coverage-line", "--coverage-user"] \
-    if os.environ.get("ODR_COVERAGE", "1") != "0" else []
-
-_runners = {}
-
-
-def build(config):
-    """Build one configuration once per session."""
-    directory = BUILD_ROOT / config
-    if config not in _runners:
-        print(f"wcb: building the {config} configuration in {directory}", flush=True)
-        runner = get_runner("verilator")
-
-        # Build under a file lock, so that parallel workers share one build
-        BUILD_ROOT.mkdir(parents=True, exist_ok=True)
-        with open(BUILD_ROOT / f"{config}.lock", "w") as lock:
-            fcntl.flock(lock, fcntl.LOCK_EX)
-            runner.build(
-                sources=[ROOT / source for source in SOURCES],
-                hdl_toplevel="tb_wcb",
-                parameters={"WCB_LINES": BUILDS[config]},
-                build_args=[*COVERAGE, "--assert", "-Wno-fatal", "-CFLAGS", "-O2"],
-                build_dir=directory,
-            )
-        _runners[config] = runner
-    return directory, _runners[config]
+BENCH = UnitBench("wcb", "tb_wcb", "test_wcb", [ROOT / source for source in SOURCES], "wcb_unit", [HERE])
 
 
 def run(config, testcase):
-    directory, runner = build(config)
-    print(f"wcb: running {testcase} on the {config} configuration", flush=True)
-    results = runner.test(
-        test_module="test_wcb",
-        testcase=testcase,
-        hdl_toplevel="tb_wcb",
-        build_dir=directory,
-        test_dir=directory / testcase,
-        test_args=[],
-        seed=SEED,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED + 1}"],
-        extra_env={"PYTHONPATH": str(HERE)},
-    )
-    total, failed = get_results(results)
-    assert total == 1 and failed == 0, f"{testcase} failed on the {config} configuration"
+    BENCH.run(testcase, testcase, SEED, config, {"WCB_LINES": BUILDS[config]})
 
 
 # Known design faults, kept in the suite as expected failures
