@@ -634,17 +634,17 @@ Results
 ~~~~~~~
 
 These figures come from the ``make test`` and ``make coverage`` steps of one
-run of ``.ci/run``, with 353 tests passed and 4 known issues.
+run of ``.ci/run``, with 368 tests passed and 3 known issues.
 
 =========  ==================  ==================
 Unit       Lines               Branches
 =========  ==================  ==================
 mmio       518 of 520, 99.6%   118 of 118, 100%
-wcb        321 of 321, 100%    90 of 90, 100%
+wcb        341 of 341, 100%    92 of 92, 100%
 tx         537 of 537, 100%    198 of 198, 100%
 cpl        460 of 460, 100%    184 of 184, 100%
-rx         655 of 660, 99.2%   260 of 260, 100%
-contain    79 of 79, 100%      20 of 20, 100%
+rx         666 of 671, 99.3%   266 of 266, 100%
+contain    88 of 88, 100%      22 of 22, 100%
 regs       199 of 199, 100%    38 of 38, 100%
 lib        97 of 97, 100%      56 of 56, 100%
 top        no points           no points
@@ -706,15 +706,13 @@ Group                              Bins  Sampled in
 The checkers' cover properties are read from the same coverage data, and
 ``make coverage`` lists every one that never fired, because its assertion may
 then have passed without ever being tested. In the last full run of
-``make test`` and ``make coverage`` 249 of 255 were reached. Eleven had never
+``make test`` and ``make coverage`` 252 of 257 were reached. Eleven had never
 fired in earlier runs. The directed tests in ``dv/tests/test_covers.py`` and
 ``test_cfg_write_meets_read_return`` in the tracker testbench reach three of
 them, three were corrected in the checkers and now fire, and the table gives
-the reason for each of the five that remain. A sixth, ``c_wcb_progress``,
-stopped firing when the line store's bank choice was changed, because no
-committed line has since waited with both readies high. It now covers a wait
-of one cycle, which the tests of the posted path have not reached either, and
-the ``odr_wcb_prove`` task proves the bound of its assertion. The assertions
+the reason for each of the five that remain. ``c_wcb_progress``, which
+stopped firing for a time when the line store's bank choice was changed,
+covers a wait of one cycle and is reached again in this run. The assertions
 of covers that never fire are still evaluated on every cycle in which their
 antecedent holds.
 

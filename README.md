@@ -114,10 +114,10 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 The test command is `make lint elab test coverage formal mutants`, which is
 what `.ci/run` calls after installing the packages it uses. The mutation
 copies are built without coverage counts. A run of `.ci/run` in a fresh clone
-with an empty HOME passed in 48 minutes on 8 cores, shared with layout runs
-and a synthesis: `make lint` 30 s, `make elab` 140 s, `make test` 1,429 s (353
-passed, 4 listed known issues), `make coverage` 7 s, `make formal` 203 s and
-`make mutants` 1,059 s. An earlier run on an unloaded machine took 21 minutes.
+with an empty HOME passed in 48 minutes on 8 cores, shared with layout runs:
+`make lint` 72 s, `make elab` 288 s, `make test` 1,531 s (368 passed, 3
+listed known issues), `make coverage` 9 s, `make formal` 182 s and `make
+mutants` 783 s. An earlier run on an unloaded machine took 21 minutes.
 Random and reset tests can be run at other seeds outside CI with
 `ODR_SEEDS`, for example `ODR_SEEDS=1-20 python3 -m pytest -n 2 -k
 test_random_reads_mix`.
@@ -138,10 +138,10 @@ test_random_reads_mix`.
 | DMA writes outstanding on one port with the BRESPs held | 16 or more | 16 | `make test` (`test_inbound_edges[test_dma_writes_outstanding]`) |
 | DMA reads outstanding on one port with R held, 70 MRds of 256 bytes | 64 | 64 | `make test` (`test_inbound_edges[test_dma_reads_outstanding]`) |
 | Single-beat read segments of one AXI ID, R beats per cycle | reported | 1.00 | `make test` (`dv/unit/cpl`, `test_read_rate`) |
-| RTL lines covered, per unit | 90% | 99.2% (`rx`) to 100%, 99.8% over all units, `top` has no points | `make coverage` |
+| RTL lines covered, per unit | 90% | 99.3% (`rx`) to 100%, 99.8% over all units, `top` has no points | `make coverage` |
 | RTL branches covered, per unit | 90% | 100% in every unit | `make coverage` |
 | Testbench cover point bins hit | every bin | every bin of 29 groups | `make coverage` |
-| Checker cover properties reached | every cover | 249 of 255 (6 never fire, each with its reason in `doc/verification.rst`) | `make coverage` |
+| Checker cover properties reached | every cover | 252 of 257 (5 never fire, each with its reason in `doc/verification.rst`) | `make coverage` |
 | Supersede never reorders surviving writes, 4-line buffer | proof | proved by k-induction of length 8 | `make formal` |
 | A committed live line with both readies high, 4-line buffer | bounded wait | sent within 5 cycles, proved in the same task | `make formal` |
 | Each tag owned once, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
@@ -238,8 +238,8 @@ with the same reason, so that CI passes while they remain visible.
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
-| Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The whole large build was timed before the line store's bank choice and the late completion changes. The port on its own was timed on the current design before the line table and the descriptor queue were split out of `odr_wcb`, a change that keeps that logic inside `odr_wcb`. The small build's figures were taken before the late completion changes to the drain condition. |
+| Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
 | Layout | `make pnr` passes on 12 of its runs (table above). The large build's line data path (`wcb_data_large`, 22,881 cells and four macros) now routes globally with no overflow, but its detailed route was stopped by the machine running out of memory, and the detailed route of `odr_cpl_rdout` (two macros) was stopped to free memory. `odr_rx_rd` (49,981 cells) and `odr_rx_cpld` (44,570) are past 40,000 cells with no parameter to reduce them. Not laid out: `odr_rx_cplin`, `odr_rx_parse`, `odr_cpl_check`, `odr_cpl_scan`, `odr_cpl_tags`, `odr_wcb_doorbell`, `odr_wcb_data`, `odr_wcb_lines`, `odr_wcb_desc`, the five MMIO sub-modules, `odr_rdret` and `odr_regs`. The logic of `odr_cpl` outside its sub-modules (about 29,600 cells) is in no run. The line table and the descriptor queue, which held most of the logic of `odr_wcb` outside its sub-modules, are now `odr_wcb_lines` and `odr_wcb_desc`. `odr_tx` and `odr_rx_dma` were laid out on the design before this release's RTL changes, and `odr_tx_plan` has changed since. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
-| Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 6 of the 255 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
+| Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 5 of the 257 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
 | Mutants m09 and m18 are waived | Both are argued equivalent at the outputs and not proved. eqy did not finish partitioning the flattened small build in 11 minutes. The reasons are in `dv/mutants/mutants.tsv`. |
