@@ -240,6 +240,8 @@ with the same reason, so that CI passes while they remain visible.
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
 | Layout | `make pnr` passes on 12 of its runs (table above). The large build's line data path (`wcb_data_large`, 22,881 cells and four macros) now routes globally with no overflow, but its detailed route was stopped by the machine running out of memory, and the detailed route of `odr_cpl_rdout` (two macros) was stopped to free memory. `odr_rx_rd` (49,981 cells) and `odr_rx_cpld` (44,570) are past 40,000 cells with no parameter to reduce them. Not laid out: `odr_rx_cplin`, `odr_rx_parse`, `odr_cpl_check`, `odr_cpl_scan`, `odr_cpl_tags`, `odr_wcb_doorbell`, `odr_wcb_data`, `odr_wcb_lines`, `odr_wcb_desc`, the five MMIO sub-modules, `odr_rdret` and `odr_regs`. The logic of `odr_cpl` outside its sub-modules (about 29,600 cells) is in no run. The line table and the descriptor queue, which held most of the logic of `odr_wcb` outside its sub-modules, are now `odr_wcb_lines` and `odr_wcb_desc`. `odr_tx` and `odr_rx_dma` were laid out on the design before this release's RTL changes, and `odr_tx_plan` has changed since. |
+| A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
+| The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
 | Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 5 of the 257 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
 | Mutants m09 and m18 are waived | Both are argued equivalent at the outputs and not proved. eqy did not finish partitioning the flattened small build in 11 minutes. The reasons are in `dv/mutants/mutants.tsv`. |
