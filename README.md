@@ -197,16 +197,16 @@ synthesis step of `make pnr`.
 | `odr_rx_rd_queue` | 26,966 | – | – | – | – | – | not laid out, stopped in placement to free memory |
 | `odr_rx_rd_plan` | 7,533 | 1,080.0 | 217.7 / 503.8 | 100.1 / 47.8 | 0 | 0 | pass |
 | `odr_rx_cpld_walk` | 26,791 | – | – | – | – | – | global route with no overflow, detailed route not run |
-| `odr_rx_cpld_fetch` | 10,878 | – | – | – | – | – | global route with no overflow, detailed route stopped to free memory |
+| `odr_rx_cpld_fetch` | 10,878 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished |
 | `odr_rx_cpld_form` | 7,371 | – | – | – | – | – | not laid out |
 | `odr_cpl_check` | 17,616 | – | – | – | – | – | global route with no overflow, detailed route stopped to free memory |
 | `odr_cpl_scan` | 8,597 | 1,192.0 | 47.5 / 425.0 | 75.8 / 38.2 | 0 | 0 | pass |
-| `odr_cpl_tags` | 17,136 | – | – | – | – | – | global route with no overflow, detailed route not run |
+| `odr_cpl_tags` | 17,136 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished |
 | `odr_cpl_lists` | 3,698 | 554.0 | 215.7 / 822.6 | 103.9 / 51.5 | 0 | 0 | pass |
 | `odr_cpl_intake` | 4,267 | 595.0 | 63.2 / 436.6 | 103.8 / 51.4 | 0 | 0 | pass |
 | `odr_cpl_lookup` | 5,153 | – | – | – | – | – | not laid out, stopped in placement to free memory |
-| `odr_cpl_fence` | 13,824 | – | – | – | – | – | global route with no overflow, detailed route stopped to free memory |
-| `odr_cpl_select` | 6,976 | – | – | – | – | – | global route with no overflow, detailed route stopped to free memory |
+| `odr_cpl_fence` | 13,824 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished |
+| `odr_cpl_select` | 6,976 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished |
 | `odr_cpl_wdone` | 2,241 | 193.0 | 547.5 / 660.5 | 101.4 / 49.8 | 0 | 0 | pass |
 | `odr_cpl_report` | 503 | 85.0 | 1,061.1 / 1,197.3 | 443.2 / 508.4 | 0 | 0 | pass |
 | `odr_wcb_beat` | 3,606 | 547.0 | 141.9 / 472.0 | 102.5 / 50.7 | 0 | 0 | pass |
@@ -225,7 +225,7 @@ synthesis step of `make pnr`.
 | `odr_contain` | 2,065 | 331.0 | 542.6 / 655.0 | 60.3 / 28.4 | 0 | 0 | pass |
 | `odr_irq` | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 | pass |
 | `odr_rdret` | 18,333 | – | – | – | – | – | not laid out |
-| `odr_regs` | 15,926 | – | – | – | – | – | global route with no overflow, detailed route not run |
+| `odr_regs` | 15,926 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished |
 | `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass |
 
 `make pnr` passes on 22 of these 42 units, including `odr_tx` on the
