@@ -867,81 +867,82 @@ Registers are 32 bits wide. The global block is at offset 0x0000 and port
 listed, or to the block of a port that the build does not have, gets
 PSLVERR, and a read of it returns zero. Writes to read-only fields are
 ignored. Fields marked W1C are cleared by writing 1, and counters (type WC)
-are cleared by any write and are not changed by a read. The software header
+are cleared by any write and are not changed by a read. Reset values with a
+0x prefix are hexadecimal and the others decimal. The software header
 ``sw/odr_regs.h`` gives the same layout as C definitions.
 
 Global block
 ~~~~~~~~~~~~
 
-======  ================  ====  ========  ======================================
-Offset  Name              Type  Reset     Fields
-======  ================  ====  ========  ======================================
-0x000   ODR_ID            RO    4F445243  block identifier
-0x004   ODR_BUILD         RO    build     7:0 NUM_PORTS, 15:8 WCB_LINES,
-                                          23:16 tags per port, 31:24 DB_MAX
-0x008   ODR_CTRL          RW    0         0 ERR_ALL_ONES, 1 MSI_EN
-0x00C   ODR_IRQ_STATUS    RO    0         bit ``p``: port ``p`` raises err_irq
-0x010   MSI_BASE_LO       RW    0         31:2 address bits 31:2
-0x014   MSI_BASE_HI       RW    0         31:0 address bits 63:32
-0x018   MSI_MASK_LO       RW    0         31:2 mask bits 31:2
-0x01C   MSI_MASK_HI       RW    0         31:0 mask bits 63:32
-0x020   TICK_PRESCALE     RW    533       15:0 cycles per microsecond
-0x024   CPL_TIMEOUT       RW    50000     19:0 completion timeout, µs
-0x028   STALL_TIMEOUT     RW    1000      19:0 transmit stall limit, µs
-======  ================  ====  ========  ======================================
+======  ================  ====  ==========  ======================================
+Offset  Name              Type  Reset       Fields
+======  ================  ====  ==========  ======================================
+0x000   ODR_ID            RO    0x4F445243  block identifier
+0x004   ODR_BUILD         RO    build       7:0 NUM_PORTS, 15:8 WCB_LINES,
+                                            23:16 tags per port, 31:24 DB_MAX
+0x008   ODR_CTRL          RW    0           0 ERR_ALL_ONES, 1 MSI_EN
+0x00C   ODR_IRQ_STATUS    RO    0           bit ``p``: port ``p`` raises err_irq
+0x010   MSI_BASE_LO       RW    0           31:2 address bits 31:2
+0x014   MSI_BASE_HI       RW    0           31:0 address bits 63:32
+0x018   MSI_MASK_LO       RW    0           31:2 mask bits 31:2
+0x01C   MSI_MASK_HI       RW    0           31:0 mask bits 63:32
+0x020   TICK_PRESCALE     RW    533         15:0 cycles per microsecond
+0x024   CPL_TIMEOUT       RW    50000       19:0 completion timeout, µs
+0x028   STALL_TIMEOUT     RW    1000        19:0 transmit stall limit, µs
+======  ================  ====  ==========  ======================================
 
 Port block
 ~~~~~~~~~~
 
-======  ================  ====  ========  ======================================
-Offset  Name              Type  Reset     Fields
-======  ================  ====  ========  ======================================
-0x000   PORT_CFG          RW    0         15:0 REQUESTER_ID, 23:16 SEC_BUS
-0x004   PORT_LINK         RW    0         2:0 MPS, 4 RCB128, 10:8 CPL_BOUNDARY
-0x010   MEM_AXI_LO        RW    0         31:12 AXI base bits 31:12
-0x014   MEM_AXI_HI        RW    0         31:0 AXI base bits 63:32
-0x018   MEM_PCIE_LO       RW    0         31:12 PCIe base bits 31:12
-0x01C   MEM_PCIE_HI       RW    0         31:0 PCIe base bits 63:32
-0x020   MEM_CTRL          RW    0         0 EN, 1 COMBINE, 13:8 SIZE_LOG2
-0x030   CFG_AXI_LO        RW    0         31:20 AXI base bits 31:20
-0x034   CFG_AXI_HI        RW    0         31:0 AXI base bits 63:32
-0x038   CFG_CTRL          RW    0         0 EN
-0x040   DB_BASE_LO        RW    0         31:12 AXI address bits 31:12
-0x044   DB_BASE_HI        RW    0         31:0 AXI address bits 63:32
-0x048   DB_CTRL           RW    0         0 EN, 11:8 STRIDE_LOG2, 22:16 COUNT
-0x050   WCB_HOLD          RW    256       15:0 hold limit in cycles, 0 turns
-                                          combining off
-0x060   CONTAIN_CTRL      WO    0         0 TRIGGER, 1 ARM, 2 RELEASE
-0x064   CONTAIN_STATUS    RO    0         0 CONTAINED, 1 DRAINED, 2 ARMED,
-                                          3 LINK_UP
-0x070   ERR_STATUS        W1C   0         bit per error code
-0x074   ERR_CLASS         RW    6033      bit per error code, 1 fatal
-0x078   ERR_TRIGGER       RW    6033      bit per error code, 1 contains;
-                                          bits 13 and 14 read as 1
-0x07C   ERR_IRQ_EN        RW    0         bit per error code
-0x080   ERR_LOG           RW    0         3:0 code, 8 HAS_HEADER, 31 VALID
-                                          (W1C clears the log)
-0x084   ERR_LOG_HDR0      RO    0         header DW0 of the logged TLP
-0x088   ERR_LOG_HDR1      RO    0         header DW1
-0x08C   ERR_LOG_HDR2      RO    0         header DW2
-0x090   ERR_LOG_HDR3      RO    0         header DW3
-0x0A0   CREDIT_P_LIMIT    RO    0         7:0 header, 19:8 data, 29 HDR_INF,
-                                          30 DATA_INF, 31 INIT
-0x0A4   CREDIT_P_USED     RO    0         7:0 header, 19:8 data consumed
-0x0A8   CREDIT_NP_LIMIT   RO    0         as CREDIT_P_LIMIT
-0x0AC   CREDIT_NP_USED    RO    0         as CREDIT_P_USED
-0x0B0   CREDIT_CPL_LIMIT  RO    0         as CREDIT_P_LIMIT
-0x0B4   CREDIT_CPL_USED   RO    0         as CREDIT_P_USED
-0x0B8   TAG_STATUS        RO    0         6:0 tags in use
-0x100   ERR_COUNT0..15    WC    0         one 32-bit counter per error code,
-                                          at 0x100 + 4 * code
-0x140   CNT_DB_WRITE      WC    0         write beats that touch a doorbell
-0x144   CNT_SUPERSEDE     WC    0         doorbell supersedes
-0x148   CNT_DB_TLP        WC    0         MWr TLPs with bytes of a doorbell line
-0x14C   CNT_MWR_TLP       WC    0         MWr TLPs sent
-0x150   CNT_MERGE         WC    0         write beats merged into an open line
-0x154   CNT_NP_REQ        WC    0         NP requests sent
-======  ================  ====  ========  ======================================
+======  ================  ====  ==========  ======================================
+Offset  Name              Type  Reset       Fields
+======  ================  ====  ==========  ======================================
+0x000   PORT_CFG          RW    0           15:0 REQUESTER_ID, 23:16 SEC_BUS
+0x004   PORT_LINK         RW    0           2:0 MPS, 4 RCB128, 10:8 CPL_BOUNDARY
+0x010   MEM_AXI_LO        RW    0           31:12 AXI base bits 31:12
+0x014   MEM_AXI_HI        RW    0           31:0 AXI base bits 63:32
+0x018   MEM_PCIE_LO       RW    0           31:12 PCIe base bits 31:12
+0x01C   MEM_PCIE_HI       RW    0           31:0 PCIe base bits 63:32
+0x020   MEM_CTRL          RW    0           0 EN, 1 COMBINE, 13:8 SIZE_LOG2
+0x030   CFG_AXI_LO        RW    0           31:20 AXI base bits 31:20
+0x034   CFG_AXI_HI        RW    0           31:0 AXI base bits 63:32
+0x038   CFG_CTRL          RW    0           0 EN
+0x040   DB_BASE_LO        RW    0           31:12 AXI address bits 31:12
+0x044   DB_BASE_HI        RW    0           31:0 AXI address bits 63:32
+0x048   DB_CTRL           RW    0           0 EN, 11:8 STRIDE_LOG2, 22:16 COUNT
+0x050   WCB_HOLD          RW    256         15:0 hold limit in cycles, 0 turns
+                                            combining off
+0x060   CONTAIN_CTRL      WO    0           0 TRIGGER, 1 ARM, 2 RELEASE
+0x064   CONTAIN_STATUS    RO    0           0 CONTAINED, 1 DRAINED, 2 ARMED,
+                                            3 LINK_UP
+0x070   ERR_STATUS        W1C   0           bit per error code
+0x074   ERR_CLASS         RW    0x6033      bit per error code, 1 fatal
+0x078   ERR_TRIGGER       RW    0x6033      bit per error code, 1 contains;
+                                            bits 13 and 14 read as 1
+0x07C   ERR_IRQ_EN        RW    0           bit per error code
+0x080   ERR_LOG           RW    0           3:0 code, 8 HAS_HEADER, 31 VALID
+                                            (W1C clears the log)
+0x084   ERR_LOG_HDR0      RO    0           header DW0 of the logged TLP
+0x088   ERR_LOG_HDR1      RO    0           header DW1
+0x08C   ERR_LOG_HDR2      RO    0           header DW2
+0x090   ERR_LOG_HDR3      RO    0           header DW3
+0x0A0   CREDIT_P_LIMIT    RO    0           7:0 header, 19:8 data, 29 HDR_INF,
+                                            30 DATA_INF, 31 INIT
+0x0A4   CREDIT_P_USED     RO    0           7:0 header, 19:8 data consumed
+0x0A8   CREDIT_NP_LIMIT   RO    0           as CREDIT_P_LIMIT
+0x0AC   CREDIT_NP_USED    RO    0           as CREDIT_P_USED
+0x0B0   CREDIT_CPL_LIMIT  RO    0           as CREDIT_P_LIMIT
+0x0B4   CREDIT_CPL_USED   RO    0           as CREDIT_P_USED
+0x0B8   TAG_STATUS        RO    0           6:0 tags in use
+0x100   ERR_COUNT0..15    WC    0           one 32-bit counter per error code,
+                                            at 0x100 + 4 * code
+0x140   CNT_DB_WRITE      WC    0           write beats that touch a doorbell
+0x144   CNT_SUPERSEDE     WC    0           doorbell supersedes
+0x148   CNT_DB_TLP        WC    0           MWr TLPs with bytes of a doorbell line
+0x14C   CNT_MWR_TLP       WC    0           MWr TLPs sent
+0x150   CNT_MERGE         WC    0           write beats merged into an open line
+0x154   CNT_NP_REQ        WC    0           NP requests sent
+======  ================  ====  ==========  ======================================
 
 MPS is coded as ``128 << code`` bytes, from 0 (128) to 5 (4096), and
 CPL_BOUNDARY as ``64 << code`` bytes, from 0 (64) to 6 (4096). A completion
