@@ -5,7 +5,7 @@ set -u
 
 here="$(cd "$(dirname "$0")" && pwd)"
 out="${1:-$here/../../build/formal}"
-jobs="${FORMAL_JOBS:-4}"
+jobs="${FORMAL_JOBS:-$(nproc)}"
 mkdir -p "$out"
 
 # Proof tasks, each as file and task, the longest first

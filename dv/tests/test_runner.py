@@ -15,8 +15,10 @@ import pytest
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
-# Compile each configuration with every core, since the tests wait for the builds
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("ODR_BUILD_JOBS", os.cpu_count() or 1))
+# Compile each configuration with every core that this process may use, since the tests wait for the builds.
+# os.cpu_count() would also count the cores that taskset or the CI container keeps from it.
+BUILD_JOBS = int(os.environ.get("ODR_BUILD_JOBS", len(os.sched_getaffinity(0))))
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 REPO = Path(__file__).resolve().parents[2]
 TESTS = Path(__file__).resolve().parent
