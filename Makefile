@@ -6,6 +6,9 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 BUILDS := small large
 
+# Keep the compiler cache of the simulation builds in the build folder, so that an empty HOME works
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 .PHONY: all lint lint-verilator lint-slang elab test coverage model formal synth pnr gate mutants clean
 
 all: lint elab test

@@ -5,6 +5,7 @@ import functools
 import json
 import os
 import re
+import shutil
 import sys
 import threading
 import time
@@ -21,6 +22,20 @@ BUILD_JOBS = int(os.environ.get("ODR_BUILD_JOBS", len(os.sched_getaffinity(0))))
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 REPO = Path(__file__).resolve().parents[2]
+
+# Compile through ccache when it is installed, with the cache in the build folder so that an empty HOME works.
+# A mutant copy differs from the design in one line, so most of its generated C++ is found in the cache.
+# The precompiled headers that Verilator uses are only cached with the pch_defines and time_macros sloppiness.
+CCACHE = os.environ.get("ODR_CCACHE", "1") != "0" and shutil.which("ccache") is not None
+if CCACHE:
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+
+# Optimize the code that runs every cycle and the runtime library. The code that runs once (construction,
+# initial values, coverage points) stays at Verilator's -O0, which compiles in a tenth of the time at -O2.
+# Verilator passes these to make only when it runs the build itself.
+MAKE_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 TESTS = Path(__file__).resolve().parent
 BUILD_ROOT = Path(os.environ.get("ODR_BUILD_DIR", REPO / "build" / "sim")).resolve()
 FILELIST = Path(os.environ.get("ODR_FILELIST", REPO / "rtl" / "odr.f")).resolve()
@@ -79,8 +94,7 @@ BUILD_ARGS = [
     # Split the large build's input logic into functions that the C++ compiler takes in minutes
     "--output-split-cfuncs",
     "2000",
-    "-CFLAGS",
-    "-O2",
+    *MAKE_FLAGS,
 ]
 
 # Count lines, branches and cover properties in the runs that check the design, so that make coverage only
@@ -138,15 +152,17 @@ def build(config):
             print(f"reusing the {config} build in {BUILD_ROOT / config}", flush=True)
             return runner
         print(f"building {config} configuration in {BUILD_ROOT / config}", flush=True)
+        started = time.time()
         runner.build(
             sources=[HARNESS, *CHECKERS],
-            build_args=BUILD_ARGS,
+            build_args=[*BUILD_ARGS, "--build", "--build-jobs", str(BUILD_JOBS)],
             parameters=CONFIGS[config],
             hdl_toplevel="odr_tb",
             build_dir=BUILD_ROOT / config,
             timescale=("1ns", "1ps"),
         )
         (BUILD_ROOT / config / "build_stamp.json").write_text(build_stamp(config))
+        print(f"built {config} configuration in {time.time() - started:.0f} s", flush=True)
     return runner
 
 
