@@ -28,6 +28,8 @@ REASONS = (re.compile(r"Assertion failed in \S*?(a_\w+)"), re.compile(r"(Asserti
 # A simulator that dies leaves no results file, which is no kill even though pytest fails
 CRASHES = re.compile(r"Simulation terminated abnormally|return code: -\d+|Segmentation fault|core dumped|"
                      r"Fatal Python error")
+# Builds go through ccache unless it is missing or switched off, as in test_runner
+CACHED = os.environ.get("ODR_CCACHE", "1") != "0" and shutil.which("ccache") is not None
 PRINT_LOCK = threading.Lock()
 RUNNING = set()
 STOPPING = threading.Event()
@@ -87,19 +89,33 @@ def apply(row, line, root):
         raise RuntimeError(f"{row['file']}:{line} does not hold the new text after the edit")
 
 
-def step(command, env, log, timeout):
+def step(command, env, log, timeout, usage):
     # Run in its own process group, so that a time-out also stops the simulator below pytest
     if timeout <= 0 or STOPPING.is_set():
         return None
+    deadline = time.time() + timeout
     with open(log, "w") as out:
         process = subprocess.Popen(command, cwd=REPO, env=env, stdout=out, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         RUNNING.add(process)
         try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            stop(process)
+            # Reap through wait4, which also gives the processor time of the step and of everything below it
+            while True:
+                pid, status, resources = os.wait4(process.pid, os.WNOHANG)
+                if pid:
+                    usage.append(resources.ru_utime + resources.ru_stime)
+                    process.returncode = os.waitstatus_to_exitcode(status)
+                    return process.returncode
+                if time.time() > deadline:
+                    stop(process)
+                    return None
+                time.sleep(0.2)
+        except ChildProcessError:
+            # Reaped by stop() after an interrupt
             return None
+        except KeyboardInterrupt:
+            stop(process)
+            raise
         finally:
             RUNNING.discard(process)
 
@@ -150,14 +166,17 @@ def reason(log):
     return "test failed"
 
 
-def run_tests(row, folder, env, started, timeout, clean):
+def build_command(build):
+    return [sys.executable, "-c", f"import test_runner; test_runner.build({build!r})"]
+
+
+def run_tests(row, folder, env, started, timeout, clean, usage):
     # Name the logs by row on the shared unmutated copy, where rows run side by side
     suffix = f"-{row['id']}" if clean else ""
     build_log = folder / f"build{suffix}.log"
 
     # Build first, so that a copy that does not compile is told apart from a failing test
-    build = [sys.executable, "-c", f"import test_runner; test_runner.build({row['build']!r})"]
-    code = step(build, env, build_log, timeout - (time.time() - started))
+    code = step(build_command(row["build"]), env, build_log, timeout - (time.time() - started), usage)
     if code is None:
         return "timeout", f"build stopped at the {timeout} s limit"
     if code != 0:
@@ -168,7 +187,7 @@ def run_tests(row, folder, env, started, timeout, clean):
     test = [sys.executable, "-m", "pytest", "dv/tests", "-p", "no:cacheprovider", "--runxfail", "-rA",
             "-k", f"({row['test']}) and {build_only}"]
     log = folder / f"test{suffix}.log"
-    code = step(test, env, log, timeout - (time.time() - started))
+    code = step(test, env, log, timeout - (time.time() - started), usage)
     text = log.read_text(errors="replace")
     passed = PASSED.search(text)
     failed = FAILED.search(text)
@@ -209,17 +228,40 @@ def run_row(row, root, timeout, clean, keep, build_jobs):
             prepare(row, line, folder)
     except (OSError, RuntimeError) as failure:
         return "error", f"cannot apply: {failure}", note, where
+    usage = []
+    outcome, detail = run_tests(row, folder, environment(folder, build_jobs), started, timeout, clean, usage)
+    result = judge(row, outcome, clean)
+    if not clean and not keep:
+        shutil.rmtree(folder / "sim", ignore_errors=True)
+    times = "+".join(f"{seconds:.0f}" for seconds in usage)
+    return result, f"{time.time() - started:.0f} s, {times} s of processor time, {detail}", note, where
+
+
+def environment(folder, build_jobs):
     env = dict(os.environ, ODR_FILELIST=str(folder / "rtl" / "odr.f"), ODR_BUILD_DIR=str(folder / "sim"),
                PYTHONPATH=str(REPO / "dv" / "tests"))
     env.setdefault("ODR_BUILD_JOBS", str(build_jobs))
 
     # Build the copies without coverage counts, which no row needs and which slow every build
     env.setdefault("ODR_COVERAGE", "0")
-    outcome, detail = run_tests(row, folder, env, started, timeout, clean)
-    result = judge(row, outcome, clean)
-    if not clean and not keep:
-        shutil.rmtree(folder / "sim", ignore_errors=True)
-    return result, f"{time.time() - started:.0f} s, {detail}", note, where
+    return env
+
+
+def warm(builds, root, timeout, build_jobs):
+    """Build the unmutated design, so that every row finds the objects it did not change in the compiler cache."""
+    folder = root / "clean"
+    for build in builds:
+        say(f"mutants: building the unmutated {build} design to fill the compiler cache")
+        started = time.time()
+        usage = []
+        log = folder / f"build-{build}.log"
+        code = step(build_command(build), environment(folder, build_jobs), log, timeout, usage)
+        if code is None:
+            sys.exit(f"mutants: the build of the unmutated {build} design was stopped, see {log}")
+        if code != 0:
+            sys.exit(f"mutants: the unmutated {build} design does not build, see {log}")
+        say(f"mutants: built the unmutated {build} design in {time.time() - started:.0f} s, "
+            f"{usage[0]:.0f} s of processor time")
 
 
 def interrupt(signum, frame):
@@ -260,10 +302,13 @@ def main():
     build_jobs = max(1, cores // args.jobs)
     root = args.build.resolve()
     root.mkdir(parents=True, exist_ok=True)
-    if args.clean:
-        copy(root / "clean")
     started = time.time()
     say(f"mutants: {len(rows)} rows, {args.jobs} at a time, in {root}")
+
+    # Build the unmutated design alone first, rather than every row at once from an empty cache
+    if args.clean or CACHED:
+        copy(root / "clean")
+        warm(sorted({row["build"] for row in rows if row.get("build") in BUILDS}), root, args.timeout, cores)
 
     # Run the rows, printing each as it finishes
     results = {}
@@ -288,6 +333,8 @@ def main():
             stop(process)
         raise
     pool.shutdown()
+    if CACHED and not args.clean and not args.keep:
+        shutil.rmtree(root / "clean" / "sim", ignore_errors=True)
 
     # Summarize and judge
     names = ("passed", "failed", "error") if args.clean else ("killed", "survived", "waived", "error")
