@@ -36,6 +36,11 @@ if CCACHE:
 # initial values, coverage points) stays at Verilator's -O0, which compiles in a tenth of the time at -O2.
 # Verilator passes these to make only when it runs the build itself.
 MAKE_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
+
+# Let Verilator run the build. Keep one object per generated file, which Verilator would otherwise merge into one
+# file per build job, so that a one-line fault recompiles only the few files it changes.
+BUILD_STEP = ["--build", "--build-jobs", str(BUILD_JOBS), "--output-groups", "0"]
+
 TESTS = Path(__file__).resolve().parent
 BUILD_ROOT = Path(os.environ.get("ODR_BUILD_DIR", REPO / "build" / "sim")).resolve()
 FILELIST = Path(os.environ.get("ODR_FILELIST", REPO / "rtl" / "odr.f")).resolve()
@@ -155,7 +160,7 @@ def build(config):
         started = time.time()
         runner.build(
             sources=[HARNESS, *CHECKERS],
-            build_args=[*BUILD_ARGS, "--build", "--build-jobs", str(BUILD_JOBS)],
+            build_args=[*BUILD_ARGS, *BUILD_STEP],
             parameters=CONFIGS[config],
             hdl_toplevel="odr_tb",
             build_dir=BUILD_ROOT / config,

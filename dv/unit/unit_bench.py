@@ -6,7 +6,7 @@ from pathlib import Path
 
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
-from test_runner import BUILD_JOBS, MAKE_FLAGS
+from test_runner import BUILD_STEP, MAKE_FLAGS
 
 ROOT = Path(__file__).resolve().parents[2]
 
@@ -45,8 +45,7 @@ class UnitBench:
                     sources=self.sources,
                     hdl_toplevel=self.toplevel,
                     parameters=parameters,
-                    build_args=[*COVERAGE, "--assert", "-Wno-fatal", *MAKE_FLAGS, "--build", "--build-jobs",
-                                str(BUILD_JOBS)],
+                    build_args=[*COVERAGE, "--assert", "-Wno-fatal", *MAKE_FLAGS, *BUILD_STEP],
                     build_dir=directory,
                 )
             self.runners[config] = runner
