@@ -104,7 +104,7 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 | `make elab` | Yosys elaboration of both builds, with and without hierarchy, failing on a latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level cocotb tests under pytest, one worker per core, with assertions on, each run also counting RTL lines, branches and cover properties for `make coverage` |
 | `make coverage` | merges the counts of the last `make test` with `verilator_coverage` and reports lines and branches per unit against 90%, the testbench cover points and the checker cover properties never reached, failing on a unit below target or on missing or stale data |
-| `make formal` | SymbiYosys proofs by k-induction of supersede order and line progress on a 4-line buffer and of tag ownership on an 8-tag tracker, their cover runs, and a bounded check of the sent-pointer lag (`FORMAL_JOBS` tasks at a time, 4 by default) |
+| `make formal` | SymbiYosys proofs by k-induction of supersede order and line progress on a 4-line buffer and of tag ownership on an 8-tag tracker, their cover runs, and a bounded check of the sent-pointer lag (`FORMAL_JOBS` tasks at a time, one per core by default) |
 | `make mutants` | the 30 deliberate faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its test, in parallel workers |
 | `make model` | the Murphi models of the ordering protocol (outside CI, needs `rumur`) |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and pre-placement timing at the slow corner of the `small` or `large` build (`SYNTH_BUILDS`), with cells, area and worst slack per unit. The large build is timed by port: `odr_port` is synthesized on its own with the large build's parameters and the same port delays, and its OpenSTA timing model stands for each of the eight ports when the top is timed (outside CI, needs `FLOW_HOME`) |
@@ -112,12 +112,16 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 | `make gate` | the small build's netlist from `make synth` under Icarus, started from X, with a reset check of every control output and one top-level test (outside CI) |
 
 The test command is `make lint elab test coverage formal mutants`, which is
-what `.ci/run` calls after installing the packages it uses. The mutation
-copies are built without coverage counts. A run of `.ci/run` in a fresh clone
-with an empty HOME passed in 48 minutes on 8 cores, shared with layout runs:
-`make lint` 72 s, `make elab` 288 s, `make test` 1,531 s (368 passed, 3
-listed known issues), `make coverage` 9 s, `make formal` 182 s and `make
-mutants` 783 s. An earlier run on an unloaded machine took 21 minutes.
+what `.ci/run` calls after installing the packages it uses. It runs `make lint
+elab` beside `make test` and `make formal` beside `make mutants`, so that both
+cores of a 2-core machine stay busy, and prints the log of each side run when
+that run ends. Every simulation build compiles through ccache, whose cache is
+placed in `build/ccache`. The evaluation code and the Verilator runtime are
+compiled at `-O2`, and the code that runs once is left at `-O0`. The mutation
+copies are built without coverage counts, after one build of the unmutated
+design, so that each copy compiles only the generated files that its fault
+changes. A run of `.ci/run` in a fresh clone with an empty HOME passed in
+[figure to be filled in] minutes on 2 cores.
 Random and reset tests can be run at other seeds outside CI with
 `ODR_SEEDS`, for example `ODR_SEEDS=1-20 python3 -m pytest -n 2 -k
 test_random_reads_mix`.
