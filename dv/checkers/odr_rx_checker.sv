@@ -71,6 +71,7 @@ module odr_rx_checker
     input logic [           2:0] seg_words,
     // Upstream sequence numbers and counts
     input logic [           1:0] msi_push,
+    input logic [           1:0] msi_held,
     input logic [UP_FENCE_W-1:0] wr_seq,
     input logic [UP_FENCE_W-1:0] msi_seq,
     input logic [UP_FENCE_W-1:0] bresp_count,
@@ -99,8 +100,8 @@ module odr_rx_checker
   localparam int TRACK = 256;
   localparam int TRACK_W = $clog2(TRACK);
 
-  // Requests held in the receive register, the parser and the NP queue
-  localparam int NP_IN_FLIGHT = RX_NP_DEPTH + 4;
+  // Requests held in the receive register, the parser's hand-over register and the NP queue
+  localparam int NP_IN_FLIGHT = RX_NP_DEPTH + 6;
 
   // Beats between the receive screen and the parser's report: two in the receive register and
   // one in the parser's report stage
@@ -150,6 +151,7 @@ module odr_rx_checker
   logic [UP_FENCE_W-1:0] msi_retired;
   logic [UP_FENCE_W-1:0] msi_pending;
   logic [UP_FENCE_W-1:0] msi_pushes;
+  logic [UP_FENCE_W-1:0] msi_parsed;
   logic                  msi_fire;
   logic [UP_FENCE_W-1:0] wr_owed;
   logic [          31:0] reads_out;
@@ -214,6 +216,9 @@ module odr_rx_checker
   // Only a write already on the interrupt output survives a contained cycle.
   assign msi_fire = msi_valid && msi_ready;
   assign msi_pushes = UP_FENCE_W'(msi_push[0]) + UP_FENCE_W'(msi_push[1]);
+
+  // Count the MSI-X writes that the parser holds for its queue, which msi_seq already counts
+  assign msi_parsed = msi_pending + UP_FENCE_W'(msi_held[0]) + UP_FENCE_W'(msi_held[1]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -444,9 +449,9 @@ module odr_rx_checker
   // Fence counts keep pace with the sequence numbers stamped into requests
   a_rx_msi_retire :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (msi_count == msi_retired) && (msi_seq - msi_count == msi_pending))
+      (msi_count == msi_retired) && (msi_seq - msi_count == msi_parsed))
   else $error("odr_rx: MSI-X count %0d and sequence %0d with %0d retired and %0d pending",
-              msi_count, msi_seq, msi_retired, msi_pending);
+              msi_count, msi_seq, msi_retired, msi_parsed);
   c_rx_msi_retire :
   cover property (@(posedge clk) disable iff (!rst_n) contained && (msi_pending > UP_FENCE_W'(1)));
 
@@ -685,6 +690,7 @@ bind odr_rx odr_rx_checker u_rx_checker (
     .free_words     (u_rd.u_plan.free_words),
     .seg_words      (u_rd.u_plan.seg_words),
     .msi_push       (u_parse.msi_push),
+    .msi_held       (u_parse.hand_msi_push),
     .wr_seq         (u_parse.wr_seq),
     .msi_seq        (u_parse.msi_seq),
     .bresp_count    (bresp_count),

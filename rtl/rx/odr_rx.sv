@@ -54,6 +54,7 @@ module odr_rx
   // Parser outputs
   logic      [            1:0]       np_push;
   rx_np_t    [            1:0]       np_entry;
+  logic                              np_stale;
   logic      [            1:0]       np_room;
   logic      [            1:0]       np_drop;
   logic      [            1:0]       msi_push;
@@ -71,6 +72,7 @@ module odr_rx
   logic      [ UP_FENCE_W-1:0]       wr_seq;
   logic      [ UP_FENCE_W-1:0]       msi_seq;
   // verilator lint_on UNUSEDSIGNAL
+  logic                              parse_idle;
 
   // Write engine
   logic                              cpl_data_push;
@@ -195,6 +197,7 @@ module odr_rx
   odr_rx_parse u_parse (
       .clk          (clk),
       .rst_n        (rst_n),
+      .link_up      (link_up),
       .mps          (beat_mps),
       .msi_en       (glb_cfg.msi_en),
       .msi_base     (glb_cfg.msi_base),
@@ -215,6 +218,7 @@ module odr_rx
       .out_beat     (parsed_beat),
       .np_push      (np_push),
       .np_entry     (np_entry),
+      .np_stale     (np_stale),
       .np_room      (np_room),
       .msi_push     (msi_push),
       .msi_entry    (msi_entry),
@@ -228,7 +232,8 @@ module odr_rx
       .err_hdr_valid(parse_hdr_valid),
       .err_hdr      (parse_hdr),
       .wr_seq       (wr_seq),
-      .msi_seq      (msi_seq)
+      .msi_seq      (msi_seq),
+      .idle         (parse_idle)
   );
 
   // DMA write engine, also placing completion data on address lanes
@@ -310,6 +315,7 @@ module odr_rx
       .release_pulse(ctl.release_pulse),
       .np_push      (np_push),
       .np_entry     (np_entry),
+      .np_stale     (np_stale),
       .np_room      (np_room),
       .np_drop      (np_drop),
       .np_release   (rx_np_release),
@@ -371,8 +377,10 @@ module odr_rx
   // Keep the port from draining while a TLP received before containment is still on its way
   // A completion received in the trigger cycle is judged after it, and a release before that
   // would judge it against the released port's tags. Beats received in containment are left
-  // out, so that receive traffic cannot hold the port.
-  assign ctl.rx_idle = write_idle && read_idle && !cplin_busy && !(in_valid && !beat_contained);
+  // out, so that receive traffic cannot hold the port. The parser's own flag covers the requests
+  // and completion headers that it holds for the queues.
+  assign ctl.rx_idle = write_idle && read_idle && !cplin_busy && parse_idle &&
+      !(in_valid && !beat_contained);
 
   // Trigger codes in their error cycle
   // The report below comes from the parser and the engines a cycle or more later, so the trigger

@@ -6,6 +6,7 @@ module odr_rx_parse
 (
     input  logic                             clk,
     input  logic                             rst_n,
+    input  logic                             link_up,
     input  logic      [           2:0]       mps,
     input  logic                             msi_en,
     input  logic      [    ADDR_W-1:2]       msi_base,
@@ -26,6 +27,7 @@ module odr_rx_parse
     output rx_beat_t                         out_beat,
     output logic      [           1:0]       np_push,
     output rx_np_t    [           1:0]       np_entry,
+    output logic                             np_stale,
     input  logic      [           1:0]       np_room,
     output logic      [           1:0]       msi_push,
     output rx_msi_t   [           1:0]       msi_entry,
@@ -39,13 +41,13 @@ module odr_rx_parse
     output logic                             err_hdr_valid,
     output logic      [           3:0][31:0] err_hdr,
     output logic      [UP_FENCE_W-1:0]       wr_seq,
-    output logic      [UP_FENCE_W-1:0]       msi_seq
+    output logic      [UP_FENCE_W-1:0]       msi_seq,
+    output logic                             idle
 );
 
   localparam logic [BEAT_DW_W-1:0] BEAT_DWS = BEAT_DW_W'(DW_PER_BEAT);
 
   logic                         take;
-  logic                         room;
 
   // Open TLP
   logic                         in_tlp;
@@ -113,6 +115,20 @@ module odr_rx_parse
   logic         [ERR_TYPES-1:0] old_evt;
   logic         [ERR_TYPES-1:0] new_evt;
   logic         [         31:0] old_msi_data;
+  logic                         new_cplin_push;
+  rx_np_t       [          1:0] np_load;
+  rx_msi_t      [          1:0] msi_load;
+  rx_cplin_t                    cplin_load;
+
+  // Hand-over register to the queues
+  logic         [          1:0] hand_np_push;
+  rx_np_t       [          1:0] hand_np_entry;
+  logic         [          1:0] hand_msi_push;
+  rx_msi_t      [          1:0] hand_msi_entry;
+  logic                         hand_cplin_push;
+  rx_cplin_t                    hand_cplin_entry;
+  logic                         hand_stale;
+  logic                         hand_room;
 
   function automatic logic is_np_cls(input rx_cls_e cls);
     return (cls == RX_CLS_MRD) || (cls == RX_CLS_UNSUP);
@@ -240,24 +256,22 @@ module odr_rx_parse
       seen_cls
   ) : '0) | (in_sop ? in_cpl_evt : '0);
 
-  // Hand over to the queues, oldest first
-  assign np_push = {new_np_push && take, old_np_push && take};
-  assign msi_push = {new_msi_push && take, old_msi_push && take};
-  assign cplin_push = take && in_sop && (new_cls == RX_CLS_CPL) && !new_length_bad;
+  // Stamp the queue entries, oldest first
+  assign new_cplin_push = in_sop && (new_cls == RX_CLS_CPL) && !new_length_bad;
 
   always_comb begin
-    np_entry[0] = open_np;
-    np_entry[0].wr_fence = wr_seq;
-    np_entry[0].msi_fence = msi_seq;
-    np_entry[1] = new_np;
-    np_entry[1].wr_fence = wr_seq;
-    np_entry[1].msi_fence = msi_seq + UP_FENCE_W'(old_msi_push);
+    np_load[0] = open_np;
+    np_load[0].wr_fence = wr_seq;
+    np_load[0].msi_fence = msi_seq;
+    np_load[1] = new_np;
+    np_load[1].wr_fence = wr_seq;
+    np_load[1].msi_fence = msi_seq + UP_FENCE_W'(old_msi_push);
   end
 
-  assign msi_entry[0] = '{addr: open_msi_addr, data: old_msi_data, wr_fence: wr_seq};
-  assign msi_entry[1] = '{addr: decoded.addr, data: payload_dw0, wr_fence: wr_seq};
+  assign msi_load[0] = '{addr: open_msi_addr, data: old_msi_data, wr_fence: wr_seq};
+  assign msi_load[1] = '{addr: decoded.addr, data: payload_dw0, wr_fence: wr_seq};
 
-  assign cplin_entry = '{
+  assign cplin_load = '{
           no_data: !new_cpl_data,
           hdr: '{
               completer_id: cpl_dw1.completer_id,
@@ -277,26 +291,70 @@ module odr_rx_parse
           waiting: in_waiting
       };
 
-  // Take a beat only when every queue it feeds has room
+  // Hand the pushes of a beat to the queues in the next cycle
+  // The pushes leave the parser from flops, because the decode of in_data does not fit in the
+  // same cycle as the queue writes. A beat's pushes go out together once every queue they
+  // feed has room, and the parser takes no new beat before then.
   always_comb begin
-    room = 1'b1;
-    if (old_np_push && new_np_push) begin
-      room = np_room[1];
-    end else if (old_np_push || new_np_push) begin
-      room = np_room[0];
+    hand_room = 1'b1;
+    if (hand_np_push == 2'b11) begin
+      hand_room = np_room[1];
+    end else if (hand_np_push != '0) begin
+      hand_room = np_room[0];
     end
-    if (old_msi_push && new_msi_push) begin
-      room = room && msi_room[1];
-    end else if (old_msi_push || new_msi_push) begin
-      room = room && msi_room[0];
+    if (hand_msi_push == 2'b11) begin
+      hand_room = hand_room && msi_room[1];
+    end else if (hand_msi_push != '0) begin
+      hand_room = hand_room && msi_room[0];
     end
-    if (in_sop && (new_cls == RX_CLS_CPL) && !new_length_bad) begin
-      room = room && cplin_ready;
+    if (hand_cplin_push) begin
+      hand_room = hand_room && cplin_ready;
     end
   end
 
-  assign in_ready = (!out_valid || out_ready) && room;
+  assign in_ready = (!out_valid || out_ready) && hand_room;
   assign take = in_valid && in_ready;
+
+  // Hand-over register
+  // A request taken or held while link_up is low is marked stale, so that the NP queue gives it
+  // no release, as if it had been queued at the fall.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hand_np_push    <= '0;
+      hand_msi_push   <= '0;
+      hand_cplin_push <= 1'b0;
+      hand_stale      <= 1'b0;
+    end else if (take) begin
+      hand_np_push    <= {new_np_push, old_np_push};
+      hand_msi_push   <= {new_msi_push, old_msi_push};
+      hand_cplin_push <= new_cplin_push;
+      hand_stale      <= !link_up;
+    end else if (hand_room) begin
+      hand_np_push    <= '0;
+      hand_msi_push   <= '0;
+      hand_cplin_push <= 1'b0;
+      hand_stale      <= 1'b0;
+    end else if (!link_up) begin
+      hand_stale <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      hand_np_entry    <= np_load;
+      hand_msi_entry   <= msi_load;
+      hand_cplin_entry <= cplin_load;
+    end
+  end
+
+  assign np_push = hand_np_push & {2{hand_room}};
+  assign np_entry = hand_np_entry;
+  assign np_stale = hand_stale;
+  assign msi_push = hand_msi_push & {2{hand_room}};
+  assign msi_entry = hand_msi_entry;
+  assign cplin_push = hand_cplin_push && hand_room;
+  assign cplin_entry = hand_cplin_entry;
+  assign idle = (hand_np_push == '0) && (hand_msi_push == '0) && !hand_cplin_push;
 
   // Track the open TLP
   always_ff @(posedge clk) begin

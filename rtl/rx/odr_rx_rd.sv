@@ -12,6 +12,7 @@ module odr_rx_rd
     // Receive queue
     input  logic     [           1:0] np_push,
     input  rx_np_t   [           1:0] np_entry,
+    input  logic                      np_stale,
     output logic     [           1:0] np_room,
     input  logic     [           1:0] np_drop,
     output logic                      np_release,
@@ -64,6 +65,7 @@ module odr_rx_rd
       .release_pulse(release_pulse),
       .np_push      (np_push),
       .np_entry     (np_entry),
+      .np_stale     (np_stale),
       .np_room      (np_room),
       .np_drop      (np_drop),
       .np_release   (np_release),

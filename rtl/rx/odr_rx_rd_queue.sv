@@ -11,6 +11,7 @@ module odr_rx_rd_queue
     // Requests from the parser
     input  logic   [1:0] np_push,
     input  rx_np_t [1:0] np_entry,
+    input  logic         np_stale,
     output logic   [1:0] np_room,
     input  logic   [1:0] np_drop,
     output logic         np_release,
@@ -23,6 +24,7 @@ module odr_rx_rd_queue
   logic [NP_CNT_W-1:0] np_count;
   logic [NP_CNT_W-1:0] stale;
   logic                stale_pop;
+  logic [NP_CNT_W-1:0] stale_push;
   logic [         2:0] release_inc;
   logic [         5:0] release_pending;
   logic [         5:0] release_total;
@@ -45,7 +47,11 @@ module odr_rx_rd_queue
   );
 
   // Give no credit back for requests received before the link went down
+  // The parser holds a beat's requests for at least a cycle before the push, and marks those
+  // that it held while the link was down. They are counted as stale when pushed, and every
+  // request ahead of them is stale too, because it was queued at the fall.
   assign stale_pop = head_pop && (stale != '0);
+  assign stale_push = np_stale ? NP_CNT_W'(np_push[0]) + NP_CNT_W'(np_push[1]) : '0;
   assign release_inc = (link_up ? {1'b0, np_drop} : 3'd0) + 3'(head_pop && !stale_pop && link_up);
   assign release_total = release_pending + 6'(release_inc);
 
@@ -57,8 +63,8 @@ module odr_rx_rd_queue
     end else begin
       if (!link_up) begin
         stale <= np_count + NP_CNT_W'(np_push[0]) + NP_CNT_W'(np_push[1]) - NP_CNT_W'(head_pop);
-      end else if (stale_pop) begin
-        stale <= stale - 1'b1;
+      end else begin
+        stale <= stale + stale_push - NP_CNT_W'(stale_pop);
       end
       if (!link_up) begin
         release_pending <= '0;
