@@ -32,6 +32,13 @@ module tb_rx
     input  logic                     bvalid,
     output logic                     bready,
     output logic                     arvalid,
+    input  logic                     arready,
+    output logic [       ADDR_W-1:0] araddr,
+    output logic [              7:0] arlen,
+    input  logic                     rvalid,
+    output logic                     rready,
+    input  logic [       DATA_W-1:0] rdata,
+    input  logic                     rlast,
     // Completions to the tracker
     output logic                     cplin_valid,
     input  logic                     cplin_ready,
@@ -84,7 +91,7 @@ module tb_rx
   assign rx_if.eop_dw = rx_eop_dw;
   assign rx_if.nullify = 1'b0;
 
-  // DMA master, with no read data
+  // DMA master
   assign awvalid = dma_if.awvalid;
   assign dma_if.awready = awready;
   assign awaddr = dma_if.awaddr;
@@ -99,12 +106,15 @@ module tb_rx
   assign dma_if.bresp = AXI_OKAY;
   assign bready = dma_if.bready;
   assign arvalid = dma_if.arvalid;
-  assign dma_if.arready = 1'b0;
+  assign dma_if.arready = arready;
+  assign araddr = dma_if.araddr;
+  assign arlen = dma_if.arlen;
   assign dma_if.rid = '0;
-  assign dma_if.rdata = '0;
+  assign dma_if.rdata = rdata;
   assign dma_if.rresp = AXI_OKAY;
-  assign dma_if.rlast = 1'b0;
-  assign dma_if.rvalid = 1'b0;
+  assign dma_if.rlast = rlast;
+  assign dma_if.rvalid = rvalid;
+  assign rready = dma_if.rready;
 
   // Completions to the tracker
   assign cplin_valid = cplin_if.valid;

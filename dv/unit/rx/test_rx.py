@@ -1,4 +1,4 @@
-"""Unit tests for the inbound path around a link down."""
+"""Unit tests for the inbound path around a link down and a full NP queue."""
 
 import random
 from collections import deque
@@ -9,6 +9,7 @@ from cocotb.triggers import RisingEdge
 from cocotbext.pcie.core.tlp import Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
+from odr_inbound_model import InboundModel, axi_reads
 from odr_rx_driver import RxPacker, tlp_to_dws
 
 ERR_MALFORMED = 0
@@ -16,6 +17,7 @@ REQUESTER_ID = 0x0100
 MPS_256 = 1
 DW_PER_BEAT = 8
 BEAT_BYTES = 32
+RX_NP_DEPTH = 32
 
 
 def make_mwr(rng, address, length):
@@ -27,6 +29,20 @@ def make_mwr(rng, address, length):
     tlp.first_be = 0xF
     tlp.last_be = 0 if length == 1 else 0xF
     tlp.data = bytearray(rng.randbytes(4 * length))
+    return tlp
+
+
+def make_mrd(address, tag, digest=False):
+    """Return a 1-DW MRd, with a 4-DW header above 4 GB and a digest when asked."""
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
+    tlp.requester_id = PcieId.from_int(0x0200)
+    tlp.tag = tag
+    tlp.address = address
+    tlp.length = 1
+    tlp.first_be = 0xF
+    tlp.last_be = 0
+    tlp.td = digest
     return tlp
 
 
@@ -67,8 +83,14 @@ class RxBench:
         self.release_at = None
         self.wready = 1
         self.cplin_ready = 1
+        self.arready = 1
+        self.b_hold = False
         self.aws = deque()
         self.b_owed = 0
+        self.b_cycles = []
+        self.ars = []
+        self.r_beats = deque()
+        self.releases = 0
         self.memory = {}
         self.cplin = []
         self.detects = []
@@ -84,7 +106,8 @@ class RxBench:
             "link_up": 0, "contained": 0, "release_pulse": 0, "mps": MPS_256,
             "requester_id": REQUESTER_ID, "rx_valid": 0, "rx_data": 0, "rx_sop": 0,
             "rx_sop_pos": 0, "rx_eop": 0, "rx_eop_dw": 0, "awready": 1, "wready": 1,
-            "bvalid": 0, "cplin_ready": 1, "look_waiting": 3,
+            "bvalid": 0, "cplin_ready": 1, "look_waiting": 3, "arready": 1, "rvalid": 0,
+            "rdata": 0, "rlast": 0,
         }
         for name, value in settings.items():
             getattr(dut, name).value = value
@@ -176,6 +199,18 @@ class RxBench:
                     self.b_owed += 1
         if dut.bvalid.value and dut.bready.value:
             self.b_owed -= 1
+            self.b_cycles.append(self.cycle - 1)
+
+        # Answer each AR with its beats of read data, in order
+        if dut.arvalid.value and dut.arready.value:
+            length = int(dut.arlen.value) + 1
+            self.ars.append((self.cycle - 1, int(dut.araddr.value), length))
+            self.r_beats.extend((beat == length - 1, self.rng.getrandbits(8 * BEAT_BYTES))
+                                for beat in range(length))
+        if dut.rvalid.value and dut.rready.value:
+            self.r_beats.popleft()
+        if dut.rx_np_release.value:
+            self.releases += 1
 
         if dut.cplin_valid.value and dut.cplin_ready.value:
             self.cplin.append(dict(cycle=self.cycle - 1, sop=int(dut.cplin_sop.value),
@@ -190,7 +225,14 @@ class RxBench:
         dut.release_pulse.value = int(self.release_at == self.cycle)
         dut.wready.value = self.wready
         dut.cplin_ready.value = self.cplin_ready
-        dut.bvalid.value = int(self.b_owed > 0)
+        dut.bvalid.value = int(self.b_owed > 0 and not self.b_hold)
+        dut.arready.value = self.arready
+        dut.rvalid.value = int(bool(self.r_beats))
+        if self.r_beats:
+            dut.rlast.value = int(self.r_beats[0][0])
+            dut.rdata.value = self.r_beats[0][1]
+        else:
+            dut.rlast.value = 0
         if self.beats:
             beat = self.beats[0]
             dut.rx_valid.value = 1
@@ -385,4 +427,199 @@ async def test_cut_completion_judged_with_zero_data(dut):
                and later[0]["dw_en"] == 0x0F, f"second CplD delivered whole, {later}") and ok
     ok = check(dut, not bench.detects and not bench.reports,
                f"no error detected or reported, {bench.detects} {bench.reports}") and ok
+    assert ok
+
+
+def expected_ars(tlps):
+    """The AXI reads of a list of MRds in order, as (address, beats) from the model."""
+    reads = []
+    for tlp in tlps:
+        for start, stop in axi_reads(tlp):
+            first = start & ~(BEAT_BYTES - 1)
+            reads.append((first, (stop - first + BEAT_BYTES - 1) // BEAT_BYTES))
+    return reads
+
+
+def np_count(dut):
+    return int(dut.u_rx.u_rd.u_queue.np_count.value)
+
+
+async def fill_queue(bench, model, queued):
+    """Send MRds until the NP queue holds queued of them, with the read channel held back.
+
+    A request leaves the queue with a release when the read engine takes it, so the queue holds
+    the requests sent less the releases, and the engine takes a few before its AR waits.
+    """
+    fill = []
+    while model.np_requests - bench.releases < queued:
+        base = len(fill)
+        more = [make_mrd(0x40000 + 0x100 * (base + index), tag=base + index)
+                for index in range(queued - model.np_requests + bench.releases)]
+        for tlp in more:
+            model.expect(tlp)
+        fill += more
+        bench.dut._log.info("cycle %d: sending %d MRds to fill the NP queue", bench.cycle, len(more))
+        bench.send(pack(bench.rng, more))
+        await bench.wait_for(lambda: not bench.beats, 400, "the filling MRds")
+        await bench.wait(20)
+    return fill
+
+
+async def np_behind_write(dut, write_start, request_start, same_beat):
+    """An MRd behind an MWr enters the last free NP queue entry and waits for the MWr's BRESP.
+
+    The queue is first filled to one short of full with MRds that the read channel holds back.
+    The MRd under test starts in the beat where the MWr ends, or in the next beat, and a further
+    MRd and MWr follow it. Every expected count, address and order comes from the inbound model.
+    """
+    bench = RxBench(dut)
+    await bench.start()
+    model = InboundModel(mps_code=MPS_256)
+
+    # Fill the NP queue to one entry short of full
+    bench.arready = 0
+    fill = await fill_queue(bench, model, RX_NP_DEPTH - 1)
+    queued = model.np_requests - bench.releases
+    dut._log.info("cycle %d: %d MRds sent, %d released, %d queued", bench.cycle, len(fill),
+                  bench.releases, np_count(dut))
+    ok = check(dut, np_count(dut) == queued, f"the NP queue holds {queued} requests")
+
+    # Pack the MWr so that it ends in DW0 to DW3, then the MRd at its start position
+    write = make_mwr(bench.rng, 0x50000, 8 if write_start == 0 else 3)
+    request = make_mrd(0x1_0006_0000 if request_start == 4 else 0x60000, tag=40,
+                       digest=request_start == 4)
+    extra = make_mrd(0x60100, tag=41)
+    trailing = [make_mwr(bench.rng, 0x70000 + 0x100 * index, 4) for index in range(3)]
+    packer = RxPacker(bench.rng)
+    packer.add(tlp_to_dws(write), write_start)
+    if not same_beat:
+        packer.flush()
+    packer.add(tlp_to_dws(request), request_start)
+    packer.add(tlp_to_dws(extra), 0)
+    for tlp in trailing:
+        packer.add(tlp_to_dws(tlp), 0)
+    packer.flush()
+    beats = list(packer.beats)
+    starts = [index for index, beat in enumerate(beats) if beat.sop]
+    request_beat = beats[starts[1]]
+    write_end = next(index for index, beat in enumerate(beats) if beat.eop)
+    ok = check(dut, request_beat.sop_pos == request_start // 4 and
+               (write_end == starts[1]) == same_beat and beats[write_end].eop_dw <= 3,
+               f"MRd at DW{request_start} " + ("in the MWr's last beat" if same_beat
+                                                else "in the beat after the MWr")) and ok
+    for tlp in [write, request, extra] + trailing:
+        model.expect(tlp)
+
+    # Hold the BRESP, and with it every read behind the MWr
+    bench.b_hold = True
+    bench.send(beats)
+    await bench.wait(40)
+    dut._log.info("cycle %d: %d beats not taken, %d NP requests queued", bench.cycle,
+                  len(bench.beats), np_count(dut))
+    ok = check(dut, np_count(dut) == RX_NP_DEPTH, "the MRd took the last queue entry") and ok
+    ok = check(dut, bench.beats and not dut.rx_ready.value,
+               "the stream waits behind the MRd that finds the queue full") and ok
+    ok = check(dut, not any(bench.written(tlp.address, 4 * tlp.length)[1] for tlp in trailing),
+               "no MWr behind the waiting MRd is written") and ok
+    ok = check(dut, bench.releases == model.np_requests - RX_NP_DEPTH - 1,
+               f"{bench.releases} releases, none since the queue filled") and ok
+
+    # Let the reads go, and hold the reads behind the MWr until its BRESP
+    bench.arready = 1
+    reads = expected_ars(fill + [request, extra])
+    ok = await bench.wait_for(lambda: len(bench.ars) >= len(fill), 400, "the reads ahead") and ok
+    await bench.wait(40)
+    early = [(address, count) for _, address, count in bench.ars]
+    ok = check(dut, early == reads[:len(fill)],
+               f"only the {len(fill)} reads ahead of the MWr issue before its BRESP") and ok
+    ok = check(dut, np_count(dut) <= 2, f"{np_count(dut)} requests still queued") and ok
+    bench.b_hold = False
+
+    ok = await bench.wait_for(lambda: len(bench.ars) >= len(reads), 400, "the fenced reads") and ok
+    for index, tlp in enumerate(trailing):
+        ok = await check_write(bench, tlp, f"MWr {index} behind the waiting MRd") and ok
+    ok = await check_write(bench, write, "MWr ahead of the MRd") and ok
+    ok = await bench.wait_for(lambda: bench.releases >= model.np_requests, 400,
+                              "a release for every NP request") and ok
+    await bench.wait(20)
+    seen = [(address, count) for _, address, count in bench.ars]
+    ok = check(dut, seen == reads, "reads issue in request order, one for each MRd") and ok
+    b_first = bench.b_cycles[0] if bench.b_cycles else None
+    fenced = [cycle for cycle, _, _ in bench.ars[len(fill):]]
+    ok = check(dut, b_first is not None and all(cycle > b_first for cycle in fenced),
+               f"the reads behind the MWr issue after its BRESP in cycle {b_first}, at {fenced}") and ok
+    ok = check(dut, bench.releases == model.np_requests,
+               f"{bench.releases} releases for {model.np_requests} NP requests") and ok
+    ok = check(dut, not bench.detects and not bench.reports,
+               f"no error detected or reported, {bench.detects} {bench.reports}") and ok
+    assert ok
+
+
+@cocotb.test()
+async def test_np_full_same_beat_dw0_write(dut):
+    """An MRd at DW4 of the last beat of an MWr that started at DW0 takes the last entry."""
+    await np_behind_write(dut, write_start=0, request_start=4, same_beat=True)
+
+
+@cocotb.test()
+async def test_np_full_same_beat_dw4_write(dut):
+    """An MRd at DW4 of the last beat of an MWr that started at DW4 takes the last entry."""
+    await np_behind_write(dut, write_start=4, request_start=4, same_beat=True)
+
+
+@cocotb.test()
+async def test_np_full_next_beat_dw0(dut):
+    """An MRd at DW0 of the beat after an MWr takes the last entry."""
+    await np_behind_write(dut, write_start=0, request_start=0, same_beat=False)
+
+
+@cocotb.test()
+async def test_np_full_next_beat_dw4(dut):
+    """An MRd at DW4 of the beat after an MWr takes the last entry."""
+    await np_behind_write(dut, write_start=4, request_start=4, same_beat=False)
+
+
+@cocotb.test()
+async def test_np_held_over_link_blip(dut):
+    """An MRd held for a full queue across a one-cycle link down gives no release."""
+    bench = RxBench(dut)
+    await bench.start()
+    model = InboundModel(mps_code=MPS_256)
+
+    # Fill the NP queue, then send an MRd that must wait in the parser
+    bench.arready = 0
+    await fill_queue(bench, model, RX_NP_DEPTH)
+    held = make_mrd(0x60000, tag=60)
+    model.expect(held)
+    bench.send(pack(bench.rng, [held]))
+    await bench.wait(20)
+    before = bench.releases
+    ok = check(dut, np_count(dut) == RX_NP_DEPTH and model.np_requests - before == RX_NP_DEPTH + 1,
+               f"{np_count(dut)} requests queued and one waiting, {before} released")
+
+    # Drop the link for one cycle, so that containment frees the queue after it is back
+    dut._log.info("cycle %d: link_up low for one cycle", bench.cycle)
+    bench.arready = 1
+    bench.link_down()
+    await bench.wait(1)
+    bench.link_up()
+    ok = await bench.wait_for(lambda: np_count(dut) == 0 and int(dut.rx_idle.value), 400,
+                              "the queue discarded in containment") and ok
+    await bench.wait(10)
+    ok = check(dut, bench.releases == before,
+               f"no release for a request received before the link down, "
+               f"{bench.releases - before} given") and ok
+    bench.release()
+    await bench.wait(4)
+
+    # A request after the release gets its one release
+    fresh = make_mrd(0x61000, tag=61)
+    ars = len(bench.ars)
+    bench.send(pack(bench.rng, [fresh]))
+    ok = await bench.wait_for(lambda: bench.releases > before, 200, "the new request's release") and ok
+    await bench.wait(20)
+    ok = check(dut, bench.releases == before + 1,
+               f"{bench.releases - before} releases for one request") and ok
+    reads = [(address, count) for _, address, count in bench.ars[ars:]]
+    ok = check(dut, reads == expected_ars([fresh]), f"the new request is read, {reads}") and ok
     assert ok
