@@ -369,16 +369,17 @@ Completions of host requests
 
 A completion is unexpected, and is dropped and reported with its header, when
 its tag is not waiting for a completion (free, already ended, or of another
-generation) when its first beat is received or when it is checked, its
-requester ID differs from ``PORT_CFG.REQUESTER_ID``, its status is reserved,
-or a successful completion fails the check of its request type below.
+generation) when its first beat is received or when it is checked, its first
+beat is received after the timeout cycle of its request (below), its requester
+ID differs from ``PORT_CFG.REQUESTER_ID``, its status is reserved, or a
+successful completion fails the check of its request type below.
 Completer ID and BCM are not checked. A poisoned, UR, CA or CRS completion
 whose tag was waiting when its first beat was received, with the right
 requester ID, is reported with that code only. It is reported so even if it
 fails the check of its request type or its tag ends or times out before it is
 checked, and it is then dropped. A tag stops waiting in the cycle after the
-one in which its request ends or times out, and the completions of a port are
-checked in the order in which they were received.
+one in which its request ends or its timeout is taken, and the completions of
+a port are checked in the order in which they were received.
 
 =======================  ====================================================
 Request                  Successful completion must have
@@ -399,12 +400,33 @@ is answered with the error response on every beat, and a CRS completion to a
 CfgRd0 is not retried.
 
 The completion timeout counts from the end beat of the request on the transmit
-stream, so a request that is never sent never times out. It is reported
-between ``CPL_TIMEOUT`` and ``CPL_TIMEOUT`` + 1 microseconds after the send,
-plus up to 66 cycles, and a value of 0 fails a request at the first tick after
-its send. A non-final completion does not restart it. A final completion in
-the cycle of the timeout completes the request, and a non-final one is applied
-before the request fails.
+stream, so a request that is never sent never times out. The tracker examines
+the timeout of one tag per cycle in index order, so every tag is examined once
+every 64 cycles. The timeout cycle of a request is the first examination of its
+tag that finds ``CPL_TIMEOUT`` microseconds passed since the send. The timeout
+is taken in the cycle after it, which is the error cycle of the completion
+timeout error and the cycle in which the request fails. Unless a completion
+holds it back, the error is therefore reported between ``CPL_TIMEOUT`` and
+``CPL_TIMEOUT`` + 1 microseconds after the send, plus up to 66 cycles, and a
+value of 0 fails a request at the first tick after its send. A non-final
+completion does not restart the timeout. A timeout whose error cycle would
+come after a containment trigger is not taken, because containment fails the
+request.
+
+A completion whose first beat is received (the handshake of ``rx_valid`` and
+``rx_ready`` with ``rx_sop``) in or before the timeout cycle of its request,
+while its tag waits, is judged as though the request had not timed out, and
+it holds the timeout back until the completion checks have judged it. A final
+completion that passes its checks then completes the request, and no timeout
+is reported. Otherwise, unless the completion ends the request, the request
+times out at the first later examination of its tag at which every completion
+that held it has been judged, which comes 64 cycles or a multiple of 64 cycles
+after the timeout cycle. Its error cycle is the cycle after that examination.
+A completion whose first beat is received after the timeout cycle is not
+applied. It is unexpected, except that a poisoned, UR, CA or CRS completion
+whose tag was still waiting at its first beat is reported with that code, as
+above. A completion that the checks judge after a containment trigger follows
+the same rule.
 
 Read data is released once the final completion is in the reassembly buffer
 and every inbound posted write and MSI-X write received before that
@@ -829,8 +851,9 @@ unexpected, by header    the first beat, when the tag was not waiting then, the
 unexpected, by checks    the cycle in which the completion checks judge it, 5
                          or more cycles after the first beat, when a
                          successful completion fails the check of its request
-                         type or its tag has ended or timed out since the first
-                         beat
+                         type, its tag has ended since the first beat, or the
+                         first beat came after the timeout cycle of its request
+                         while the tag still waited
 =======================  ======================================================
 
 When nothing of the port is outstanding on either AXI interface, the port
@@ -983,7 +1006,9 @@ expires in the same cycle                       commit; the byte is sent once,
 B of two ports for one ID                       AW order
 DMA completion against a write held for         the write is sent first
 combining
-completion and its timeout in the same cycle    the completion is applied first
+completion and its timeout in the same cycle    the completion is applied
+                                                first, and a final one
+                                                completes the request
 inbound posted write and a later MSI-X or       the MSI-X or read data waits for
 MMIO read completion                            the write's BRESP
 MSI-X write and a later MMIO read completion    the read data and the DMA read
