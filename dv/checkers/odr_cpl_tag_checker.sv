@@ -289,7 +289,7 @@ bind odr_cpl odr_cpl_tag_checker #(
     .late_valid   (late_valid),
     .trigger_wait (trigger_wait_q),
     .timeout_fire (timeout_fire),
-    .timeout_idx  (scan2_idx_q),
+    .timeout_idx  (timeout_slot),
     .fence_pop    (fence_pop),
     .fence_idx    (fence_idx),
     .rd_free_valid(rd_free_valid),

@@ -55,6 +55,7 @@ module odr_cpl_formal
     input logic [DW_PER_BEAT-1:0] cpl_dw_en,
     input logic                   fence_open,
     input logic                   cpl_waiting,
+    input logic [            1:0] cpl_look_start,
 
     // Read return
     input logic                sel_valid,
@@ -146,6 +147,7 @@ module odr_cpl_formal
   assign cplin.msi_count = '0;
   assign cplin.waiting = cpl_waiting;
   assign cplin.look_tag = {cpl_hdr.tag, cpl_hdr.tag};
+  assign cplin.look_start = cpl_look_start;
 
   assign rd.sel_valid = sel_valid;
   assign rd.sel_id = {{(AXI_ID_W - 1) {1'b0}}, sel_id};
@@ -287,7 +289,7 @@ module odr_cpl_formal
       .late         (u_cpl.u_check.judge && contained),
       .late_valid   (u_cpl.late_valid),
       .timeout_fire (u_cpl.timeout_fire),
-      .timeout_idx  (u_cpl.scan2_idx_q),
+      .timeout_idx  (u_cpl.timeout_slot),
       .fence_pop    (u_cpl.fence_pop),
       .fence_idx    (u_cpl.fence_idx),
       .rd_free_valid(u_cpl.rd_free_valid),

@@ -8,6 +8,7 @@ odr_cpl_tags.sv
 odr_cpl_lists.sv
 odr_cpl_select.sv
 odr_cpl_scan.sv
+odr_cpl_hold.sv
 odr_cpl_wdone.sv
 odr_cpl_report.sv
 odr_cpl.sv

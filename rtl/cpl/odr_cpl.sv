@@ -73,6 +73,7 @@ module odr_cpl
   logic                                          apply_end;
   logic                                          apply_failed;
   logic                                          late_valid;
+  logic                                          judge_waiting;
   logic                                          check_busy;
   logic                                          wq_word;
   logic                                          wq_done;
@@ -93,12 +94,16 @@ module odr_cpl
   logic                                          fence_pop;
   logic       [        TAG_W-1:0]                fence_idx;
 
-  // Timeout scan
+  // Timeout scan and hold
   logic                                          timeout_valid;
   logic                                          timeout_fire;
   logic       [        TAG_W-1:0]                scan2_idx_q;
+  logic       [        TAG_W-1:0]                timeout_slot;
   logic                                          sent_hit;
   logic       [        TAG_W-1:0]                sent_idx;
+  logic       [              1:0]                mark;
+  logic       [              1:0][    TAG_W-1:0] mark_slot;
+  logic       [         TAGS-1:0]                closed;
 
   // Read-out
   logic                                          sel_fire;
@@ -172,42 +177,14 @@ module odr_cpl
   odr_cpl_lookup #(
       .TAGS(TAGS)
   ) u_lookup (
-      .state        (state_q),
-      .armed        (armed_q),
-      .gen          (gen_q),
-      .next         (next_q),
-      .end_byte     (end_q),
-      .end_dw       (end_dw_q),
-      .trigger_wait (trigger_wait_q),
-      .check_kind   (check_kind_q),
-      .look_idx     (look_idx),
-      .look_kind    (look_kind),
-      .look_next    (look_next),
-      .look_end     (look_end),
-      .look_end_dw  (look_end_dw),
-      .live_idx     (live_idx),
-      .live_wait    (live_wait),
-      .live_gen     (live_gen),
-      .live_trigger (live_trigger),
-      .screen_idx   (screen_idx),
-      .screen_wait  (screen_wait),
-      .screen_gen   (screen_gen),
-      .timeout_valid(timeout_valid),
-      .timeout_idx  (scan2_idx_q),
-      .apply_valid  (apply_valid),
-      .apply_slot   (apply_slot),
-      .apply_end    (apply_end),
-      .timeout_fire (timeout_fire)
-  );
-
-  // Check completions against the table
-  odr_cpl_check u_check (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (release_q),
-      .cfg         (cfg),
-      .contained   (ctl.contained),
-      .cplin       (cplin),
+      .state       (state_q),
+      .closed      (closed),
+      .gen         (gen_q),
+      .next        (next_q),
+      .end_byte    (end_q),
+      .end_dw      (end_dw_q),
+      .trigger_wait(trigger_wait_q),
+      .check_kind  (check_kind_q),
       .look_idx    (look_idx),
       .look_kind   (look_kind),
       .look_next   (look_next),
@@ -216,31 +193,54 @@ module odr_cpl
       .live_idx    (live_idx),
       .live_wait   (live_wait),
       .live_gen    (live_gen),
-      .trigger_wait(live_trigger),
+      .live_trigger(live_trigger),
       .screen_idx  (screen_idx),
       .screen_wait (screen_wait),
-      .screen_gen  (screen_gen),
-      .apply_valid (apply_valid),
-      .apply_idx   (apply_idx),
-      .apply_next  (apply_next),
-      .apply_end   (apply_end),
-      .apply_failed(apply_failed),
-      .late_valid  (late_valid),
-      .busy        (check_busy),
-      .wq_valid    (wq_valid),
-      .wq_ready    (wq_ready),
-      .wq_urgent   (wq_urgent),
-      .wq_word     (wq_word),
-      .wq_addr     (wq_addr),
-      .wq_data     (wq_data),
-      .wq_done     (wq_done),
-      .wq_done_idx (wq_done_idx),
-      .wq_wr_fence (wq_wr_fence),
-      .wq_msi_fence(wq_msi_fence),
-      .evt         (check_evt),
-      .evt_repeat  (check_repeat),
-      .hdr_valid   (check_hdr_valid),
-      .hdr         (check_hdr)
+      .screen_gen  (screen_gen)
+  );
+
+  // Check completions against the table
+  odr_cpl_check u_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (release_q),
+      .cfg          (cfg),
+      .contained    (ctl.contained),
+      .cplin        (cplin),
+      .look_idx     (look_idx),
+      .look_kind    (look_kind),
+      .look_next    (look_next),
+      .look_end     (look_end),
+      .look_end_dw  (look_end_dw),
+      .live_idx     (live_idx),
+      .live_wait    (live_wait),
+      .live_gen     (live_gen),
+      .trigger_wait (live_trigger),
+      .screen_idx   (screen_idx),
+      .screen_wait  (screen_wait),
+      .screen_gen   (screen_gen),
+      .apply_valid  (apply_valid),
+      .apply_idx    (apply_idx),
+      .apply_next   (apply_next),
+      .apply_end    (apply_end),
+      .apply_failed (apply_failed),
+      .late_valid   (late_valid),
+      .judge_waiting(judge_waiting),
+      .busy         (check_busy),
+      .wq_valid     (wq_valid),
+      .wq_ready     (wq_ready),
+      .wq_urgent    (wq_urgent),
+      .wq_word      (wq_word),
+      .wq_addr      (wq_addr),
+      .wq_data      (wq_data),
+      .wq_done      (wq_done),
+      .wq_done_idx  (wq_done_idx),
+      .wq_wr_fence  (wq_wr_fence),
+      .wq_msi_fence (wq_msi_fence),
+      .evt          (check_evt),
+      .evt_repeat   (check_repeat),
+      .hdr_valid    (check_hdr_valid),
+      .hdr          (check_hdr)
   );
 
   // Hold ended requests behind their upstream writes
@@ -282,6 +282,40 @@ module odr_cpl
       .timeout_idx  (scan2_idx_q)
   );
 
+  // Hold a timeout behind the completions that the screen took by its timeout cycle
+  always_comb begin
+    for (int pos = 0; pos < 2; pos++) begin
+      mark[pos] = cplin.look_start[pos] && cplin.look_waiting[pos];
+      mark_slot[pos] = cplin.look_tag[pos][TAG_W-1:0];
+    end
+  end
+
+  odr_cpl_hold #(
+      .TAGS(TAGS)
+  ) u_hold (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (release_q),
+      .contained    (ctl.contained),
+      .state        (state_q),
+      .alloc        (alloc),
+      .alloc_idx    (alloc_idx),
+      .mark         (mark),
+      .mark_slot    (mark_slot),
+      .judge_valid  (judge_waiting),
+      .judge_slot   (apply_slot),
+      .timeout_valid(timeout_valid),
+      .timeout_idx  (scan2_idx_q),
+      .sent_hit     (sent_hit),
+      .sent_idx     (sent_idx),
+      .apply_valid  (apply_valid),
+      .apply_slot   (apply_slot),
+      .apply_end    (apply_end),
+      .timeout_fire (timeout_fire),
+      .timeout_slot (timeout_slot),
+      .closed       (closed)
+  );
+
   // Keep the state and request of every tag
   odr_cpl_tags #(
       .TAGS(TAGS)
@@ -308,7 +342,7 @@ module odr_cpl
       .sent_hit        (sent_hit),
       .sent_idx        (sent_idx),
       .timeout_fire    (timeout_fire),
-      .timeout_idx     (scan2_idx_q),
+      .timeout_idx     (timeout_slot),
       .fence_pop       (fence_pop),
       .fence_idx       (fence_idx),
       .read_free_valid (rd_free_valid),

@@ -32,6 +32,8 @@ module odr_cpl_check
     output logic                                            apply_end,
     output logic                                            apply_failed,
     output logic                                            late_valid,
+    // A completion that the receive screen found waiting is judged
+    output logic                                            judge_waiting,
     // A completion is taken or in the checks
     output logic                                            busy,
     // Reassembly buffer writes
@@ -240,19 +242,20 @@ module odr_cpl_check
     endcase
   end
 
-  assign good         = match && (status_fail || (status_sc && kind_ok));
-  assign judge        = s2_valid_q && s2_q.sop;
-  assign live         = judge && !contained;
+  assign good          = match && (status_fail || (status_sc && kind_ok));
+  assign judge         = s2_valid_q && s2_q.sop;
+  assign live          = judge && !contained;
+  assign judge_waiting = judge && s2_q.waiting;
 
   // Apply a good completion to its tag
-  assign apply_valid  = live && good;
-  assign apply_idx    = live_idx;
-  assign apply_next   = {cpl_end_dw[5:0], 2'b00};
-  assign apply_end    = status_fail || (s2_kind_q != NP_MRD) || final_cpl;
-  assign apply_failed = status_fail || h.poisoned;
+  assign apply_valid   = live && good;
+  assign apply_idx     = live_idx;
+  assign apply_next    = {cpl_end_dw[5:0], 2'b00};
+  assign apply_end     = status_fail || (s2_kind_q != NP_MRD) || final_cpl;
+  assign apply_failed  = status_fail || h.poisoned;
 
   // End a good completion's request in the view of the checks only, while contained
-  assign late_valid   = judge && contained && good;
+  assign late_valid    = judge && contained && good;
 
   // Raise the errors of the completion
   always_comb begin

@@ -8,14 +8,14 @@ module odr_cpl_lookup
     localparam int TAG_W = $clog2(TAGS)
 ) (
     // Tag table
-    input  tag_state_e                                state        [TAGS],
-    input  logic       [     TAGS-1:0]                armed,
-    input  logic       [TAG_GEN_W-1:0]                gen          [TAGS],
-    input  logic       [          7:0]                next         [TAGS],
-    input  logic       [          8:0]                end_byte     [TAGS],
-    input  logic       [          6:0]                end_dw       [TAGS],
+    input  tag_state_e                                state       [TAGS],
+    input  logic       [     TAGS-1:0]                closed,
+    input  logic       [TAG_GEN_W-1:0]                gen         [TAGS],
+    input  logic       [          7:0]                next        [TAGS],
+    input  logic       [          8:0]                end_byte    [TAGS],
+    input  logic       [          6:0]                end_dw      [TAGS],
     input  logic       [     TAGS-1:0]                trigger_wait,
-    input  np_kind_e                                  check_kind   [TAGS],
+    input  np_kind_e                                  check_kind  [TAGS],
     // Request fields of the completion in the checks
     input  logic       [TAG_IDX_W-1:0]                look_idx,
     output np_kind_e                                  look_kind,
@@ -30,14 +30,7 @@ module odr_cpl_lookup
     // State at each start position of the incoming beat
     input  logic       [          1:0][TAG_IDX_W-1:0] screen_idx,
     output logic       [          1:0]                screen_wait,
-    output logic       [          1:0][TAG_GEN_W-1:0] screen_gen,
-    // Timeout of the scanned tag
-    input  logic                                      timeout_valid,
-    input  logic       [    TAG_W-1:0]                timeout_idx,
-    input  logic                                      apply_valid,
-    input  logic       [    TAG_W-1:0]                apply_slot,
-    input  logic                                      apply_end,
-    output logic                                      timeout_fire
+    output logic       [          1:0][TAG_GEN_W-1:0] screen_gen
 );
 
   logic [TAG_W-1:0]            look_slot;
@@ -58,9 +51,10 @@ module odr_cpl_lookup
   assign look_end = end_byte[look_slot];
   assign look_end_dw = end_dw[look_slot];
 
-  assign live_wait = live_known && (state[live_slot] == TAG_WAIT);
+  // A tag whose timeout is held waits only for the completions received by its timeout cycle
+  assign live_wait = live_known && (state[live_slot] == TAG_WAIT) && !closed[live_slot];
   assign live_gen = gen[live_slot];
-  assign live_trigger = live_known && trigger_wait[live_slot];
+  assign live_trigger = live_known && trigger_wait[live_slot] && !closed[live_slot];
 
   // Look up the tag at each start position, so that the start position selects only the result
   always_comb begin
@@ -71,9 +65,5 @@ module odr_cpl_lookup
       screen_gen[pos]   = gen[screen_slot[pos]];
     end
   end
-
-  // A final completion in the same cycle wins over the timeout
-  assign timeout_fire = timeout_valid && (state[timeout_idx] == TAG_WAIT) &&
-      armed[timeout_idx] && !(apply_valid && apply_end && (apply_slot == timeout_idx));
 
 endmodule

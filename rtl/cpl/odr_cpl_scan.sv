@@ -30,21 +30,21 @@ module odr_cpl_scan
   localparam int US_W = 21;
 
   logic [ US_W-1:0] now_us_q;
+  logic [ US_W-1:0] now_us_next;
   logic [ US_W-1:0] sent_us_q       [TAGS];
   logic [TAG_W-1:0] scan_q;
-  logic             scan1_valid_q;
-  logic [TAG_W-1:0] scan1_idx_q;
-  logic [ US_W-1:0] scan1_sent_q;
   logic             scan2_valid_q;
   logic [TAG_W-1:0] scan2_idx_q;
   logic [ US_W-1:0] scan2_elapsed_q;
 
   // Count microseconds
+  assign now_us_next = tick_us ? now_us_q + 1'b1 : now_us_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       now_us_q <= '0;
-    end else if (tick_us) begin
-      now_us_q <= now_us_q + 1'b1;
+    end else begin
+      now_us_q <= now_us_next;
     end
   end
 
@@ -66,21 +66,20 @@ module odr_cpl_scan
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       scan_q        <= '0;
-      scan1_valid_q <= 1'b0;
       scan2_valid_q <= 1'b0;
     end else begin
       scan_q <= scan_q + 1'b1;
-      scan1_valid_q <= (state[scan_q] == TAG_WAIT) && armed[scan_q] &&
+      scan2_valid_q <= (state[scan_q] == TAG_WAIT) && armed[scan_q] &&
           !(sent_hit && (sent_idx == scan_q));
-      scan2_valid_q <= scan1_valid_q && !(sent_hit && (sent_idx == scan1_idx_q));
     end
   end
 
+  // Age the visited tag against the next microsecond count
+  // The age is formed in one stage, because the hold takes the decision a cycle after this one
+  // and the error cycle stays where a two-stage age put it.
   always_ff @(posedge clk) begin
-    scan1_idx_q     <= scan_q;
-    scan1_sent_q    <= sent_us_q[scan_q];
-    scan2_idx_q     <= scan1_idx_q;
-    scan2_elapsed_q <= now_us_q - scan1_sent_q;
+    scan2_idx_q     <= scan_q;
+    scan2_elapsed_q <= now_us_next - sent_us_q[scan_q];
   end
 
   assign timeout_idx = scan2_idx_q;

@@ -22,6 +22,7 @@ interface odr_cplin_if;
   // Tag lookup for the receive screen
   logic     [            1:0][ 7:0] look_tag;
   logic     [            1:0]       look_waiting;
+  logic     [            1:0]       look_start;
 
   // Upstream fence counters, free running
   logic     [ UP_FENCE_W-1:0]       bresp_count;
@@ -34,24 +35,26 @@ interface odr_cplin_if;
   // once bresp_count has reached wr_fence and msi_count has reached msi_fence.
   // look_tag holds the tag fields of a completion header at the port's input, one for each start
   // position (DW0, DW4), and look_waiting tells in the same cycle whether that tag's request waits
-  // for a completion at that generation.
+  // for a completion at that generation. look_start marks the start position at which the first beat
+  // of a completion is taken in this cycle outside containment, so that the tracker can count the
+  // completions that the screen found waiting until the checks judge them.
   // waiting carries look_waiting of the completion's start beat.
 
   modport src(
       output valid, sop, eop, hdr, raw, data, dw_en, wr_fence, msi_fence, waiting, bresp_count,
-      output msi_count, look_tag,
+      output msi_count, look_tag, look_start,
       input ready, look_waiting
   );
 
   modport snk(
       input valid, sop, eop, hdr, raw, data, dw_en, wr_fence, msi_fence, waiting, bresp_count,
-      input msi_count, look_tag,
+      input msi_count, look_tag, look_start,
       output ready, look_waiting
   );
 
   modport mon(
       input valid, ready, sop, eop, hdr, raw, data, dw_en, wr_fence, msi_fence, waiting,
-      input bresp_count, msi_count, look_tag, look_waiting
+      input bresp_count, msi_count, look_tag, look_waiting, look_start
   );
 
 endinterface

@@ -47,6 +47,7 @@ module odr_rx
   logic                              screen_waiting;
   logic      [            1:0][ 7:0] screen_look_tag;
   logic      [            1:0]       screen_look_waiting;
+  logic      [            1:0]       screen_look_start;
   logic                              parsed_valid;
   logic                              parsed_ready;
   rx_beat_t                          parsed_beat;
@@ -187,6 +188,7 @@ module odr_rx
       .detect      (screen_detect),
       .look_tag    (screen_look_tag),
       .look_waiting(screen_look_waiting),
+      .look_start  (screen_look_start),
       .cpl_waiting (screen_waiting),
       .cpl_detect  (screen_cpl_detect)
   );
@@ -285,6 +287,7 @@ module odr_rx
       .busy        (cplin_busy),
       .cplin       (cplin)
   );
+  assign cplin.look_start = screen_look_start;
 
   // MSI-X queue
   odr_rx_msi u_msi (

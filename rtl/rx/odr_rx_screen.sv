@@ -23,6 +23,7 @@ module odr_rx_screen
     // Completion header against the tag table
     output logic [          1:0][7:0] look_tag,
     input  logic [          1:0]      look_waiting,
+    output logic [          1:0]      look_start,
     output logic                      cpl_waiting,
     output logic [ERR_TYPES-1:0]      cpl_detect
 );
@@ -143,6 +144,7 @@ module odr_rx_screen
   assign cpl_waiting = in_sop_pos ? look_waiting[1] : look_waiting[0];
 
   assign cpl_start = in_take && in_sop && !contained && (new_cls == RX_CLS_CPL) && !new_length_bad;
+  assign look_start = {cpl_start && in_sop_pos, cpl_start && !in_sop_pos};
   assign status_known = (cpl_dw1.status == CPL_SC) || (cpl_dw1.status == CPL_UR) ||
       (cpl_dw1.status == CPL_CA) || (cpl_dw1.status == CPL_CRS);
   assign cpl_good = cpl_waiting && (cpl_dw2.requester_id == requester_id) && status_known;

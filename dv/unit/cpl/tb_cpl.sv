@@ -62,9 +62,11 @@ module tb_cpl
     input  logic [       DATA_W-1:0] cpl_data,
     input  logic [   UP_FENCE_W-1:0] cpl_wr_fence,
     input  logic [   UP_FENCE_W-1:0] cpl_msi_fence,
+    input  logic                     cpl_waiting,
     input  logic [   UP_FENCE_W-1:0] bresp_count,
     input  logic [   UP_FENCE_W-1:0] msi_count,
     input  logic [              7:0] look_tag,
+    input  logic [              1:0] look_start,
     output logic                     look_waiting,
     // Read order and R
     input  logic                     ord_valid,
@@ -185,10 +187,11 @@ module tb_cpl
   assign cplin_if.bresp_count = bresp_count;
   assign cplin_if.msi_count = msi_count;
 
-  // Offer every completion as one whose tag the receive screen found waiting
+  // Stand in for the receive screen, which looks up one tag at both start positions
   assign cplin_if.look_tag = {look_tag, look_tag};
+  assign cplin_if.look_start = look_start;
   assign look_waiting = cplin_if.look_waiting[0];
-  assign cplin_if.waiting = 1'b1;
+  assign cplin_if.waiting = cpl_waiting;
 
   // Read order and R
   assign rdord_if.valid = ord_valid;

@@ -20,6 +20,11 @@ ERR_CPL_CA = 10
 ERR_CPL_CRS = 11
 US_CYCLES = 16
 
+# A completion reaches the tracker 3 cycles after the screen takes its first beat at the port, and the
+# receive path holds at most 2 completions ahead of the tracker
+RX_DELAY = 3
+RX_ROOM = 2
+
 
 class Tracker:
     """Drives every input of tb_cpl once per cycle and records what comes out."""
@@ -43,6 +48,10 @@ class Tracker:
         self.cpl_ready_at = {}
         self.cpl_stream = None
         self.cpl_queue = []
+        self.received = []
+        self.receiving = None
+        self.rx_plan = []
+        self.rx_cycles = []
         self.requests = {}
         self.forwarded = []
         self.r_beats = []
@@ -75,7 +84,7 @@ class Tracker:
             "cpl_length": 0, "cpl_has_data": 0, "cpl_poisoned": 0, "cpl_data": 0,
             "cpl_wr_fence": 0, "cpl_msi_fence": 0, "bresp_count": 0, "msi_count": 0,
             "ord_valid": 0, "ord_id": 0, "ord_local": 0, "ord_len": 0, "ord_resp": 0,
-            "ord_ones": 0, "rready": 1, "look_tag": 0,
+            "ord_ones": 0, "rready": 1, "look_tag": 0, "look_start": 0, "cpl_waiting": 1,
         }
         for name, value in settings.items():
             getattr(dut, name).value = value
@@ -123,6 +132,11 @@ class Tracker:
     def send_completion(self, cpl):
         self.cpl_queue.append(cpl)
 
+    def receive_at(self, cycle, cpl, pos=0):
+        """Take the first beat of a completion at the port in the given cycle, at start position pos."""
+        self.rx_plan.append((cycle, cpl, pos))
+        self.rx_plan.sort(key=lambda item: item[0])
+
     async def run(self):
         dut = self.dut
         while True:
@@ -165,6 +179,10 @@ class Tracker:
             self.repeats.append((self.cycle, evt))
         if int(dut.err_hdr_valid.value):
             self.err_headers.append(int(dut.err_hdr2.value))
+        # The screen passes on whether the tag waited when it took the first beat
+        if self.receiving is not None:
+            self.receiving[2] = 1 if self.contained else int(dut.look_waiting.value)
+            self.receiving = None
 
     def drive(self):
         dut = self.dut
@@ -224,20 +242,14 @@ class Tracker:
             self.cpl_stream[1] += 1
             if self.cpl_stream[1] == len(self.cpl_stream[0].beats):
                 self.cpl_stream = None
-        if self.cpl_stream is None:
-            if self.cpl_queue:
-                self.cpl_stream = [self.cpl_queue.pop(0), 0]
-            else:
-                ready = [t for t, c in self.cpl_pending.items()
-                         if c and self.cpl_ready_at[t] <= self.cycle]
-                if ready:
-                    tag = rng.choice(ready)
-                    self.cpl_stream = [self.cpl_pending[tag].pop(0), 0]
-                    if not self.cpl_pending[tag]:
-                        del self.cpl_pending[tag]
+        if self.cpl_stream is None and self.received and self.received[0][1] <= self.cycle:
+            cpl, _, waiting = self.received.pop(0)
+            self.cpl_stream = [cpl, 0, waiting]
+        self.receive()
         if self.cpl_stream is not None:
-            cpl, beat = self.cpl_stream
+            cpl, beat, waiting = self.cpl_stream
             dut.cpl_valid.value = 1
+            dut.cpl_waiting.value = waiting
             dut.cpl_sop.value = int(beat == 0)
             dut.cpl_eop.value = int(beat == len(cpl.beats) - 1)
             dut.cpl_status.value = cpl.status
@@ -260,6 +272,40 @@ class Tracker:
         dut.release_pulse.value = self.release
         self.release = 0
         dut.rready.value = int(rng.random() < self.rready_rate)
+
+    def receive(self):
+        """Take at most one completion's first beat at the port, and look its tag up as the screen does.
+
+        A planned completion waits for its cycle and goes ahead of the others. In containment the
+        completion stands for one received before the trigger, so it is marked as waiting and not
+        counted by the screen.
+        """
+        dut = self.dut
+        dut.look_start.value = 0
+        if len(self.received) >= RX_ROOM:
+            return
+        pos = 0
+        if self.rx_plan:
+            if self.rx_plan[0][0] > self.cycle:
+                return
+            cycle, cpl, pos = self.rx_plan.pop(0)
+            assert cycle == self.cycle, f"completion planned for cycle {cycle} taken in cycle {self.cycle}"
+        elif self.cpl_queue:
+            cpl = self.cpl_queue.pop(0)
+        else:
+            ready = [t for t, c in self.cpl_pending.items() if c and self.cpl_ready_at[t] <= self.cycle]
+            if not ready:
+                return
+            tag = self.rng.choice(ready)
+            cpl = self.cpl_pending[tag].pop(0)
+            if not self.cpl_pending[tag]:
+                del self.cpl_pending[tag]
+        dut.look_tag.value = cpl.tag
+        if not self.contained:
+            dut.look_start.value = 1 << pos
+        self.receiving = [cpl, self.cycle + RX_DELAY, None]
+        self.received.append(self.receiving)
+        self.rx_cycles.append((self.cycle, cpl.tag))
 
     async def cycles(self, n):
         for _ in range(n):
@@ -826,7 +872,7 @@ async def fenced_burst(env, plan, fence):
                                    r["last_be"], 64, 0):
             cpl.wr_fence = fence
             env.send_completion(cpl)
-    await env.wait_for(lambda: not env.cpl_queue and env.cpl_stream is None, 400,
+    await env.wait_for(lambda: not env.cpl_queue and not env.received and env.cpl_stream is None, 400,
                        "the completions")
     await env.cycles(20)
     early = len(env.r_beats) - first

@@ -55,6 +55,7 @@ SOURCES = [
     "rtl/cpl/odr_cpl_lists.sv",
     "rtl/cpl/odr_cpl_select.sv",
     "rtl/cpl/odr_cpl_scan.sv",
+    "rtl/cpl/odr_cpl_hold.sv",
     "rtl/cpl/odr_cpl_wdone.sv",
     "rtl/cpl/odr_cpl_report.sv",
     "rtl/cpl/odr_cpl.sv",
