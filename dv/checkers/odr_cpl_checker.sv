@@ -4,40 +4,49 @@ module odr_cpl_checker
   import odr_pkg::*;
   import odr_cpl_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       contained,
-    input logic                       release_pulse,
-    input logic                       cpl_idle,
-    input logic       [  TAG_IDX_W:0] tags_used,
-    input tag_state_e                 tag_state    [NP_TAGS],
-    input logic       [TAG_GEN_W-1:0] tag_gen      [NP_TAGS],
-    input logic                       alloc,
-    input logic       [TAG_IDX_W-1:0] alloc_idx,
-    input logic                       rd_free_valid,
-    input logic       [TAG_IDX_W-1:0] rd_free_idx,
-    input logic                       wd_go,
-    input logic       [TAG_IDX_W-1:0] wd_idx,
-    input logic                       timeout_fire,
-    input logic       [TAG_IDX_W-1:0] timeout_idx,
-    input logic                       timeout_race,
-    input logic                       wq_push,
-    input logic       [          7:0] wq_push_addr,
-    input logic                       sel_valid,
-    input logic                       sel_ready,
-    input logic       [ AXI_ID_W-1:0] sel_id,
-    input logic       [  AXI_IDS-1:0] head_ready,
-    input logic                       err_all_ones,
-    input logic                       beat_valid,
-    input logic                       beat_ready,
-    input logic                       beat_last,
-    input logic       [   DATA_W-1:0] beat_data,
-    input logic       [          1:0] beat_resp,
-    input logic       [          1:0] queue_resp,
-    input logic                       npreq_valid,
-    input logic                       npreq_ready,
-    input logic       [          7:0] npreq_tag,
-    input logic       [          8:0] end_byte     [NP_TAGS]
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            contained,
+    input logic                            release_pulse,
+    input logic                            cpl_idle,
+    input logic       [  TAG_IDX_W:0]      tags_used,
+    input tag_state_e                      tag_state    [NP_TAGS],
+    input logic       [TAG_GEN_W-1:0]      tag_gen      [NP_TAGS],
+    input logic                            alloc,
+    input logic       [TAG_IDX_W-1:0]      alloc_idx,
+    input logic                            rd_free_valid,
+    input logic       [TAG_IDX_W-1:0]      rd_free_idx,
+    input logic                            wd_go,
+    input logic       [TAG_IDX_W-1:0]      wd_idx,
+    input logic                            timeout_fire,
+    input logic       [TAG_IDX_W-1:0]      timeout_idx,
+    input logic                            timeout_race,
+    input logic                            scan_valid,
+    input logic       [TAG_IDX_W-1:0]      scan_idx,
+    input logic       [          1:0]      look_start,
+    input logic       [          1:0]      look_waiting,
+    input logic       [          1:0][7:0] look_tag,
+    input logic                            judge_waiting,
+    input logic       [          7:0]      judge_tag,
+    input logic                            apply_valid,
+    input logic                            late_valid,
+    input logic                            wq_push,
+    input logic       [          7:0]      wq_push_addr,
+    input logic                            sel_valid,
+    input logic                            sel_ready,
+    input logic       [ AXI_ID_W-1:0]      sel_id,
+    input logic       [  AXI_IDS-1:0]      head_ready,
+    input logic                            err_all_ones,
+    input logic                            beat_valid,
+    input logic                            beat_ready,
+    input logic                            beat_last,
+    input logic       [   DATA_W-1:0]      beat_data,
+    input logic       [          1:0]      beat_resp,
+    input logic       [          1:0]      queue_resp,
+    input logic                            npreq_valid,
+    input logic                            npreq_ready,
+    input logic       [          7:0]      npreq_tag,
+    input logic       [          8:0]      end_byte     [NP_TAGS]
 );
 
   logic [  TAG_IDX_W:0] busy_count;
@@ -50,6 +59,11 @@ module odr_cpl_checker
   logic [          1:0] wq_word;
   logic [   DATA_W-1:0] fail_data;
   logic [          1:0] fail_resp;
+  logic [          4:0] early_q    [NP_TAGS];
+  logic [  NP_TAGS-1:0] late_q;
+  logic [TAG_IDX_W-1:0] judge_slot;
+  logic                 judge_late;
+  logic [          4:0] early_max;
 
   // Unpack the tag table
   always_comb begin
@@ -140,6 +154,77 @@ module odr_cpl_checker
   c_cpl_gen_contain :
   cover property (@(posedge clk) disable iff (!rst_n) (gen_step != '0) && contained);
 
+  // Count per tag the completions that the screen took while the tag waited and before its
+  // timeout cycle, less those judged since
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_pulse) begin
+      for (int t = 0; t < NP_TAGS; t++) begin
+        early_q[t] <= '0;
+      end
+      late_q <= '0;
+    end else begin
+      for (int t = 0; t < NP_TAGS; t++) begin
+        int count;
+        count = int'(early_q[t]);
+        for (int pos = 0; pos < 2; pos++) begin
+          if (look_start[pos] && look_waiting[pos] && !late_q[t] &&
+              (look_tag[pos][TAG_IDX_W-1:0] == TAG_IDX_W'(t))) begin
+            count++;
+          end
+        end
+        if (judge_waiting && (judge_slot == TAG_IDX_W'(t)) && (early_q[t] != '0)) begin
+          count--;
+        end
+        early_q[t] <= 5'(count);
+        if (scan_valid && (scan_idx == TAG_IDX_W'(t)) && (tag_state[t] == TAG_WAIT)) begin
+          late_q[t] <= 1'b1;
+        end else if (alloc && !contained && (alloc_idx == TAG_IDX_W'(t))) begin
+          late_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign judge_slot = judge_tag[TAG_IDX_W-1:0];
+  assign judge_late = judge_waiting && late_q[judge_slot] && (early_q[judge_slot] == '0);
+
+  always_comb begin
+    early_max = '0;
+    for (int t = 0; t < NP_TAGS; t++) begin
+      if (early_q[t] > early_max) begin
+        early_max = early_q[t];
+      end
+    end
+  end
+
+  // Hold a timeout until every completion received by its timeout cycle is judged
+  a_cpl_timeout_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_fire |-> (early_q[timeout_idx] == '0))
+  else
+    $error(
+        "odr_cpl: tag %0d timed out with %0d completions of its timeout cycle or earlier unjudged",
+        timeout_idx,
+        early_q[timeout_idx]
+    );
+  c_cpl_timeout_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      scan_valid && (tag_state[scan_idx] == TAG_WAIT) && (early_q[scan_idx] != '0));
+
+  // Apply no completion received after the timeout cycle of its tag
+  a_cpl_timeout_late :
+  assert property (@(posedge clk) disable iff (!rst_n) judge_late |-> !apply_valid && !late_valid)
+  else $error("odr_cpl: completion with tag %02x applied after its timeout cycle", judge_tag);
+  c_cpl_timeout_late :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      judge_late && (tag_state[judge_slot] == TAG_WAIT));
+
+  // Keep the completions in flight of one tag within the hold's count
+  a_cpl_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n) early_max < 5'd16)
+  else $error("odr_cpl: %0d completions of one tag between the screen and the checks", early_max);
+  c_cpl_hold_room :
+  cover property (@(posedge clk) disable iff (!rst_n) early_max >= 5'd2);
+
   // Write completion data only inside the slot of a request in flight
   assign wq_tag  = wq_push_addr[7:2];
   assign wq_word = wq_push_addr[1:0];
@@ -224,6 +309,15 @@ bind odr_cpl odr_cpl_checker u_cpl_checker (
     .timeout_fire (timeout_fire),
     .timeout_idx  (timeout_slot),
     .timeout_race (u_hold.due_q && apply_valid && apply_end && (apply_idx == timeout_slot)),
+    .scan_valid   (timeout_valid),
+    .scan_idx     (scan2_idx_q),
+    .look_start   (cplin.look_start),
+    .look_waiting (cplin.look_waiting),
+    .look_tag     (cplin.look_tag),
+    .judge_waiting(judge_waiting),
+    .judge_tag    (u_check.h.tag),
+    .apply_valid  (apply_valid),
+    .late_valid   (late_valid),
     .wq_push      (u_check.wq_push_word),
     .wq_push_addr (u_check.wq_push_addr),
     .sel_valid    (rd.sel_valid),
