@@ -61,6 +61,7 @@ class Tracker:
         self.repeats = []
         self.err_headers = []
         self.flushes = 0
+        self.release_cycles = []
         self.bresp_count = 0
         self.msi_count = 0
         self.contained = 0
@@ -270,6 +271,8 @@ class Tracker:
         dut.tick_us.value = int(self.cycle % US_CYCLES == 0)
         dut.contained.value = self.contained
         dut.release_pulse.value = self.release
+        if self.release:
+            self.release_cycles.append(self.cycle)
         self.release = 0
         dut.rready.value = int(rng.random() < self.rready_rate)
 
@@ -852,6 +855,121 @@ async def test_timeout_sweep(dut):
             check_reads(env, [read])
     dut._log.info("cpl: timeout sweep saw outcomes %s", sorted(outcomes))
     assert outcomes == {False, True}, f"the sweep saw only {outcomes}"
+
+
+# The tracker's error output follows the error cycle by one cycle, and a timeout's error cycle
+# follows its timeout cycle by one
+TIMEOUT_REPORT = 2
+SCAN_PERIOD = 64
+
+
+async def timeout_trial(env, number, plan, splits=1):
+    """Release the tracker on the scan period, start one 128-byte read and receive the completions of plan.
+
+    Every trial starts in the same phase of the tag scan and the microsecond tick, so its request times
+    out in the same cycle after the release. The read is answered by splits + 1 completions, and plan
+    lists (cycle after the release, completion, start position) for those that are sent. Return the
+    release cycle and the read.
+    """
+    await env.wait_for(lambda: int(env.dut.tags_used.value) == 0 and not env.received and
+                       env.cpl_stream is None, 400, "an idle tracker")
+    await env.wait_for(lambda: env.cycle % SCAN_PERIOD == 0, SCAN_PERIOD + 1, "the scan period")
+    releases = len(env.release_cycles)
+    env.release = 1
+    await env.wait_for(lambda: len(env.release_cycles) > releases, 4, "the release")
+    start = env.release_cycles[-1]
+    env.errors.clear()
+    env.r_beats.clear()
+    read = Read(number % 16, 0xD0040 + 0x1000 * number, 5, 3)
+    forwarded = len(env.forwarded)
+    env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) > forwarded, 200, "the request")
+    req = env.forwarded[-1]
+    parts = mrd_completions(env.rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                            req["last_be"], 64, splits)
+    assert len(parts) == splits + 1, f"the read should split in {splits + 1} completions"
+    for cycle, part, pos in plan:
+        assert start + cycle > env.cycle, f"completion planned {cycle} cycles after the release is too early"
+        env.receive_at(start + cycle, parts[part], pos)
+    return start, read
+
+
+async def timeout_outcome(env, read, failed):
+    """Wait for the read's answer, and return its error codes with their cycles and any fault in the answer."""
+    await finish(env, [read], limit=1000)
+    await env.cycles(SCAN_PERIOD + 8)
+    try:
+        check_reads(env, [read], failed=[read] if failed else [])
+        fault = None
+    except AssertionError as error:
+        fault = str(error)
+    return sorted(env.errors), fault
+
+
+@cocotb.test()
+async def test_timeout_cycle_sweep(dut):
+    """A final or non-final completion with its first beat from 4 cycles before to 2 after the timeout cycle."""
+    env = Tracker(dut, seed=seed(), auto_complete=False, sent_delay=(3, 3))
+    await env.start()
+    dut.cpl_timeout_us.value = 1
+
+    # Find the timeout cycle from a read that gets no completion
+    start, read = await timeout_trial(env, 0, [])
+    errors, fault = await timeout_outcome(env, read, failed=True)
+    assert fault is None and [code for _, code in errors] == [ERR_CPL_TIMEOUT], \
+        f"lone read: errors {errors}, {fault}"
+    timeout_cycle = errors[0][0] - TIMEOUT_REPORT - start
+    phase = start % SCAN_PERIOD
+    dut._log.info("cpl: a lone read times out %d cycles after its release", timeout_cycle)
+
+    # Sweep the first beat of a final completion, then of the first of two, across that cycle
+    problems = []
+    number = 1
+    for final in (True, False):
+        kind = "final" if final else "non-final"
+        for offset in range(-4, 3):
+            pos = offset % 2
+            start, read = await timeout_trial(env, number, [(timeout_cycle + offset, 0, pos)],
+                                              splits=0 if final else 1)
+            number += 1
+            assert start % SCAN_PERIOD == phase, f"trial released in phase {start % SCAN_PERIOD}, expected {phase}"
+
+            # Apply a completion received by the timeout cycle, and take a held timeout one scan later
+            applied = offset <= 0
+            completes = final and applied
+            expect = []
+            if not completes:
+                taken = timeout_cycle + (SCAN_PERIOD if applied else 0) + TIMEOUT_REPORT
+                expect.append((start + taken, ERR_CPL_TIMEOUT))
+            if not applied:
+                expect.append(ERR_CPL_UNEXP)
+
+            errors, fault = await timeout_outcome(env, read, failed=not completes)
+            got = [(cycle, code) if code == ERR_CPL_TIMEOUT else code for cycle, code in errors]
+            outcome = "completed" if completes else "failed"
+            dut._log.info("cpl: %s completion %+d cycles from the timeout cycle at position %d, read to be %s, "
+                          "errors %s", kind, offset, pos, outcome, [(cycle - start, code) for cycle, code in errors])
+            if fault is not None:
+                problems.append(f"{kind} at {offset:+d}: read not {outcome}, {fault}")
+            if sorted(got, key=str) != sorted(expect, key=str):
+                problems.append(f"{kind} at {offset:+d}: errors {got}, expected {expect}")
+
+    # Answer a held tag again after its timeout cycle, which is unexpected while the timeout still comes
+    start, read = await timeout_trial(env, number, [(timeout_cycle, 0, 0), (timeout_cycle + 2, 1, 1)])
+    errors, fault = await timeout_outcome(env, read, failed=True)
+    got = [(cycle, code) if code == ERR_CPL_TIMEOUT else code for cycle, code in errors]
+    expect = [(start + timeout_cycle + SCAN_PERIOD + TIMEOUT_REPORT, ERR_CPL_TIMEOUT), ERR_CPL_UNEXP]
+    dut._log.info("cpl: completions at the timeout cycle and 2 cycles later, errors %s",
+                  [(cycle - start, code) for cycle, code in errors])
+    if fault is not None:
+        problems.append(f"held tag answered again: read not failed, {fault}")
+    if sorted(got, key=str) != sorted(expect, key=str):
+        problems.append(f"held tag answered again: errors {got}, expected {expect}")
+
+    for problem in problems:
+        dut._log.error("cpl: %s", problem)
+    assert not problems, f"{len(problems)} of 15 trials differ from the timeout rule"
+    dut._log.info("cpl: 15 trials around the timeout cycle checked")
 
 
 async def fenced_burst(env, plan, fence):

@@ -21,6 +21,7 @@ TESTS = [
     "test_fence",
     "test_timeout",
     "test_timeout_sweep",
+    "test_timeout_cycle_sweep",
     "test_tag_exhaustion",
     "test_contain_latency",
     "test_contain_release",
