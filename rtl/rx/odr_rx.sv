@@ -284,10 +284,10 @@ module odr_rx
       .msi_count   (msi_count),
       .look_tag    (screen_look_tag),
       .look_waiting(screen_look_waiting),
+      .look_start  (screen_look_start),
       .busy        (cplin_busy),
       .cplin       (cplin)
   );
-  assign cplin.look_start = screen_look_start;
 
   // MSI-X queue
   odr_rx_msi u_msi (

@@ -19,6 +19,7 @@ module odr_rx_cplin
     input  logic            [ UP_FENCE_W-1:0]      msi_count,
     input  logic            [            1:0][7:0] look_tag,
     output logic            [            1:0]      look_waiting,
+    input  logic            [            1:0]      look_start,
     output logic                                   busy,
            odr_cplin_if.src                        cplin
 );
@@ -105,6 +106,7 @@ module odr_rx_cplin
   assign cplin.dw_en = (!mid && head.no_data) ? '0 : beat_dw_en;
   assign cplin.look_tag = look_tag;
   assign look_waiting = cplin.look_waiting;
+  assign cplin.look_start = look_start;
   assign cplin.bresp_count = bresp_count;
   assign cplin.msi_count = msi_count;
 
