@@ -35,8 +35,8 @@ module odr_cpl_hold
     output logic       [ TAGS-1:0]            closed
 );
 
-  // Four bits cover every completion that the receive path can hold between the screen and the
-  // checks, which is well under 15.
+  // The receive register, the completion queue and the checks hold fewer than 16 completions
+  // between them, so four bits count every completion of a tag in flight.
   localparam int PEND_W = 4;
 
   logic [       1:0]            mark_q;
@@ -92,8 +92,9 @@ module odr_cpl_hold
 
   // Count the completions of each tag between the screen and the checks
   // An expired tag counts no further completions, so the count then drains to the ones that
-  // arrived by its timeout cycle. The count also runs in containment, because completions received
-  // before the trigger are still judged against it.
+  // arrived by its timeout cycle, and a later one finds the count at zero and leaves it there. The
+  // count also runs in containment, because completions received before the trigger are still
+  // judged against it.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       for (int t = 0; t < TAGS; t++) begin
