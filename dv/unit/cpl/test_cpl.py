@@ -51,7 +51,6 @@ class Tracker:
         self.received = []
         self.receiving = None
         self.rx_plan = []
-        self.rx_cycles = []
         self.requests = {}
         self.forwarded = []
         self.r_beats = []
@@ -279,9 +278,9 @@ class Tracker:
     def receive(self):
         """Take at most one completion's first beat at the port, and look its tag up as the screen does.
 
-        A planned completion waits for its cycle and goes ahead of the others. In containment the
-        completion stands for one received before the trigger, so it is marked as waiting and not
-        counted by the screen.
+        While a completion is planned, the others wait until it has been taken in its cycle. In
+        containment the completion stands for one received before the trigger, so it is marked as
+        waiting and not counted by the screen.
         """
         dut = self.dut
         dut.look_start.value = 0
@@ -308,7 +307,6 @@ class Tracker:
             dut.look_start.value = 1 << pos
         self.receiving = [cpl, self.cycle + RX_DELAY, None]
         self.received.append(self.receiving)
-        self.rx_cycles.append((self.cycle, cpl.tag))
 
     async def cycles(self, n):
         for _ in range(n):
@@ -968,7 +966,7 @@ async def test_timeout_cycle_sweep(dut):
 
     for problem in problems:
         dut._log.error("cpl: %s", problem)
-    assert not problems, f"{len(problems)} of 15 trials differ from the timeout rule"
+    assert not problems, f"{len(problems)} differences from the timeout rule in 15 trials"
     dut._log.info("cpl: 15 trials around the timeout cycle checked")
 
 
