@@ -59,11 +59,13 @@ class ErrorEvent:
 class Request:
     """A host request as the completion checks see it.
 
-    ended is the cycle in which it ended or timed out. A request ended by a completion whose check cycle the test
-    did not give keeps that completion's first beat cycle in ended_received instead.
+    ended is the cycle in which it ended or its timeout was taken. A request ended by a completion whose check cycle
+    the test did not give keeps that completion's first beat cycle in ended_received instead. A request that timed
+    out keeps its timeout cycle in deadline.
     """
     ended: int = None
     ended_received: int = None
+    deadline: int = None
     read: "ReadShape" = None
 
     def open(self):
@@ -101,6 +103,7 @@ class PortErrors:
     contained_at: int = None
     requests: dict = field(default_factory=dict)
     receiving: tuple = None
+    reports: list = field(default_factory=lambda: [0] * ERROR_CODES)
 
 
 class ErrorModel:
@@ -126,7 +129,11 @@ class ErrorModel:
 
     def clear_status(self, port, mask):
         """Clear ERR_STATUS bits as a W1C write does."""
-        self.ports[port].status &= ~mask
+        state = self.ports[port]
+        state.status &= ~mask
+        for code in range(ERROR_CODES):
+            if mask >> code & 1:
+                state.reports[code] = 0
 
     def set_trigger(self, port, mask):
         self.ports[port].trigger_mask = mask | TRIGGER_ALWAYS
@@ -150,6 +157,7 @@ class ErrorModel:
         if code in COMPLETION_ERRORS and self.contained(port, cycle if received is None else received):
             return False
         state.status |= 1 << code
+        state.reports[code] += 1
         state.counts[code] = (state.counts[code] + 1) % COUNTER_RANGE
         if state.logged is None:
             state.candidates.append(ErrorEvent(code, cycle, order, None if code in NO_HEADER else header,
@@ -187,13 +195,40 @@ class ErrorModel:
         """Start a host request that waits for its completions, with the ReadShape of an MRd that the model checks."""
         self.ports[port].requests[key] = Request(read=read)
 
-    def timeout(self, port, key, cycle):
-        """Fail a waiting request by its completion timeout in the given cycle, and report the timeout."""
+    def timeout(self, port, key, cycle, timeout_cycle=None):
+        """Fail a waiting request by its completion timeout, taken in the given cycle, and report the timeout.
+
+        timeout_cycle is the timeout cycle of the request, the cycle before the one given unless completions held
+        the timeout back. A completion whose first beat came in or before it is judged as though the request had
+        not timed out, so one that ends the request withdraws the timeout, whichever of the two is given first.
+        """
         request = self.ports[port].requests[key]
         if not request.open() or self.contained(port, cycle):
             return False
         request.ended = cycle
+        request.deadline = cycle - 1 if timeout_cycle is None else timeout_cycle
         return self.error(port, ERR_CPL_TIMEOUT, cycle)
+
+    def _withdraw_timeout(self, port, request):
+        """Take back the timeout of a request that a completion ended in time."""
+        state = self.ports[port]
+        if state.logged is not None and state.logged.code == ERR_CPL_TIMEOUT and state.logged.cycle == request.ended:
+            raise ValueError("the log was read after a timeout that a later call withdrew, so give the completions "
+                             "received in or before the timeout cycle first")
+        if state.trigger_mask >> ERR_CPL_TIMEOUT & 1 and state.contained_at == request.ended:
+            raise ValueError("a timeout that contained the port was withdrawn, so give the completions received in "
+                             "or before the timeout cycle first")
+        state.counts[ERR_CPL_TIMEOUT] = (state.counts[ERR_CPL_TIMEOUT] - 1) % COUNTER_RANGE
+        if state.reports[ERR_CPL_TIMEOUT]:
+            state.reports[ERR_CPL_TIMEOUT] -= 1
+            if not state.reports[ERR_CPL_TIMEOUT]:
+                state.status &= ~(1 << ERR_CPL_TIMEOUT)
+        for event in state.candidates:
+            if event.code == ERR_CPL_TIMEOUT and event.cycle == request.ended:
+                state.candidates.remove(event)
+                break
+        request.ended = None
+        request.deadline = None
 
     def completion(self, port, key, received, header, judged=None, status=None, fits=True, final=True, order=0,
                    shape=None):
@@ -205,16 +240,26 @@ class ErrorModel:
         CRS completion, fits tells whether a successful completion passes the check of its request type, and
         final whether it ends its request. For a request with a ReadShape, shape gives the CplD's byte count, lower
         address and length instead, and the model judges it. Every completion that passes advances the expected
-        byte count and address, whether it is judged before or after a trigger. Return the codes reported, or raise
-        Undecided.
+        byte count and address, whether it is judged before or after a trigger. A completion received in or
+        before the timeout cycle of its request is judged as though the request had not timed out, and one
+        received after it is never applied. Return the codes reported, or raise Undecided.
         """
         request = self.ports[port].requests[key]
         earliest = received + CHECK_LAG if judged is None else judged
         if request.read is not None and shape is not None:
             fits, final = request.read.judge(*shape)
 
+        # Judge a completion that came in time for a timed-out request as though the request still waited
+        timed_out = request.deadline is not None
+        in_time = timed_out and received <= request.deadline
+        if in_time and (status not in (None, ERR_POISONED) or status is None and fits and final):
+            self._withdraw_timeout(port, request)
+            timed_out = in_time = False
+
         # Find whether the tag still waited at the first beat, which it stops doing in the cycle after its end
-        if request.ended is not None:
+        if in_time:
+            waited = True
+        elif request.ended is not None:
             waited = request.ended >= received
         elif request.ended_received is not None:
             if received > request.ended_received + CHECK_LAG:
@@ -226,14 +271,16 @@ class ErrorModel:
         if not waited:
             return self._report(port, ERR_UNEXPECTED_CPL, received, header, order)
         if status is not None:
-            if status != ERR_POISONED:
+            if status != ERR_POISONED and not timed_out:
                 self._end(request, received, judged)
             return self._report(port, status, received, header, order)
 
         # Judge it as the checks do, against the requests as they stood at the end of any trigger cycle
-        if request.ended is not None:
+        if timed_out:
+            ended = not in_time
+        elif request.ended is not None:
             if request.ended >= earliest and judged is None:
-                raise Undecided("the check cycle decides whether the request had timed out before it")
+                raise Undecided("the check cycle decides whether the request had ended before it")
             ended = request.ended < earliest
         else:
             ended = request.ended_received is not None
