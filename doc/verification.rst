@@ -191,11 +191,14 @@ Test                                  Stimulus and checks
                                       error response, CREDIT_P_USED is zero after the
                                       retrain, and later writes stay within the
                                       partner's finite credits
-``test_completion_at_timeout``        the final completion, or the first of three, swept
-                                      one cycle at a time across the completion timeout,
-                                      with one answer per read and the R response, the
-                                      timeout count and the unexpected-completion count
-                                      agreeing
+``test_completion_at_timeout``        the first beat of the final completion, or of the
+                                      first of three, from 6 cycles before to 4 cycles
+                                      after its request's timeout cycle, applied when it
+                                      comes in or before that cycle and unexpected after
+                                      it, with the R response and exactly one answer, the
+                                      timeout and unexpected-completion counts against the
+                                      error model and the cycle in which the timeout is
+                                      taken
 ``test_poison_second_checked``        the second of three completions poisoned, the
                                       request still holds its tag, ERR_LOG holds the
                                       poisoned header, and a third completion with a wrong
@@ -239,9 +242,19 @@ Test                                  Stimulus and checks
 
 Some bounds allow for latencies that the specification leaves open. A write
 beat can take 8 cycles to reach the buffer, so a second ring within 8 cycles
-of the first ring's deadline may or may not supersede it. A completion must
-arrive 16 cycles before the nominal timeout to be sure to complete, and one
-that arrives more than 66 cycles after ``CPL_TIMEOUT`` + 1 µs must time out.
+of the first ring's deadline may or may not supersede it.
+
+``test_completion_at_timeout`` takes each request's timeout cycle from an
+earlier read on the same tag index that got no completion. Every MRd of the
+test is sent at a multiple of 256 cycles by holding ``tx_ready``, so the tag
+examinations and the microsecond ticks stand in the same phase for both reads.
+The timeout cycle of that earlier read is the cycle before its error cycle,
+and the error cycle is 4 cycles before ``err_irq`` rises, which the test
+confirms on a repeated completion whose error cycle is its first beat. Where
+no completion holds the timeout back, the test checks that it is taken in the
+predicted cycle. A non-final completion that holds it back must see it taken a
+multiple of 64 cycles later, and one that the checks can have judged by the
+timeout cycle may also see it taken on time.
 
 Error counting and logging
 --------------------------

@@ -1,5 +1,6 @@
 # Corner cases and meeting points
 
+import itertools
 import logging
 import sys
 from pathlib import Path
@@ -14,10 +15,12 @@ import test_contain as contain  # noqa: E402
 import test_doorbell as doorbell  # noqa: E402
 import test_reads as reads  # noqa: E402
 from odr_device import POSTED, Answer, tlp_to_wire  # noqa: E402
+from odr_error_model import CHECK_LAG, REPORT_LAG, ErrorModel  # noqa: E402
 from odr_inbound_model import MSG_ERR_COR  # noqa: E402
-from odr_model import OKAY, SLVERR  # noqa: E402
+from odr_model import OKAY, RESPONSE_NAMES, SLVERR  # noqa: E402
 from odr_regmap import RegMap  # noqa: E402
 from odr_rx_driver import Message, tlp_to_dws  # noqa: E402
+from test_error_counts import IRQ_LAG, IrqRises  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.corner")
 
@@ -44,11 +47,16 @@ HOLD_SLACK = 8 + 8 + 16
 # Placement latency of a write beat, which blurs a line's deadline as seen from the W channel
 PLACE_SLACK = 8
 
-# Receive latency allowed from a completion's last beat to its tracker, before a timeout can fire
-RX_SLACK = 16
-
 # Scan time of the timeout checker, on top of one microsecond tick
 TIMEOUT_SCAN = 66
+
+# Place every timed send at one phase of this period, a multiple of the tick prescaler and of the tag count, so that
+# a request's timeout cycle can be taken from an earlier request on the same tag index
+SEND_PERIOD = 256
+
+# Arrivals aimed at, and the arrivals that the sweep must reach, in cycles from the timeout cycle
+AIMED_OFFSETS = range(-6, 5)
+SWEPT_OFFSETS = range(-4, 3)
 
 MSI_BASE = 0xFEE0_0000
 MSI_MASK = 0xFFFF_F000
@@ -365,7 +373,7 @@ async def test_link_down_combined_line(dut):
     bench.finish()
 
 
-# Completion on either side of its timeout, with one answer to the host each time
+# Completion on either side of its request's timeout cycle, applied only when its first beat comes in time
 @cocotb.test(timeout_time=4 * TIMEOUT_US, timeout_unit="us")
 async def test_completion_at_timeout(dut):
     bench = reads.ReadBench(dut)
@@ -376,87 +384,200 @@ async def test_completion_at_timeout(dut):
     rx.gap = 0.0
     rx.start = 0
     bench.preload(0, 0, 0x1000)
+    final_address = reads.axi_base(0) + 0x80
+    split_address = reads.axi_base(0) + 0x3C
     prescale, microseconds = 4, 16
     await env.reg_write("TICK_PRESCALE", prescale)
     await env.reg_write("CPL_TIMEOUT", microseconds)
-    earliest = prescale * microseconds - RX_SLACK
+    await env.reg_write("STALL_TIMEOUT", 0)
+    earliest = prescale * microseconds
     latest = prescale * (microseconds + 1) + TIMEOUT_SCAN
+    irq_lag = REPORT_LAG + IRQ_LAG
+    codes = (ERR_CPL_TIMEOUT, ERR_CPL_UNEXP)
     plan = []
-    device.plan = lambda request: plan.pop(0) if plan else None
+    device.plan = lambda request: plan.pop(0)(request) if plan else None
     ends = RxEnds(env, 0)
     beats = ReadBeats(env)
+    irq = IrqRises(env)
+    gate = TxGate(env, 0)
+    gate.close()
+    arids = itertools.count(1)
     failures = []
-    log.info("timeout of %d ticks of %d cycles: a completion up to %d cycles after the send must complete, one "
-             "after %d cycles must time out", microseconds, prescale, earliest, latest)
     fail = failure_log(failures)
 
-    # Sweep the arrival of the final completion, and of the first of three, across the timeout
-    outcomes = {True: {}, False: {}}
-    arid = 0
-    for final in (True, False):
-        for delay in range(earliest - 24, latest + 12):
-            await clear_errors(env, 0, (ERR_CPL_TIMEOUT, ERR_CPL_UNEXP))
-            arid = (arid + 1) % 16
-            if final:
-                plan.append(Answer(delay=delay, late=True))
-                address, length, count = reads.axi_base(0) + 0x80, 32, 1
-            else:
-                plan.append(Answer(delay=delay, gaps=[0, 2 * latest + 64, 0], late=True))
-                address, length, count = reads.axi_base(0) + 0x3C, 72, 3
-            response = await env.host.read(address, length, arid=arid)
-            await wait_until(env, lambda: device.completions_idle() and not rx.busy, 40 * latest, step=4)
-            await ClockCycles(dut.clk, 32)
-            request = device.requests[-1]
-            arrivals = [cycle - request.cycle for cycle in ends.ends if cycle > request.cycle]
-            ends.ends.clear()
-            counts = await error_counts(env, 0, (ERR_CPL_TIMEOUT, ERR_CPL_UNEXP))
-            answered = beats.take(arid)
-            timed_out, unexpected = counts[ERR_CPL_TIMEOUT], counts[ERR_CPL_UNEXP]
-            where = f"{'final' if final else 'first of three'} completion {arrivals[:1]} cycles after the send"
+    async def send_read(answer, address, length):
+        """Start a read and pass its MRd in the next cycle of the send phase, and return the read, MRd and ID."""
+        await clear_errors(env, 0, codes)
+        arid = next(arids) % 16
+        sent = len(device.requests)
+        plan.append(answer)
+        read = bench.read(address, length, arid=arid)
+        if not await wait_until(env, gate.waiting, 400):
+            fail(f"read of {length} bytes at {address:#x}: no MRd offered")
+            return read, None, arid
 
-            # Check the answer count and that the response agrees with the logged errors
-            expected_beats = (address % BEAT_BYTES + length + BEAT_BYTES - 1) // BEAT_BYTES
-            if len(answered) != expected_beats or sum(beat[3] for beat in answered) != 1:
-                fail(f"{where}: {len(answered)} R beats with {sum(beat[3] for beat in answered)} RLAST, expected "
-                     f"{expected_beats} and one")
-            if len(arrivals) != count:
-                fail(f"{where}: {len(arrivals)} completions received, expected {count}")
+        # Raise tx_ready for the send cycle only
+        send = env.cycle + 3
+        send += -send % SEND_PERIOD
+
+        def release(cycle):
+            if cycle >= send - 1:
+                gate.allow = 1
+                gate.hooks.remove(release)
+
+        gate.hooks.append(release)
+        await wait_until(env, lambda: len(device.requests) > sent, SEND_PERIOD + 16)
+        if len(device.requests) == sent:
+            fail(f"read of {length} bytes at {address:#x}: MRd not received")
+            return read, None, arid
+        request = device.requests[-1]
+        if request.cycle != send:
+            fail(f"tag {request.tlp.tag:#04x}: MRd sent in cycle {request.cycle}, placed in cycle {send}")
+        return read, request, arid
+
+    async def finish_read(read, request, arid, address, length):
+        """Wait out a read and its completions, and return its response, first beats, counts and timeout cycle."""
+        response = await read
+        await wait_until(env, lambda: device.completions_idle() and not rx.busy, 8 * latest, step=4)
+        await ClockCycles(dut.clk, 32)
+        arrivals = [cycle for cycle in ends.starts if cycle > request.cycle]
+        ends.starts.clear()
+        ends.ends.clear()
+        counts = await error_counts(env, 0, codes)
+        rise = irq.after(request.cycle)
+        timeout = None if rise is None else rise - irq_lag - 1
+
+        # Check exactly one answer to the host
+        answered = beats.take(arid)
+        expected_beats = (address % BEAT_BYTES + length + BEAT_BYTES - 1) // BEAT_BYTES
+        if len(answered) != expected_beats or sum(beat[3] for beat in answered) != 1:
+            fail(f"tag {request.tlp.tag:#04x}: {len(answered)} R beats with {sum(beat[3] for beat in answered)} "
+                 f"RLAST, expected {expected_beats} and one")
+        return response.resp, arrivals, counts, timeout
+
+    # Take the err_irq delay from a repeated completion, whose error cycle is its first beat
+    await env.reg_write("ERR_IRQ_EN", 1 << ERR_CPL_UNEXP, 0)
+    read, request, arid = await send_read(lambda request: Answer(delay=8), final_address, 32)
+    assert request is not None, failures[0]
+    response, arrivals, counts, _ = await finish_read(read, request, arid, final_address, 32)
+    if response != OKAY or len(arrivals) != 1 or any(counts.values()):
+        fail(f"clean read: {RESPONSE_NAMES[response]} with first beats {arrivals} and counts {counts}")
+    rx_lag = arrivals[0] - request.cycle - 8 if arrivals else 2
+    rx.send(request.completions[0], start=0)
+    await wait_until(env, lambda: ends.starts and irq.after(ends.starts[0] - 1) is not None, 200)
+    await ClockCycles(dut.clk, 8)
+    repeat = ends.starts[0] if ends.starts else None
+    rise = irq.after(repeat - 1) if repeat is not None else None
+    measured = None if rise is None else rise - repeat
+    counts = await error_counts(env, 0, codes)
+    log.info("err_irq rises %s cycles after the first beat of a repeated completion, with counts %s, and "
+             "completions arrive %d cycles after they are due", measured, counts, rx_lag)
+    if measured != irq_lag or counts != {ERR_CPL_TIMEOUT: 0, ERR_CPL_UNEXP: 1}:
+        fail(f"repeated completion: err_irq rose {measured} cycles after its first beat with counts {counts}, "
+             f"expected {irq_lag} cycles and one unexpected completion")
+    ends.starts.clear()
+    ends.ends.clear()
+    await env.reg_write("ERR_IRQ_EN", 1 << ERR_CPL_TIMEOUT, 0)
+
+    # Time out one read without completion on every tag index, all sent in one phase
+    timeout_lag = {}
+    for _ in range(TAGS):
+        read, request, arid = await send_read(lambda request: Answer(drop_all=True), final_address, 32)
+        if request is None:
+            break
+        response, _, counts, timeout = await finish_read(read, request, arid, final_address, 32)
+        index = request.tlp.tag % TAGS
+        where = f"tag {request.tlp.tag:#04x} without completion, sent in cycle {request.cycle}"
+        if response != SLVERR or counts != {ERR_CPL_TIMEOUT: 1, ERR_CPL_UNEXP: 0}:
+            fail(f"{where}: {RESPONSE_NAMES[response]} with counts {counts}, expected SLVERR and one timeout")
+        if timeout is None:
+            fail(f"{where}: err_irq never rose")
+            continue
+        reported = timeout + 1 + REPORT_LAG - request.cycle
+        if not earliest <= reported <= latest:
+            fail(f"{where}: timeout reported {reported} cycles after the send, expected {earliest} to {latest}")
+        timeout_lag[index] = timeout - request.cycle
+
+    # Check that the tags are examined one per cycle in index order
+    phases = {(request_lag - index) % TAGS for index, request_lag in timeout_lag.items()}
+    log.info("timeout cycle minus send by tag index: %s", dict(sorted(timeout_lag.items())))
+    if len(timeout_lag) != TAGS or len(phases) != 1:
+        fail(f"{len(timeout_lag)} tag indices timed out, with examination phases {sorted(phases)}")
+
+    # Sweep the first beat of the final completion, and of the first of three, across the timeout cycle
+    for final in (True, False):
+        name = "final" if final else "first of three"
+        address, length, count = (final_address, 32, 1) if final else (split_address, 72, 3)
+        outcomes = {}
+        for target in [offset for offset in AIMED_OFFSETS for _ in range(2)]:
+            if target in outcomes:
                 continue
-            if timed_out > 1:
-                fail(f"{where}: {timed_out} timeouts counted for one request")
-            arrival = arrivals[0]
-            if final:
-                ok = response.resp == OKAY
-                outcomes[True][arrival] = ok
-                if ok and (timed_out or unexpected):
-                    fail(f"{where}: OKAY with {timed_out} timeouts and {unexpected} unexpected completions")
-                if not ok and not (response.resp == SLVERR and timed_out == 1 and unexpected == 1):
-                    fail(f"{where}: {response.resp} with {timed_out} timeouts and {unexpected} unexpected "
-                         "completions, expected SLVERR, one timeout and one unexpected completion")
-                if arrival <= earliest and not ok:
-                    fail(f"{where}: timed out, earlier than {microseconds} microseconds")
-                if arrival > latest and ok:
-                    fail(f"{where}: completed, later than the timeout bound of {latest} cycles")
-            else:
-                applied = unexpected == 2
-                outcomes[False][arrival] = applied
-                if response.resp != SLVERR or timed_out != 1:
-                    fail(f"{where}: {response.resp} with {timed_out} timeouts, expected SLVERR and one timeout")
-                if unexpected not in (2, 3):
-                    fail(f"{where}: {unexpected} unexpected completions, expected 2 or 3")
-                if arrival <= earliest and not applied:
-                    fail(f"{where}: non-final completion dropped as unexpected before the timeout")
-                if arrival > latest and applied:
-                    fail(f"{where}: non-final completion applied after the timeout bound")
+            aim = {}
+
+            def answer(request, target=target):
+                lag = timeout_lag.get(request.tlp.tag % TAGS, earliest)
+                aim["delay"] = max(0, lag + target - rx_lag)
+                return Answer(delay=aim["delay"], gaps=None if final else [0, 2 * latest + 64, 0], late=True)
+
+            read, request, arid = await send_read(answer, address, length)
+            if request is None:
+                break
+            response, arrivals, counts, seen_timeout = await finish_read(read, request, arid, address, length)
+            index = request.tlp.tag % TAGS
+            if index not in timeout_lag or len(arrivals) != count:
+                fail(f"{name} completion of tag {request.tlp.tag:#04x}: {len(arrivals)} completions received, "
+                     f"expected {count}, timeout known {index in timeout_lag}")
+                continue
+            rx_lag = arrivals[0] - request.cycle - aim["delay"]
+            timeout = request.cycle + timeout_lag[index]
+            offset = arrivals[0] - timeout
+            applied = offset <= 0
+            where = f"{name} completion {offset} cycles after the timeout cycle of tag {request.tlp.tag:#04x}"
+
+            # Give the model the timeout and every first beat
+            model = ErrorModel(env.num_ports)
+            model.request(0, arid)
+            model.timeout(0, arid, (seen_timeout if seen_timeout is not None else timeout) + 1, timeout)
+            for position, arrival in enumerate(arrivals):
+                model.completion(0, arid, arrival, None, final=position == count - 1)
+            expected = {code: model.count(0, code) for code in codes}
+            expected_response = OKAY if final and applied else SLVERR
+            seen_applied = response == OKAY if final else counts[ERR_CPL_UNEXP] == count - 1
+            outcomes[offset] = seen_applied
+            log.info("%s: %s, counts %s, timeout examined in cycle %s, timeout cycle %d", where,
+                     RESPONSE_NAMES[response], counts, seen_timeout, timeout)
+
+            # Check the response, the counts and the cycle in which the timeout was taken
+            if response != expected_response or counts != expected:
+                fail(f"{where}: {RESPONSE_NAMES[response]} with counts {counts}, expected "
+                     f"{RESPONSE_NAMES[expected_response]} with {expected}")
+            if final and applied:
+                if seen_timeout is not None:
+                    fail(f"{where}: completed request timed out in cycle {seen_timeout + 1}")
+            elif seen_timeout is None:
+                fail(f"{where}: err_irq never rose")
+            elif applied:
+                # Accept an unheld timeout only where the checks can have judged the completion by the timeout cycle
+                held = seen_timeout - timeout
+                if held < 0 or held % TAGS or (held == 0 and arrivals[0] + CHECK_LAG > timeout):
+                    fail(f"{where}: timeout taken from the examination {held} cycles after the timeout cycle, "
+                         f"expected one a multiple of {TAGS} cycles later")
+            elif seen_timeout != timeout:
+                fail(f"{where}: timeout cycle {seen_timeout}, expected {timeout} from the read without completion")
         device.forget_outstanding()
 
-        # Report where the outcome changed over the sweep
-        shown = " ".join(f"{arrival}:{int(value)}" for arrival, value in sorted(outcomes[final].items()))
-        log.info("%s completion, arrival:applied over the sweep: %s", "final" if final else "non-final", shown)
-        if set(outcomes[final].values()) != {False, True}:
-            fail(f"{'final' if final else 'non-final'} sweep saw only {set(outcomes[final].values())}")
+        # Check that the sweep reached every cycle around the timeout
+        shown = " ".join(f"{offset}:{int(value)}" for offset, value in sorted(outcomes.items()))
+        log.info("%s completion, offset from the timeout cycle:applied over the sweep: %s", name, shown)
+        missing = [offset for offset in SWEPT_OFFSETS if offset not in outcomes]
+        if missing:
+            fail(f"{name} sweep missed the offsets {missing} from the timeout cycle")
+
+    gate.open()
+    await env.reg_write("ERR_IRQ_EN", 0, 0)
     await env.reg_write("TICK_PRESCALE", 533)
     await env.reg_write("CPL_TIMEOUT", 50000)
+    await env.reg_write("STALL_TIMEOUT", 1000)
     await bench.finish()
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 

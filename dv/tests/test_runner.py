@@ -550,7 +550,12 @@ CORNER_TESTS = [
     "test_write_at_trigger",
 ]
 
-CORNER_ISSUES = {}
+CORNER_ISSUES = {
+    "test_completion_at_timeout": "a final CplD whose first beat comes up to 5 cycles before its request's timeout cycle, "
+                                  "or in it, is counted as unexpected with the timeout, and a non-final one up to 4 "
+                                  "cycles before it is dropped as unexpected, because a completion at the receive "
+                                  "input does not hold the timeout back",
+}
 
 
 @pytest.mark.parametrize("testcase", with_issues(CORNER_TESTS, CORNER_ISSUES))
