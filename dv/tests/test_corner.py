@@ -389,7 +389,6 @@ async def test_completion_at_timeout(dut):
     prescale, microseconds = 4, 16
     await env.reg_write("TICK_PRESCALE", prescale)
     await env.reg_write("CPL_TIMEOUT", microseconds)
-    await env.reg_write("STALL_TIMEOUT", 0)
     earliest = prescale * microseconds
     latest = prescale * (microseconds + 1) + TIMEOUT_SCAN
     irq_lag = REPORT_LAG + IRQ_LAG
@@ -436,7 +435,10 @@ async def test_completion_at_timeout(dut):
         return read, request, arid
 
     async def finish_read(read, request, arid, address, length):
-        """Wait out a read and its completions, and return its response, first beats, counts and timeout cycle."""
+        """Wait out a read and its completions.
+
+        Return the response, the first beats, the counts and the examination of the tag that took the timeout.
+        """
         response = await read
         await wait_until(env, lambda: device.completions_idle() and not rx.busy, 8 * latest, step=4)
         await ClockCycles(dut.clk, 32)
@@ -577,7 +579,6 @@ async def test_completion_at_timeout(dut):
     await env.reg_write("ERR_IRQ_EN", 0, 0)
     await env.reg_write("TICK_PRESCALE", 533)
     await env.reg_write("CPL_TIMEOUT", 50000)
-    await env.reg_write("STALL_TIMEOUT", 1000)
     await bench.finish()
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
