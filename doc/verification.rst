@@ -191,14 +191,16 @@ Test                                  Stimulus and checks
                                       error response, CREDIT_P_USED is zero after the
                                       retrain, and later writes stay within the
                                       partner's finite credits
-``test_completion_at_timeout``        the first beat of the final completion, or of the
-                                      first of three, from 6 cycles before to 4 cycles
-                                      after its request's timeout cycle, applied when it
-                                      comes in or before that cycle and unexpected after
-                                      it, with the R response and exactly one answer, the
-                                      timeout and unexpected-completion counts against the
-                                      error model and the cycle in which the timeout is
-                                      taken
+``test_completion_at_timeout``        one read without completion on each tag index,
+                                      timed out within the reporting window and with the
+                                      tags examined in index order, then the first beat of
+                                      the final completion, or of the first of three,
+                                      aimed from 6 cycles before to 4 cycles after its
+                                      request's timeout cycle and reaching every cycle
+                                      from 4 before to 2 after, applied in or before that
+                                      cycle and unexpected after it, with the R response,
+                                      one answer, both counts against the error model and
+                                      the cycle in which the timeout is taken
 ``test_poison_second_checked``        the second of three completions poisoned, the
                                       request still holds its tag, ERR_LOG holds the
                                       poisoned header, and a third completion with a wrong
@@ -249,8 +251,9 @@ earlier read on the same tag index that got no completion. Every MRd of the
 test is sent at a multiple of 256 cycles by holding ``tx_ready``, so the tag
 examinations and the microsecond ticks stand in the same phase for both reads.
 The timeout cycle of that earlier read is the cycle before its error cycle,
-and the error cycle is 4 cycles before ``err_irq`` rises, which the test
-confirms on a repeated completion whose error cycle is its first beat. Where
+and the testbench sees ``err_irq`` rise 4 cycles after an error cycle, which
+the test confirms on a repeated completion whose error cycle is its first
+beat. Where
 no completion holds the timeout back, the test checks that it is taken in the
 predicted cycle. A non-final completion that holds it back must see it taken a
 multiple of 64 cycles later, and one that the checks can have judged by the
