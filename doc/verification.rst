@@ -200,7 +200,10 @@ Test                                  Stimulus and checks
                                       from 4 before to 2 after, applied in or before that
                                       cycle and unexpected after it, with the R response,
                                       one answer, both counts against the error model and
-                                      the cycle in which the timeout is taken
+                                      the cycle in which the timeout is taken, and a final
+                                      completion 1 to 3 cycles after the timeout cycle
+                                      judged by the checks while the tag still waits and
+                                      refused at its header after that
 ``test_poison_second_checked``        the second of three completions poisoned, the
                                       request still holds its tag, ERR_LOG holds the
                                       poisoned header, and a third completion with a wrong

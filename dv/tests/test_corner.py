@@ -57,6 +57,7 @@ SEND_PERIOD = 256
 # Arrivals aimed at, and the arrivals that the sweep must reach, in cycles from the timeout cycle
 AIMED_OFFSETS = range(-6, 5)
 SWEPT_OFFSETS = range(-4, 3)
+LATE_OFFSETS = range(1, 4)
 
 MSI_BASE = 0xFEE0_0000
 MSI_MASK = 0xFFFF_F000
@@ -437,7 +438,7 @@ async def test_completion_at_timeout(dut):
     async def finish_read(read, request, arid, address, length):
         """Wait out a read and its completions.
 
-        Return the response, the first beats, the counts and the examination of the tag that took the timeout.
+        Return the response, the first beats, the counts and the error cycle that err_irq shows.
         """
         response = await read
         await wait_until(env, lambda: device.completions_idle() and not rx.busy, 8 * latest, step=4)
@@ -447,7 +448,6 @@ async def test_completion_at_timeout(dut):
         ends.ends.clear()
         counts = await error_counts(env, 0, codes)
         rise = irq.after(request.cycle)
-        timeout = None if rise is None else rise - irq_lag - 1
 
         # Check exactly one answer to the host
         answered = beats.take(arid)
@@ -455,7 +455,7 @@ async def test_completion_at_timeout(dut):
         if len(answered) != expected_beats or sum(beat[3] for beat in answered) != 1:
             fail(f"tag {request.tlp.tag:#04x}: {len(answered)} R beats with {sum(beat[3] for beat in answered)} "
                  f"RLAST, expected {expected_beats} and one")
-        return response.resp, arrivals, counts, timeout
+        return response.resp, arrivals, counts, None if rise is None else rise - irq_lag
 
     # Take the err_irq delay from a repeated completion, whose error cycle is its first beat
     await env.reg_write("ERR_IRQ_EN", 1 << ERR_CPL_UNEXP, 0)
@@ -487,18 +487,18 @@ async def test_completion_at_timeout(dut):
         read, request, arid = await send_read(lambda request: Answer(drop_all=True), final_address, 32)
         if request is None:
             break
-        response, _, counts, timeout = await finish_read(read, request, arid, final_address, 32)
+        response, _, counts, error_cycle = await finish_read(read, request, arid, final_address, 32)
         index = request.tlp.tag % TAGS
         where = f"tag {request.tlp.tag:#04x} without completion, sent in cycle {request.cycle}"
         if response != SLVERR or counts != {ERR_CPL_TIMEOUT: 1, ERR_CPL_UNEXP: 0}:
             fail(f"{where}: {RESPONSE_NAMES[response]} with counts {counts}, expected SLVERR and one timeout")
-        if timeout is None:
+        if error_cycle is None:
             fail(f"{where}: err_irq never rose")
             continue
-        reported = timeout + 1 + REPORT_LAG - request.cycle
+        reported = error_cycle + REPORT_LAG - request.cycle
         if not earliest <= reported <= latest:
             fail(f"{where}: timeout reported {reported} cycles after the send, expected {earliest} to {latest}")
-        timeout_lag[index] = timeout - request.cycle
+        timeout_lag[index] = error_cycle - 1 - request.cycle
 
     # Check that the tags are examined one per cycle in index order
     phases = {(request_lag - index) % TAGS for index, request_lag in timeout_lag.items()}
@@ -506,42 +506,56 @@ async def test_completion_at_timeout(dut):
     if len(timeout_lag) != TAGS or len(phases) != 1:
         fail(f"{len(timeout_lag)} tag indices timed out, with examination phases {sorted(phases)}")
 
+    async def aimed_read(final, target):
+        """Answer a read so that the first beat of its first completion comes target cycles after the timeout cycle.
+
+        Return the request, the response, the first beats, the counts, the error cycle from err_irq and the timeout
+        cycle, or None when the read could not be placed.
+        """
+        address, length, count = (final_address, 32, 1) if final else (split_address, 72, 3)
+        aim = {}
+
+        def answer(request):
+            lag = timeout_lag.get(request.tlp.tag % TAGS, earliest)
+            aim["delay"] = max(0, lag + target - timing["rx_lag"])
+            return Answer(delay=aim["delay"], gaps=None if final else [0, 2 * latest + 64, 0], late=True)
+
+        read, request, arid = await send_read(answer, address, length)
+        if request is None:
+            return None
+        response, arrivals, counts, error_cycle = await finish_read(read, request, arid, address, length)
+        index = request.tlp.tag % TAGS
+        if index not in timeout_lag or len(arrivals) != count:
+            fail(f"tag {request.tlp.tag:#04x}: {len(arrivals)} completions received, expected {count}, timeout "
+                 f"known {index in timeout_lag}")
+            return None
+        timing["rx_lag"] = arrivals[0] - request.cycle - aim["delay"]
+        return request, response, arrivals, counts, error_cycle, request.cycle + timeout_lag[index]
+
     # Sweep the first beat of the final completion, and of the first of three, across the timeout cycle
+    timing = {"rx_lag": rx_lag}
     for final in (True, False):
         name = "final" if final else "first of three"
-        address, length, count = (final_address, 32, 1) if final else (split_address, 72, 3)
+        count = 1 if final else 3
         outcomes = {}
         for target in [offset for offset in AIMED_OFFSETS for _ in range(2)]:
             if target in outcomes:
                 continue
-            aim = {}
-
-            def answer(request, target=target):
-                lag = timeout_lag.get(request.tlp.tag % TAGS, earliest)
-                aim["delay"] = max(0, lag + target - rx_lag)
-                return Answer(delay=aim["delay"], gaps=None if final else [0, 2 * latest + 64, 0], late=True)
-
-            read, request, arid = await send_read(answer, address, length)
-            if request is None:
+            aimed = await aimed_read(final, target)
+            if aimed is None:
                 break
-            response, arrivals, counts, seen_timeout = await finish_read(read, request, arid, address, length)
-            index = request.tlp.tag % TAGS
-            if index not in timeout_lag or len(arrivals) != count:
-                fail(f"{name} completion of tag {request.tlp.tag:#04x}: {len(arrivals)} completions received, "
-                     f"expected {count}, timeout known {index in timeout_lag}")
-                continue
-            rx_lag = arrivals[0] - request.cycle - aim["delay"]
-            timeout = request.cycle + timeout_lag[index]
+            request, response, arrivals, counts, error_cycle, timeout = aimed
+            seen_timeout = None if error_cycle is None else error_cycle - 1
             offset = arrivals[0] - timeout
             applied = offset <= 0
             where = f"{name} completion {offset} cycles after the timeout cycle of tag {request.tlp.tag:#04x}"
 
             # Give the model the timeout and every first beat
             model = ErrorModel(env.num_ports)
-            model.request(0, arid)
-            model.timeout(0, arid, (seen_timeout if seen_timeout is not None else timeout) + 1, timeout)
+            model.request(0, request.serial)
+            model.timeout(0, request.serial, (seen_timeout if seen_timeout is not None else timeout) + 1, timeout)
             for position, arrival in enumerate(arrivals):
-                model.completion(0, arid, arrival, None, final=position == count - 1)
+                model.completion(0, request.serial, arrival, None, final=position == count - 1)
             expected = {code: model.count(0, code) for code in codes}
             expected_response = OKAY if final and applied else SLVERR
             seen_applied = response == OKAY if final else counts[ERR_CPL_UNEXP] == count - 1
@@ -555,7 +569,7 @@ async def test_completion_at_timeout(dut):
                      f"{RESPONSE_NAMES[expected_response]} with {expected}")
             if final and applied:
                 if seen_timeout is not None:
-                    fail(f"{where}: completed request timed out in cycle {seen_timeout + 1}")
+                    fail(f"{where}: completed request timed out in cycle {error_cycle}")
             elif seen_timeout is None:
                 fail(f"{where}: err_irq never rose")
             elif applied:
@@ -574,6 +588,36 @@ async def test_completion_at_timeout(dut):
         missing = [offset for offset in SWEPT_OFFSETS if offset not in outcomes]
         if missing:
             fail(f"{name} sweep missed the offsets {missing} from the timeout cycle")
+
+    # Tell a late completion judged by the checks, while the tag still waits, from one refused at its header
+    await env.reg_write("ERR_IRQ_EN", 1 << ERR_CPL_UNEXP, 0)
+    late = {}
+    for target in [offset for offset in LATE_OFFSETS for _ in range(2)]:
+        if target in late:
+            continue
+        aimed = await aimed_read(True, target)
+        if aimed is None:
+            break
+        request, response, arrivals, counts, error_cycle, timeout = aimed
+        offset = arrivals[0] - timeout
+        late[offset] = None if error_cycle is None else error_cycle - arrivals[0]
+        where = f"final completion {offset} cycles after the timeout cycle of tag {request.tlp.tag:#04x}"
+        log.info("%s: %s, counts %s, unexpected completion error %s cycles after its first beat", where,
+                 RESPONSE_NAMES[response], counts, late[offset])
+        if response != SLVERR or counts != {ERR_CPL_TIMEOUT: 1, ERR_CPL_UNEXP: 1}:
+            fail(f"{where}: {RESPONSE_NAMES[response]} with counts {counts}, expected SLVERR with one timeout and "
+                 "one unexpected completion")
+        if late[offset] is None:
+            fail(f"{where}: err_irq never rose")
+        elif offset == 1 and late[offset] < CHECK_LAG:
+            fail(f"{where}: error cycle {late[offset]} cycles after the first beat, expected the check cycle, "
+                 f"{CHECK_LAG} or more, because the tag still waits in the cycle in which its timeout is taken")
+        elif offset > 1 and late[offset] != 0:
+            fail(f"{where}: error cycle {late[offset]} cycles after the first beat, expected the first beat")
+    device.forget_outstanding()
+    missing = [offset for offset in LATE_OFFSETS if offset not in late]
+    if missing:
+        fail(f"late completions missed the offsets {missing} from the timeout cycle")
 
     gate.open()
     await env.reg_write("ERR_IRQ_EN", 0, 0)

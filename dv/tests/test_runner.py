@@ -551,10 +551,10 @@ CORNER_TESTS = [
 ]
 
 CORNER_ISSUES = {
-    "test_completion_at_timeout": "a final CplD whose first beat comes up to 5 cycles before its request's timeout cycle, "
-                                  "or in it, is counted as unexpected with the timeout, and a non-final one up to 4 "
-                                  "cycles before it is dropped as unexpected, because a completion at the receive "
-                                  "input does not hold the timeout back",
+    "test_completion_at_timeout": "a CplD whose first beat comes in its request's timeout cycle, the cycle before the "
+                                  "timeout's error cycle, is counted as unexpected and the timeout is taken without "
+                                  "being held, and one whose first beat comes in the error cycle is refused at its "
+                                  "header, so the tag stops waiting a cycle earlier than the error cycle implies",
 }
 
 
