@@ -288,8 +288,9 @@ Test                                               Stimulus and checks
 ``test_completion_error_before_fatal_message``     the same before an ERR_FATAL message
 ``test_check_error_before_software_trigger``       a completion that only the checks can
                                                    fail (byte count 4 too high, a duplicate
-                                                   after the final completion, a read timing
-                                                   out after the first beat) with a TRIGGER
+                                                   after the final completion, a first beat
+                                                   in the cycle in which the read's timeout
+                                                   is taken) with a TRIGGER
                                                    write 1 to 4 cycles after its first beat,
                                                    counted and flagged, with the check and
                                                    timeout cycles taken from ``err_irq``

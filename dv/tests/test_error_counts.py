@@ -635,7 +635,7 @@ async def time_out_first(bench, aim, index):
     while deadline < record.end_cycle + DEADLINE_SLACK // 2:
         deadline += DEADLINE_PERIOD
     aim["deadline"] = deadline
-    return read, record, deadline - 1 - aim["rx_lag"]
+    return read, record, deadline - aim["rx_lag"]
 
 
 async def check_error_round(bench, kind, lead, index, aim):
