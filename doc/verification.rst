@@ -191,11 +191,19 @@ Test                                  Stimulus and checks
                                       error response, CREDIT_P_USED is zero after the
                                       retrain, and later writes stay within the
                                       partner's finite credits
-``test_completion_at_timeout``        the final completion, or the first of three, swept
-                                      one cycle at a time across the completion timeout,
-                                      with one answer per read and the R response, the
-                                      timeout count and the unexpected-completion count
-                                      agreeing
+``test_completion_at_timeout``        one read without completion on each tag index,
+                                      timed out within the reporting window and with the
+                                      tags examined in index order, then the first beat of
+                                      the final completion, or of the first of three,
+                                      aimed from 6 cycles before to 4 cycles after its
+                                      request's timeout cycle and reaching every cycle
+                                      from 4 before to 2 after, applied in or before that
+                                      cycle and unexpected after it, with the R response,
+                                      one answer, both counts against the error model and
+                                      the cycle in which the timeout is taken, and a final
+                                      completion 1 to 3 cycles after the timeout cycle
+                                      judged by the checks while the tag still waits and
+                                      refused at its header after that
 ``test_poison_second_checked``        the second of three completions poisoned, the
                                       request still holds its tag, ERR_LOG holds the
                                       poisoned header, and a third completion with a wrong
@@ -239,9 +247,20 @@ Test                                  Stimulus and checks
 
 Some bounds allow for latencies that the specification leaves open. A write
 beat can take 8 cycles to reach the buffer, so a second ring within 8 cycles
-of the first ring's deadline may or may not supersede it. A completion must
-arrive 16 cycles before the nominal timeout to be sure to complete, and one
-that arrives more than 66 cycles after ``CPL_TIMEOUT`` + 1 µs must time out.
+of the first ring's deadline may or may not supersede it.
+
+``test_completion_at_timeout`` takes each request's timeout cycle from an
+earlier read on the same tag index that got no completion. Every MRd of the
+test is sent at a multiple of 256 cycles by holding ``tx_ready``, so the tag
+examinations and the microsecond ticks stand in the same phase for both reads.
+The timeout cycle of that earlier read is the cycle before its error cycle,
+and the testbench sees ``err_irq`` rise 4 cycles after an error cycle, which
+the test confirms on a repeated completion whose error cycle is its first
+beat. Where
+no completion holds the timeout back, the test checks that it is taken in the
+predicted cycle. A non-final completion that holds it back must see it taken a
+multiple of 64 cycles later, and one that the checks can have judged by the
+timeout cycle may also see it taken on time.
 
 Error counting and logging
 --------------------------
@@ -269,8 +288,9 @@ Test                                               Stimulus and checks
 ``test_completion_error_before_fatal_message``     the same before an ERR_FATAL message
 ``test_check_error_before_software_trigger``       a completion that only the checks can
                                                    fail (byte count 4 too high, a duplicate
-                                                   after the final completion, a read timing
-                                                   out after the first beat) with a TRIGGER
+                                                   after the final completion, a first beat
+                                                   in the cycle in which the read's timeout
+                                                   is taken) with a TRIGGER
                                                    write 1 to 4 cycles after its first beat,
                                                    counted and flagged, with the check and
                                                    timeout cycles taken from ``err_irq``
