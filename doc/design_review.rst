@@ -327,6 +327,13 @@ close and a read of one cycle, a full ring of one-DW writes, slot reuse, a line
 sent from staging, supersede of a closed line, discard and release with lines
 in the store).
 
+The completion timeout rule that was written to settle R4 was reviewed later
+in the same way. It says how a completion meets its request's timeout, and
+rows R6 to R15 give the cases worked through it. In them, T is the timeout
+cycle of the read, the first examination of its tag that finds the timeout
+passed. R6 to R13 are faults that are still open, and R14 and R15 record
+cases that came out right.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 10 30 26
@@ -419,3 +426,188 @@ in the store).
        ``test_error_counts``: ``test_link_down_mid_completion`` cuts a 9-beat
        CplD and a 9-beat MWr and compares the counts, the log and
        ``CONTAINED`` with the error model at every step.
+   * - R6
+     - The final CplD of a read has its first beat in T + 1, the cycle in
+       which the timeout is taken and the request fails, which a testbench
+       can take as the cycle in which the timeout fires. The completion
+       rule makes the CplD unexpected and fails the read. The meeting table
+       says only "completion and its timeout in the same cycle", applies the
+       CplD and completes the read.
+     - undefined outcome
+     - Give the meeting table two rows. A completion whose first beat is in
+       the timeout cycle is applied, and a final one completes the request.
+       A completion whose first beat is in the cycle in which the timeout is
+       taken is not applied, is reported as unexpected (or with its poisoned,
+       UR, CA or CRS code), and the request fails by timeout.
+     - Not yet written: a ``test_corner`` test must send a final and a
+       non-final CplD with the first beat in each cycle from T - 2 to T + 2
+       and compare the R response, ``ERR_COUNT6`` and ``ERR_COUNT7`` with the
+       error model.
+   * - R7
+     - A 128-byte MRd gets its first 64-byte CplD at T - 20, and the checks
+       pass it at T - 14. Nothing more arrives. The first beat came before
+       the timeout cycle, so read as written the CplD holds the timeout until
+       it is judged, and the request then times out at the first later
+       examination, T + 64, with its error cycle in T + 65. Read as intended,
+       nothing held the timeout and the error cycle is T + 1. The same two
+       readings arise for a CplD judged in T itself, and for a holding CplD
+       judged in the cycle of a later examination.
+     - undefined timeout cycle
+     - State that a completion holds the timeout only when its first beat is
+       in or before the timeout cycle and the checks have not judged it by
+       the end of that cycle. A held timeout is taken in the cycle after the
+       first examination that comes after the cycle in which the last holding
+       completion was judged.
+     - Not yet written: a ``test_corner`` test must space the beats of a
+       non-final CplD so that the checks judge it at T - 14, at T and at
+       T + 64, and check the cycle in which ``ERR_STATUS`` bit 6 is set
+       against the error model.
+   * - R8
+     - The final CplD of a read has its first beat in T, and ``rx_valid``
+       then stays low with ``link_up`` high, so the rest of the TLP never
+       arrives and nothing ends it. If the checks judge it only after its
+       last beat, the timeout is held for ever. If they judge it from its
+       header, it passes, completes the request and cancels the timeout, and
+       its data never reaches the reassembly buffer. Either way the AXI read
+       is never answered. A device that keeps sending non-final completions cannot do this,
+       because only a completion with its first beat in or before T holds the
+       timeout. At one beat per cycle the text still gives only "5 or more
+       cycles" for the judgement, so a testbench cannot tell whether a held
+       timeout has its error cycle in T + 65 or T + 129.
+     - hang with the receive stream stopped inside a CplD, unverifiable
+       figure
+     - Hold a timeout until the next examination at most. The examination at
+       T + 64 takes the timeout in T + 65 unless a final completion has
+       passed the checks and its last beat has been received, and a holding
+       completion judged later finds its tag ended. Give the latest cycle after a completion's
+       last beat at which the checks judge it, so that the testbench knows
+       which completions are judged by T + 64.
+     - Not yet written: a ``test_corner`` test must stop the receive stream
+       for 200 cycles after the first beat of a final CplD received in T and
+       check that the read gets the error response and ``ERR_STATUS`` bit 6
+       is set in T + 67. It must also send a 9-beat CplD at one beat per
+       cycle from T and check the same cycle.
+   * - R9
+     - A read on tag index 5 with generation 1 times out with nothing held,
+       so in T + 1 its timeout is taken, the request fails and the
+       generation advances. A poisoned CplD for index 5 and generation 1 has
+       its first beat in T + 1. If T + 1 still matches the old generation,
+       the tag is waiting and the CplD is reported as poisoned. If it
+       matches the new one, the CplD is of another generation and is
+       reported as unexpected, by header. A successful CplD in T + 1 is
+       unexpected either way, but its trigger cycle is T + 1 or the cycle of
+       its judgement.
+     - undefined error code and trigger cycle
+     - State that a tag is matched on its old generation until it stops
+       waiting, and on the new one from that cycle. The tag that containment
+       fails needs the same sentence.
+     - Not yet written: a ``dv/unit/cpl`` test must send a poisoned and a
+       successful CplD of the old generation with the first beat in T + 1
+       and in T + 2 and compare the error codes and their cycles with the
+       error model.
+   * - R10
+     - A read has its timeout taken in T + 1, and ``link_up`` is first
+       sampled low in T + 1 (a malformed TLP ending in T + 1 does the same).
+       The error cycle is not after the trigger, so the timeout is taken,
+       and containment fails every outstanding tag in the same cycle. The
+       request fails twice, and the text does not say whether its generation
+       advances by one or by two, which shows in the tag of the next read on
+       that index after release. The clause "a timeout whose error cycle
+       would come after a containment trigger is not taken" also names no
+       request, so read literally it stops the timeout of every read sent
+       after a later release, and a read that the device never answers is
+       never answered.
+     - undefined tag, hang if read literally
+     - Write the clause as "a request outstanding at a containment trigger
+       takes no timeout whose error cycle comes after the trigger cycle", and
+       give "no request times out after the trigger cycle" under containment
+       the same scope. State that a request failed by its timeout and by
+       containment in one cycle advances its generation once.
+     - Not yet written: a ``test_contain`` test must put the link-down
+       trigger in T, T + 1 and T + 2, release, send reads until the index is
+       used again, and check ``ERR_COUNT6`` and the generation in its tag
+       against the error model. It must then let a read sent after the
+       release time out.
+   * - R11
+     - A 128-byte MRd gets its first CplD with the first beat in T, which
+       holds the timeout, and the second CplD with the first beat in T + 3.
+       A software trigger comes in T + 4, and the checks judge both after
+       it. The timeout rule makes the second CplD unexpected, because its
+       first beat came after the timeout cycle. The containment rule judges
+       both against the request as it stood at the end of T + 4, when it had
+       neither ended nor had its timeout taken, and its list of unexpected
+       cases leaves out a first beat after the timeout cycle, so the second
+       CplD passes and ends the request. ``ERR_COUNT7`` reads 1 or 0.
+     - undefined count
+     - Add to the containment list "when its first beat came after the
+       timeout cycle of its request", and use "timed out" only for a timeout
+       that has been taken.
+     - Not yet written: a ``test_error_counts`` test must hold the timeout
+       with the first CplD, send the second after T, move the software
+       trigger from T + 1 to T + 8, and compare ``ERR_COUNT7`` and the log
+       with the error model.
+   * - R12
+     - ``CPL_TIMEOUT`` is 0, and a CfgRd0 ends on the transmit stream 10
+       cycles before its tag is examined and 400 cycles before the next
+       tick. The timeout cycle is defined as the first examination that
+       finds 0 microseconds passed, which gives an error cycle 11 cycles
+       after the send, while the next sentence fails the request at the
+       first tick, which gives 401 to 464 cycles. For other values the
+       window of ``CPL_TIMEOUT`` to ``CPL_TIMEOUT`` + 1 microseconds holds
+       only if passing means ``CPL_TIMEOUT`` + 1 ticks, which the text does
+       not say. Nor does it give the cycles of the ticks or which tag is
+       examined in which cycle, so a model written from it cannot place a
+       first beat in T, as the required corner case needs. The 66 cycles
+       are right once this is fixed (63 to the examination, 1 to the error
+       cycle and 2 to ``ERR_STATUS``), and so is one examination of each of
+       the 64 tags every 64 cycles.
+     - untestable timing
+     - Define the timeout cycle as the first examination of the tag in or
+       after the cycle of the (``CPL_TIMEOUT`` + 1)th tick after the end
+       beat, so that 0 gives the first tick. Give the cycles of the ticks
+       and of each tag's examination counted from reset, and say whether
+       they run on through containment and release.
+     - Not yet written: a ``test_corner`` test must send single reads with
+       ``CPL_TIMEOUT`` at 0, 1 and 2, from every phase of the tick and of the
+       examination, and check the cycle in which ``err_irq`` rises against
+       the model.
+   * - R13
+     - The reset column of the register tables mixes radixes. ``ERR_CLASS``
+       and ``ERR_TRIGGER`` reset to 6033, which must be hex to match the
+       fatal and containing codes of the error table, while
+       ``TICK_PRESCALE`` resets to 533, which is decimal for 533 MHz.
+       ``CPL_TIMEOUT`` resets to 50000, which is 50 ms in decimal and
+       327.68 ms in hex, and both fit its 20 bits.
+     - ambiguous reset value
+     - Write the hex reset values with a 0x prefix (0x4F445243 and 0x6033)
+       and keep the decimal ones plain.
+     - Not yet written: a register test must read every register after
+       reset and compare it with the table.
+   * - R14
+     - A CplD with its first beat in T holds the timeout, a trigger comes
+       before the checks judge it, and software writes ARM and RELEASE on
+       consecutive accesses.
+     - none
+     - None needed. The held timeout is dropped because its error cycle
+       comes after the trigger, and DRAINED stays low until the CplD has
+       been judged, so the RELEASE is ignored and release never meets a held
+       timeout. ARM is refused outside containment, where a held timeout
+       keeps its read outstanding and the port undrained.
+     - Not yet written: a ``test_contain`` test must run the case and check
+       that RELEASE is ignored until DRAINED is set, that no timeout is
+       reported and that the read is answered once.
+   * - R15
+     - A poisoned, UR, CA or CRS completion, or a CplD with a wrong byte
+       count, has its first beat in T.
+     - none
+     - None needed. Each is judged as though the request had not timed out.
+       A UR, CA or CRS completion ends and fails the request, so its own
+       code is reported and no timeout. A poisoned or failing CplD does not
+       end it, so the request times out at the next examination after the
+       judgement (T + 64 at one beat per cycle) with its error cycle in
+       T + 65, and the read is answered once with the error response, 64
+       cycles later than without the CplD.
+     - Not yet written: a ``test_corner`` test must send each of them with
+       the first beat in T and compare the R response, the
+       error counts and the cycle in which ``ERR_STATUS`` bit 6 is set with
+       the error model.
