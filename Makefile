@@ -82,7 +82,7 @@ PNR_UNITS ?= tx wcb_data_large cpl_rdout rx_rd_place \
   rx_screen rx_parse rx_dma rx_cplin rx_msi rx_rd_queue rx_rd_plan \
   rx_cpld_walk rx_cpld_fetch rx_cpld_form \
   cpl_check cpl_scan cpl_tags cpl_lists \
-  cpl_intake cpl_lookup cpl_fence cpl_select cpl_wdone cpl_report \
+  cpl_intake cpl_lookup cpl_fence cpl_select cpl_wdone cpl_report cpl_hold \
   wcb_beat wcb_doorbell wcb_supersede wcb_commit wcb_data wcb_barrier wcb_lines wcb_desc \
   mmio_decode mmio_wpath mmio_bresp mmio_rdec mmio_rseg \
   contain irq rdret regs tick

@@ -29,6 +29,7 @@ odr_params_cpl_lookup := TAGS 64
 odr_params_cpl_fence := TAGS 64
 odr_params_cpl_select := TAGS 64
 odr_params_cpl_wdone := TAGS 64
+odr_params_cpl_hold := TAGS 64
 odr_params_mmio_decode := NUM_PORTS 2
 odr_params_mmio_wpath := NUM_PORTS 2
 odr_params_mmio_bresp := NUM_PORTS 2
