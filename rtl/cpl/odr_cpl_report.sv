@@ -24,6 +24,8 @@ module odr_cpl_report
     output logic                       cpl_repeat
 );
 
+  logic [ERR_TYPES-1:0] check_evt_q;
+
   // Drain only once the checks hold no completion received before the trigger
   // The receive side covers a completion up to the cycle in which the checks take its last beat,
   // so the checks count from that cycle to keep the two views overlapping.
@@ -35,18 +37,25 @@ module odr_cpl_report
     end
   end
 
-  // Register errors
+  // Register the findings of the checks
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_evt       <= '0;
+      check_evt_q   <= '0;
       err_hdr_valid <= 1'b0;
       cpl_repeat    <= 1'b0;
     end else begin
-      err_evt <= check_evt;
-      err_evt[ERR_CPL_TIMEOUT] <= timeout_fire;
+      check_evt_q   <= check_evt;
       err_hdr_valid <= check_hdr_valid;
-      cpl_repeat <= check_repeat;
+      cpl_repeat    <= check_repeat;
     end
+  end
+
+  // Pass the timeout on in the cycle in which it is taken
+  // The containment unit takes this output as the timeout's error cycle, and the tag stops
+  // waiting in the next cycle, so a register here would report the timeout a cycle late.
+  always_comb begin
+    err_evt                  = check_evt_q;
+    err_evt[ERR_CPL_TIMEOUT] = timeout_fire;
   end
 
   always_ff @(posedge clk) begin
