@@ -61,6 +61,7 @@ module odr_cpl_checker
   logic [          1:0] fail_resp;
   logic [          4:0] early_q    [NP_TAGS];
   logic [  NP_TAGS-1:0] late_q;
+  logic [  NP_TAGS-1:0] again_q;
   logic [TAG_IDX_W-1:0] judge_slot;
   logic                 judge_late;
   logic [          4:0] early_max;
@@ -161,7 +162,8 @@ module odr_cpl_checker
       for (int t = 0; t < NP_TAGS; t++) begin
         early_q[t] <= '0;
       end
-      late_q <= '0;
+      late_q  <= '0;
+      again_q <= '0;
     end else begin
       for (int t = 0; t < NP_TAGS; t++) begin
         int count;
@@ -172,14 +174,21 @@ module odr_cpl_checker
             count++;
           end
         end
-        if (judge_waiting && (judge_slot == TAG_IDX_W'(t)) && (early_q[t] != '0)) begin
+        if (judge_waiting && (judge_slot == TAG_IDX_W'(t)) && (early_q[t] != '0) &&
+            (contained || (judge_tag[7:6] == tag_gen[t]))) begin
           count--;
         end
-        early_q[t] <= 5'(count);
+        if (alloc && !contained && (alloc_idx == TAG_IDX_W'(t))) begin
+          early_q[t] <= '0;
+        end else begin
+          early_q[t] <= 5'(count);
+        end
         if (scan_valid && (scan_idx == TAG_IDX_W'(t)) && (tag_state[t] == TAG_WAIT)) begin
-          late_q[t] <= 1'b1;
+          late_q[t]  <= 1'b1;
+          again_q[t] <= late_q[t];
         end else if (alloc && !contained && (alloc_idx == TAG_IDX_W'(t))) begin
-          late_q[t] <= 1'b0;
+          late_q[t]  <= 1'b0;
+          again_q[t] <= 1'b0;
         end
       end
     end
@@ -197,9 +206,11 @@ module odr_cpl_checker
     end
   end
 
-  // Hold a timeout until every completion received by its timeout cycle is judged
+  // Hold a timeout until every completion received by its timeout cycle is judged, or until the
+  // next examination of its tag
   a_cpl_timeout_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) timeout_fire |-> (early_q[timeout_idx] == '0))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timeout_fire |-> (early_q[timeout_idx] == '0) || again_q[timeout_idx])
   else
     $error(
         "odr_cpl: tag %0d timed out with %0d completions of its timeout cycle or earlier unjudged",
@@ -209,6 +220,8 @@ module odr_cpl_checker
   c_cpl_timeout_hold :
   cover property (@(posedge clk) disable iff (!rst_n)
       scan_valid && (tag_state[scan_idx] == TAG_WAIT) && (early_q[scan_idx] != '0));
+  c_cpl_timeout_bound :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout_fire && (early_q[timeout_idx] != '0));
 
   // Apply no completion received after the timeout cycle of its tag
   a_cpl_timeout_late :

@@ -74,6 +74,7 @@ module odr_cpl
   logic                                          apply_failed;
   logic                                          late_valid;
   logic                                          judge_waiting;
+  logic       [    TAG_GEN_W-1:0]                judge_gen;
   logic                                          check_busy;
   logic                                          wq_word;
   logic                                          wq_done;
@@ -226,6 +227,7 @@ module odr_cpl
       .apply_failed (apply_failed),
       .late_valid   (late_valid),
       .judge_waiting(judge_waiting),
+      .judge_gen    (judge_gen),
       .busy         (check_busy),
       .wq_valid     (wq_valid),
       .wq_ready     (wq_ready),
@@ -298,12 +300,14 @@ module odr_cpl
       .flush        (release_q),
       .contained    (ctl.contained),
       .state        (state_q),
+      .gen          (gen_q),
       .alloc        (alloc),
       .alloc_idx    (alloc_idx),
       .mark         (mark),
       .mark_slot    (mark_slot),
       .judge_valid  (judge_waiting),
       .judge_slot   (apply_slot),
+      .judge_gen    (judge_gen),
       .timeout_valid(timeout_valid),
       .timeout_idx  (scan2_idx_q),
       .sent_hit     (sent_hit),

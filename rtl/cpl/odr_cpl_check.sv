@@ -34,6 +34,7 @@ module odr_cpl_check
     output logic                                            late_valid,
     // A completion that the receive screen found waiting is judged
     output logic                                            judge_waiting,
+    output logic            [ TAG_GEN_W-1:0]                judge_gen,
     // A completion is taken or in the checks
     output logic                                            busy,
     // Reassembly buffer writes
@@ -246,6 +247,7 @@ module odr_cpl_check
   assign judge         = s2_valid_q && s2_q.sop;
   assign live          = judge && !contained;
   assign judge_waiting = judge && s2_q.waiting;
+  assign judge_gen     = h.tag[7:6];
 
   // Apply a good completion to its tag
   assign apply_valid   = live && good;

@@ -7,32 +7,34 @@ module odr_cpl_hold
     parameter  int TAGS  = NP_TAGS,
     localparam int TAG_W = $clog2(TAGS)
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              flush,
-    input  logic                              contained,
-    input  tag_state_e                        state        [TAGS],
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  flush,
+    input  logic                                  contained,
+    input  tag_state_e                            state        [TAGS],
+    input  logic       [TAG_GEN_W-1:0]            gen          [TAGS],
     // New request
-    input  logic                              alloc,
-    input  logic       [TAG_W-1:0]            alloc_idx,
+    input  logic                                  alloc,
+    input  logic       [    TAG_W-1:0]            alloc_idx,
     // Completions taken by the receive screen with their tag waiting
-    input  logic       [      1:0]            mark,
-    input  logic       [      1:0][TAG_W-1:0] mark_slot,
+    input  logic       [          1:0]            mark,
+    input  logic       [          1:0][TAG_W-1:0] mark_slot,
     // Completion judged by the checks, found waiting by the screen
-    input  logic                              judge_valid,
-    input  logic       [TAG_W-1:0]            judge_slot,
+    input  logic                                  judge_valid,
+    input  logic       [    TAG_W-1:0]            judge_slot,
+    input  logic       [TAG_GEN_W-1:0]            judge_gen,
     // Scanned tag past its timeout
-    input  logic                              timeout_valid,
-    input  logic       [TAG_W-1:0]            timeout_idx,
-    input  logic                              sent_hit,
-    input  logic       [TAG_W-1:0]            sent_idx,
-    input  logic                              apply_valid,
-    input  logic       [TAG_W-1:0]            apply_slot,
-    input  logic                              apply_end,
+    input  logic                                  timeout_valid,
+    input  logic       [    TAG_W-1:0]            timeout_idx,
+    input  logic                                  sent_hit,
+    input  logic       [    TAG_W-1:0]            sent_idx,
+    input  logic                                  apply_valid,
+    input  logic       [    TAG_W-1:0]            apply_slot,
+    input  logic                                  apply_end,
     // Timeout decision
-    output logic                              timeout_fire,
-    output logic       [TAG_W-1:0]            timeout_slot,
-    output logic       [ TAGS-1:0]            closed
+    output logic                                  timeout_fire,
+    output logic       [    TAG_W-1:0]            timeout_slot,
+    output logic       [     TAGS-1:0]            closed
 );
 
   // The receive register, the completion queue and the checks hold fewer than 16 completions
@@ -86,15 +88,20 @@ module odr_cpl_hold
       !(apply_valid && apply_end && (apply_slot == due_slot_q)) &&
       !(sent_hit && (sent_idx == due_slot_q));
 
-  assign timeout_fire = due_live && !due_pending;
-  assign timeout_hold = due_live && due_pending;
+  // Hold a timeout for one scan at most
+  // A completion whose later beats never arrive is never judged, so a second examination takes
+  // the timeout whatever is still unjudged, and those completions then find the tag ended.
+  assign timeout_hold = due_live && due_pending && !expired_q[due_slot_q];
+  assign timeout_fire = due_live && !timeout_hold;
   assign timeout_slot = due_slot_q;
 
   // Count the completions of each tag between the screen and the checks
   // An expired tag counts no further completions, so the count then drains to the ones that
   // arrived by its timeout cycle, and a later one finds the count at zero and leaves it there. The
   // count also runs in containment, because completions received before the trigger are still
-  // judged against it.
+  // judged against it, and containment advances the generation of the tags that it fails. Outside
+  // containment only a completion of the tag's own generation is taken off, and a new request
+  // starts from zero, so a completion left over from an earlier generation never lowers the count.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       for (int t = 0; t < TAGS; t++) begin
@@ -108,8 +115,13 @@ module odr_cpl_hold
         for (int pos = 0; pos < 2; pos++) begin
           arrive[pos] = mark_q[pos] && (mark_slot_q[pos] == TAG_W'(t)) && !expired_q[t];
         end
-        leave = judge_valid && (judge_slot == TAG_W'(t)) && (pend_q[t] != '0);
-        pend_q[t] <= pend_q[t] + PEND_W'(arrive[0]) + PEND_W'(arrive[1]) - PEND_W'(leave);
+        leave = judge_valid && (judge_slot == TAG_W'(t)) && (pend_q[t] != '0) &&
+            (contained || (judge_gen == gen[t]));
+        if (alloc && !contained && (alloc_idx == TAG_W'(t))) begin
+          pend_q[t] <= '0;
+        end else begin
+          pend_q[t] <= pend_q[t] + PEND_W'(arrive[0]) + PEND_W'(arrive[1]) - PEND_W'(leave);
+        end
         if (timeout_hold && (due_slot_q == TAG_W'(t))) begin
           expired_q[t] <= 1'b1;
         end else if (alloc && !contained && (alloc_idx == TAG_W'(t))) begin
