@@ -44,6 +44,7 @@ class Tracker:
         self.np_queue = []
         self.ord_queue = []
         self.sent_queue = []
+        self.sent_cycles = {}
         self.cpl_pending = {}
         self.cpl_ready_at = {}
         self.cpl_stream = None
@@ -51,6 +52,7 @@ class Tracker:
         self.received = []
         self.receiving = None
         self.rx_plan = []
+        self.stuck_plan = []
         self.requests = {}
         self.forwarded = []
         self.r_beats = []
@@ -131,6 +133,10 @@ class Tracker:
 
     def send_completion(self, cpl):
         self.cpl_queue.append(cpl)
+
+    def stuck_at(self, cycle, tag, pos=0):
+        """Let the screen take the first beat of a completion whose later beats never reach the tracker."""
+        self.stuck_plan.append((cycle, tag, pos))
 
     def receive_at(self, cycle, cpl, pos=0):
         """Take the first beat of a completion at the port in the given cycle, at start position pos."""
@@ -233,6 +239,7 @@ class Tracker:
             self.sent_queue.remove(item)
             dut.sent_valid.value = 1
             dut.sent_tag.value = item[1]
+            self.sent_cycles[item[1]] = self.cycle
             if self.auto_complete:
                 req = self.requests[item[1]]
                 self.cpl_pending[item[1]] = self.completions_for(req)
@@ -246,6 +253,10 @@ class Tracker:
             cpl, _, waiting = self.received.pop(0)
             self.cpl_stream = [cpl, 0, waiting]
         self.receive()
+        for item in [item for item in self.stuck_plan if item[0] == self.cycle]:
+            self.stuck_plan.remove(item)
+            dut.look_tag.value = item[1]
+            dut.look_start.value = 1 << item[2]
         if self.cpl_stream is not None:
             cpl, beat, waiting = self.cpl_stream
             dut.cpl_valid.value = 1
@@ -855,9 +866,13 @@ async def test_timeout_sweep(dut):
     assert outcomes == {False, True}, f"the sweep saw only {outcomes}"
 
 
-# The tracker's error output follows the error cycle by one cycle, and a timeout's error cycle
-# follows its timeout cycle by one
-TIMEOUT_REPORT = 2
+# The tracker's error output is in the error cycle, which follows the timeout cycle by one. The scan
+# restarts 2 cycles after a release, and a tag index is examined one cycle after its scan slot.
+TIMEOUT_REPORT = 1
+SCAN_START = 2
+
+# A completion this many cycles before the timeout cycle is judged by then, so it holds nothing
+EARLY_OFFSET = -16
 SCAN_PERIOD = 64
 
 
@@ -876,6 +891,7 @@ async def timeout_trial(env, number, plan, splits=1):
     env.release = 1
     await env.wait_for(lambda: len(env.release_cycles) > releases, 4, "the release")
     start = env.release_cycles[-1]
+    env.sent_cycles.clear()
     env.errors.clear()
     env.r_beats.clear()
     read = Read(number % 16, 0xD0040 + 0x1000 * number, 5, 3)
@@ -892,6 +908,25 @@ async def timeout_trial(env, number, plan, splits=1):
     return start, read
 
 
+async def predicted_timeout(env, start, timeout_us):
+    """Return the timeout cycle of the trial's only request, counted from the release.
+
+    It is the first examination of the tag index after the cycle of the (timeout_us + 1)th tick that
+    follows the send, with the bench's ticks in every cycle that is a multiple of US_CYCLES.
+    """
+    await env.wait_for(lambda: env.sent_cycles, 20, "the send")
+    (tag, sent), = env.sent_cycles.items()
+    index = tag % SCAN_PERIOD
+    ticks = 0
+    cycle = sent
+    while ticks < timeout_us + 1:
+        ticks += int(cycle % US_CYCLES == 0)
+        cycle += 1
+    slot = (cycle - 1 - start - SCAN_START - index) % SCAN_PERIOD
+    examined = cycle - 1 + (SCAN_PERIOD - slot) % SCAN_PERIOD + 1
+    return examined - start
+
+
 async def timeout_outcome(env, read, failed):
     """Wait for the read's answer, and return its error codes with their cycles and any fault in the answer."""
     await finish(env, [read], limit=1000)
@@ -906,38 +941,43 @@ async def timeout_outcome(env, read, failed):
 
 @cocotb.test()
 async def test_timeout_cycle_sweep(dut):
-    """A final or non-final completion with its first beat from 4 cycles before to 2 after the timeout cycle."""
+    """A final or non-final completion 16 cycles before the timeout cycle and from 4 before to 2 after it."""
     env = Tracker(dut, seed=seed(), auto_complete=False, sent_delay=(3, 3))
     await env.start()
     dut.cpl_timeout_us.value = 1
 
     # Find the timeout cycle from a read that gets no completion
+    # Predict the timeout cycle from the send, the ticks and the scan, and check it on a read without
+    # completions
     start, read = await timeout_trial(env, 0, [])
+    timeout_cycle = await predicted_timeout(env, start, 1)
     errors, fault = await timeout_outcome(env, read, failed=True)
-    assert fault is None and [code for _, code in errors] == [ERR_CPL_TIMEOUT], \
-        f"lone read: errors {errors}, {fault}"
-    timeout_cycle = errors[0][0] - TIMEOUT_REPORT - start
+    assert fault is None and errors == [(start + timeout_cycle + TIMEOUT_REPORT, ERR_CPL_TIMEOUT)], \
+        f"lone read: errors {[(cycle - start, code) for cycle, code in errors]}, {fault}, " \
+        f"expected the timeout cycle {timeout_cycle} after the release"
     phase = start % SCAN_PERIOD
-    dut._log.info("cpl: a lone read times out %d cycles after its release", timeout_cycle)
+    dut._log.info("cpl: a lone read times out %d cycles after its release, as predicted", timeout_cycle)
 
     # Sweep the first beat of a final completion, then of the first of two, across that cycle
     problems = []
     number = 1
     for final in (True, False):
         kind = "final" if final else "non-final"
-        for offset in range(-4, 3):
+        for offset in (EARLY_OFFSET, *range(-4, 3)):
             pos = offset % 2
             start, read = await timeout_trial(env, number, [(timeout_cycle + offset, 0, pos)],
                                               splits=0 if final else 1)
             number += 1
             assert start % SCAN_PERIOD == phase, f"trial released in phase {start % SCAN_PERIOD}, expected {phase}"
+            assert await predicted_timeout(env, start, 1) == timeout_cycle, "trial sent its request in another phase"
 
             # Apply a completion received by the timeout cycle, and take a held timeout one scan later
             applied = offset <= 0
+            held = applied and offset > EARLY_OFFSET
             completes = final and applied
             expect = []
             if not completes:
-                taken = timeout_cycle + (SCAN_PERIOD if applied else 0) + TIMEOUT_REPORT
+                taken = timeout_cycle + (SCAN_PERIOD if held else 0) + TIMEOUT_REPORT
                 expect.append((start + taken, ERR_CPL_TIMEOUT))
             if not applied:
                 expect.append(ERR_CPL_UNEXP)
@@ -964,10 +1004,22 @@ async def test_timeout_cycle_sweep(dut):
     if sorted(got, key=str) != sorted(expect, key=str):
         problems.append(f"held tag answered again: errors {got}, expected {expect}")
 
+    # Take a held timeout at the next examination when the completion that held it is never judged
+    start, read = await timeout_trial(env, number, [])
+    env.stuck_at(start + timeout_cycle, env.forwarded[-1]["tag"])
+    errors, fault = await timeout_outcome(env, read, failed=True)
+    expect = [(start + timeout_cycle + SCAN_PERIOD + TIMEOUT_REPORT, ERR_CPL_TIMEOUT)]
+    dut._log.info("cpl: completion at the timeout cycle that never reaches the checks, errors %s",
+                  [(cycle - start, code) for cycle, code in errors])
+    if fault is not None:
+        problems.append(f"unjudged completion: read not failed, {fault}")
+    if errors != expect:
+        problems.append(f"unjudged completion: errors {errors}, expected {expect}")
+
     for problem in problems:
         dut._log.error("cpl: %s", problem)
-    assert not problems, f"{len(problems)} differences from the timeout rule in 15 trials"
-    dut._log.info("cpl: 15 trials around the timeout cycle checked")
+    assert not problems, f"{len(problems)} differences from the timeout rule in 18 trials"
+    dut._log.info("cpl: 18 trials around the timeout cycle checked")
 
 
 async def fenced_burst(env, plan, fence):
