@@ -372,14 +372,18 @@ its tag is not waiting for a completion (free, already ended, or of another
 generation) when its first beat is received or when it is checked, its first
 beat is received after the timeout cycle of its request (below), its requester
 ID differs from ``PORT_CFG.REQUESTER_ID``, its status is reserved, or a
-successful completion fails the check of its request type below.
-Completer ID and BCM are not checked. A poisoned, UR, CA or CRS completion
-whose tag was waiting when its first beat was received, with the right
-requester ID, is reported with that code only. It is reported so even if it
-fails the check of its request type or its tag ends or times out before it is
-checked, and it is then dropped. A tag stops waiting in the cycle after the
-one in which its request ends or its timeout is taken, and the completions of
-a port are checked in the order in which they were received.
+successful completion fails the check of its request type below. Completer ID
+and BCM are not checked. A poisoned, UR, CA or CRS completion whose tag was
+waiting when its first beat was received, with the right requester ID, is
+reported with that code only. It is reported so even if it fails the check of
+its request type or its tag ends or times out before it is checked, and it is
+then dropped. A tag stops waiting in the cycle after the one in which its
+request ends or its timeout is taken. A request that fails by timeout or
+containment advances the generation of its tag in that same cycle, and until
+then a completion is matched on the generation of the request, so a poisoned
+CplD of that generation with its first beat in the cycle in which the timeout
+is taken is reported as poisoned. The completions of a port are checked in the
+order in which they were received.
 
 =======================  ====================================================
 Request                  Successful completion must have
@@ -400,33 +404,52 @@ is answered with the error response on every beat, and a CRS completion to a
 CfgRd0 is not retried.
 
 The completion timeout counts from the end beat of the request on the transmit
-stream, so a request that is never sent never times out. The tracker examines
-the timeout of one tag per cycle in index order, so every tag is examined once
-every 64 cycles. The timeout cycle of a request is the first examination of its
-tag that finds ``CPL_TIMEOUT`` microseconds passed since the send. The timeout
-is taken in the cycle after it, which is the error cycle of the completion
-timeout error and the cycle in which the request fails. Unless a completion
-holds it back, the error is therefore reported between ``CPL_TIMEOUT`` and
-``CPL_TIMEOUT`` + 1 microseconds after the send, plus up to 66 cycles, and a
-value of 0 fails a request at the first tick after its send. A non-final
-completion does not restart the timeout. A timeout whose error cycle would
-come after a containment trigger is not taken, because containment fails the
-request.
+stream, so a request that is never sent never times out. It is measured in
+microsecond ticks. The tick is asserted for one cycle in every cycle n ·
+``TICK_PRESCALE`` (n = 1, 2, ...), counted from cycle 0, the first cycle in
+which ``rst_n`` is high, and a prescaler of 0 counts as 1. The tick runs on
+through containment and release. A write of ``TICK_PRESCALE`` does not restart
+the count, so the next tick comes in the first cycle in which the cycles since
+the last tick reach or pass the new value.
+
+The tracker examines one tag index per cycle, in index order. Index ``i`` is
+examined in the cycles 64 k + ``i`` + 1 counted from cycle 0, and after a
+release in the cycles 64 k + ``i`` + 2 counted from the cycle in which the
+release takes effect. The timeout cycle T of a request is the first
+examination of its tag index that comes after the cycle of the
+(``CPL_TIMEOUT`` + 1)th tick following the end beat, and 3 or more cycles
+after the end beat. A value of 0 therefore times a request out at the first
+examination after the first tick that follows its send. The timeout is taken
+in T + 1, which is the error cycle of the completion timeout error and the
+cycle in which the request fails. A non-final completion does not restart the
+timeout.
 
 A completion whose first beat is received (the handshake of ``rx_valid`` and
-``rx_ready`` with ``rx_sop``) in or before the timeout cycle of its request,
-while its tag waits, is judged as though the request had not timed out, and
-it holds the timeout back until the completion checks have judged it. A final
-completion that passes its checks then completes the request, and no timeout
-is reported. Otherwise, unless the completion ends the request, the request
-times out at the first later examination of its tag at which every completion
-that held it has been judged, which comes 64 cycles or a multiple of 64 cycles
-after the timeout cycle. Its error cycle is the cycle after that examination.
-A completion whose first beat is received after the timeout cycle is not
-applied. It is unexpected, except that a poisoned, UR, CA or CRS completion
-whose tag was still waiting at its first beat is reported with that code, as
-above. A completion that the checks judge after a containment trigger follows
-the same rule.
+``rx_ready`` with ``rx_sop``) in or before T, while its tag waits, is judged
+as though the request had not timed out. If the completion checks have not
+judged it by the end of T, it holds the timeout back. A final completion that
+passes its checks then completes the request, and no timeout is reported. A
+completion judged by the end of T holds nothing, because its outcome is known
+by then. A held timeout is taken at the next examination of the tag (T + 64),
+with its error cycle in T + 65, unless the request has ended by the end of
+that cycle. A completion that held the timeout and is judged later finds its
+tag ended. The checks judge a completion when its header reaches them with the
+aligned 32-byte block that holds its first payload byte, 5 or more cycles
+after its first beat, and later when that block or earlier TLPs are still on
+their way through the receive path. The hold is bounded by the next
+examination for that reason, so a stream that stops inside a completion cannot
+keep a request from failing.
+
+A completion whose first beat is received after T is not applied. It is
+unexpected, except that a poisoned, UR, CA or CRS completion whose tag was
+still waiting at its first beat is reported with that code, as above. Because
+the tag still waits in T + 1, a completion with its first beat in that cycle
+passes the header checks of the receive screen and is found unexpected by the
+completion checks. A completion that the checks judge after a containment
+trigger follows the same rule. A request that is outstanding at a containment
+trigger takes no timeout whose error cycle comes after the trigger cycle,
+because containment fails it. A timeout taken in the trigger cycle itself is
+reported, and the request then fails once and advances its generation once.
 
 Read data is released once the final completion is in the reassembly buffer
 and every inbound posted write and MSI-X write received before that
@@ -811,20 +834,22 @@ completion checks find after the trigger. The checks judge such a completion
 against the requests as they stood at the end of the trigger cycle. A tag that
 was still waiting then goes on waiting for them, with its generation of that
 cycle, until a completion that they judge ends its request, and no request
-times out after the trigger cycle. Every such completion that passes the check
-of its request type advances the byte count and address that its request still
-expects, as it would before the trigger. For example, a 128-byte MRd answered
-by two CplDs at the RCB passes both checks when the trigger comes at the first
-beat of the second CplD and both are judged after it. Such a completion is
-therefore unexpected when it fails the check of its request type, when its
-request had ended or timed out by the end of the trigger cycle, or when an
-earlier completion has ended its request since. The error report takes its
-error at the same delay after the cycle in which the checks judge it as it
-takes every other error after its error cycle. A completion judged in cycle
-``n`` is counted and sets its ``ERR_STATUS`` bit in cycle ``n + 2``, and it is
-logged in that cycle only if the log is still empty then, as for a further
-trigger. An error whose error cycle is ``n - 1`` or earlier is therefore
-logged ahead of it. Its data is discarded, and its request stays failed.
+outstanding at the trigger times out after the trigger cycle. Every such
+completion that passes the check of its request type advances the byte count
+and address that its request still expects, as it would before the trigger.
+For example, a 128-byte MRd answered by two CplDs at the RCB passes both
+checks when the trigger comes at the first beat of the second CplD and both
+are judged after it. Such a completion is therefore unexpected when it fails
+the check of its request type, when its request had ended or its timeout had
+been taken by the end of the trigger cycle, when its first beat came after the
+timeout cycle of its request, or when an earlier completion has ended its
+request since. The error report takes its error at the same delay after the
+cycle in which the checks judge it as it takes every other error after its
+error cycle. A completion judged in cycle ``n`` is counted and sets its
+``ERR_STATUS`` bit in cycle ``n + 2``, and it is logged in that cycle only if
+the log is still empty then, as for a further trigger. An error whose error
+cycle is ``n - 1`` or earlier is therefore logged ahead of it. Its data is
+discarded, and its request stays failed.
 
 The fall of ``link_up`` ends a TLP that is open on the receive stream. The
 cut TLP raises no error of its own, because the link down is itself a
@@ -1006,8 +1031,16 @@ expires in the same cycle                       commit; the byte is sent once,
 B of two ports for one ID                       AW order
 DMA completion against a write held for         the write is sent first
 combining
-completion and its timeout in the same cycle    the completion is applied
-                                                first, and a final one
+first beat of a completion in its request's     the completion is applied,
+timeout cycle                                   and a final one completes the
+                                                request
+first beat of a completion in the cycle in      the completion is not applied
+which its request's timeout is taken            and is unexpected (or reported
+                                                with its poisoned, UR, CA or
+                                                CRS code), and the request
+                                                fails by timeout
+completion judged in the cycle in which its     the completion is applied
+request's held timeout is taken                 first, and a final one
                                                 completes the request
 inbound posted write and a later MSI-X or       the MSI-X or read data waits for
 MMIO read completion                            the write's BRESP
