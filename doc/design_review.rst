@@ -321,8 +321,7 @@ Completions judged after a trigger
 The rule for completions received before containment and judged after the
 trigger, and the line store's bank choice, were reviewed in the same way from
 the requirements and the specification alone. Five faults were found, all in
-the completion rule. R1, R2, R3 and R5 are settled as the table shows, and R4
-is still a known issue. The bank choice held in the cases worked through (a
+the completion rule, and all five are settled as the table shows. The bank choice held in the cases worked through (a
 close and a read of one cycle, a full ring of one-DW writes, slot reuse, a line
 sent from staging, supersede of a closed line, discard and release with lines
 in the store).
@@ -331,8 +330,8 @@ The completion timeout rule that was written to settle R4 was reviewed later
 in the same way. It says how a completion meets its request's timeout, and
 rows R6 to R15 give the cases worked through it. In them, T is the timeout
 cycle of the read, the first examination of its tag that finds the timeout
-passed. R6 to R13 are faults that are still open, and R14 and R15 record
-cases that came out right.
+passed. R6 to R13 were faults, and R14 and R15 record cases that came out
+right. Where a row names no test, the case is not yet covered.
 
 .. list-table::
    :header-rows: 1
@@ -401,13 +400,17 @@ cases that came out right.
        the rule for completions whose tag times out after the first beat can
        be read as making it unexpected.
      - undefined outcome
-     - Not yet changed. The specification must say that a timeout in the
-       cycle of the first beat is not after it. The design does not agree
-       yet, because ``odr_cpl`` holds back a timeout only for a final
-       completion judged in the same cycle, so such a completion is judged
-       unexpected five or more cycles later.
-     - ``test_corner``: ``test_completion_at_timeout`` checks one answer on
-       either side of the timeout, not the outcome in that exact cycle.
+     - Fixed in the design. ``odr_cpl_hold`` counts the completions that the
+       receive screen takes while their tag waits and holds the timeout until
+       the checks judge the ones received by the timeout cycle. The tracker
+       now reports the timeout in the cycle in which it takes it, so the error
+       cycle is T + 1 and the tag stops waiting in T + 2. The specification
+       says that a completion with its first beat in or before T is applied.
+     - ``test_corner``: ``test_completion_at_timeout`` aims the first beat
+       from 6 cycles before to 4 after T. ``dv/unit/cpl``:
+       ``test_timeout_cycle_sweep`` predicts T from the send, the ticks and
+       the scan, and fails on the design that reported the timeout a cycle
+       late.
    * - R5
      - ``link_up`` falls while a CplD is part-way through the receive stream
        and no more of it arrives. No rule says what ends the open TLP, and
@@ -434,15 +437,17 @@ cases that came out right.
        says only "completion and its timeout in the same cycle", applies the
        CplD and completes the read.
      - undefined outcome
-     - Give the meeting table two rows. A completion whose first beat is in
-       the timeout cycle is applied, and a final one completes the request.
-       A completion whose first beat is in the cycle in which the timeout is
-       taken is not applied, is reported as unexpected (or with its poisoned,
-       UR, CA or CRS code), and the request fails by timeout.
-     - Not yet written: a ``test_corner`` test must send a final and a
-       non-final CplD with the first beat in each cycle from T - 2 to T + 2
-       and compare the R response, ``ERR_COUNT6`` and ``ERR_COUNT7`` with the
-       error model.
+     - The meeting table now has a row for a first beat in T, which is
+       applied, one for a first beat in T + 1, which is not applied and is
+       unexpected (or reported with its poisoned, UR, CA or CRS code), and
+       one for a completion judged in the cycle in which a held timeout is
+       taken. The design took the timeout in T + 1 but reported it a cycle
+       later, so a testbench that found T from the error cycle placed it a
+       cycle late. The timeout is now reported in T + 1.
+     - ``test_corner``: ``test_completion_at_timeout`` sends a final CplD and
+       the first of three from T - 4 to T + 2 and compares the R response and
+       both counts with the error model. ``dv/unit/cpl``:
+       ``test_timeout_cycle_sweep`` covers T - 4 to T + 2.
    * - R7
      - A 128-byte MRd gets its first 64-byte CplD at T - 20, and the checks
        pass it at T - 14. Nothing more arrives. The first beat came before
@@ -453,15 +458,14 @@ cases that came out right.
        readings arise for a CplD judged in T itself, and for a holding CplD
        judged in the cycle of a later examination.
      - undefined timeout cycle
-     - State that a completion holds the timeout only when its first beat is
-       in or before the timeout cycle and the checks have not judged it by
-       the end of that cycle. A held timeout is taken in the cycle after the
-       first examination that comes after the cycle in which the last holding
-       completion was judged.
-     - Not yet written: a ``test_corner`` test must space the beats of a
-       non-final CplD so that the checks judge it at T - 14, at T and at
-       T + 64, and check the cycle in which ``ERR_STATUS`` bit 6 is set
-       against the error model.
+     - The specification now says that a completion holds the timeout only
+       when its first beat is in or before T and the checks have not judged
+       it by the end of T. A held timeout is taken at the next examination,
+       T + 64, with its error cycle in T + 65, which is what the design does.
+     - ``dv/unit/cpl``: ``test_timeout_cycle_sweep`` sends a non-final CplD
+       16 cycles before T, judged before T, and expects the timeout on time,
+       and from T - 4 to T, judged after T, and expects it in T + 65. A CplD
+       judged in T + 64 is not covered.
    * - R8
      - The final CplD of a read has its first beat in T, and ``rx_valid``
        then stays low with ``link_up`` high, so the rest of the TLP never
@@ -476,17 +480,20 @@ cases that came out right.
        timeout has its error cycle in T + 65 or T + 129.
      - hang with the receive stream stopped inside a CplD, unverifiable
        figure
-     - Hold a timeout until the next examination at most. The examination at
-       T + 64 takes the timeout in T + 65 unless a final completion has
-       passed the checks and its last beat has been received, and a holding
-       completion judged later finds its tag ended. Give the latest cycle after a completion's
-       last beat at which the checks judge it, so that the testbench knows
-       which completions are judged by T + 64.
-     - Not yet written: a ``test_corner`` test must stop the receive stream
-       for 200 cycles after the first beat of a final CplD received in T and
-       check that the read gets the error response and ``ERR_STATUS`` bit 6
-       is set in T + 67. It must also send a 9-beat CplD at one beat per
-       cycle from T and check the same cycle.
+     - Fixed in the design. The checks judge a completion only when the
+       aligned 32-byte block that holds its first payload byte has arrived,
+       so the hold did wait for later beats. ``odr_cpl_hold`` now holds a
+       timeout for one scan at most. The examination at T + 64 takes it in
+       T + 65 unless the request has ended, and a holding completion judged
+       later finds its tag ended. The count of unjudged completions starts
+       from zero for each new request and takes off only completions of the
+       tag's own generation, so one left over from a failed request cannot
+       hold the next one. The specification gives the judgement as 5 or more
+       cycles after the first beat and states the bound.
+     - ``dv/unit/cpl``: ``test_timeout_cycle_sweep`` lets the screen take a
+       completion in T that never reaches the checks and expects the timeout
+       in T + 65 and the error response. A top-level test with the receive
+       stream stopped is not written.
    * - R9
      - A read on tag index 5 with generation 1 times out with nothing held,
        so in T + 1 its timeout is taken, the request fails and the
@@ -498,13 +505,13 @@ cases that came out right.
        unexpected either way, but its trigger cycle is T + 1 or the cycle of
        its judgement.
      - undefined error code and trigger cycle
-     - State that a tag is matched on its old generation until it stops
-       waiting, and on the new one from that cycle. The tag that containment
-       fails needs the same sentence.
-     - Not yet written: a ``dv/unit/cpl`` test must send a poisoned and a
-       successful CplD of the old generation with the first beat in T + 1
-       and in T + 2 and compare the error codes and their cycles with the
-       error model.
+     - The specification now says that a request failed by timeout or
+       containment advances its generation in the cycle in which the tag
+       stops waiting, and that a completion is matched on the request's
+       generation until then, so the poisoned CplD in T + 1 is reported as
+       poisoned. The design already does this.
+     - ``dv/unit/cpl``: ``test_timeout_cycle_sweep`` covers a successful CplD
+       in T + 1 and T + 2. The poisoned case is not covered.
    * - R10
      - A read has its timeout taken in T + 1, and ``link_up`` is first
        sampled low in T + 1 (a malformed TLP ending in T + 1 does the same).
@@ -518,16 +525,14 @@ cases that came out right.
        after a later release, and a read that the device never answers is
        never answered.
      - undefined tag, hang if read literally
-     - Write the clause as "a request outstanding at a containment trigger
-       takes no timeout whose error cycle comes after the trigger cycle", and
-       give "no request times out after the trigger cycle" under containment
-       the same scope. State that a request failed by its timeout and by
-       containment in one cycle advances its generation once.
-     - Not yet written: a ``test_contain`` test must put the link-down
-       trigger in T, T + 1 and T + 2, release, send reads until the index is
-       used again, and check ``ERR_COUNT6`` and the generation in its tag
-       against the error model. It must then let a read sent after the
-       release time out.
+     - Both clauses now name the requests outstanding at the trigger, and
+       the specification says that a timeout taken in the trigger cycle is
+       reported and advances the generation once. The design fails a tag once
+       because a tag that times out has left the waiting state when
+       containment fails the rest. With the timeout now reported in the cycle
+       in which it is taken, a trigger in T + 1 no longer meets a timeout
+       whose error cycle follows it.
+     - Not covered.
    * - R11
      - A 128-byte MRd gets its first CplD with the first beat in T, which
        holds the timeout, and the second CplD with the first beat in T + 3.
@@ -539,13 +544,11 @@ cases that came out right.
        cases leaves out a first beat after the timeout cycle, so the second
        CplD passes and ends the request. ``ERR_COUNT7`` reads 1 or 0.
      - undefined count
-     - Add to the containment list "when its first beat came after the
-       timeout cycle of its request", and use "timed out" only for a timeout
-       that has been taken.
-     - Not yet written: a ``test_error_counts`` test must hold the timeout
-       with the first CplD, send the second after T, move the software
-       trigger from T + 1 to T + 8, and compare ``ERR_COUNT7`` and the log
-       with the error model.
+     - The containment list now includes a first beat after the timeout
+       cycle and says "its timeout had been taken" for a timeout. The design
+       already finds the second CplD unexpected, because the held tag closes
+       to the checks once the first CplD is judged.
+     - Not covered.
    * - R12
      - ``CPL_TIMEOUT`` is 0, and a CfgRd0 ends on the transmit stream 10
        cycles before its tag is examined and 400 cycles before the next
@@ -562,15 +565,16 @@ cases that came out right.
        cycle and 2 to ``ERR_STATUS``), and so is one examination of each of
        the 64 tags every 64 cycles.
      - untestable timing
-     - Define the timeout cycle as the first examination of the tag in or
-       after the cycle of the (``CPL_TIMEOUT`` + 1)th tick after the end
-       beat, so that 0 gives the first tick. Give the cycles of the ticks
-       and of each tag's examination counted from reset, and say whether
-       they run on through containment and release.
-     - Not yet written: a ``test_corner`` test must send single reads with
-       ``CPL_TIMEOUT`` at 0, 1 and 2, from every phase of the tick and of the
-       examination, and check the cycle in which ``err_irq`` rises against
-       the model.
+     - The specification now gives the tick cycles from reset and after a
+       ``TICK_PRESCALE`` write, the examination cycles of each index from
+       reset and from a release, and T as the first examination after the
+       cycle of the (``CPL_TIMEOUT`` + 1)th tick that follows the end beat
+       and 3 or more cycles after it. The window sentence is dropped, because
+       the definition gives every cycle.
+     - ``dv/unit/cpl``: ``test_timeout_cycle_sweep`` predicts T of every
+       trial from this rule with ``CPL_TIMEOUT`` 1. ``test_corner``:
+       ``test_completion_at_timeout`` checks one read on each tag index.
+       Other values and phases are not covered.
    * - R13
      - The reset column of the register tables mixes radixes. ``ERR_CLASS``
        and ``ERR_TRIGGER`` reset to 6033, which must be hex to match the
@@ -579,10 +583,10 @@ cases that came out right.
        ``CPL_TIMEOUT`` resets to 50000, which is 50 ms in decimal and
        327.68 ms in hex, and both fit its 20 bits.
      - ambiguous reset value
-     - Write the hex reset values with a 0x prefix (0x4F445243 and 0x6033)
-       and keep the decimal ones plain.
-     - Not yet written: a register test must read every register after
-       reset and compare it with the table.
+     - Fixed on main, where the hexadecimal reset values have a 0x prefix
+       (0x4F445243 and 0x6033) and the decimal ones are plain.
+     - Not covered. A register test that compares every reset value with the
+       table is not written.
    * - R14
      - A CplD with its first beat in T holds the timeout, a trigger comes
        before the checks judge it, and software writes ARM and RELEASE on
@@ -593,9 +597,7 @@ cases that came out right.
        been judged, so the RELEASE is ignored and release never meets a held
        timeout. ARM is refused outside containment, where a held timeout
        keeps its read outstanding and the port undrained.
-     - Not yet written: a ``test_contain`` test must run the case and check
-       that RELEASE is ignored until DRAINED is set, that no timeout is
-       reported and that the read is answered once.
+     - Not covered.
    * - R15
      - A poisoned, UR, CA or CRS completion, or a CplD with a wrong byte
        count, has its first beat in T.
@@ -606,8 +608,8 @@ cases that came out right.
        end it, so the request times out at the next examination after the
        judgement (T + 64 at one beat per cycle) with its error cycle in
        T + 65, and the read is answered once with the error response, 64
-       cycles later than without the CplD.
-     - Not yet written: a ``test_corner`` test must send each of them with
-       the first beat in T and compare the R response, the
-       error counts and the cycle in which ``ERR_STATUS`` bit 6 is set with
-       the error model.
+       cycles later than without the CplD. The bound on the hold keeps this
+       figure whatever the judgement's delay.
+     - Not covered for these codes. ``dv/unit/cpl``:
+       ``test_timeout_cycle_sweep`` covers a non-final CplD in T, which does
+       not end the request either.

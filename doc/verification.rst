@@ -138,8 +138,11 @@ Checker                    Assertions  Main clauses
                                        every type at every TLP start, no NP or
                                        completion grant before its stamp, no start
                                        while blocked
-``odr_cpl_checker``        14          each tag owned once, generation advance on
-                                       failure, reassembly address inside its slot
+``odr_cpl_checker``        17          each tag owned once, generation advance on
+                                       failure, reassembly address inside its slot,
+                                       a timeout held until the completions of its
+                                       timeout cycle are judged or for one scan, no
+                                       completion applied after its timeout cycle
 ``odr_rdret_checker``      7           R handshakes and per-ID return order
 ``odr_rx_checker``         39          receive and DMA handshakes, W beats per AW,
                                        outstanding writes and reads, NP queue, completion
@@ -831,6 +834,36 @@ Test                                             Stimulus and checks
                                                  request and the unsupported requests
                                                  counted
 ===============================================  ===========================================
+
+Completion tracker timeout
+--------------------------
+
+The tracker testbench in ``dv/unit/cpl`` drives the microsecond tick itself,
+one tick every 16 cycles, and releases the tracker before each timeout trial,
+so every trial starts in the same phase of the tick and the scan. The error
+output of the tracker is in the error cycle, as the containment unit takes it.
+
+=============================  ===================================================
+Test                           Stimulus and checks
+=============================  ===================================================
+``test_timeout``               a read with no completion, its timeout within
+                               ``CPL_TIMEOUT`` + 1 microseconds and 80 cycles, its
+                               late completion unexpected, and the next
+                               generation on the next use of its index
+``test_timeout_sweep``         a read answered by two CplDs at 48 delays across a
+                               2-microsecond timeout, either completed with no
+                               error or failed with one timeout
+``test_timeout_cycle_sweep``   the timeout cycle of each trial predicted from the
+                               send, the ticks and the examination cycle of its
+                               index, then a final CplD and the first of two with
+                               the first beat 16 cycles before it and from 4
+                               before to 2 after it, applied in or before it and
+                               unexpected after it, a held timeout reported 64
+                               cycles late, a second CplD after a held timeout
+                               unexpected, and a completion taken by the screen in
+                               the timeout cycle that never reaches the checks,
+                               whose timeout is taken 64 cycles late
+=============================  ===================================================
 
 Receive path and containment units
 ----------------------------------
