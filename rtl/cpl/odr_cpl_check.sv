@@ -176,9 +176,16 @@ module odr_cpl_check
   end
 
   // Tell the receive screen whether the tag of a completion at the port's input waits
+  // Keep the index and the answer in separate blocks, so that the simulator sees no loop through
+  // the lookup
   always_comb begin
     for (int pos = 0; pos < 2; pos++) begin
       screen_idx[pos] = cplin.look_tag[pos][TAG_IDX_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int pos = 0; pos < 2; pos++) begin
       cplin.look_waiting[pos] = screen_wait[pos] && (screen_gen[pos] == cplin.look_tag[pos][7:6]);
     end
   end
