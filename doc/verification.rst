@@ -138,8 +138,11 @@ Checker                    Assertions  Main clauses
                                        every type at every TLP start, no NP or
                                        completion grant before its stamp, no start
                                        while blocked
-``odr_cpl_checker``        14          each tag owned once, generation advance on
-                                       failure, reassembly address inside its slot
+``odr_cpl_checker``        17          each tag owned once, generation advance on
+                                       failure, reassembly address inside its slot,
+                                       a timeout held until the completions of its
+                                       timeout cycle are judged or for one scan, no
+                                       completion applied after its timeout cycle
 ``odr_rdret_checker``      7           R handshakes and per-ID return order
 ``odr_rx_checker``         39          receive and DMA handshakes, W beats per AW,
                                        outstanding writes and reads, NP queue, completion
@@ -191,11 +194,19 @@ Test                                  Stimulus and checks
                                       error response, CREDIT_P_USED is zero after the
                                       retrain, and later writes stay within the
                                       partner's finite credits
-``test_completion_at_timeout``        the final completion, or the first of three, swept
-                                      one cycle at a time across the completion timeout,
-                                      with one answer per read and the R response, the
-                                      timeout count and the unexpected-completion count
-                                      agreeing
+``test_completion_at_timeout``        one read without completion on each tag index,
+                                      timed out within the reporting window and with the
+                                      tags examined in index order, then the first beat of
+                                      the final completion, or of the first of three,
+                                      aimed from 6 cycles before to 4 cycles after its
+                                      request's timeout cycle and reaching every cycle
+                                      from 4 before to 2 after, applied in or before that
+                                      cycle and unexpected after it, with the R response,
+                                      one answer, both counts against the error model and
+                                      the cycle in which the timeout is taken, and a final
+                                      completion 1 to 3 cycles after the timeout cycle
+                                      judged by the checks while the tag still waits and
+                                      refused at its header after that
 ``test_poison_second_checked``        the second of three completions poisoned, the
                                       request still holds its tag, ERR_LOG holds the
                                       poisoned header, and a third completion with a wrong
@@ -239,9 +250,20 @@ Test                                  Stimulus and checks
 
 Some bounds allow for latencies that the specification leaves open. A write
 beat can take 8 cycles to reach the buffer, so a second ring within 8 cycles
-of the first ring's deadline may or may not supersede it. A completion must
-arrive 16 cycles before the nominal timeout to be sure to complete, and one
-that arrives more than 66 cycles after ``CPL_TIMEOUT`` + 1 µs must time out.
+of the first ring's deadline may or may not supersede it.
+
+``test_completion_at_timeout`` takes each request's timeout cycle from an
+earlier read on the same tag index that got no completion. Every MRd of the
+test is sent at a multiple of 256 cycles by holding ``tx_ready``, so the tag
+examinations and the microsecond ticks stand in the same phase for both reads.
+The timeout cycle of that earlier read is the cycle before its error cycle,
+and the testbench sees ``err_irq`` rise 4 cycles after an error cycle, which
+the test confirms on a repeated completion whose error cycle is its first
+beat. Where
+no completion holds the timeout back, the test checks that it is taken in the
+predicted cycle. A non-final completion that holds it back must see it taken a
+multiple of 64 cycles later, and one that the checks can have judged by the
+timeout cycle may also see it taken on time.
 
 Error counting and logging
 --------------------------
@@ -269,8 +291,9 @@ Test                                               Stimulus and checks
 ``test_completion_error_before_fatal_message``     the same before an ERR_FATAL message
 ``test_check_error_before_software_trigger``       a completion that only the checks can
                                                    fail (byte count 4 too high, a duplicate
-                                                   after the final completion, a read timing
-                                                   out after the first beat) with a TRIGGER
+                                                   after the final completion, a first beat
+                                                   in the cycle in which the read's timeout
+                                                   is taken) with a TRIGGER
                                                    write 1 to 4 cycles after its first beat,
                                                    counted and flagged, with the check and
                                                    timeout cycles taken from ``err_irq``
@@ -811,6 +834,36 @@ Test                                             Stimulus and checks
                                                  request and the unsupported requests
                                                  counted
 ===============================================  ===========================================
+
+Completion tracker timeout
+--------------------------
+
+The tracker testbench in ``dv/unit/cpl`` drives the microsecond tick itself,
+one tick every 16 cycles, and releases the tracker before each timeout trial,
+so every trial starts in the same phase of the tick and the scan. The error
+output of the tracker is in the error cycle, as the containment unit takes it.
+
+=============================  ===================================================
+Test                           Stimulus and checks
+=============================  ===================================================
+``test_timeout``               a read with no completion, its timeout within
+                               ``CPL_TIMEOUT`` + 1 microseconds and 80 cycles, its
+                               late completion unexpected, and the next
+                               generation on the next use of its index
+``test_timeout_sweep``         a read answered by two CplDs at 48 delays across a
+                               2-microsecond timeout, either completed with no
+                               error or failed with one timeout
+``test_timeout_cycle_sweep``   the timeout cycle of each trial predicted from the
+                               send, the ticks and the examination cycle of its
+                               index, then a final CplD and the first of two with
+                               the first beat 16 cycles before it and from 4
+                               before to 2 after it, applied in or before it and
+                               unexpected after it, a held timeout reported 64
+                               cycles late, a second CplD after a held timeout
+                               unexpected, and a completion taken by the screen in
+                               the timeout cycle that never reaches the checks,
+                               whose timeout is taken 64 cycles late
+=============================  ===================================================
 
 Receive path and containment units
 ----------------------------------

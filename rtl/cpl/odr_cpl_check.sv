@@ -32,6 +32,9 @@ module odr_cpl_check
     output logic                                            apply_end,
     output logic                                            apply_failed,
     output logic                                            late_valid,
+    // A completion that the receive screen found waiting is judged
+    output logic                                            judge_waiting,
+    output logic            [ TAG_GEN_W-1:0]                judge_gen,
     // A completion is taken or in the checks
     output logic                                            busy,
     // Reassembly buffer writes
@@ -173,9 +176,16 @@ module odr_cpl_check
   end
 
   // Tell the receive screen whether the tag of a completion at the port's input waits
+  // Keep the index and the answer in separate blocks, so that the simulator sees no loop through
+  // the lookup
   always_comb begin
     for (int pos = 0; pos < 2; pos++) begin
       screen_idx[pos] = cplin.look_tag[pos][TAG_IDX_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int pos = 0; pos < 2; pos++) begin
       cplin.look_waiting[pos] = screen_wait[pos] && (screen_gen[pos] == cplin.look_tag[pos][7:6]);
     end
   end
@@ -240,19 +250,21 @@ module odr_cpl_check
     endcase
   end
 
-  assign good         = match && (status_fail || (status_sc && kind_ok));
-  assign judge        = s2_valid_q && s2_q.sop;
-  assign live         = judge && !contained;
+  assign good          = match && (status_fail || (status_sc && kind_ok));
+  assign judge         = s2_valid_q && s2_q.sop;
+  assign live          = judge && !contained;
+  assign judge_waiting = judge && s2_q.waiting;
+  assign judge_gen     = h.tag[7:6];
 
   // Apply a good completion to its tag
-  assign apply_valid  = live && good;
-  assign apply_idx    = live_idx;
-  assign apply_next   = {cpl_end_dw[5:0], 2'b00};
-  assign apply_end    = status_fail || (s2_kind_q != NP_MRD) || final_cpl;
-  assign apply_failed = status_fail || h.poisoned;
+  assign apply_valid   = live && good;
+  assign apply_idx     = live_idx;
+  assign apply_next    = {cpl_end_dw[5:0], 2'b00};
+  assign apply_end     = status_fail || (s2_kind_q != NP_MRD) || final_cpl;
+  assign apply_failed  = status_fail || h.poisoned;
 
   // End a good completion's request in the view of the checks only, while contained
-  assign late_valid   = judge && contained && good;
+  assign late_valid    = judge && contained && good;
 
   // Raise the errors of the completion
   always_comb begin

@@ -20,6 +20,11 @@ ERR_CPL_CA = 10
 ERR_CPL_CRS = 11
 US_CYCLES = 16
 
+# A completion reaches the tracker 3 cycles after the screen takes its first beat at the port, and the
+# receive path holds at most 2 completions ahead of the tracker
+RX_DELAY = 3
+RX_ROOM = 2
+
 
 class Tracker:
     """Drives every input of tb_cpl once per cycle and records what comes out."""
@@ -39,10 +44,15 @@ class Tracker:
         self.np_queue = []
         self.ord_queue = []
         self.sent_queue = []
+        self.sent_cycles = {}
         self.cpl_pending = {}
         self.cpl_ready_at = {}
         self.cpl_stream = None
         self.cpl_queue = []
+        self.received = []
+        self.receiving = None
+        self.rx_plan = []
+        self.stuck_plan = []
         self.requests = {}
         self.forwarded = []
         self.r_beats = []
@@ -52,6 +62,7 @@ class Tracker:
         self.repeats = []
         self.err_headers = []
         self.flushes = 0
+        self.release_cycles = []
         self.bresp_count = 0
         self.msi_count = 0
         self.contained = 0
@@ -75,7 +86,7 @@ class Tracker:
             "cpl_length": 0, "cpl_has_data": 0, "cpl_poisoned": 0, "cpl_data": 0,
             "cpl_wr_fence": 0, "cpl_msi_fence": 0, "bresp_count": 0, "msi_count": 0,
             "ord_valid": 0, "ord_id": 0, "ord_local": 0, "ord_len": 0, "ord_resp": 0,
-            "ord_ones": 0, "rready": 1, "look_tag": 0,
+            "ord_ones": 0, "rready": 1, "look_tag": 0, "look_start": 0, "cpl_waiting": 1,
         }
         for name, value in settings.items():
             getattr(dut, name).value = value
@@ -123,6 +134,15 @@ class Tracker:
     def send_completion(self, cpl):
         self.cpl_queue.append(cpl)
 
+    def stuck_at(self, cycle, tag, pos=0):
+        """Let the screen take the first beat of a completion whose later beats never reach the tracker."""
+        self.stuck_plan.append((cycle, tag, pos))
+
+    def receive_at(self, cycle, cpl, pos=0):
+        """Take the first beat of a completion at the port in the given cycle, at start position pos."""
+        self.rx_plan.append((cycle, cpl, pos))
+        self.rx_plan.sort(key=lambda item: item[0])
+
     async def run(self):
         dut = self.dut
         while True:
@@ -165,6 +185,10 @@ class Tracker:
             self.repeats.append((self.cycle, evt))
         if int(dut.err_hdr_valid.value):
             self.err_headers.append(int(dut.err_hdr2.value))
+        # The screen passes on whether the tag waited when it took the first beat
+        if self.receiving is not None:
+            self.receiving[2] = 1 if self.contained else int(dut.look_waiting.value)
+            self.receiving = None
 
     def drive(self):
         dut = self.dut
@@ -215,6 +239,7 @@ class Tracker:
             self.sent_queue.remove(item)
             dut.sent_valid.value = 1
             dut.sent_tag.value = item[1]
+            self.sent_cycles[item[1]] = self.cycle
             if self.auto_complete:
                 req = self.requests[item[1]]
                 self.cpl_pending[item[1]] = self.completions_for(req)
@@ -224,20 +249,18 @@ class Tracker:
             self.cpl_stream[1] += 1
             if self.cpl_stream[1] == len(self.cpl_stream[0].beats):
                 self.cpl_stream = None
-        if self.cpl_stream is None:
-            if self.cpl_queue:
-                self.cpl_stream = [self.cpl_queue.pop(0), 0]
-            else:
-                ready = [t for t, c in self.cpl_pending.items()
-                         if c and self.cpl_ready_at[t] <= self.cycle]
-                if ready:
-                    tag = rng.choice(ready)
-                    self.cpl_stream = [self.cpl_pending[tag].pop(0), 0]
-                    if not self.cpl_pending[tag]:
-                        del self.cpl_pending[tag]
+        if self.cpl_stream is None and self.received and self.received[0][1] <= self.cycle:
+            cpl, _, waiting = self.received.pop(0)
+            self.cpl_stream = [cpl, 0, waiting]
+        self.receive()
+        for item in [item for item in self.stuck_plan if item[0] == self.cycle]:
+            self.stuck_plan.remove(item)
+            dut.look_tag.value = item[1]
+            dut.look_start.value = 1 << item[2]
         if self.cpl_stream is not None:
-            cpl, beat = self.cpl_stream
+            cpl, beat, waiting = self.cpl_stream
             dut.cpl_valid.value = 1
+            dut.cpl_waiting.value = waiting
             dut.cpl_sop.value = int(beat == 0)
             dut.cpl_eop.value = int(beat == len(cpl.beats) - 1)
             dut.cpl_status.value = cpl.status
@@ -258,8 +281,43 @@ class Tracker:
         dut.tick_us.value = int(self.cycle % US_CYCLES == 0)
         dut.contained.value = self.contained
         dut.release_pulse.value = self.release
+        if self.release:
+            self.release_cycles.append(self.cycle)
         self.release = 0
         dut.rready.value = int(rng.random() < self.rready_rate)
+
+    def receive(self):
+        """Take at most one completion's first beat at the port, and look its tag up as the screen does.
+
+        While a completion is planned, the others wait until it has been taken in its cycle. In
+        containment the completion stands for one received before the trigger, so it is marked as
+        waiting and not counted by the screen.
+        """
+        dut = self.dut
+        dut.look_start.value = 0
+        if len(self.received) >= RX_ROOM:
+            return
+        pos = 0
+        if self.rx_plan:
+            if self.rx_plan[0][0] > self.cycle:
+                return
+            cycle, cpl, pos = self.rx_plan.pop(0)
+            assert cycle == self.cycle, f"completion planned for cycle {cycle} taken in cycle {self.cycle}"
+        elif self.cpl_queue:
+            cpl = self.cpl_queue.pop(0)
+        else:
+            ready = [t for t, c in self.cpl_pending.items() if c and self.cpl_ready_at[t] <= self.cycle]
+            if not ready:
+                return
+            tag = self.rng.choice(ready)
+            cpl = self.cpl_pending[tag].pop(0)
+            if not self.cpl_pending[tag]:
+                del self.cpl_pending[tag]
+        dut.look_tag.value = cpl.tag
+        if not self.contained:
+            dut.look_start.value = 1 << pos
+        self.receiving = [cpl, self.cycle + RX_DELAY, None]
+        self.received.append(self.receiving)
 
     async def cycles(self, n):
         for _ in range(n):
@@ -808,6 +866,162 @@ async def test_timeout_sweep(dut):
     assert outcomes == {False, True}, f"the sweep saw only {outcomes}"
 
 
+# The tracker's error output is in the error cycle, which follows the timeout cycle by one. The scan
+# restarts 2 cycles after a release, and a tag index is examined one cycle after its scan slot.
+TIMEOUT_REPORT = 1
+SCAN_START = 2
+
+# A completion this many cycles before the timeout cycle is judged by then, so it holds nothing
+EARLY_OFFSET = -16
+SCAN_PERIOD = 64
+
+
+async def timeout_trial(env, number, plan, splits=1):
+    """Release the tracker on the scan period, start one 128-byte read and receive the completions of plan.
+
+    Every trial starts in the same phase of the tag scan and the microsecond tick, so its request times
+    out in the same cycle after the release. The read is answered by splits + 1 completions, and plan
+    lists (cycle after the release, completion, start position) for those that are sent. Return the
+    release cycle and the read.
+    """
+    await env.wait_for(lambda: int(env.dut.tags_used.value) == 0 and not env.received and
+                       env.cpl_stream is None, 400, "an idle tracker")
+    await env.wait_for(lambda: env.cycle % SCAN_PERIOD == 0, SCAN_PERIOD + 1, "the scan period")
+    releases = len(env.release_cycles)
+    env.release = 1
+    await env.wait_for(lambda: len(env.release_cycles) > releases, 4, "the release")
+    start = env.release_cycles[-1]
+    env.sent_cycles.clear()
+    env.errors.clear()
+    env.r_beats.clear()
+    read = Read(number % 16, 0xD0040 + 0x1000 * number, 5, 3)
+    forwarded = len(env.forwarded)
+    env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) > forwarded, 200, "the request")
+    req = env.forwarded[-1]
+    parts = mrd_completions(env.rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                            req["last_be"], 64, splits)
+    assert len(parts) == splits + 1, f"the read should split in {splits + 1} completions"
+    for cycle, part, pos in plan:
+        assert start + cycle > env.cycle, f"completion planned {cycle} cycles after the release is too early"
+        env.receive_at(start + cycle, parts[part], pos)
+    return start, read
+
+
+async def predicted_timeout(env, start, timeout_us):
+    """Return the timeout cycle of the trial's only request, counted from the release.
+
+    It is the first examination of the tag index after the cycle of the (timeout_us + 1)th tick that
+    follows the send, with the bench's ticks in every cycle that is a multiple of US_CYCLES.
+    """
+    await env.wait_for(lambda: env.sent_cycles, 20, "the send")
+    (tag, sent), = env.sent_cycles.items()
+    index = tag % SCAN_PERIOD
+    ticks = 0
+    cycle = sent
+    while ticks < timeout_us + 1:
+        ticks += int(cycle % US_CYCLES == 0)
+        cycle += 1
+    slot = (cycle - 1 - start - SCAN_START - index) % SCAN_PERIOD
+    examined = cycle - 1 + (SCAN_PERIOD - slot) % SCAN_PERIOD + 1
+    return examined - start
+
+
+async def timeout_outcome(env, read, failed):
+    """Wait for the read's answer, and return its error codes with their cycles and any fault in the answer."""
+    await finish(env, [read], limit=1000)
+    await env.cycles(SCAN_PERIOD + 8)
+    try:
+        check_reads(env, [read], failed=[read] if failed else [])
+        fault = None
+    except AssertionError as error:
+        fault = str(error)
+    return sorted(env.errors), fault
+
+
+@cocotb.test()
+async def test_timeout_cycle_sweep(dut):
+    """A final or non-final completion 16 cycles before the timeout cycle and from 4 before to 2 after it."""
+    env = Tracker(dut, seed=seed(), auto_complete=False, sent_delay=(3, 3))
+    await env.start()
+    dut.cpl_timeout_us.value = 1
+
+    # Find the timeout cycle from a read that gets no completion
+    # Predict the timeout cycle from the send, the ticks and the scan, and check it on a read without
+    # completions
+    start, read = await timeout_trial(env, 0, [])
+    timeout_cycle = await predicted_timeout(env, start, 1)
+    errors, fault = await timeout_outcome(env, read, failed=True)
+    assert fault is None and errors == [(start + timeout_cycle + TIMEOUT_REPORT, ERR_CPL_TIMEOUT)], \
+        f"lone read: errors {[(cycle - start, code) for cycle, code in errors]}, {fault}, " \
+        f"expected the timeout cycle {timeout_cycle} after the release"
+    phase = start % SCAN_PERIOD
+    dut._log.info("cpl: a lone read times out %d cycles after its release, as predicted", timeout_cycle)
+
+    # Sweep the first beat of a final completion, then of the first of two, across that cycle
+    problems = []
+    number = 1
+    for final in (True, False):
+        kind = "final" if final else "non-final"
+        for offset in (EARLY_OFFSET, *range(-4, 3)):
+            pos = offset % 2
+            start, read = await timeout_trial(env, number, [(timeout_cycle + offset, 0, pos)],
+                                              splits=0 if final else 1)
+            number += 1
+            assert start % SCAN_PERIOD == phase, f"trial released in phase {start % SCAN_PERIOD}, expected {phase}"
+            assert await predicted_timeout(env, start, 1) == timeout_cycle, "trial sent its request in another phase"
+
+            # Apply a completion received by the timeout cycle, and take a held timeout one scan later
+            applied = offset <= 0
+            held = applied and offset > EARLY_OFFSET
+            completes = final and applied
+            expect = []
+            if not completes:
+                taken = timeout_cycle + (SCAN_PERIOD if held else 0) + TIMEOUT_REPORT
+                expect.append((start + taken, ERR_CPL_TIMEOUT))
+            if not applied:
+                expect.append(ERR_CPL_UNEXP)
+
+            errors, fault = await timeout_outcome(env, read, failed=not completes)
+            got = [(cycle, code) if code == ERR_CPL_TIMEOUT else code for cycle, code in errors]
+            outcome = "completed" if completes else "failed"
+            dut._log.info("cpl: %s completion %+d cycles from the timeout cycle at position %d, read to be %s, "
+                          "errors %s", kind, offset, pos, outcome, [(cycle - start, code) for cycle, code in errors])
+            if fault is not None:
+                problems.append(f"{kind} at {offset:+d}: read not {outcome}, {fault}")
+            if sorted(got, key=str) != sorted(expect, key=str):
+                problems.append(f"{kind} at {offset:+d}: errors {got}, expected {expect}")
+
+    # Answer a held tag again after its timeout cycle, which is unexpected while the timeout still comes
+    start, read = await timeout_trial(env, number, [(timeout_cycle, 0, 0), (timeout_cycle + 2, 1, 1)])
+    errors, fault = await timeout_outcome(env, read, failed=True)
+    got = [(cycle, code) if code == ERR_CPL_TIMEOUT else code for cycle, code in errors]
+    expect = [(start + timeout_cycle + SCAN_PERIOD + TIMEOUT_REPORT, ERR_CPL_TIMEOUT), ERR_CPL_UNEXP]
+    dut._log.info("cpl: completions at the timeout cycle and 2 cycles later, errors %s",
+                  [(cycle - start, code) for cycle, code in errors])
+    if fault is not None:
+        problems.append(f"held tag answered again: read not failed, {fault}")
+    if sorted(got, key=str) != sorted(expect, key=str):
+        problems.append(f"held tag answered again: errors {got}, expected {expect}")
+
+    # Take a held timeout at the next examination when the completion that held it is never judged
+    start, read = await timeout_trial(env, number, [])
+    env.stuck_at(start + timeout_cycle, env.forwarded[-1]["tag"])
+    errors, fault = await timeout_outcome(env, read, failed=True)
+    expect = [(start + timeout_cycle + SCAN_PERIOD + TIMEOUT_REPORT, ERR_CPL_TIMEOUT)]
+    dut._log.info("cpl: completion at the timeout cycle that never reaches the checks, errors %s",
+                  [(cycle - start, code) for cycle, code in errors])
+    if fault is not None:
+        problems.append(f"unjudged completion: read not failed, {fault}")
+    if errors != expect:
+        problems.append(f"unjudged completion: errors {errors}, expected {expect}")
+
+    for problem in problems:
+        dut._log.error("cpl: %s", problem)
+    assert not problems, f"{len(problems)} differences from the timeout rule in 18 trials"
+    dut._log.info("cpl: 18 trials around the timeout cycle checked")
+
+
 async def fenced_burst(env, plan, fence):
     """Hold a burst of reads behind a write fence, release it and return its R beats."""
     start = len(env.forwarded)
@@ -826,7 +1040,7 @@ async def fenced_burst(env, plan, fence):
                                    r["last_be"], 64, 0):
             cpl.wr_fence = fence
             env.send_completion(cpl)
-    await env.wait_for(lambda: not env.cpl_queue and env.cpl_stream is None, 400,
+    await env.wait_for(lambda: not env.cpl_queue and not env.received and env.cpl_stream is None, 400,
                        "the completions")
     await env.cycles(20)
     early = len(env.r_beats) - first
