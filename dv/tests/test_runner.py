@@ -573,12 +573,7 @@ CORNER_TESTS = [
     "test_write_at_trigger",
 ]
 
-CORNER_ISSUES = {
-    "test_completion_at_timeout": "a CplD whose first beat comes in its request's timeout cycle, the cycle before the "
-                                  "timeout's error cycle, is counted as unexpected and the timeout is taken without "
-                                  "being held, and one whose first beat comes in the error cycle is refused at its "
-                                  "header, so the tag stops waiting a cycle earlier than the error cycle implies",
-}
+CORNER_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(CORNER_TESTS, CORNER_ISSUES))
