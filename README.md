@@ -263,7 +263,8 @@ The sub-modules that the splits added hold the following.
 | `odr_rx_cpld_fetch` | completion buffer reads and word queue |
 | `odr_rx_cpld_form` | CplD header, payload rotation and output register |
 | `odr_cpl_intake` | release register, tag allocation and free list, request queue to the transmit unit, count of tags in use |
-| `odr_cpl_lookup` | table lookups of the completion checks, timeout decision (no register) |
+| `odr_cpl_lookup` | table lookups of the completion checks and the receive screen (no register) |
+| `odr_cpl_hold` | count per tag of completions not yet judged, timeout decision held for them for one scan at most |
 | `odr_cpl_fence` | queue of ended requests waiting for their upstream writes and MSI-X writes |
 | `odr_cpl_select` | list heads shown to the read return, selection, lookup of the segment being loaded (no register) |
 | `odr_cpl_wdone` | configuration write responses |
