@@ -841,8 +841,11 @@ until every completion received before containment has been judged by the
 completion checks and has left the receive path and the checks, and it never
 reports drained in the first cycle of containment. Such a completion needs no
 further receive beats to get there, because containment ends it with zero
-data, so it delays drained by a few cycles only. Beats received in containment
-do not keep the port from draining.
+data, so it delays drained by a few cycles only. Containment discards the NP
+queue one request per cycle, and the port reports drained only once the queue
+is empty, so every request that was queued gets its ``rx_np_release`` pulse
+before a release clears the queue. Beats received in containment do not keep
+the port from draining.
 
 Release needs the link up, the port drained, and two register writes in
 order: ``CONTAIN_CTRL.ARM``, then ``CONTAIN_CTRL.RELEASE``. ARM is accepted only while the port is contained.

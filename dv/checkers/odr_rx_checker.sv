@@ -508,6 +508,13 @@ module odr_rx_checker
   c_rx_np_count :
   cover property (@(posedge clk) disable iff (!rst_n) np_count >= NP_CNT_W'(8));
 
+  // No queued request is flushed by a release without its discard
+  a_rx_release_np :
+  assert property (@(posedge clk) disable iff (!rst_n) release_pulse |-> (np_count == '0))
+  else $error("odr_rx: release flushed %0d queued NP requests", np_count);
+  c_rx_release_np :
+  cover property (@(posedge clk) disable iff (!rst_n) release_pulse && $past(np_count != '0, 8));
+
   // Interrupt and completion handshakes
   a_rx_msi_hold :
   assert property (@(posedge clk) disable iff (!rst_n) msi_valid && !msi_ready |=> msi_valid &&

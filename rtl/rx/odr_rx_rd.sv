@@ -56,6 +56,7 @@ module odr_rx_rd
   logic                    info_final;
   logic   [    PAGE_W-1:5] info_addr;
   logic                    read_return;
+  logic                    plan_idle;
 
   // Receive queue
   odr_rx_rd_queue u_queue (
@@ -98,8 +99,13 @@ module odr_rx_rd
       .info_final   (info_final),
       .info_addr    (info_addr),
       .read_return  (read_return),
-      .idle         (idle)
+      .idle         (plan_idle)
   );
+
+  // Hold the drain until containment has emptied the queue
+  // Every discarded request owes its rx_np_release pulse, and a release flushes the queue, so a
+  // release while requests are still queued would lose their credits for good.
+  assign idle = plan_idle && !head_valid;
 
   // Read data placement and completion buffer
   odr_rx_rd_place u_place (

@@ -18,6 +18,7 @@ TESTS = [
     "test_np_full_next_beat_dw0",
     "test_np_full_next_beat_dw4",
     "test_np_held_over_link_blip",
+    "test_np_release_waits_for_discard",
 ]
 
 SOURCES = [

@@ -623,3 +623,48 @@ async def test_np_held_over_link_blip(dut):
     reads = [(address, count) for _, address, count in bench.ars[ars:]]
     ok = check(dut, reads == expected_ars([fresh]), f"the new request is read, {reads}") and ok
     assert ok
+
+
+@cocotb.test()
+async def test_np_release_waits_for_discard(dut):
+    """A release at the first idle cycle of containment comes after every queued request's release."""
+    bench = RxBench(dut)
+    await bench.start()
+    model = InboundModel(mps_code=MPS_256)
+
+    # Fill the NP queue behind a held read channel
+    bench.arready = 0
+    await fill_queue(bench, model, RX_NP_DEPTH)
+    ok = check(dut, np_count(dut) == RX_NP_DEPTH, f"{np_count(dut)} requests queued")
+
+    # Contain the port, let the waiting AR go and release as soon as the port is idle
+    dut._log.info("cycle %d: containing the port with %d releases owed", bench.cycle,
+                  model.np_requests - bench.releases)
+    bench.contained = 1
+    bench.arready = 1
+    await bench.wait(2)
+    ok = await bench.wait_for(lambda: int(dut.rx_idle.value), 400, "rx_idle") and ok
+    queued = np_count(dut)
+    dut._log.info("cycle %d: rx_idle with %d requests queued, releasing", bench.cycle, queued)
+    ok = check(dut, queued == 0, f"the queue is empty when the port reports idle, {queued} left") and ok
+    bench.release()
+    await bench.wait(RX_NP_DEPTH + 20)
+    ok = check(dut, bench.releases == model.np_requests,
+               f"{bench.releases} releases for {model.np_requests} NP requests") and ok
+
+    # A request after the release gets its one release and its read
+    fresh = make_mrd(0x61000, tag=61)
+    model.expect(fresh)
+    ars = len(bench.ars)
+    bench.send(pack(bench.rng, [fresh]))
+    ok = await bench.wait_for(lambda: bench.releases >= model.np_requests, 200,
+                              "the new request's release") and ok
+    await bench.wait(20)
+    ok = check(dut, bench.releases == model.np_requests,
+               f"{bench.releases} releases for {model.np_requests} NP requests") and ok
+    reads = [(address, count) for _, address, count in bench.ars[ars:]]
+    ok = check(dut, reads == expected_ars([fresh]), f"the new request is read, {reads}") and ok
+    ok = check(dut, not bench.detects and not bench.reports,
+               f"no error detected or reported, {bench.detects} {bench.reports}") and ok
+    assert ok
+
