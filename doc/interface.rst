@@ -639,7 +639,9 @@ Each MRd waits in a receive queue of ``RX_NP_DEPTH`` entries.
 stream: when it leaves the queue, when it is dropped (malformed, or received
 in containment), or when it is discarded from the queue by containment. No
 pulse is given for requests that were received before ``link_up`` fell,
-because the data link layer starts again from its full credit. It is split into AXI reads of at most
+because the data link layer starts again from its full credit. This holds
+for a request that still waits in the receive path at the fall, even when it
+is processed or dropped after ``link_up`` has risen again. Each MRd is split into AXI reads of at most
 256 bytes that never cross a 256-byte boundary (``ARID`` 0, ``ARSIZE`` 5,
 INCR), each issued after every earlier inbound posted write has its BRESP, with
 up to 64 reads outstanding. An AXI read is also issued only after every MSI-X

@@ -29,6 +29,8 @@ module odr_rx
   logic                              cut_wait;
   logic                              cut_now;
   logic                              parse_cut;
+  logic      [            1:0]       stale_beats;
+  logic                              beat_stale;
   logic                              in_valid;
   logic                              in_ready;
   logic      [       IN_W-1:0]       in_data;
@@ -159,6 +161,22 @@ module odr_rx
       .out_data(in_data)
   );
 
+  // Count the beats that the receive register holds at a fall of link_up
+  // Their requests were received before the fall and must give no release, even when the parser
+  // takes them after link_up has risen again. The count comes from the register's own valid and
+  // ready flops, so that nothing is added to the path from the receive input.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_beats <= '0;
+    end else if (link_fall) begin
+      stale_beats <= 2'(in_valid) + 2'(!rx.ready) - 2'(in_valid && in_ready);
+    end else if (in_valid && in_ready && (stale_beats != '0)) begin
+      stale_beats <= stale_beats - 1'b1;
+    end
+  end
+
+  assign beat_stale = (stale_beats != '0);
+
   assign {
     beat_data,
     beat_sop,
@@ -208,6 +226,7 @@ module odr_rx
       .in_valid     (in_valid),
       .in_ready     (in_ready),
       .in_cut       (parse_cut),
+      .in_stale     (beat_stale),
       .in_data      (beat_data),
       .in_sop       (beat_sop),
       .in_sop_pos   (beat_sop_pos),

@@ -17,6 +17,7 @@ module odr_rx_parse
     input  logic                             in_valid,
     output logic                             in_ready,
     input  logic                             in_cut,
+    input  logic                             in_stale,
     input  logic      [    DATA_W-1:0]       in_data,
     input  logic                             in_sop,
     input  logic                             in_sop_pos,
@@ -48,6 +49,7 @@ module odr_rx_parse
   localparam logic [BEAT_DW_W-1:0] BEAT_DWS = BEAT_DW_W'(DW_PER_BEAT);
 
   logic                         take;
+  logic                         drop_take;
 
   // Open TLP
   logic                         in_tlp;
@@ -317,7 +319,8 @@ module odr_rx_parse
 
   // Hand-over register
   // A request taken or held while link_up is low is marked stale, so that the NP queue gives it
-  // no release, as if it had been queued at the fall.
+  // no release, as if it had been queued at the fall. So is a request from a beat that the
+  // receive register held at the fall.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hand_np_push    <= '0;
@@ -328,7 +331,7 @@ module odr_rx_parse
       hand_np_push    <= {new_np_push, old_np_push};
       hand_msi_push   <= {new_msi_push, old_msi_push};
       hand_cplin_push <= new_cplin_push;
-      hand_stale      <= !link_up;
+      hand_stale      <= !link_up || in_stale;
     end else if (hand_room) begin
       hand_np_push    <= '0;
       hand_msi_push   <= '0;
@@ -435,6 +438,9 @@ module odr_rx_parse
     end
   end
 
+  // Drop a stale beat's requests without a release
+  assign drop_take = take && !in_stale;
+
   // Release and error pulses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -443,7 +449,7 @@ module odr_rx_parse
       err_second    <= '0;
       err_hdr_valid <= 1'b0;
     end else begin
-      np_drop <= {1'b0, take && old_np_drop} + {1'b0, take && new_np_drop};
+      np_drop <= {1'b0, drop_take && old_np_drop} + {1'b0, drop_take && new_np_drop};
       err_evt <= '0;
       err_second <= '0;
       err_hdr_valid <= 1'b0;

@@ -19,6 +19,9 @@ TESTS = [
     "test_np_full_next_beat_dw4",
     "test_np_held_over_link_blip",
     "test_np_release_waits_for_discard",
+    "test_np_in_receive_register_over_link_blip",
+    "test_np_in_receive_register_over_two_cycle_link_down",
+    "test_np_malformed_in_receive_register_over_link_blip",
 ]
 
 SOURCES = [

@@ -627,7 +627,7 @@ async def test_np_held_over_link_blip(dut):
 
 @cocotb.test()
 async def test_np_release_waits_for_discard(dut):
-    """A release at the first idle cycle of containment comes after every queued request's release."""
+    """A release at the first idle cycle of containment follows every queued request's release."""
     bench = RxBench(dut)
     await bench.start()
     model = InboundModel(mps_code=MPS_256)
@@ -646,7 +646,8 @@ async def test_np_release_waits_for_discard(dut):
     ok = await bench.wait_for(lambda: int(dut.rx_idle.value), 400, "rx_idle") and ok
     queued = np_count(dut)
     dut._log.info("cycle %d: rx_idle with %d requests queued, releasing", bench.cycle, queued)
-    ok = check(dut, queued == 0, f"the queue is empty when the port reports idle, {queued} left") and ok
+    ok = check(dut, queued == 0,
+               f"the queue is empty when the port reports idle, {queued} left") and ok
     bench.release()
     await bench.wait(RX_NP_DEPTH + 20)
     ok = check(dut, bench.releases == model.np_requests,
@@ -668,3 +669,84 @@ async def test_np_release_waits_for_discard(dut):
                f"no error detected or reported, {bench.detects} {bench.reports}") and ok
     assert ok
 
+
+async def np_in_receive_register(dut, down_cycles, malformed_last=False):
+    """MRds waiting in the receive register across a short link down give no release.
+
+    With the NP queue full, one MRd waits in the parser and two more beats of MRds wait in the
+    receive register. They are all received before the fall, so none of them may pulse
+    rx_np_release, even though the parser takes the last two after link_up is back. The last
+    MRd can be malformed, so that the parser drops it instead of queueing it.
+    """
+    bench = RxBench(dut)
+    await bench.start()
+    model = InboundModel(mps_code=MPS_256)
+
+    # Fill the NP queue, then send three single-MRd beats that the full queue holds back
+    bench.arready = 0
+    await fill_queue(bench, model, RX_NP_DEPTH)
+    held = [make_mrd(0x60000 + 0x100 * index, tag=60 + index) for index in range(3)]
+    if malformed_last:
+        held[-1].last_be = 0xF
+    beats = []
+    for tlp in held:
+        model.expect(tlp)
+        beats += pack(bench.rng, [tlp])
+    bench.send(beats)
+    await bench.wait(20)
+    before = bench.releases
+    waiting = model.np_requests - before
+    ok = check(dut, np_count(dut) == RX_NP_DEPTH and waiting == RX_NP_DEPTH + len(held),
+               f"{np_count(dut)} requests queued and {waiting} unreleased")
+    ok = check(dut, not bench.beats and int(dut.u_rx.in_valid.value) and not dut.rx_ready.value,
+               "two beats wait in the receive register") and ok
+
+    # Drop the link briefly, so that the parser takes those beats with the link back up
+    dut._log.info("cycle %d: link_up low for %d cycles", bench.cycle, down_cycles)
+    bench.arready = 1
+    bench.link_down()
+    await bench.wait(down_cycles)
+    bench.link_up()
+    ok = await bench.wait_for(lambda: np_count(dut) == 0 and int(dut.rx_idle.value), 400,
+                              "the queue discarded in containment") and ok
+    await bench.wait(10)
+    ok = check(dut, bench.held_at_fall == 1, "the receive register held a beat at the fall") and ok
+    ok = check(dut, bench.releases == before,
+               f"no release for the {waiting} requests received before the link down, "
+               f"{bench.releases - before} given") and ok
+    dropped = [tlp for tlp in held if model.malformed(tlp)]
+    ok = check(dut, len(dropped) == int(malformed_last) and
+               len(malformed(bench.reports)) == len(dropped),
+               f"{len(dropped)} malformed MRds and {len(malformed(bench.reports))} reports") and ok
+    bench.release()
+    await bench.wait(4)
+
+    # A request after the release gets its one release
+    fresh = make_mrd(0x61000, tag=61)
+    ars = len(bench.ars)
+    bench.send(pack(bench.rng, [fresh]))
+    ok = await bench.wait_for(lambda: bench.releases > before, 200, "the new request's release") and ok
+    await bench.wait(20)
+    ok = check(dut, bench.releases == before + 1,
+               f"{bench.releases - before} releases for one request") and ok
+    reads = [(address, count) for _, address, count in bench.ars[ars:]]
+    ok = check(dut, reads == expected_ars([fresh]), f"the new request is read, {reads}") and ok
+    assert ok
+
+
+@cocotb.test()
+async def test_np_in_receive_register_over_link_blip(dut):
+    """MRds in the receive register across a one-cycle link down give no release."""
+    await np_in_receive_register(dut, down_cycles=1)
+
+
+@cocotb.test()
+async def test_np_in_receive_register_over_two_cycle_link_down(dut):
+    """MRds in the receive register across a two-cycle link down give no release."""
+    await np_in_receive_register(dut, down_cycles=2)
+
+
+@cocotb.test()
+async def test_np_malformed_in_receive_register_over_link_blip(dut):
+    """A malformed MRd in the receive register across a one-cycle link down gives no release."""
+    await np_in_receive_register(dut, down_cycles=1, malformed_last=True)
