@@ -684,7 +684,9 @@ Each MRd waits in a receive queue of ``RX_NP_DEPTH`` entries.
 stream: when it leaves the queue, when it is dropped (malformed, or received
 in containment), or when it is discarded from the queue by containment. No
 pulse is given for requests that were received before ``link_up`` fell,
-because the data link layer starts again from its full credit. It is split into AXI reads of at most
+because the data link layer starts again from its full credit. This holds
+for a request that still waits in the receive path at the fall, even when it
+is processed or dropped after ``link_up`` has risen again. Each MRd is split into AXI reads of at most
 256 bytes that never cross a 256-byte boundary (``ARID`` 0, ``ARSIZE`` 5,
 INCR), each issued after every earlier inbound posted write has its BRESP, with
 up to 64 reads outstanding. An AXI read is also issued only after every MSI-X
@@ -889,8 +891,11 @@ until every completion received before containment has been judged by the
 completion checks and has left the receive path and the checks, and it never
 reports drained in the first cycle of containment. Such a completion needs no
 further receive beats to get there, because containment ends it with zero
-data, so it delays drained by a few cycles only. Beats received in containment
-do not keep the port from draining.
+data, so it delays drained by a few cycles only. Containment discards the NP
+queue one request per cycle, and the port reports drained only once the queue
+is empty, so every request that was queued gets its ``rx_np_release`` pulse
+before a release clears the queue. Beats received in containment do not keep
+the port from draining.
 
 Release needs the link up, the port drained, and two register writes in
 order: ``CONTAIN_CTRL.ARM``, then ``CONTAIN_CTRL.RELEASE``. ARM is accepted only while the port is contained.
