@@ -1,0 +1,794 @@
+# Inbound ordering tests
+
+import logging
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.pcie.core.tlp import Tlp, TlpType
+from cocotbext.pcie.core.utils import PcieId
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from odr_inbound_model import InboundModel, axi_reads  # noqa: E402
+from odr_model import OKAY  # noqa: E402
+from odr_order_watch import DmaStalls, OrderProbe, ScheduledRx  # noqa: E402
+from odr_rx_driver import RX_NP_DEPTH  # noqa: E402
+from test_dma_reads import (  # noqa: E402
+    HOST_BASE,
+    MSI_BASE,
+    MSI_MASK,
+    REQUESTER,
+    CompletionCheck,
+    DmaReadBench,
+    DmaWatch,
+    HostReads,
+    MsiWatch,
+    axi_base,
+    make_mrd,
+    make_msi,
+    make_mwr,
+)
+
+log = logging.getLogger("cocotb.odr.inbound_order")
+
+TIMEOUT_US = 800
+PORT = 0
+
+ERR_MALFORMED = 0
+ERR_SW_TRIGGER = 13
+ERR_LINK_DOWN = 14
+ALL_CODES = 0xFFFF
+LOG_VALID = 1 << 31
+
+# DMA stall windows, inclusive cycles from the cycle in which a case queues its TLPs
+PROFILES = {
+    "none": {},
+    "aw": {"aw": [(0, 47)]},
+    "w": {"w": [(0, 47)]},
+    "b": {"b": [(0, 63)]},
+    "ar": {"ar": [(0, 47)]},
+    "all": {"aw": [(0, 11)], "w": [(4, 27)], "b": [(12, 63)], "ar": [(0, 79)]},
+}
+
+# Beats from the end of the first TLP to the start of the second
+OFFSETS = (0, 1, 2)
+
+# The B of the write ahead of a contained request is held this long past the trigger
+CONTAIN_B_HOLD = 30
+DRAIN_CYCLES = 4000
+
+
+class OrderBench(DmaReadBench):
+    """DMA read bench with scheduled receive drivers, DMA stall windows and order probes."""
+
+    def __init__(self, dut):
+        super().__init__(dut, gap=0.0, start=0)
+        self.msi_windows = []
+
+    async def start(self, mps=2, rcb128=0, cpl_boundary=0, msi=True):
+        env = self.env
+        dut = self.dut
+        await env.start()
+        self.rx = [ScheduledRx(dut, port, dut.clk, dut.rst_n, seed=env.seed * 16 + port, gap=0.0, start=0,
+                               log=env.log) for port in self.ports]
+        env.rx = self.rx
+        self.cpl = [CompletionCheck(self, port) for port in self.ports]
+        self.dma_watch = [DmaWatch(self, port) for port in self.ports]
+        self.msi = MsiWatch(self)
+        self.models = [InboundModel(port, mps) for port in self.ports]
+        for port in self.ports:
+            await self.link(port, mps, rcb128, cpl_boundary)
+        if msi:
+            await env.reg_write_address("MSI_BASE", MSI_BASE)
+            await env.reg_write_address("MSI_MASK", MSI_MASK | 0xFFFF_FFFF_0000_0000)
+            for model in self.models:
+                model.msi_base = MSI_BASE
+                model.msi_mask = MSI_MASK | 0xFFFF_FFFF_0000_0000
+        await env.set_error_mode(False, msi_enable=msi)
+        self.stalls = DmaStalls(env, PORT)
+        self.probe = OrderProbe(env, PORT)
+        self.failures = []
+        env.cycle_listeners.append(self._msi_window)
+        return self
+
+    def _msi_window(self, cycle):
+        if self.msi_windows:
+            self.msi.hold = any(first <= cycle + 1 <= last for first, last in self.msi_windows)
+
+    def check(self, condition, text):
+        if not condition:
+            log.error("%s", text)
+            self.failures.append(text)
+        return condition
+
+    def plan_stalls(self, base, profile, msi_too=False):
+        """Start the windows of a profile, and with msi_too hold msi_ready from the start to the end of its B
+        window, because an MSI-X write that leads a case is accepted within a few cycles otherwise."""
+        windows = PROFILES[profile]
+        self.stalls.plan(base, windows)
+        self.msi_windows = [(base, base + last) for _, last in windows.get("b", ())] if msi_too else []
+
+    def clear_stalls(self):
+        self.stalls.clear()
+        self.msi_windows = []
+        self.msi.hold = False
+
+    async def finish(self, reads=None):
+        self.clear_stalls()
+        try:
+            await super().finish(reads)
+        except AssertionError as error:
+            if self.failures:
+                raise AssertionError(f"{len(self.failures)} order checks failed, first: {self.failures[0]}; "
+                                     f"{error}") from error
+            raise
+        assert not self.failures, f"{len(self.failures)} order checks failed, first: {self.failures[0]}"
+
+
+async def wait_until(env, condition, cycles):
+    start = env.cycle
+    while not condition() and env.cycle - start < cycles:
+        await RisingEdge(env.dut.clk)
+    return condition()
+
+
+def with_digest(tlp):
+    tlp.td = True
+    return tlp
+
+
+def first_tlp(bench, kind, start, offset, index):
+    """The leading posted TLP, shaped so that the second TLP can start at DW4 of its last beat."""
+    rng = bench.rng
+    address = HOST_BASE + 0x200 * (index % 16)
+    if kind == "mwr":
+        if offset == 0:
+            # End at DW0 to DW3 of a later beat, with the 4-DW header of an address above 4 GB
+            length = (5 if start == 0 else 1) + index % 4
+        else:
+            length = (1, 12)[index % 2]
+        return make_mwr(rng, address, length)
+    tlp = make_msi(rng, MSI_BASE + 4 * (index % 64))
+    return with_digest(tlp) if offset == 0 else tlp
+
+
+def fits_shared(kind, start):
+    # A 1-DW MSI-X write that starts at DW0 ends in its own start beat, and no second TLP can start there
+    return not (kind == "msi" and start == 0)
+
+
+async def host_completion(bench, index):
+    """Issue a host read and take its CplD from the device before the device sends it."""
+    env = bench.env
+    device = env.devices[PORT]
+    device.withhold_completions = True
+    arid = index % 16
+    read = cocotb.start_soon(env.host.read(axi_base(PORT) + 0x40 * (index % 64), 32, arid=arid))
+    for _ in range(400):
+        if device.cpl_queue:
+            break
+        await RisingEdge(bench.dut.clk)
+    assert device.cpl_queue, "the host read never reached the device"
+    entry = device.cpl_queue.pop(0)
+    device.outstanding.pop(entry[4].tlp.tag, None)
+    return read, arid, entry[3]
+
+
+async def order_case(bench, first_kind, second_kind, first_start, offset, second_start, profile, index):
+    """Queue a posted TLP and a later TLP at a beat offset, and check that the later one waits as the rules say."""
+    env = bench.env
+    rx = bench.rx[PORT]
+    probe = bench.probe
+    ram = env.dma[PORT]
+    label = (f"{first_kind} at DW{first_start}, {second_kind} at DW{second_start} {offset} beats later, "
+             f"{profile} stalls")
+
+    # Prepare the second TLP before the first is queued
+    read = None
+    first = first_tlp(bench, first_kind, first_start, offset, index)
+    if second_kind == "cpl":
+        read, arid, second = await host_completion(bench, index)
+    elif second_kind == "mrd":
+        address = first.address if first_kind == "mwr" else HOST_BASE + 0x2000 + 0x40 * (index % 32)
+        length = (first.length + 1) if first_kind == "mwr" else 8
+        second = make_mrd(address, length, bench.next_tag(), four_dw=True)
+        if offset == 0:
+            with_digest(second)
+    else:
+        second = make_msi(bench.rng, MSI_BASE + 0x100 + 4 * (index % 32))
+        if offset == 0:
+            with_digest(second)
+
+    # Queue both TLPs with their gap and start the stall windows
+    await RisingEdge(bench.dut.clk)
+    probe.clear()
+    base = env.cycle
+    bench.plan_stalls(base, profile, msi_too=first_kind == "msi")
+    rx.start = first_start
+    bench.send_write(PORT, first, label=f"{label}: first")
+    if offset:
+        rx.end_beat()
+        rx.idle(offset - 1)
+    rx.start = second_start
+    if second_kind == "mrd":
+        bench.send_read(PORT, second, label=f"{label}: MRd")
+    elif second_kind == "msi":
+        bench.send_write(PORT, second, label=f"{label}: MSI-X")
+    else:
+        rx.send(second)
+    rx.start = 0
+
+    # Wait for every answer of the case
+    if read is not None:
+        response = await read
+        bench.check(response.resp == OKAY, f"{label}: host read answered {response.resp}")
+    await bench.drain()
+    bench.clear_stalls()
+
+    # Check the beat offset that the stream reached
+    reached = None
+    if len(probe.rx_starts) >= 2 and probe.rx_ends:
+        reached = probe.rx_starts[1] - probe.rx_ends[0]
+
+    # Find the release of the first TLP and the first offer of the second
+    if first_kind == "mwr":
+        release = probe.first_after(probe.b_cycles, base)
+        released_by = "BRESP"
+    else:
+        release = probe.first_after(probe.msi_accepts, base)
+        released_by = "MSI-X acceptance"
+    if second_kind == "mrd":
+        offered = probe.first_after(probe.ar_offers, base)
+    elif second_kind == "msi":
+        offered = probe.first_after(probe.msi_offers, base)
+    else:
+        offered = probe.first_after(probe.r_offers.get(arid, []), base)
+    margin = None if release is None or offered is None else offered - release
+    log.info("%s: starts at %s, ends at %s, offset reached %s, %s at +%s, second offered at +%s, margin %s", label,
+             [cycle - base for cycle in probe.rx_starts], [cycle - base for cycle in probe.rx_ends], reached,
+             released_by, None if release is None else release - base, None if offered is None else offered - base,
+             margin)
+    if offset == 0:
+        bench.check(reached == 0, f"{label}: the two TLPs did not share a beat, starts {probe.rx_starts} ends "
+                                  f"{probe.rx_ends}")
+    bench.check(release is not None, f"{label}: no {released_by} for the first TLP")
+    bench.check(offered is not None, f"{label}: the second TLP was never offered")
+    if margin is not None:
+        bench.check(margin >= 0, f"{label}: second TLP offered {-margin} cycles before the {released_by}")
+
+    # Check the data written and the releases of the case
+    if first_kind == "mwr":
+        stored = ram.read(first.address, 4 * first.length)
+        bench.check(stored == bytes(first.data), f"{label}: DMA memory holds {stored.hex()}, sent {first.data.hex()}")
+    expected_pulses = 1 if second_kind == "mrd" else 0
+    bench.check(len(probe.releases) == expected_pulses,
+                f"{label}: {len(probe.releases)} rx_np_release pulses, expected {expected_pulses}")
+    return reached
+
+
+async def offset_sweep(dut, first_kind, second_kind):
+    bench = OrderBench(dut)
+    await bench.start()
+    if second_kind == "cpl":
+        host = HostReads(bench)
+        await host.setup(PORT)
+    else:
+        host = None
+    bench.preload(PORT, HOST_BASE, 0x4000)
+    reached = {}
+    index = 0
+    for first_start in (0, 4):
+        for offset in OFFSETS:
+            if offset == 0 and not fits_shared(first_kind, first_start):
+                log.info("%s at DW%d ends in its start beat, so no second TLP can share it", first_kind,
+                         first_start)
+                continue
+            for second_start in ((4,) if offset == 0 else (0, 4)):
+                for profile in PROFILES:
+                    distance = await order_case(bench, first_kind, second_kind, first_start, offset, second_start,
+                                                profile, index)
+                    reached.setdefault((first_start, offset), set()).add(distance)
+                    index += 1
+    log.info("%d cases, offsets reached by first start and planned offset: %s", index,
+             {key: sorted(value, key=str) for key, value in sorted(reached.items())})
+    for (first_start, offset), distances in sorted(reached.items()):
+        bench.check(offset in distances, f"planned offset {offset} after a start at DW{first_start} never reached, "
+                                         f"saw {sorted(distances, key=str)}")
+    await bench.finish(host.model if host else None)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_write_then_read_offsets(dut):
+    await offset_sweep(dut, "mwr", "mrd")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_write_then_msix_offsets(dut):
+    await offset_sweep(dut, "mwr", "msi")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_write_then_completion_offsets(dut):
+    await offset_sweep(dut, "mwr", "cpl")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_msix_then_read_offsets(dut):
+    await offset_sweep(dut, "msi", "mrd")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_msix_then_completion_offsets(dut):
+    await offset_sweep(dut, "msi", "cpl")
+
+
+# Random order mix
+class OfferFence:
+    """Check the fences of every AR and host R run at its first offer, which a stall would hide at the
+    handshake."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.reads = []
+        self.completions = []
+        self.checked = 0
+        self.seen = 0
+
+    def expect_read(self, tlp, writes, msi):
+        for start, _ in axi_reads(tlp):
+            self.reads.append((start, writes, msi, tlp.tag))
+
+    def expect_completion(self, arid, cycle, writes, msi):
+        self.completions.append((arid, cycle, writes, msi))
+
+    def released(self, cycle):
+        probe = self.bench.probe
+        bresps = sum(1 for b in probe.b_cycles if b <= cycle)
+        accepted = sum(1 for accept in probe.msi_accepts if accept <= cycle)
+        return bresps, accepted
+
+    def check(self):
+        probe = self.bench.probe
+        for cycle, address in probe.ar_offers[self.seen:]:
+            self.seen += 1
+            match = next((read for read in self.reads if read[0] & ~0x1F == address & ~0x1F), None)
+            if match is None:
+                continue
+            self.reads.remove(match)
+            self.checked += 1
+            _, writes, msi, tag = match
+            bresps, accepted = self.released(cycle)
+            self.bench.check(bresps >= writes and accepted >= msi,
+                             f"AR {address:#x} of tag {tag} offered at cycle {cycle} with {bresps} BRESPs and "
+                             f"{accepted} MSI-X writes accepted, {writes} and {msi} received before its MRd")
+        for arid, queued, writes, msi in self.completions:
+            offered = probe.first_after(probe.r_offers.get(arid, []), queued)
+            if not self.bench.check(offered is not None, f"no R data for ARID {arid} after its CplD"):
+                continue
+            self.checked += 1
+            bresps, accepted = self.released(offered)
+            self.bench.check(bresps >= writes and accepted >= msi,
+                             f"R data of ARID {arid} offered at cycle {offered} with {bresps} BRESPs and "
+                             f"{accepted} MSI-X writes accepted, {writes} and {msi} received before its CplD")
+        self.completions.clear()
+
+
+async def take_completions(bench, count):
+    device = bench.env.devices[PORT]
+    await wait_until(bench.env, lambda: len(device.cpl_queue) >= count, 600)
+    taken = []
+    while device.cpl_queue:
+        entry = device.cpl_queue.pop(0)
+        device.outstanding.pop(entry[4].tlp.tag, None)
+        taken.append(entry[3])
+    return taken
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_order_random_mix(dut):
+    bench = OrderBench(dut)
+    await bench.start()
+    rng = bench.rng
+    env = bench.env
+    rx = bench.rx[PORT]
+    host = HostReads(bench)
+    await host.setup(PORT)
+    bench.preload(PORT, HOST_BASE, 0x8000)
+    fence = OfferFence(bench)
+    bench.probe.clear()
+    env.devices[PORT].withhold_completions = True
+    reads = []
+
+    for round_index in range(30):
+        # Take the CplDs of a few host reads, to place them in the stream
+        arids = rng.sample(range(16), rng.randint(1, 3))
+        for arid in arids:
+            reads.append(cocotb.start_soon(env.host.read(axi_base(PORT) + 0x40 * rng.randrange(64), 32, arid=arid)))
+        completions = list(zip(arids, await take_completions(bench, len(arids))))
+        bench.check(len(completions) == len(arids), f"round {round_index}: {len(completions)} CplDs taken for "
+                                                    f"{len(arids)} host reads")
+
+        # Queue a burst of TLPs with random starts and gaps under a random stall profile
+        profile = rng.choice(list(PROFILES))
+        bench.plan_stalls(env.cycle, profile, msi_too=True)
+        kinds = []
+        read_ranges = []
+        for _ in range(rng.randint(6, 14)):
+            pick = rng.random()
+            if rng.random() < 0.3:
+                rx.end_beat()
+                rx.idle(rng.randint(0, 2))
+            rx.start = rng.choice((0, 4, "dense"))
+            if pick < 0.4:
+                # Move a write off the bytes of an earlier MRd, because a later write may pass a read
+                length = rng.randint(1, 24)
+                address = HOST_BASE + 0x40 * rng.randrange(0x100)
+                address = min(address, (address | 0xFFF) + 1 - 4 * length)
+                if any(address < stop and start < address + 4 * length for start, stop in read_ranges):
+                    address = HOST_BASE + 0x6000 + 0x40 * rng.randrange(0x40)
+                bench.send_write(PORT, make_mwr(rng, address, length))
+                kinds.append("MWr")
+            elif pick < 0.6:
+                msi = make_msi(rng, MSI_BASE + 4 * rng.randrange(64))
+                bench.send_write(PORT, with_digest(msi) if rng.random() < 0.5 else msi)
+                kinds.append("MSI-X")
+            elif pick < 0.85 or not completions:
+                length = rng.randint(1, 48)
+                offset = rng.randrange(0x3F00) & ~3
+                offset = min(offset, (offset | 0xFFF) + 1 - 4 * length)
+                tlp = make_mrd(HOST_BASE + offset, length, bench.next_tag(), four_dw=True)
+                tlp.td = rng.random() < 0.5
+                fence.expect_read(tlp, bench.writes_sent[PORT], bench.msi_sent[PORT])
+                read_ranges.append((tlp.address, tlp.address + 4 * length))
+                bench.send_read(PORT, tlp)
+                kinds.append("MRd")
+            else:
+                arid, completion = completions.pop(0)
+                fence.expect_completion(arid, env.cycle, bench.writes_sent[PORT], bench.msi_sent[PORT])
+                rx.send(completion)
+                kinds.append("CplD")
+        rx.start = 0
+        for arid, completion in completions:
+            fence.expect_completion(arid, env.cycle, bench.writes_sent[PORT], bench.msi_sent[PORT])
+            rx.send(completion)
+            kinds.append("CplD")
+        await wait_until(env, lambda: all(task.done() for task in reads), 4000)
+        await bench.drain()
+        bench.clear_stalls()
+        fence.check()
+        log.info("round %d, %s stalls: %s, %d fences checked at the offer so far", round_index, profile,
+                 " ".join(kinds), fence.checked)
+
+    for task in reads:
+        response = await task
+        bench.check(response.resp == OKAY, f"host read answered {response.resp}")
+    bench.check(not fence.reads, f"{len(fence.reads)} AXI reads never offered")
+    await bench.finish(host.model)
+
+
+# NP queue at its advertised limit
+def unsupported_request(tag):
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.CFG_READ_0
+    tlp.requester_id = PcieId.from_int(REQUESTER)
+    tlp.tag = tag
+    tlp.length = 1
+    tlp.first_be = 0xF
+    tlp.address = 0x10
+    return tlp
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_np_queue_at_limit(dut):
+    bench = OrderBench(dut)
+    await bench.start()
+    rng = bench.rng
+    env = bench.env
+    rx = bench.rx[PORT]
+    probe = bench.probe
+    bench.preload(PORT, HOST_BASE, 0x8000)
+    order = []
+
+    # Fill the queue to its advertised count with AR held, posted writes between the requests
+    bench.stalls.hold("ar")
+    for index in range(RX_NP_DEPTH):
+        rx.start = (0, 4)[index % 2]
+        if index % 8 == 7:
+            tlp = unsupported_request(bench.next_tag())
+            bench.send_unsupported(PORT, tlp, f"CfgRd0 tag {tlp.tag} in the full queue")
+        else:
+            tlp = make_mrd(HOST_BASE + 0x100 * index, rng.randint(1, 64), bench.next_tag(), four_dw=True)
+            tlp.td = index % 3 == 0
+            bench.send_read(PORT, tlp)
+        order.append(tlp.tag)
+        if index % 4 == 1:
+            bench.send_write(PORT, make_mwr(rng, HOST_BASE + 0x4000 + 0x80 * index, rng.randint(1, 16)))
+    filled = await wait_until(env, lambda: not rx.busy, 2000)
+    held_releases = len(probe.releases)
+    log.info("queue filled with AR held: %d NP requests taken, %d rx_np_release pulses, %d credits left, "
+             "%d BRESPs", rx.np_sent, held_releases, rx.np_credits, len(probe.b_cycles))
+    bench.check(filled and rx.np_sent == RX_NP_DEPTH,
+                f"only {rx.np_sent} of {RX_NP_DEPTH} advertised NP requests taken with AR held")
+
+    # Keep posted writes flowing past the full queue
+    writes_before = bench.writes_sent[PORT]
+    for index in range(24):
+        rx.start = rng.choice((0, 4, "dense"))
+        bench.send_write(PORT, make_mwr(rng, HOST_BASE + 0x6000 + 0x40 * index, rng.randint(1, 32)))
+    flowed = await wait_until(env, lambda: len(bench.dma_watch[PORT].b_cycles) >= bench.writes_sent[PORT], 3000)
+    log.info("%d posted writes behind the full queue, %d of %d BRESPs, AR still held", 24,
+             len(bench.dma_watch[PORT].b_cycles), bench.writes_sent[PORT])
+    bench.check(flowed, f"posted writes stopped behind the full NP queue: {len(bench.dma_watch[PORT].b_cycles)} "
+                        f"BRESPs for {bench.writes_sent[PORT]} writes ({writes_before} before the fill ended)")
+    bench.check(len(probe.releases) <= rx.np_sent, f"{len(probe.releases)} pulses for {rx.np_sent} requests")
+
+    # Offer requests beyond the credits, which the link partner must hold until a pulse
+    for index in range(8):
+        rx.start = 0
+        tlp = make_mrd(HOST_BASE + 0x7000 + 0x40 * index, 16, bench.next_tag(), four_dw=True)
+        bench.send_read(PORT, tlp)
+        order.append(tlp.tag)
+    await ClockCycles(dut.clk, 200)
+    taken = rx.np_sent
+    pulses = len(probe.releases)
+    log.info("beyond the credits with AR held: %d taken, %d pulses, %d credit waits", taken, pulses, rx.credit_waits)
+    bench.check(taken == RX_NP_DEPTH + min(8, pulses),
+                f"{taken} NP requests taken with {pulses} pulses and {RX_NP_DEPTH} credits")
+    if pulses < 8:
+        bench.check(rx.credit_waits > 0, "the link partner never ran out of NP credits with AR held")
+
+    # Release AR and check every request answered once, in arrival order
+    bench.stalls.hold("ar", False)
+    await bench.drain()
+    tags = [tag for _, tag in bench.cpl[PORT].arrivals]
+    firsts = list(dict.fromkeys(tags))
+    log.info("after the release: %d pulses, %d completions, %d requests", len(probe.releases),
+             bench.cpl[PORT].received, len(order))
+    bench.check(firsts == order, f"completions in tag order {firsts}, requests arrived as {order}")
+    runs = [tag for index, tag in enumerate(tags) if index == 0 or tags[index - 1] != tag]
+    bench.check(runs == firsts, "completions of one request interleaved with another's")
+    bench.check(len(probe.releases) == len(order), f"{len(probe.releases)} pulses for {len(order)} NP requests")
+    await bench.finish()
+
+
+# Containment and link down around a request behind a write
+def malformed_tlp(bench, index):
+    """A 1-DW MWr or MRd with a non-zero Last BE, which the header check drops, the MRd with a pulse."""
+    if index % 2 == 0:
+        tlp = make_mwr(bench.rng, HOST_BASE + 0x3000, 1)
+    else:
+        tlp = make_mrd(HOST_BASE + 0x3000, 1, bench.next_tag(), four_dw=True)
+        bench.models[PORT].np_requests += 1
+    tlp.last_be = 0xF
+    return tlp
+
+
+class TriggerAction:
+    """Fire a software trigger or a link fall from the cycle loop, after the probe has sampled the cycle."""
+
+    def __init__(self, bench, trigger, lead=None, delay=None):
+        self.bench = bench
+        self.trigger = trigger
+        self.lead = lead
+        self.delay = delay
+        self.base = None
+        self.fall_cycle = None
+        self.done = False
+
+    def __call__(self, cycle):
+        bench = self.bench
+        env = bench.env
+        if self.done or self.base is None:
+            return
+        if self.trigger == "software" and cycle >= self.base + self.delay:
+            cocotb.start_soon(env.reg_write_fields("CONTAIN_CTRL", PORT, TRIGGER=1))
+            self.done = True
+        # Aim at the MRd's last beat, which follows the write's last beat by one cycle in both layouts
+        ends = bench.probe.rx_ends
+        if self.trigger == "link down" and ends and cycle + 1 == ends[0] + 1 + self.lead:
+            self.drop_link()
+            self.fall_cycle = cycle + 1
+            self.done = True
+
+    def drop_link(self):
+        # Stop the link partner in the same cycle, so that no beat is taken once link_up is sampled low
+        device = self.bench.env.devices[PORT]
+        device.link_up.value = 0
+        device.link = False
+        for queue in device.pending_updates.values():
+            queue.clear()
+        device.pending_returns.clear()
+        rx = self.bench.rx[PORT]
+        rx.packer.beats.clear()
+        rx.packer.pending = None
+        rx._current = None
+        rx._idle()
+
+
+def queue_round(bench, trigger, lead, shared, index):
+    """Queue an MWr, the MRd behind it and, for a malformed trigger, the malformed TLP, and name their ends."""
+    rng = bench.rng
+    rx = bench.rx[PORT]
+
+    # Lead with idle cycles, so that a software trigger can land before the stream starts
+    rx.idle(4)
+    write = make_mwr(rng, HOST_BASE + 0x1000 + 0x100 * (index % 16), 6)
+    request = make_mrd(write.address, 8, bench.next_tag(), four_dw=True)
+    rx.send(write, start=0)
+    if trigger == "malformed" and lead < 0:
+        rx.send(malformed_tlp(bench, index), start=0)
+        rx.end_beat()
+        rx.idle(-lead - 1)
+        rx.send(request, start=0)
+        return write, request, ("write", "trigger", "request")
+    if shared:
+        rx.send(with_digest(request), start=4)
+    else:
+        rx.end_beat()
+        rx.send(request, start=0)
+    if trigger == "malformed":
+        rx.end_beat()
+        rx.idle(lead - 1)
+        rx.send(malformed_tlp(bench, index), start=0)
+        return write, request, ("write", "request", "trigger")
+    return write, request, ("write", "request")
+
+
+async def release_port(bench, label):
+    env = bench.env
+    drained = False
+    for _ in range(DRAIN_CYCLES // 8):
+        if (await env.reg_read_fields("CONTAIN_STATUS", PORT))["DRAINED"]:
+            drained = True
+            break
+    bench.check(drained, f"{label}: DRAINED not set")
+    await env.reg_write_fields("CONTAIN_CTRL", PORT, ARM=1)
+    await env.reg_write_fields("CONTAIN_CTRL", PORT, RELEASE=1)
+    await ClockCycles(bench.dut.clk, 4)
+    status = await env.reg_read_fields("CONTAIN_STATUS", PORT)
+    bench.check(status["CONTAINED"] == 0, f"{label}: still contained after ARM and RELEASE, {status}")
+
+
+async def contain_round(bench, trigger, shared, index, lead=None, delay=None):
+    """Contain the port around an MRd that waits behind an MWr whose BRESP is held, and check every answer."""
+    env = bench.env
+    dut = bench.dut
+    rx = bench.rx[PORT]
+    probe = bench.probe
+    ram = env.dma[PORT]
+
+    # Clear the error state and hold the write's BRESP
+    await env.reg_write("ERR_STATUS", ALL_CODES, PORT)
+    await env.reg_write("ERR_LOG", LOG_VALID, PORT)
+    await RisingEdge(dut.clk)
+    probe.clear()
+    bench.stalls.hold("b")
+    sent_before = rx.np_sent
+    released_before = rx.np_released
+    action = TriggerAction(bench, trigger, lead, delay)
+    env.cycle_listeners.append(action)
+
+    # Queue the stream and fire the trigger
+    action.base = env.cycle
+    write, request, roles = queue_round(bench, trigger, lead, shared, index)
+    bench.models[PORT].np_requests += 1
+    old = ram.read(write.address, 4 * write.length)
+    await wait_until(env, lambda: len(probe.rx_ends) >= len(roles) or action.fall_cycle is not None, 400)
+    if trigger == "software":
+        await wait_until(env, lambda: probe.trigger_writes, 100)
+    await ClockCycles(dut.clk, 8)
+    env.cycle_listeners.remove(action)
+    ends = dict(zip(roles, probe.rx_ends))
+    if trigger == "malformed":
+        trigger_cycle = ends.get("trigger")
+    elif trigger == "software":
+        trigger_cycle = probe.trigger_writes[0] if probe.trigger_writes else None
+    else:
+        trigger_cycle = action.fall_cycle
+    end_cycle = ends.get("request")
+    if trigger == "link down" and "write" in ends:
+        bench.check(end_cycle in (None, ends["write"] + 1), f"MRd ended at {end_cycle}, write at {ends['write']}")
+        end_cycle = ends["write"] + 1
+    reached = None if trigger_cycle is None or end_cycle is None else trigger_cycle - end_cycle
+    label = f"{trigger} {reached} cycles after the MRd's last beat, {'shared' if shared else 'separate'} beats"
+    bench.check(trigger_cycle is not None, f"{label}: no trigger seen")
+
+    # Restart the link partner's credits two cycles after a fall, so that pulses in the fall cycle count before it
+    if trigger == "link down":
+        await ClockCycles(dut.clk, 2)
+        env.devices[PORT].take_link_down()
+        rx.clear()
+        bench.models[PORT].np_requests = 0
+    await ClockCycles(dut.clk, CONTAIN_B_HOLD)
+    bench.stalls.hold("b", False)
+    await ClockCycles(dut.clk, 200)
+
+    # Check status, strobes, the request's fate and the written bytes
+    status = await env.reg_read_fields("CONTAIN_STATUS", PORT)
+    errors = await env.reg_read("ERR_STATUS", PORT)
+    code = {"malformed": ERR_MALFORMED, "software": ERR_SW_TRIGGER, "link down": ERR_LINK_DOWN}[trigger]
+    bench.check(status["CONTAINED"] == 1, f"{label}: not contained, {status}")
+    bench.check(errors >> code & 1, f"{label}: ERR_STATUS {errors:#06x} without bit {code}")
+    if trigger == "link down":
+        bench.check(status["LINK_UP"] == 0, f"{label}: LINK_UP set with the link down, {status}")
+    if trigger_cycle is not None:
+        late = [cycle for cycle in probe.strobed_w if cycle > trigger_cycle]
+        bench.check(not late, f"{label}: W beats with strobes first offered at {late}, trigger at {trigger_cycle}")
+    bench.check(not probe.ar_offers, f"{label}: AR offered at {[cycle for cycle, _ in probe.ar_offers]} for an MRd "
+                                     "behind a write without its BRESP at the trigger")
+    stored = ram.read(write.address, 4 * write.length)
+    mixed = [offset for offset in range(len(stored)) if stored[offset] not in (old[offset], write.data[offset])]
+    bench.check(not mixed, f"{label}: DMA bytes {mixed} hold neither the old nor the written value")
+
+    # Check one pulse per request taken, or none after the fall for requests taken before it
+    if trigger == "link down":
+        stale = [cycle for cycle in probe.releases if cycle > trigger_cycle]
+        log.info("%s: pulses at %s from the fall", label, [cycle - trigger_cycle for cycle in probe.releases])
+        bench.check(not stale, f"{label}: rx_np_release pulses at {stale} for requests taken before the fall at "
+                               f"{trigger_cycle}")
+        env.devices[PORT].bring_link_up()
+        await ClockCycles(dut.clk, 8)
+    else:
+        sent = rx.np_sent - sent_before
+        pulses = rx.np_released - released_before
+        log.info("%s: %d NP requests taken, %d pulses", label, sent, pulses)
+        bench.check(pulses == sent, f"{label}: {pulses} rx_np_release pulses for {sent} NP requests taken")
+
+    # Release, then check a fresh write and read
+    await release_port(bench, label)
+    env.devices[PORT].forget_outstanding()
+    for model in bench.models:
+        model.memory.update({write.address + offset: stored[offset] for offset in range(len(stored))})
+    bench.writes_sent[PORT] = len(bench.dma_watch[PORT].b_cycles)
+    probe.clear()
+    after = make_mwr(bench.rng, HOST_BASE + 0x5000 + 0x100 * (index % 16), 4)
+    rx.start = 0
+    bench.send_write(PORT, after)
+    bench.send_read(PORT, make_mrd(after.address, 4, bench.next_tag(), four_dw=True))
+    await bench.drain()
+    bench.check(len(probe.releases) == 1, f"{label}: {len(probe.releases)} pulses for one MRd after the release")
+    bench.check(ram.read(after.address, 16) == bytes(after.data), f"{label}: DMA write after the release lost")
+    return reached
+
+
+async def contain_sweep(dut, trigger, plans, wanted):
+    bench = OrderBench(dut)
+    await bench.start()
+    bench.preload(PORT, HOST_BASE, 0x8000)
+    _, mask = bench.env.regs.field("CONTAIN_CTRL", "TRIGGER", PORT)
+    bench.probe.watch_trigger(bench.env.regs.address("CONTAIN_CTRL", PORT), mask)
+    reached = set()
+    for index, (shared, lead, delay) in enumerate(plans):
+        distance = await contain_round(bench, trigger, shared, index, lead=lead, delay=delay)
+        reached.add((shared, distance))
+        log.info("round %d of %d done", index + 1, len(plans))
+    log.info("%s: trigger distances reached %s", trigger, sorted(reached, key=str))
+    missed = [key for key in wanted if key not in reached]
+    bench.check(not missed, f"{trigger}: (shared, distance) {missed} never reached")
+    await bench.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_malformed_trigger_around_request(dut):
+    leads = (-3, -2, -1, 1, 2, 3, 4)
+    plans = [(shared, lead, None) for lead in leads for shared in (False, True) for _ in range(2)
+             if lead > 0 or not shared]
+    await contain_sweep(dut, "malformed", plans, [(shared, lead) for shared, lead, _ in plans])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_software_trigger_around_request(dut):
+    plans = [(shared, None, delay) for delay in range(14) for shared in (False, True)]
+    wanted = [(shared, lead) for lead in range(-2, 4) for shared in (False, True)]
+    await contain_sweep(dut, "software", plans, wanted)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_link_down_around_request(dut):
+    leads = range(0, 7)
+    plans = [(shared, lead, None) for lead in leads for shared in (False, True)]
+    await contain_sweep(dut, "link down", plans, [(shared, lead) for shared, lead, _ in plans])

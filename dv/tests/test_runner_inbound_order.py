@@ -1,0 +1,31 @@
+# Inbound order test runner
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from test_runner import run, with_issues  # noqa: E402
+
+# Beat offsets, NP queue limit and containment around a request behind a write, on the small build
+INBOUND_ORDER_TESTS = [
+    "test_write_then_read_offsets",
+    "test_write_then_msix_offsets",
+    "test_write_then_completion_offsets",
+    "test_msix_then_read_offsets",
+    "test_msix_then_completion_offsets",
+    "test_order_random_mix",
+    "test_np_queue_at_limit",
+    "test_malformed_trigger_around_request",
+    "test_software_trigger_around_request",
+    "test_link_down_around_request",
+]
+
+INBOUND_ORDER_ISSUES = {}
+
+
+@pytest.mark.parametrize("testcase", with_issues(INBOUND_ORDER_TESTS, INBOUND_ORDER_ISSUES))
+def test_inbound_order(testcase):
+    run("small", "test_inbound_order", testcase)
