@@ -365,6 +365,98 @@ does the same with inbound writes on the DMA master and checks that every W
 beat first offered from the cycle after the completion's beat has zero
 strobes.
 
+Inbound order
+-------------
+
+The tests in ``dv/tests/test_inbound_order.py`` place a posted TLP and a
+later TLP on the receive stream of port 0 a set number of beats apart and
+check the order that the inbound rules require on the DMA master and at the
+interrupt output. You run them with
+``python3 -m pytest -n 2 dv/tests/test_runner_inbound_order.py``. The
+receive driver of ``dv/tb/odr_order_watch.py`` can queue idle cycles between
+beats, so that the second TLP starts in the beat where the first ends (DW4
+of a shared beat), in the next beat or two beats later, at DW0 or DW4. The
+order is taken at the first offer of the waiting transfer (``m_axi_arvalid``,
+``msi_valid`` or ``s_axi_rvalid``), because a stalled ready would hide an
+early offer at the handshake. An offer in the cycle of the BRESP handshake
+or of the ``msi_ready`` handshake is accepted.
+
+Every offset case runs once without stalls and once with each of these DMA
+stall windows, counted from the cycle in which the case queues its TLPs. The
+B window holds ``m_axi_bvalid`` low, because the block drives
+``m_axi_bready``. When an MSI-X write leads the case, ``msi_ready`` is held
+low from the start to the end of the B window.
+
+=======  =====================================================
+Profile  Cycles held low
+=======  =====================================================
+aw       AWREADY 0 to 47
+w        WREADY 0 to 47
+b        BVALID 0 to 63
+ar       ARREADY 0 to 47
+all      AWREADY 0 to 11, WREADY 4 to 27, BVALID 12 to 63,
+         ARREADY 0 to 79
+=======  =====================================================
+
+=========================================  ==============================================
+Test                                       Stimulus and checks
+=========================================  ==============================================
+``test_write_then_read_offsets``           an MWr and an MRd of its bytes at every offset
+                                           and start, the AR offered no earlier than the
+                                           BRESP, the CplD carrying the written data, one
+                                           ``rx_np_release``
+``test_write_then_msix_offsets``           the same with an MSI-X write, offered no
+                                           earlier than the BRESP with its address and
+                                           data
+``test_write_then_completion_offsets``     the same with the CplD of a host read, its R
+                                           data offered no earlier than the BRESP
+``test_msix_then_read_offsets``            an MSI-X write and an MRd, the AR offered no
+                                           earlier than the MSI-X acceptance
+``test_msix_then_completion_offsets``      an MSI-X write and a host read's CplD, the R
+                                           data offered no earlier than the acceptance
+``test_order_random_mix``                  30 bursts of MWr, MSI-X, MRd and CplD with
+                                           random starts, gaps and stall profiles, every
+                                           AR and R run checked at its offer against the
+                                           BRESPs and acceptances that it must follow
+``test_np_queue_at_limit``                 ``RX_NP_DEPTH`` MRds and CfgRd0s taken with
+                                           ARREADY low, 24 MWrs written past the full
+                                           queue, 8 more MRds held by the link partner
+                                           for credits, then one completion run per
+                                           request in arrival order and one pulse each
+``test_malformed_trigger_around_request``  a malformed MWr or MRd ending 3 cycles before
+                                           to 4 cycles after an MRd that waits behind an
+                                           MWr with its BRESP held
+``test_software_trigger_around_request``   a TRIGGER write landing 4 cycles before to 8
+                                           cycles after that MRd's last beat
+``test_link_down_around_request``          ``link_up`` sampled low 0 to 6 cycles after
+                                           that MRd's last beat
+=========================================  ==============================================
+
+The three containment tests run with the MRd sharing the write's last beat
+and in a beat of its own. They expect the port contained with its
+``ERR_STATUS`` bit, no AR for the MRd, no completion for it, no W beat with
+strobes first offered after the trigger cycle, and every written byte either
+old or new. After a trigger every NP request taken must give exactly one
+pulse. After a fall no pulse may follow the fall cycle. A pulse in the first
+cycle in which ``link_up`` is sampled low counts as given before the fall,
+because the block drove it before it could see the fall. After each release
+a fresh MWr and MRd must pass with one pulse.
+
+A request beyond the advertised non-posted credits breaks a condition of
+use, and the specification gives no outcome for it, so the link partner
+model holds such a request until a pulse returns a credit. The logs of the
+current design show two of the 32 queued requests leaving the queue, with a
+pulse each, while ARREADY is low, and the MRd behind a held BRESP giving its
+pulse 3 cycles after its last beat.
+
+=================================  ======  ======  =================================
+Design                             Passed  Failed  Simulated cycles per test
+=================================  ======  ======  =================================
+main branch, this release          12      0       1,084 to 10,332
+=================================  ======  ======  =================================
+
+The random mix counts once per seed (20240607, 11 and 12).
+
 Coalescing bound
 ----------------
 
