@@ -423,6 +423,9 @@ Test                                       Stimulus and checks
                                            queue, 8 more MRds held by the link partner
                                            for credits, then one completion run per
                                            request in arrival order and one pulse each
+``test_np_burst_within_credits``           ``RX_NP_DEPTH`` MRds back to back with ARREADY
+                                           low, one per beat and then in 31 shared
+                                           beats, all taken with ``rx_ready`` high
 ``test_malformed_trigger_around_request``  a malformed MWr or MRd ending 3 cycles before
                                            to 4 cycles after an MRd that waits behind an
                                            MWr with its BRESP held
@@ -452,7 +455,7 @@ pulse 3 cycles after its last beat.
 =================================  ======  ======  =================================
 Design                             Passed  Failed  Simulated cycles per test
 =================================  ======  ======  =================================
-main branch, this release          12      0       1,084 to 10,332
+main branch, this release          13      0       1,084 to 10,332
 =================================  ======  ======  =================================
 
 The random mix counts once per seed (20240607, 11 and 12).

@@ -555,6 +555,63 @@ async def test_np_queue_at_limit(dut):
     await bench.finish()
 
 
+class ReadyWatch:
+    """Cycles in which a receive beat is offered and rx_ready is low."""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.valid = getattr(env.dut, f"p{port}_rx_valid")
+        self.ready = getattr(env.dut, f"p{port}_rx_ready")
+        self.low = []
+        env.cycle_listeners.append(self.sample)
+
+    def sample(self, cycle):
+        if not self.env.in_reset and int(self.valid.value) and not int(self.ready.value):
+            self.low.append(cycle)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_np_burst_within_credits(dut):
+    bench = OrderBench(dut)
+    await bench.start()
+    env = bench.env
+    rx = bench.rx[PORT]
+    probe = bench.probe
+    bench.preload(PORT, HOST_BASE, 0x8000)
+    watch = ReadyWatch(env, PORT)
+
+    # Send the advertised count back to back with AR held, one MRd per beat and then in shared beats
+    for layout in ("one per beat", "shared beats"):
+        bench.stalls.hold("ar")
+        watch.low.clear()
+        probe.clear()
+        sent_before = rx.np_sent
+        for index in range(RX_NP_DEPTH):
+            tlp = make_mrd(HOST_BASE + 0x100 * index, 8, bench.next_tag(), four_dw=True)
+            if layout == "shared beats":
+                rx.start = 4 if index == 0 else "dense"
+                with_digest(tlp)
+            else:
+                rx.start = 0
+            bench.send_read(PORT, tlp)
+        rx.start = 0
+        taken = await wait_until(env, lambda: not rx.busy, 1000)
+        starts, ends = probe.rx_starts, probe.rx_ends
+        shared = sum(1 for index in range(1, len(starts)) if index <= len(ends) and starts[index] == ends[index - 1])
+        log.info("%s: %d MRds taken in %d cycles, %d beats shared, rx_ready low in %d cycles with a beat offered",
+                 layout, rx.np_sent - sent_before, ends[-1] - starts[0] + 1 if ends else 0, shared, len(watch.low))
+        if layout == "shared beats":
+            bench.check(shared == RX_NP_DEPTH - 1, f"{layout}: {shared} shared beats, expected {RX_NP_DEPTH - 1}")
+        bench.check(taken, f"{layout}: {RX_NP_DEPTH} MRds within the advertised credits not all taken")
+        bench.check(not watch.low, f"{layout}: rx_ready low at {watch.low[:8]} while the NP queue had room for "
+                                   "every request within the credits")
+
+        # Release AR and let the reads finish before the next layout
+        bench.stalls.hold("ar", False)
+        await bench.drain()
+    await bench.finish()
+
+
 # Containment and link down around a request behind a write
 def malformed_tlp(bench, index):
     """A 1-DW MWr or MRd with a non-zero Last BE, which the header check drops, the MRd with a pulse."""

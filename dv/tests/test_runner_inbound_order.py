@@ -18,6 +18,7 @@ INBOUND_ORDER_TESTS = [
     "test_msix_then_completion_offsets",
     "test_order_random_mix",
     "test_np_queue_at_limit",
+    "test_np_burst_within_credits",
     "test_malformed_trigger_around_request",
     "test_software_trigger_around_request",
     "test_link_down_around_request",
