@@ -426,9 +426,11 @@ Test                                       Stimulus and checks
 ``test_np_burst_within_credits``           ``RX_NP_DEPTH`` MRds back to back with ARREADY
                                            low, one per beat and then in 31 shared
                                            beats, all taken with ``rx_ready`` high
-``test_malformed_trigger_around_request``  a malformed MWr or MRd ending 3 cycles before
-                                           to 4 cycles after an MRd that waits behind an
-                                           MWr with its BRESP held
+``test_malformed_trigger_around_request``  a malformed TLP ending 3 cycles before to 4
+                                           cycles after an MRd that waits behind an MWr
+                                           with its BRESP held, the TLP being an MWr or
+                                           an MRd with a non-zero Last BE or an MRd of 9
+                                           DWs whose count shows at its second beat
 ``test_software_trigger_around_request``   a TRIGGER write landing 4 cycles before to 8
                                            cycles after that MRd's last beat
 ``test_link_down_around_request``          ``link_up`` sampled low 0 to 6 cycles after

@@ -16,7 +16,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from odr_inbound_model import InboundModel, axi_reads  # noqa: E402
 from odr_model import OKAY  # noqa: E402
 from odr_order_watch import DmaStalls, OrderProbe, ScheduledRx  # noqa: E402
-from odr_rx_driver import RX_NP_DEPTH  # noqa: E402
+from odr_rx_driver import RX_NP_DEPTH, tlp_to_dws  # noqa: E402
 from test_dma_reads import (  # noqa: E402
     HOST_BASE,
     MSI_BASE,
@@ -613,15 +613,23 @@ async def test_np_burst_within_credits(dut):
 
 
 # Containment and link down around a request behind a write
-def malformed_tlp(bench, index):
-    """A 1-DW MWr or MRd with a non-zero Last BE, which the header check drops, the MRd with a pulse."""
-    if index % 2 == 0:
+MALFORMED_KINDS = ("MWr with Last BE", "MRd with Last BE", "MRd of 9 DWs")
+
+
+def send_malformed(bench, kind):
+    """Send a 1-DW MWr or MRd with a non-zero Last BE, which the header check drops, or an MRd whose DW count
+    shows only at its second beat."""
+    tlp = make_mrd(HOST_BASE + 0x3000, 1, bench.next_tag(), four_dw=True)
+    if kind.startswith("MWr"):
         tlp = make_mwr(bench.rng, HOST_BASE + 0x3000, 1)
     else:
-        tlp = make_mrd(HOST_BASE + 0x3000, 1, bench.next_tag(), four_dw=True)
         bench.models[PORT].np_requests += 1
-    tlp.last_be = 0xF
-    return tlp
+    dws = None
+    if kind.endswith("Last BE"):
+        tlp.last_be = 0xF
+    else:
+        dws = tlp_to_dws(tlp) + [bench.rng.getrandbits(32) for _ in range(5)]
+    bench.rx[PORT].send(tlp, start=0, dws=dws)
 
 
 class TriggerAction:
@@ -676,8 +684,9 @@ def queue_round(bench, trigger, lead, shared, index):
     write = make_mwr(rng, HOST_BASE + 0x1000 + 0x100 * (index % 16), 6)
     request = make_mrd(write.address, 8, bench.next_tag(), four_dw=True)
     rx.send(write, start=0)
+    kind = MALFORMED_KINDS[index % len(MALFORMED_KINDS)]
     if trigger == "malformed" and lead < 0:
-        rx.send(malformed_tlp(bench, index), start=0)
+        send_malformed(bench, kind)
         rx.end_beat()
         rx.idle(-lead - 1)
         rx.send(request, start=0)
@@ -689,8 +698,8 @@ def queue_round(bench, trigger, lead, shared, index):
         rx.send(request, start=0)
     if trigger == "malformed":
         rx.end_beat()
-        rx.idle(lead - 1)
-        rx.send(malformed_tlp(bench, index), start=0)
+        rx.idle(max(lead - (2 if kind.endswith("DWs") else 1), 0))
+        send_malformed(bench, kind)
         return write, request, ("write", "request", "trigger")
     return write, request, ("write", "request")
 
@@ -751,7 +760,8 @@ async def contain_round(bench, trigger, shared, index, lead=None, delay=None):
         bench.check(end_cycle in (None, ends["write"] + 1), f"MRd ended at {end_cycle}, write at {ends['write']}")
         end_cycle = ends["write"] + 1
     reached = None if trigger_cycle is None or end_cycle is None else trigger_cycle - end_cycle
-    label = f"{trigger} {reached} cycles after the MRd's last beat, {'shared' if shared else 'separate'} beats"
+    cause = f"malformed {MALFORMED_KINDS[index % len(MALFORMED_KINDS)]}" if trigger == "malformed" else trigger
+    label = f"{cause} {reached} cycles after the MRd's last beat, {'shared' if shared else 'separate'} beats"
     bench.check(trigger_cycle is not None, f"{label}: no trigger seen")
 
     # Restart the link partner's credits two cycles after a fall, so that pulses in the fall cycle count before it
@@ -832,7 +842,7 @@ async def contain_sweep(dut, trigger, plans, wanted):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_malformed_trigger_around_request(dut):
     leads = (-3, -2, -1, 1, 2, 3, 4)
-    plans = [(shared, lead, None) for lead in leads for shared in (False, True) for _ in range(2)
+    plans = [(shared, lead, None) for lead in leads for shared in (False, True) for _ in MALFORMED_KINDS
              if lead > 0 or not shared]
     await contain_sweep(dut, "malformed", plans, [(shared, lead) for shared, lead, _ in plans])
 
