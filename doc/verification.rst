@@ -457,7 +457,7 @@ pulse 3 cycles after its last beat.
 =================================  ======  ======  =================================
 Design                             Passed  Failed  Simulated cycles per test
 =================================  ======  ======  =================================
-main branch, this release          13      0       1,084 to 10,332
+main branch, this release          13      0       734 to 12,186
 =================================  ======  ======  =================================
 
 The random mix counts once per seed (20240607, 11 and 12).
