@@ -449,16 +449,20 @@ a fresh MWr and MRd must pass with one pulse.
 
 A request beyond the advertised non-posted credits breaks a condition of
 use, and the specification gives no outcome for it, so the link partner
-model holds such a request until a pulse returns a credit. The logs of the
-current design show two of the 32 queued requests leaving the queue, with a
-pulse each, while ARREADY is low, and the MRd behind a held BRESP giving its
-pulse 3 cycles after its last beat.
+model holds such a request until a pulse returns a credit. The logs show two
+of the 32 queued requests leaving the queue, with a pulse each, while ARREADY
+is low. The MRd behind a held BRESP gives its pulse 3 cycles after its last
+beat without the parser's hand-over register and 4 cycles after it with the
+register, which also delays some AR offers and MSI-X acceptances by a cycle.
 
-=================================  ======  ======  =================================
-Design                             Passed  Failed  Simulated cycles per test
-=================================  ======  ======  =================================
-main branch, this release          13      0       734 to 12,186
-=================================  ======  ======  =================================
+=============================================  ======  ======  ==================
+Design                                         Passed  Failed  Simulated cycles
+                                                               per test
+=============================================  ======  ======  ==================
+without the parser's hand-over register        13      0       734 to 12,186
+with the hand-over register on NP, MSI-X and   13      0       734 to 12,186
+completion entries
+=============================================  ======  ======  ==================
 
 The random mix counts once per seed (20240607, 11 and 12).
 
