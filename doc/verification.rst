@@ -418,6 +418,10 @@ Test                                       Stimulus and checks
                                            random starts, gaps and stall profiles, every
                                            AR and R run checked at its offer against the
                                            BRESPs and acceptances that it must follow
+``test_entry_pairs_in_shared_beats``       every ordered pair of MWr, MSI-X, MRd, CfgWr0
+                                           and CplD in one shared beat, with and without
+                                           the B window, every fence checked at the offer
+                                           and one pulse per NP request
 ``test_np_queue_at_limit``                 ``RX_NP_DEPTH`` MRds and CfgRd0s taken with
                                            ARREADY low, 24 MWrs written past the full
                                            queue, 8 more MRds held by the link partner

@@ -470,6 +470,107 @@ async def test_order_random_mix(dut):
     await bench.finish(host.model)
 
 
+# Every pair of receive entries in one shared beat
+ENTRY_KINDS = ("MWr", "MSI-X", "MRd", "CfgWr0", "CplD")
+
+
+def config_write(bench):
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.CFG_WRITE_0
+    tlp.requester_id = PcieId.from_int(REQUESTER)
+    tlp.tag = bench.next_tag()
+    tlp.length = 1
+    tlp.first_be = 0xF
+    tlp.address = 0x10
+    tlp.data = bytearray(bench.rng.randbytes(4))
+    return with_digest(tlp)
+
+
+def queue_entry(bench, kind, start, fence, completions, area):
+    """Queue one TLP of a kind that runs past DW4 of its start beat when it starts there."""
+    env = bench.env
+    rx = bench.rx[PORT]
+    rx.start = start
+    if kind == "MWr":
+        bench.send_write(PORT, make_mwr(bench.rng, area, 1))
+    elif kind == "MSI-X":
+        bench.send_write(PORT, with_digest(make_msi(bench.rng, MSI_BASE + 4 * bench.rng.randrange(64))))
+    elif kind == "MRd":
+        tlp = with_digest(make_mrd(area, 4, bench.next_tag(), four_dw=True))
+        fence.expect_read(tlp, bench.writes_sent[PORT], bench.msi_sent[PORT])
+        bench.send_read(PORT, tlp)
+    elif kind == "CfgWr0":
+        tlp = config_write(bench)
+        bench.send_unsupported(PORT, tlp, f"CfgWr0 tag {tlp.tag}")
+    else:
+        arid, completion = completions.pop(0)
+        fence.expect_completion(arid, env.cycle, bench.writes_sent[PORT], bench.msi_sent[PORT])
+        rx.send(completion)
+    rx.start = 0
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_entry_pairs_in_shared_beats(dut):
+    bench = OrderBench(dut)
+    await bench.start()
+    env = bench.env
+    probe = bench.probe
+    host = HostReads(bench)
+    await host.setup(PORT)
+    bench.preload(PORT, HOST_BASE, 0x8000)
+    fence = OfferFence(bench)
+    probe.clear()
+    env.devices[PORT].withhold_completions = True
+    reads = []
+    index = 0
+
+    for first in ENTRY_KINDS:
+        for second in ENTRY_KINDS:
+            for profile in ("none", "b"):
+                # Take the CplDs of the pair from host reads
+                kinds = (first, second)
+                arids = [(2 * index + offset) % 16 for offset in range(kinds.count("CplD"))]
+                for arid in arids:
+                    reads.append(cocotb.start_soon(env.host.read(axi_base(PORT) + 0x40 * (index % 64), 32,
+                                                                 arid=arid)))
+                completions = list(zip(arids, await take_completions(bench, len(arids))))
+
+                # Queue the pair so that the second starts at DW4 of the first's last beat
+                await RisingEdge(dut.clk)
+                starts_before = len(probe.rx_starts)
+                ends_before = len(probe.rx_ends)
+                releases_before = len(probe.releases)
+                bench.plan_stalls(env.cycle, profile, msi_too=True)
+                area = HOST_BASE + 0x100 * (index % 32) + (0 if first == "MWr" else 0x4000)
+                queue_entry(bench, first, 0 if first == "CplD" else 4, fence, completions, area)
+                queue_entry(bench, second, 4, fence, completions, HOST_BASE + 0x6000 + 0x40 * (index % 64)
+                            if second == "MWr" else area)
+                await wait_until(env, lambda: all(task.done() for task in reads), 2000)
+                await bench.drain()
+                bench.clear_stalls()
+                fence.check()
+
+                # Check the shared beat and the pulses of the pair
+                starts = probe.rx_starts[starts_before:]
+                ends = probe.rx_ends[ends_before:]
+                pulses = len(probe.releases) - releases_before
+                nonposted = sum(kind in ("MRd", "CfgWr0") for kind in kinds)
+                label = f"{first} then {second}, {profile} stalls"
+                log.info("%s: starts %s, ends %s, %d pulses", label, starts, ends, pulses)
+                bench.check(len(starts) == 2 and len(ends) == 2 and starts[1] == ends[0],
+                            f"{label}: no shared beat, starts {starts} ends {ends}")
+                bench.check(pulses == nonposted, f"{label}: {pulses} rx_np_release pulses for {nonposted} NP "
+                                                 "requests")
+                index += 1
+
+    for task in reads:
+        response = await task
+        bench.check(response.resp == OKAY, f"host read answered {response.resp}")
+    log.info("%d pairs in shared beats, %d fences checked at the offer", index, fence.checked)
+    bench.check(not fence.reads, f"{len(fence.reads)} AXI reads never offered")
+    await bench.finish(host.model)
+
+
 # NP queue at its advertised limit
 def unsupported_request(tag):
     tlp = Tlp()

@@ -17,6 +17,7 @@ INBOUND_ORDER_TESTS = [
     "test_msix_then_read_offsets",
     "test_msix_then_completion_offsets",
     "test_order_random_mix",
+    "test_entry_pairs_in_shared_beats",
     "test_np_queue_at_limit",
     "test_np_burst_within_credits",
     "test_malformed_trigger_around_request",
