@@ -398,54 +398,60 @@ all      AWREADY 0 to 11, WREADY 4 to 27, BVALID 12 to 63,
          ARREADY 0 to 79
 =======  =====================================================
 
-=========================================  ==============================================
-Test                                       Stimulus and checks
-=========================================  ==============================================
-``test_write_then_read_offsets``           an MWr and an MRd of its bytes at every offset
-                                           and start, the AR offered no earlier than the
-                                           BRESP, the CplD carrying the written data, one
-                                           ``rx_np_release``
-``test_write_then_msix_offsets``           the same with an MSI-X write, offered no
-                                           earlier than the BRESP with its address and
-                                           data
-``test_write_then_completion_offsets``     the same with the CplD of a host read, its R
-                                           data offered no earlier than the BRESP
-``test_msix_then_read_offsets``            an MSI-X write and an MRd, the AR offered no
-                                           earlier than the MSI-X acceptance
-``test_msix_then_completion_offsets``      an MSI-X write and a host read's CplD, the R
-                                           data offered no earlier than the acceptance
-``test_order_random_mix``                  30 bursts of MWr, MSI-X, MRd and CplD with
-                                           random starts, gaps and stall profiles, every
-                                           AR and R run checked at its offer against the
-                                           BRESPs and acceptances that it must follow
-``test_entry_pairs_in_shared_beats``       every ordered pair of MWr, MSI-X, MRd, CfgWr0
-                                           and CplD in one shared beat, with and without
-                                           the B window, every fence checked at the offer
-                                           and one pulse per NP request
-``test_np_queue_at_limit``                 ``RX_NP_DEPTH`` MRds and CfgRd0s taken with
-                                           ARREADY low, 24 MWrs written past the full
-                                           queue, 8 more MRds held by the link partner
-                                           for credits, then one completion run per
-                                           request in arrival order and one pulse each
-``test_np_burst_within_credits``           ``RX_NP_DEPTH`` MRds back to back with ARREADY
-                                           low, one per beat and then in 31 shared
-                                           beats, all taken with ``rx_ready`` high
-``test_malformed_trigger_around_request``  a malformed TLP ending 3 cycles before to 4
-                                           cycles after an MRd that waits behind an MWr
-                                           with its BRESP held, the TLP being an MWr or
-                                           an MRd with a non-zero Last BE or an MRd of 9
-                                           DWs whose count shows at its second beat
-``test_software_trigger_around_request``   a TRIGGER write landing 4 cycles before to 8
-                                           cycles after that MRd's last beat
-``test_link_down_around_request``          ``link_up`` sampled low 0 to 6 cycles after
-                                           that MRd's last beat
-=========================================  ==============================================
+=================================================  ==============================================
+Test                                               Stimulus and checks
+=================================================  ==============================================
+``test_write_then_read_offsets``                   an MWr and an MRd of its bytes at every offset
+                                                   and start, the AR offered no earlier than the
+                                                   BRESP, the CplD carrying the written data, one
+                                                   ``rx_np_release``
+``test_write_then_msix_offsets``                   the same with an MSI-X write, offered no
+                                                   earlier than the BRESP with its address and
+                                                   data
+``test_write_then_completion_offsets``             the same with the CplD of a host read, its R
+                                                   data offered no earlier than the BRESP
+``test_msix_then_read_offsets``                    an MSI-X write and an MRd, the AR offered no
+                                                   earlier than the MSI-X acceptance
+``test_msix_then_completion_offsets``              an MSI-X write and a host read's CplD, the R
+                                                   data offered no earlier than the acceptance
+``test_order_random_mix``                          30 bursts of MWr, MSI-X, MRd and CplD with
+                                                   random starts, gaps and stall profiles, every
+                                                   AR and R run checked at its offer against the
+                                                   BRESPs and acceptances that it must follow
+``test_entry_pairs_in_shared_beats``               every ordered pair of MWr, MSI-X, MRd, CfgWr0
+                                                   and CplD in one shared beat, with and without
+                                                   the B window, every fence checked at the offer
+                                                   and one pulse per NP request
+``test_np_queue_at_limit``                         ``RX_NP_DEPTH`` MRds and CfgRd0s taken with
+                                                   ARREADY low, 24 MWrs written past the full
+                                                   queue, 8 more MRds held by the link partner
+                                                   for credits, then one completion run per
+                                                   request in arrival order and one pulse each
+``test_np_burst_within_credits``                   ``RX_NP_DEPTH`` MRds back to back with ARREADY
+                                                   low, one per beat and then in 31 shared beats,
+                                                   all taken with ``rx_ready`` high
+``test_malformed_trigger_around_request``          a malformed TLP ending 3 cycles before to 4
+                                                   cycles after an MRd that waits behind an MWr
+                                                   with its BRESP held, the TLP being an MWr or
+                                                   an MRd with a non-zero Last BE or an MRd of 9
+                                                   DWs whose count shows at its second beat
+``test_software_trigger_around_request``           a TRIGGER write landing 4 cycles before to 8
+                                                   cycles after that MRd's last beat
+``test_software_trigger_around_answered_request``  a TRIGGER write landing 4 cycles before to 30
+                                                   cycles after the last beat of an MRd whose
+                                                   BRESP is not held, so that the request is
+                                                   dropped, read or answered, with no AR first
+                                                   offered after the trigger cycle and no whole
+                                                   CplD starting from the fourth cycle after it
+``test_link_down_around_request``                  ``link_up`` sampled low 0 to 6 cycles after
+                                                   that MRd's last beat
+=================================================  ==============================================
 
-The three containment tests run with the MRd sharing the write's last beat
-and in a beat of its own. They expect the port contained with its
-``ERR_STATUS`` bit, no AR for the MRd, no completion for it, no W beat with
-strobes first offered after the trigger cycle, and every written byte either
-old or new. After a trigger every NP request taken must give exactly one
+The containment tests run with the MRd sharing the write's last beat and in
+a beat of its own. With the BRESP held they expect the port contained with
+its ``ERR_STATUS`` bit, no AR for the MRd, no completion for it, no W beat
+with strobes first offered after the trigger cycle, and every written byte
+either old or new. After a trigger every NP request taken must give exactly one
 pulse. After a fall no pulse may follow the fall cycle. A pulse in the first
 cycle in which ``link_up`` is sampled low counts as given before the fall,
 because the block drove it before it could see the fall. After each release
@@ -463,12 +469,19 @@ register, which also delays some AR offers and MSI-X acceptances by a cycle.
 Design                                         Passed  Failed  Simulated cycles
                                                                per test
 =============================================  ======  ======  ==================
-without the parser's hand-over register        13      0       734 to 12,186
-with the hand-over register on NP, MSI-X and   13      0       734 to 12,186
+without the parser's hand-over register        14      1       734 to 31,266
+with the hand-over register on NP, MSI-X and   14      1       734 to 31,266
 completion entries
 =============================================  ======  ======  ==================
 
-The random mix counts once per seed (20240607, 11 and 12).
+The random mix counts once per seed (20240607, 11 and 12). The failure is
+the same on both designs and is listed as a known issue of
+``test_software_trigger_around_answered_request``. When the TRIGGER write
+lands 5 cycles after the MRd's last beat, the MRd's AR is first offered in
+the cycle after the trigger cycle. The specification lets only an AR already
+offered complete from that cycle on, the cycle from which W strobes are
+already zero. The read data is discarded and no CplD is sent, but host
+memory is still read for a contained port.
 
 Coalescing bound
 ----------------

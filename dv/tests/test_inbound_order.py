@@ -57,6 +57,9 @@ PROFILES = {
 # Beats from the end of the first TLP to the start of the second
 OFFSETS = (0, 1, 2)
 
+# No TLP starts on the transmit stream from this cycle after a trigger
+TX_START_BOUND = 4
+
 # The B of the write ahead of a contained request is held this long past the trigger
 CONTAIN_B_HOLD = 30
 DRAIN_CYCLES = 4000
@@ -921,6 +924,106 @@ async def contain_round(bench, trigger, shared, index, lead=None, delay=None):
     bench.check(len(probe.releases) == 1, f"{label}: {len(probe.releases)} pulses for one MRd after the release")
     bench.check(ram.read(after.address, 16) == bytes(after.data), f"{label}: DMA write after the release lost")
     return reached
+
+
+async def answered_round(bench, delay, shared, index):
+    """Contain the port with a TRIGGER write while an MRd that no BRESP holds is read and answered."""
+    env = bench.env
+    dut = bench.dut
+    rx = bench.rx[PORT]
+    probe = bench.probe
+    ram = env.dma[PORT]
+    device = env.devices[PORT]
+
+    # Clear the error state and queue the write and the request behind it
+    await env.reg_write("ERR_STATUS", ALL_CODES, PORT)
+    await env.reg_write("ERR_LOG", LOG_VALID, PORT)
+    await RisingEdge(dut.clk)
+    probe.clear()
+    sent_before = rx.np_sent
+    released_before = rx.np_released
+    received_before = len(device.received)
+    action = TriggerAction(bench, "software", delay=delay)
+    env.cycle_listeners.append(action)
+    action.base = env.cycle
+    rx.idle(4)
+    write = make_mwr(bench.rng, HOST_BASE + 0x1000 + 0x100 * (index % 16), 6)
+    request = make_mrd(write.address, 8, bench.next_tag(), four_dw=True)
+    rx.start = 0
+    bench.send_write(PORT, write)
+    if shared:
+        with_digest(request)
+        rx.start = 4
+    else:
+        rx.end_beat()
+    label = bench.send_read(PORT, request)
+    rx.start = 0
+    await wait_until(env, lambda: probe.trigger_writes, 200)
+    await ClockCycles(dut.clk, 300)
+    env.cycle_listeners.remove(action)
+
+    # Find the trigger, the AR offer and the completions that left whole
+    trigger = probe.trigger_writes[0] if probe.trigger_writes else None
+    ends = probe.rx_ends
+    end_cycle = ends[1] if len(ends) >= 2 else None
+    reached = None if trigger is None or end_cycle is None else trigger - end_cycle
+    sent = [record for record in device.received[received_before:]
+            if record.tlp.fmt_type in (TlpType.CPL, TlpType.CPL_DATA)]
+    ar = [cycle - trigger for cycle, _ in probe.ar_offers] if trigger is not None else []
+    outcome = "answered" if sent else ("read" if ar else "dropped")
+    where = f"TRIGGER {reached} cycles after the MRd's last beat, {'shared' if shared else 'separate'} beats"
+    log.info("%s: %s, AR offered at %s from the trigger, CplD starts at %s from it", where, outcome, ar,
+             [record.cycle - trigger for record in sent] if trigger is not None else [])
+    if not bench.check(trigger is not None, f"{where}: no trigger seen"):
+        return reached, outcome
+
+    # Check the starts, the AR offers and the pulses against the trigger
+    late = [record.cycle - trigger for record in sent if record.cycle - trigger >= TX_START_BOUND]
+    bench.check(not late, f"{where}: CplD started {late} cycles after the trigger without tx_nullify")
+    bench.check(all(offset <= 0 for offset in ar), f"{where}: AR first offered {ar} cycles from the trigger")
+    strobed = [cycle - trigger for cycle in probe.strobed_w if cycle > trigger]
+    bench.check(not strobed, f"{where}: W beats with strobes first offered {strobed} cycles after the trigger")
+    pulses = rx.np_released - released_before
+    bench.check(pulses == rx.np_sent - sent_before,
+                f"{where}: {pulses} rx_np_release pulses for {rx.np_sent - sent_before} NP requests taken")
+
+    # Forget what containment may discard, then release and check a fresh write and read
+    if request.tag in bench.cpl[PORT].pending:
+        del bench.cpl[PORT].pending[request.tag]
+    watch = bench.dma_watch[PORT]
+    watch.reads = [read for read in watch.reads if read["label"] != label]
+    await release_port(bench, where)
+    device.forget_outstanding()
+    stored = ram.read(write.address, 4 * write.length)
+    for model in bench.models:
+        model.memory.update({write.address + offset: stored[offset] for offset in range(len(stored))})
+    bench.writes_sent[PORT] = len(watch.b_cycles)
+    probe.clear()
+    after = make_mwr(bench.rng, HOST_BASE + 0x5000 + 0x100 * (index % 16), 4)
+    bench.send_write(PORT, after)
+    bench.send_read(PORT, make_mrd(after.address, 4, bench.next_tag(), four_dw=True))
+    await bench.drain()
+    bench.check(len(probe.releases) == 1, f"{where}: {len(probe.releases)} pulses for one MRd after the release")
+    return reached, outcome
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_software_trigger_around_answered_request(dut):
+    bench = OrderBench(dut)
+    await bench.start()
+    bench.preload(PORT, HOST_BASE, 0x8000)
+    _, mask = bench.env.regs.field("CONTAIN_CTRL", "TRIGGER", PORT)
+    bench.probe.watch_trigger(bench.env.regs.address("CONTAIN_CTRL", PORT), mask)
+    outcomes = {}
+    for index, delay in enumerate(range(36)):
+        for shared in (False, True):
+            reached, outcome = await answered_round(bench, delay, shared, 2 * index + shared)
+            outcomes.setdefault(outcome, []).append(reached)
+    log.info("outcomes by trigger distance from the MRd's last beat: %s",
+             {key: sorted(value, key=str) for key, value in outcomes.items()})
+    for outcome in ("dropped", "read", "answered"):
+        bench.check(outcome in outcomes, f"no trigger left the request {outcome}")
+    await bench.finish()
 
 
 async def contain_sweep(dut, trigger, plans, wanted):

@@ -22,10 +22,17 @@ INBOUND_ORDER_TESTS = [
     "test_np_burst_within_credits",
     "test_malformed_trigger_around_request",
     "test_software_trigger_around_request",
+    "test_software_trigger_around_answered_request",
     "test_link_down_around_request",
 ]
 
-INBOUND_ORDER_ISSUES = {}
+INBOUND_ORDER_ISSUES = {
+    "test_software_trigger_around_answered_request": (
+        "a TRIGGER write 5 cycles after the last beat of an MRd whose BRESP fence is already clear is followed by "
+        "the MRd's first AR offer in the next cycle, though from the first cycle after the trigger only an AR "
+        "already offered may complete"
+    ),
+}
 
 
 @pytest.mark.parametrize("testcase", with_issues(INBOUND_ORDER_TESTS, INBOUND_ORDER_ISSUES))
