@@ -465,17 +465,17 @@ is low. The MRd behind a held BRESP gives its pulse 3 cycles after its last
 beat without the parser's hand-over register and 4 cycles after it with the
 register, which also delays some AR offers and MSI-X acceptances by a cycle.
 
-=============================================  ======  ======  ==================
-Design                                         Passed  Failed  Simulated cycles
-                                                               per test
-=============================================  ======  ======  ==================
-without the parser's hand-over register        14      1       734 to 31,266
-with the hand-over register on NP, MSI-X and   14      1       734 to 31,266
+=============================================  ======  ============  ================
+Design                                         Passed  Known issues  Simulated cycles
+                                                                     per test
+=============================================  ======  ============  ================
+without the parser's hand-over register        14      1             734 to 31,266
+with the hand-over register on NP, MSI-X and   14      1             734 to 31,266
 completion entries
-=============================================  ======  ======  ==================
+=============================================  ======  ============  ================
 
-The random mix counts once per seed (20240607, 11 and 12). The failure is
-the same on both designs and is listed as a known issue of
+The random mix counts once per seed (20240607, 11 and 12). The known issue
+fails the same way on both designs and belongs to
 ``test_software_trigger_around_answered_request``. When the TRIGGER write
 lands 5 cycles after the MRd's last beat, the MRd's AR is first offered in
 the cycle after the trigger cycle. The specification lets only an AR already
