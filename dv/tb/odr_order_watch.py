@@ -22,6 +22,13 @@ class ScheduledRx(RxDriver):
         """Close the held beat, so that the next TLP starts in a beat of its own."""
         self.packer.flush()
 
+    def stop(self):
+        """Drop every queued beat and the beat on offer, as the link partner does when the link falls."""
+        self.packer.beats.clear()
+        self.packer.pending = None
+        self._current = None
+        self._idle()
+
     async def _run(self):
         while True:
             await RisingEdge(self.clock)

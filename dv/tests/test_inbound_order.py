@@ -771,11 +771,7 @@ class TriggerAction:
         for queue in device.pending_updates.values():
             queue.clear()
         device.pending_returns.clear()
-        rx = self.bench.rx[PORT]
-        rx.packer.beats.clear()
-        rx.packer.pending = None
-        rx._current = None
-        rx._idle()
+        self.bench.rx[PORT].stop()
 
 
 def queue_round(bench, trigger, lead, shared, index):
