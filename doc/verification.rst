@@ -445,6 +445,9 @@ Test                                               Stimulus and checks
                                                    CplD starting from the fourth cycle after it
 ``test_link_down_around_request``                  ``link_up`` sampled low 0 to 6 cycles after
                                                    that MRd's last beat
+``test_short_link_down_around_request``            the same with ``link_up`` low for 1 or 2 cycles
+                                                   only, so that the link is up again when the
+                                                   pulses are counted
 =================================================  ==============================================
 
 The containment tests run with the MRd sharing the write's last beat and in
@@ -469,8 +472,8 @@ register, which also delays some AR offers and MSI-X acceptances by a cycle.
 Design                                         Passed  Known issues  Simulated cycles
                                                                      per test
 =============================================  ======  ============  ================
-without the parser's hand-over register        14      1             734 to 31,266
-with the hand-over register on NP, MSI-X and   14      1             734 to 31,266
+without the parser's hand-over register        15      1             734 to 31,266
+with the hand-over register on NP, MSI-X and   15      1             734 to 31,266
 completion entries
 =============================================  ======  ============  ================
 

@@ -739,11 +739,12 @@ def send_malformed(bench, kind):
 class TriggerAction:
     """Fire a software trigger or a link fall from the cycle loop, after the probe has sampled the cycle."""
 
-    def __init__(self, bench, trigger, lead=None, delay=None):
+    def __init__(self, bench, trigger, lead=None, delay=None, down=None):
         self.bench = bench
         self.trigger = trigger
         self.lead = lead
         self.delay = delay
+        self.down = down
         self.base = None
         self.fall_cycle = None
         self.done = False
@@ -751,6 +752,10 @@ class TriggerAction:
     def __call__(self, cycle):
         bench = self.bench
         env = bench.env
+
+        # Raise the link again so that it is sampled high after down cycles low
+        if self.down and self.fall_cycle is not None and cycle + 1 == self.fall_cycle + self.down:
+            env.devices[PORT].bring_link_up()
         if self.done or self.base is None:
             return
         if self.trigger == "software" and cycle >= self.base + self.delay:
@@ -819,7 +824,7 @@ async def release_port(bench, label):
     bench.check(status["CONTAINED"] == 0, f"{label}: still contained after ARM and RELEASE, {status}")
 
 
-async def contain_round(bench, trigger, shared, index, lead=None, delay=None):
+async def contain_round(bench, trigger, shared, index, lead=None, delay=None, down=None):
     """Contain the port around an MRd that waits behind an MWr whose BRESP is held, and check every answer."""
     env = bench.env
     dut = bench.dut
@@ -835,7 +840,7 @@ async def contain_round(bench, trigger, shared, index, lead=None, delay=None):
     bench.stalls.hold("b")
     sent_before = rx.np_sent
     released_before = rx.np_released
-    action = TriggerAction(bench, trigger, lead, delay)
+    action = TriggerAction(bench, trigger, lead, delay, down)
     env.cycle_listeners.append(action)
 
     # Queue the stream and fire the trigger
@@ -861,13 +866,16 @@ async def contain_round(bench, trigger, shared, index, lead=None, delay=None):
         end_cycle = ends["write"] + 1
     reached = None if trigger_cycle is None or end_cycle is None else trigger_cycle - end_cycle
     cause = f"malformed {MALFORMED_KINDS[index % len(MALFORMED_KINDS)]}" if trigger == "malformed" else trigger
+    if down:
+        cause = f"link down for {down} cycle{'s' if down > 1 else ''}"
     label = f"{cause} {reached} cycles after the MRd's last beat, {'shared' if shared else 'separate'} beats"
     bench.check(trigger_cycle is not None, f"{label}: no trigger seen")
 
     # Restart the link partner's credits two cycles after a fall, so that pulses in the fall cycle count before it
     if trigger == "link down":
-        await ClockCycles(dut.clk, 2)
-        env.devices[PORT].take_link_down()
+        await ClockCycles(dut.clk, 2 + (down or 0))
+        if not down:
+            env.devices[PORT].take_link_down()
         rx.clear()
         bench.models[PORT].np_requests = 0
     await ClockCycles(dut.clk, CONTAIN_B_HOLD)
@@ -881,7 +889,8 @@ async def contain_round(bench, trigger, shared, index, lead=None, delay=None):
     bench.check(status["CONTAINED"] == 1, f"{label}: not contained, {status}")
     bench.check(errors >> code & 1, f"{label}: ERR_STATUS {errors:#06x} without bit {code}")
     if trigger == "link down":
-        bench.check(status["LINK_UP"] == 0, f"{label}: LINK_UP set with the link down, {status}")
+        bench.check(status["LINK_UP"] == int(bool(down)), f"{label}: LINK_UP {status['LINK_UP']} with the link "
+                                                          f"{'up again' if down else 'down'}")
     if trigger_cycle is not None:
         late = [cycle for cycle in probe.strobed_w if cycle > trigger_cycle]
         bench.check(not late, f"{label}: W beats with strobes first offered at {late}, trigger at {trigger_cycle}")
@@ -897,7 +906,8 @@ async def contain_round(bench, trigger, shared, index, lead=None, delay=None):
         log.info("%s: pulses at %s from the fall", label, [cycle - trigger_cycle for cycle in probe.releases])
         bench.check(not stale, f"{label}: rx_np_release pulses at {stale} for requests taken before the fall at "
                                f"{trigger_cycle}")
-        env.devices[PORT].bring_link_up()
+        if not down:
+            env.devices[PORT].bring_link_up()
         await ClockCycles(dut.clk, 8)
     else:
         sent = rx.np_sent - sent_before
@@ -1029,8 +1039,9 @@ async def contain_sweep(dut, trigger, plans, wanted):
     _, mask = bench.env.regs.field("CONTAIN_CTRL", "TRIGGER", PORT)
     bench.probe.watch_trigger(bench.env.regs.address("CONTAIN_CTRL", PORT), mask)
     reached = set()
-    for index, (shared, lead, delay) in enumerate(plans):
-        distance = await contain_round(bench, trigger, shared, index, lead=lead, delay=delay)
+    for index, (shared, lead, delay, *down) in enumerate(plans):
+        distance = await contain_round(bench, trigger, shared, index, lead=lead, delay=delay,
+                                       down=down[0] if down else None)
         reached.add((shared, distance))
         log.info("round %d of %d done", index + 1, len(plans))
     log.info("%s: trigger distances reached %s", trigger, sorted(reached, key=str))
@@ -1052,6 +1063,12 @@ async def test_software_trigger_around_request(dut):
     plans = [(shared, None, delay) for delay in range(14) for shared in (False, True)]
     wanted = [(shared, lead) for lead in range(-2, 4) for shared in (False, True)]
     await contain_sweep(dut, "software", plans, wanted)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_short_link_down_around_request(dut):
+    plans = [(shared, lead, None, down) for down in (1, 2) for lead in range(0, 7) for shared in (False, True)]
+    await contain_sweep(dut, "link down", plans, [(shared, lead) for shared, lead, _, _ in plans])
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")

@@ -24,6 +24,7 @@ INBOUND_ORDER_TESTS = [
     "test_software_trigger_around_request",
     "test_software_trigger_around_answered_request",
     "test_link_down_around_request",
+    "test_short_link_down_around_request",
 ]
 
 INBOUND_ORDER_ISSUES = {
