@@ -477,8 +477,9 @@ with the hand-over register on NP, MSI-X and   15      1             734 to 31,2
 completion entries
 =============================================  ======  ============  ================
 
-The random mix counts once per seed (20240607, 11 and 12). The known issue
-fails the same way on both designs and belongs to
+The random mix counts once per seed (20240607, 11 and 12), and with the
+hand-over register it also passed at seeds 1 to 10 (``ODR_SEEDS=1-10``). The
+known issue fails the same way on both designs and belongs to
 ``test_software_trigger_around_answered_request``. When the TRIGGER write
 lands 5 cycles after the MRd's last beat, the MRd's AR is first offered in
 the cycle after the trigger cycle. The specification lets only an AR already
