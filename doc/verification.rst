@@ -448,6 +448,11 @@ Test                                               Stimulus and checks
 ``test_short_link_down_around_request``            the same with ``link_up`` low for 1 or 2 cycles
                                                    only, so that the link is up again when the
                                                    pulses are counted
+``test_release_with_full_queue``                   ``RX_NP_DEPTH`` MRds queued behind a held AR,
+                                                   a TRIGGER write, and ARM and RELEASE at the
+                                                   first read that shows DRAINED, with one pulse
+                                                   per queued request and the link partner's
+                                                   credits whole after the release
 =================================================  ==============================================
 
 The containment tests run with the MRd sharing the write's last beat and in
@@ -465,17 +470,25 @@ use, and the specification gives no outcome for it, so the link partner
 model holds such a request until a pulse returns a credit. The logs show two
 of the 32 queued requests leaving the queue, with a pulse each, while ARREADY
 is low. The MRd behind a held BRESP gives its pulse 3 cycles after its last
-beat without the parser's hand-over register and 4 cycles after it with the
+beat on the main design and 4 cycles after it with the parser's hand-over
 register, which also delays some AR offers and MSI-X acceptances by a cycle.
 
-=============================================  ======  ============  ================
-Design                                         Passed  Known issues  Simulated cycles
-                                                                     per test
-=============================================  ======  ============  ================
-without the parser's hand-over register        15      1             734 to 31,266
-with the hand-over register on NP, MSI-X and   15      1             734 to 31,266
-completion entries
-=============================================  ======  ============  ================
+The tests were run on the main design and on the parser changes, which push
+the NP, MSI-X and completion entries from a hand-over register and keep the
+port from draining until containment has discarded the NP queue.
+
+===================  ======  ======  ============  =========================
+Design               Passed  Failed  Known issues  Simulated cycles per test
+===================  ======  ======  ============  =========================
+main                 15      1       1             734 to 31,266
+parser changes       16      0       1             734 to 31,266
+===================  ======  ======  ============  =========================
+
+On the main design ``test_release_with_full_queue`` fails in its first
+round. With 32 MRds queued behind a held AR, a TRIGGER write and a release
+at the first DRAINED (the second status read), only 13 ``rx_np_release``
+pulses are given for the 32 requests, so the link partner loses 19 credits.
+The parser changes pass it with 32 pulses.
 
 The random mix counts once per seed (20240607, 11 and 12), and with the
 hand-over register it also passed at seeds 1 to 10 (``ODR_SEEDS=1-10``). The

@@ -1066,6 +1066,65 @@ async def test_software_trigger_around_request(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_release_with_full_queue(dut):
+    bench = OrderBench(dut)
+    await bench.start()
+    env = bench.env
+    rx = bench.rx[PORT]
+    probe = bench.probe
+    bench.preload(PORT, HOST_BASE, 0x8000)
+
+    for round_index in range(3):
+        # Fill the queue to the advertised count behind a held AR channel
+        probe.clear()
+        sent_before = rx.np_sent
+        released_before = rx.np_released
+        bench.stalls.hold("ar")
+        watch = bench.dma_watch[PORT]
+        label = f"queued MRd of round {round_index}"
+        for index in range(RX_NP_DEPTH):
+            tlp = make_mrd(HOST_BASE + 0x100 * index, 8, bench.next_tag(), four_dw=True)
+            bench.models[PORT].np_requests += 1
+            watch.expect_read(tlp, bench.writes_sent[PORT], bench.msi_sent[PORT], label)
+            rx.send(tlp, start=(0, 4)[index % 2])
+        bench.check(await wait_until(env, lambda: not rx.busy, 1000), f"round {round_index}: queue never filled")
+        await ClockCycles(dut.clk, 8 * round_index)
+
+        # Trigger, let the offered AR complete, and release at the first DRAINED that a read shows
+        await env.reg_write_fields("CONTAIN_CTRL", PORT, TRIGGER=1)
+        bench.stalls.hold("ar", False)
+        polls = 0
+        while not (await env.reg_read_fields("CONTAIN_STATUS", PORT))["DRAINED"] and polls < DRAIN_CYCLES:
+            polls += 1
+        await env.reg_write_fields("CONTAIN_CTRL", PORT, ARM=1)
+        await env.reg_write_fields("CONTAIN_CTRL", PORT, RELEASE=1)
+        released_at = env.cycle
+        await ClockCycles(dut.clk, 200)
+        status = await env.reg_read_fields("CONTAIN_STATUS", PORT)
+        taken = rx.np_sent - sent_before
+        pulses = rx.np_released - released_before
+        early = [cycle for cycle in probe.releases if cycle <= released_at]
+        log.info("round %d: DRAINED after %d polls, %d requests taken, %d pulses, %d of them by the RELEASE write, "
+                 "status %s", round_index, polls, taken, pulses, len(early), status)
+        bench.check(status["CONTAINED"] == 0, f"round {round_index}: still contained after ARM and RELEASE")
+        # Stop at a lost pulse, because the partner's missing credits would hold every later round
+        if not bench.check(pulses == taken, f"round {round_index}: {pulses} rx_np_release pulses for {taken} "
+                                            "requests queued when a release followed the first DRAINED"):
+            break
+
+        # Check that the partner's credits are whole again and reads pass after the release
+        watch.reads = [read for read in watch.reads if read["label"] != label]
+        env.devices[PORT].forget_outstanding()
+        bench.writes_sent[PORT] = len(bench.dma_watch[PORT].b_cycles)
+        for index in range(4):
+            bench.send_read(PORT, make_mrd(HOST_BASE + 0x4000 + 0x40 * index, 4, bench.next_tag(), four_dw=True))
+        await bench.drain()
+        bench.check(rx.np_credits == RX_NP_DEPTH, f"round {round_index}: link partner holds {rx.np_credits} NP "
+                                                  f"credits of {RX_NP_DEPTH} after the release")
+    await bench.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_short_link_down_around_request(dut):
     plans = [(shared, lead, None, down) for down in (1, 2) for lead in range(0, 7) for shared in (False, True)]
     await contain_sweep(dut, "link down", plans, [(shared, lead) for shared, lead, _, _ in plans])

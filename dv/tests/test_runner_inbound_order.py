@@ -25,6 +25,7 @@ INBOUND_ORDER_TESTS = [
     "test_software_trigger_around_answered_request",
     "test_link_down_around_request",
     "test_short_link_down_around_request",
+    "test_release_with_full_queue",
 ]
 
 INBOUND_ORDER_ISSUES = {
