@@ -448,6 +448,10 @@ Test                                               Stimulus and checks
 ``test_short_link_down_around_request``            the same with ``link_up`` low for 1 or 2 cycles
                                                    only, so that the link is up again when the
                                                    pulses are counted
+``test_short_link_down_behind_stalled_writes``     an MRd, or a malformed MRd, taken behind a
+                                                   128-byte MWr with WREADY low, then ``link_up``
+                                                   low for 1 or 2 cycles 1 to 3 cycles after its
+                                                   last beat, with no pulse after the fall
 ``test_release_with_full_queue``                   ``RX_NP_DEPTH`` MRds queued behind a held AR,
                                                    a TRIGGER write, and ARM and RELEASE at the
                                                    first read that shows DRAINED, with one pulse
@@ -474,14 +478,15 @@ beat on the main design and 4 cycles after it with the parser's hand-over
 register, which also delays some AR offers and MSI-X acceptances by a cycle.
 
 The tests were run on the main design and on the parser changes, which push
-the NP, MSI-X and completion entries from a hand-over register and keep the
-port from draining until containment has discarded the NP queue.
+the NP, MSI-X and completion entries from a hand-over register, keep the port
+from draining until containment has discarded the NP queue, and give no
+pulse for requests that the receive register holds at a fall of ``link_up``.
 
 ===================  ======  ======  ============  =========================
 Design               Passed  Failed  Known issues  Simulated cycles per test
 ===================  ======  ======  ============  =========================
-main                 15      1       1             734 to 31,266
-parser changes       16      0       1             734 to 31,266
+main                 15      1       2             603 to 31,266
+parser changes       16      0       2             603 to 31,266
 ===================  ======  ======  ============  =========================
 
 On the main design ``test_release_with_full_queue`` fails in its first
@@ -499,6 +504,14 @@ the cycle after the trigger cycle. The specification lets only an AR already
 offered complete from that cycle on, the cycle from which W strobes are
 already zero. The read data is discarded and no CplD is sent, but host
 memory is still read for a contained port.
+
+The second known issue, of ``test_short_link_down_behind_stalled_writes``,
+also fails on both designs. A 128-byte MWr and a malformed MRd (1 DW, Last BE
+1111) are taken with WREADY low, and ``link_up`` is sampled low for one cycle
+1 cycle after the MRd's last beat. When WREADY rises 40 cycles later, the
+dropped MRd gives an ``rx_np_release`` pulse (at 1,131 ns), and the checker
+assertion ``a_rx_np_release`` stops the run, although the MRd was received
+before the fall. The same case with a well-formed MRd gives no pulse.
 
 Coalescing bound
 ----------------

@@ -1065,6 +1065,91 @@ async def test_software_trigger_around_request(dut):
     await contain_sweep(dut, "software", plans, wanted)
 
 
+async def held_round(bench, lead, down, index):
+    """Take an MRd while WREADY is held low behind long MWrs, then drop link_up for down cycles lead cycles
+    after the MRd's last beat."""
+    env = bench.env
+    dut = bench.dut
+    rx = bench.rx[PORT]
+    probe = bench.probe
+    device = env.devices[PORT]
+
+    # Stall W until the receive path backs up, then queue the MRd behind the writes
+    await RisingEdge(dut.clk)
+    probe.clear()
+    bench.stalls.hold("w")
+    rx.start = 0
+    # Send one MWr only, because a second one keeps rx_ready low until W moves
+    writes = 1
+    rx.send(make_mwr(bench.rng, HOST_BASE + 0x6000 + 0x80 * (index % 16), 32))
+    request = make_mrd(HOST_BASE + 0x200 * (index % 16), 8, bench.next_tag(), four_dw=True)
+    if index % 2:
+        request.last_be = 0xF
+        request.length = 1
+    rx.send(request)
+    bench.models[PORT].np_requests += 1
+    roles = writes + 1
+    await wait_until(env, lambda: len(probe.rx_ends) >= roles, 200)
+    held = len([cycle for cycle in probe.rx_ends])
+    end_cycle = probe.rx_ends[-1] if probe.rx_ends else None
+    if not bench.check(held >= roles, f"MRd behind stalled writes not taken, {held} TLPs taken"):
+        bench.stalls.hold("w", False)
+        await bench.drain()
+        return None
+    await wait_until(env, lambda: env.cycle + 1 >= end_cycle + lead, 10)
+
+    # Drop the link for down cycles, then restart the partner's credits
+    device.link_up.value = 0
+    device.link = False
+    for queue in device.pending_updates.values():
+        queue.clear()
+    device.pending_returns.clear()
+    fall = env.cycle + 1
+    await ClockCycles(dut.clk, down)
+    device.bring_link_up()
+    await ClockCycles(dut.clk, 2)
+    rx.clear()
+    bench.models[PORT].np_requests = 0
+
+    # Let the writes drain, then check that no pulse followed the fall
+    await ClockCycles(dut.clk, 40)
+    bench.stalls.hold("w", False)
+    await ClockCycles(dut.clk, 400)
+    kind = "malformed MRd" if index % 2 else "MRd"
+    where = f"{kind} {fall - end_cycle} cycles before a {down}-cycle link down behind writes with WREADY low"
+    stale = [cycle - fall for cycle in probe.releases if cycle > fall]
+    log.info("%s: pulses at %s from the fall", where, [cycle - fall for cycle in probe.releases])
+    bench.check(not stale, f"{where}: rx_np_release pulses at {stale} cycles after the fall for a request taken "
+                           "before it")
+    status = await env.reg_read_fields("CONTAIN_STATUS", PORT)
+    bench.check(status["CONTAINED"] == 1 and status["LINK_UP"] == 1, f"{where}: status {status}")
+
+    # Release and check a fresh read with one pulse
+    await release_port(bench, where)
+    device.forget_outstanding()
+    bench.writes_sent[PORT] = len(bench.dma_watch[PORT].b_cycles)
+    probe.clear()
+    bench.send_read(PORT, make_mrd(HOST_BASE + 0x5000, 4, bench.next_tag(), four_dw=True))
+    await bench.drain()
+    bench.check(len(probe.releases) == 1, f"{where}: {len(probe.releases)} pulses for one MRd after the release")
+    bench.check(rx.np_credits == RX_NP_DEPTH, f"{where}: link partner holds {rx.np_credits} NP credits")
+    return fall - end_cycle
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_short_link_down_behind_stalled_writes(dut):
+    bench = OrderBench(dut)
+    await bench.start()
+    bench.preload(PORT, HOST_BASE, 0x8000)
+    index = 0
+    for down in (1, 2):
+        for lead in (1, 2, 3):
+            for _ in range(2):
+                await held_round(bench, lead, down, index)
+                index += 1
+    await bench.finish()
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_release_with_full_queue(dut):
     bench = OrderBench(dut)

@@ -26,6 +26,7 @@ INBOUND_ORDER_TESTS = [
     "test_link_down_around_request",
     "test_short_link_down_around_request",
     "test_release_with_full_queue",
+    "test_short_link_down_behind_stalled_writes",
 ]
 
 INBOUND_ORDER_ISSUES = {
@@ -33,6 +34,11 @@ INBOUND_ORDER_ISSUES = {
         "a TRIGGER write 5 cycles after the last beat of an MRd whose BRESP fence is already clear is followed by "
         "the MRd's first AR offer in the next cycle, though from the first cycle after the trigger only an AR "
         "already offered may complete"
+    ),
+    "test_short_link_down_behind_stalled_writes": (
+        "a malformed MRd taken behind a 128-byte MWr with WREADY low, then link_up low for one cycle sampled 1 cycle "
+        "after the MRd's last beat, gets an rx_np_release once W moves, and a_rx_np_release fires, though the MRd "
+        "was received before the fall"
     ),
 }
 
