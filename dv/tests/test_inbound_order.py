@@ -1080,19 +1080,17 @@ async def held_round(bench, lead, down, index):
     bench.stalls.hold("w")
     rx.start = 0
     # Send one MWr only, because a second one keeps rx_ready low until W moves
-    writes = 1
     rx.send(make_mwr(bench.rng, HOST_BASE + 0x6000 + 0x80 * (index % 16), 32))
     request = make_mrd(HOST_BASE + 0x200 * (index % 16), 8, bench.next_tag(), four_dw=True)
     if index % 2:
-        request.last_be = 0xF
         request.length = 1
+        request.last_be = 0xF
     rx.send(request)
     bench.models[PORT].np_requests += 1
-    roles = writes + 1
-    await wait_until(env, lambda: len(probe.rx_ends) >= roles, 200)
-    held = len([cycle for cycle in probe.rx_ends])
+    await wait_until(env, lambda: len(probe.rx_ends) >= 2, 200)
+    held = len(probe.rx_ends)
     end_cycle = probe.rx_ends[-1] if probe.rx_ends else None
-    if not bench.check(held >= roles, f"MRd behind stalled writes not taken, {held} TLPs taken"):
+    if not bench.check(held >= 2, f"MRd behind stalled writes not taken, {held} TLPs taken"):
         bench.stalls.hold("w", False)
         await bench.drain()
         return None
