@@ -388,6 +388,154 @@ does the same with inbound writes on the DMA master and checks that every W
 beat first offered from the cycle after the completion's beat has zero
 strobes.
 
+Inbound order
+-------------
+
+The tests in ``dv/tests/test_inbound_order.py`` place a posted TLP and a
+later TLP on the receive stream of port 0 a set number of beats apart and
+check the order that the inbound rules require on the DMA master and at the
+interrupt output. You run them with
+``python3 -m pytest -n 2 dv/tests/test_runner_inbound_order.py``. The
+receive driver of ``dv/tb/odr_order_watch.py`` can queue idle cycles between
+beats, so that the second TLP starts in the beat where the first ends (DW4
+of a shared beat), in the next beat or two beats later, at DW0 or DW4. The
+order is taken at the first offer of the waiting transfer (``m_axi_arvalid``,
+``msi_valid`` or ``s_axi_rvalid``), because a stalled ready would hide an
+early offer at the handshake. An offer in the cycle of the BRESP handshake
+or of the ``msi_ready`` handshake is accepted.
+
+Every offset case runs once without stalls and once with each of these DMA
+stall windows, counted from the cycle in which the case queues its TLPs. The
+B window holds ``m_axi_bvalid`` low, because the block drives
+``m_axi_bready``. When an MSI-X write leads the case, ``msi_ready`` is held
+low from the start to the end of the B window.
+
+=======  =====================================================
+Profile  Cycles held low
+=======  =====================================================
+aw       AWREADY 0 to 47
+w        WREADY 0 to 47
+b        BVALID 0 to 63
+ar       ARREADY 0 to 47
+all      AWREADY 0 to 11, WREADY 4 to 27, BVALID 12 to 63,
+         ARREADY 0 to 79
+=======  =====================================================
+
+=================================================  ==============================================
+Test                                               Stimulus and checks
+=================================================  ==============================================
+``test_write_then_read_offsets``                   an MWr and an MRd of its bytes at every offset
+                                                   and start, the AR offered no earlier than the
+                                                   BRESP, the CplD carrying the written data, one
+                                                   ``rx_np_release``
+``test_write_then_msix_offsets``                   the same with an MSI-X write, offered no
+                                                   earlier than the BRESP with its address and
+                                                   data
+``test_write_then_completion_offsets``             the same with the CplD of a host read, its R
+                                                   data offered no earlier than the BRESP
+``test_msix_then_read_offsets``                    an MSI-X write and an MRd, the AR offered no
+                                                   earlier than the MSI-X acceptance
+``test_msix_then_completion_offsets``              an MSI-X write and a host read's CplD, the R
+                                                   data offered no earlier than the acceptance
+``test_order_random_mix``                          30 bursts of MWr, MSI-X, MRd and CplD with
+                                                   random starts, gaps and stall profiles, every
+                                                   AR and R run checked at its offer against the
+                                                   BRESPs and acceptances that it must follow
+``test_entry_pairs_in_shared_beats``               every ordered pair of MWr, MSI-X, MRd, CfgWr0
+                                                   and CplD in one shared beat, with and without
+                                                   the B window, every fence checked at the offer
+                                                   and one pulse per NP request
+``test_np_queue_at_limit``                         ``RX_NP_DEPTH`` MRds and CfgRd0s taken with
+                                                   ARREADY low, 24 MWrs written past the full
+                                                   queue, 8 more MRds held by the link partner
+                                                   for credits, then one completion run per
+                                                   request in arrival order and one pulse each
+``test_np_burst_within_credits``                   ``RX_NP_DEPTH`` MRds back to back with ARREADY
+                                                   low, one per beat and then in 31 shared beats,
+                                                   all taken with ``rx_ready`` high
+``test_malformed_trigger_around_request``          a malformed TLP ending 3 cycles before to 4
+                                                   cycles after an MRd that waits behind an MWr
+                                                   with its BRESP held, the TLP being an MWr or
+                                                   an MRd with a non-zero Last BE or an MRd of 9
+                                                   DWs whose count shows at its second beat
+``test_software_trigger_around_request``           a TRIGGER write landing 4 cycles before to 8
+                                                   cycles after that MRd's last beat
+``test_software_trigger_around_answered_request``  a TRIGGER write landing 4 cycles before to 30
+                                                   cycles after the last beat of an MRd whose
+                                                   BRESP is not held, so that the request is
+                                                   dropped, read or answered, with no AR first
+                                                   offered after the trigger cycle and no whole
+                                                   CplD starting from the fourth cycle after it
+``test_link_down_around_request``                  ``link_up`` sampled low 0 to 6 cycles after
+                                                   that MRd's last beat
+``test_short_link_down_around_request``            the same with ``link_up`` low for 1 or 2 cycles
+                                                   only, so that the link is up again when the
+                                                   pulses are counted
+``test_short_link_down_behind_stalled_writes``     an MRd, or a malformed MRd, taken behind a
+                                                   128-byte MWr with WREADY low, then ``link_up``
+                                                   low for 1 or 2 cycles 1 to 3 cycles after its
+                                                   last beat, with no pulse after the fall
+``test_release_with_full_queue``                   ``RX_NP_DEPTH`` MRds queued behind a held AR,
+                                                   a TRIGGER write, and ARM and RELEASE at the
+                                                   first read that shows DRAINED, with one pulse
+                                                   per queued request and the link partner's
+                                                   credits whole after the release
+=================================================  ==============================================
+
+The containment tests run with the MRd sharing the write's last beat and in
+a beat of its own. With the BRESP held they expect the port contained with
+its ``ERR_STATUS`` bit, no AR for the MRd, no completion for it, no W beat
+with strobes first offered after the trigger cycle, and every written byte
+either old or new. After a trigger every NP request taken must give exactly one
+pulse. After a fall no pulse may follow the fall cycle. A pulse in the first
+cycle in which ``link_up`` is sampled low counts as given before the fall,
+because the block drove it before it could see the fall. After each release
+a fresh MWr and MRd must pass with one pulse.
+
+A request beyond the advertised non-posted credits breaks a condition of
+use, and the specification gives no outcome for it, so the link partner
+model holds such a request until a pulse returns a credit. The logs show two
+of the 32 queued requests leaving the queue, with a pulse each, while ARREADY
+is low. The MRd behind a held BRESP gives its pulse 3 cycles after its last
+beat on the main design and 4 cycles after it with the parser's hand-over
+register, which also delays some AR offers and MSI-X acceptances by a cycle.
+
+The tests were run on the main design and on the parser changes, which push
+the NP, MSI-X and completion entries from a hand-over register, keep the port
+from draining until containment has discarded the NP queue, and give no
+pulse for requests that the receive register holds at a fall of ``link_up``.
+
+===================  ======  ======  ============  =========================
+Design               Passed  Failed  Known issues  Simulated cycles per test
+===================  ======  ======  ============  =========================
+main                 15      1       2             603 to 31,266
+parser changes       16      0       2             603 to 31,266
+===================  ======  ======  ============  =========================
+
+On the main design ``test_release_with_full_queue`` fails in its first
+round. With 32 MRds queued behind a held AR, a TRIGGER write and a release
+at the first DRAINED (the second status read), only 13 ``rx_np_release``
+pulses are given for the 32 requests, so the link partner loses 19 credits.
+The parser changes pass it with 32 pulses.
+
+The random mix counts once per seed (20240607, 11 and 12), and with the
+hand-over register it also passed at seeds 1 to 10 (``ODR_SEEDS=1-10``). The
+known issue fails the same way on both designs and belongs to
+``test_software_trigger_around_answered_request``. When the TRIGGER write
+lands 5 cycles after the MRd's last beat, the MRd's AR is first offered in
+the cycle after the trigger cycle. The specification lets only an AR already
+offered complete from that cycle on, the cycle from which W strobes are
+already zero. The read data is discarded and no CplD is sent, but host
+memory is still read for a contained port.
+
+The second known issue, of ``test_short_link_down_behind_stalled_writes``,
+also fails on both designs. A 128-byte MWr and a malformed MRd (1 DW, Last BE
+1111) are taken with WREADY low, and ``link_up`` is sampled low for one cycle
+1 cycle after the MRd's last beat. When WREADY rises 40 cycles later, the
+dropped MRd gives an ``rx_np_release`` pulse (at 1,131 ns), and the checker
+assertion ``a_rx_np_release`` stops the run, although the MRd was received
+before the fall. The same case with a well-formed MRd gives no pulse.
+
 Coalescing bound
 ----------------
 

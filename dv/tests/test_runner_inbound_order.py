@@ -1,0 +1,48 @@
+# Inbound order test runner
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from test_runner import run, with_issues  # noqa: E402
+
+# Beat offsets, NP queue limit and containment around a request behind a write, on the small build
+INBOUND_ORDER_TESTS = [
+    "test_write_then_read_offsets",
+    "test_write_then_msix_offsets",
+    "test_write_then_completion_offsets",
+    "test_msix_then_read_offsets",
+    "test_msix_then_completion_offsets",
+    "test_order_random_mix",
+    "test_entry_pairs_in_shared_beats",
+    "test_np_queue_at_limit",
+    "test_np_burst_within_credits",
+    "test_malformed_trigger_around_request",
+    "test_software_trigger_around_request",
+    "test_software_trigger_around_answered_request",
+    "test_link_down_around_request",
+    "test_short_link_down_around_request",
+    "test_release_with_full_queue",
+    "test_short_link_down_behind_stalled_writes",
+]
+
+INBOUND_ORDER_ISSUES = {
+    "test_software_trigger_around_answered_request": (
+        "a TRIGGER write 5 cycles after the last beat of an MRd whose BRESP fence is already clear is followed by "
+        "the MRd's first AR offer in the next cycle, though from the first cycle after the trigger only an AR "
+        "already offered may complete"
+    ),
+    "test_short_link_down_behind_stalled_writes": (
+        "a malformed MRd taken behind a 128-byte MWr with WREADY low, then link_up low for one cycle sampled 1 cycle "
+        "after the MRd's last beat, gets an rx_np_release once W moves, and a_rx_np_release fires, though the MRd "
+        "was received before the fall"
+    ),
+}
+
+
+@pytest.mark.parametrize("testcase", with_issues(INBOUND_ORDER_TESTS, INBOUND_ORDER_ISSUES))
+def test_inbound_order(testcase):
+    run("small", "test_inbound_order", testcase)
