@@ -120,8 +120,23 @@ placed in `build/ccache`. The evaluation code and the Verilator runtime are
 compiled at `-O2`, and the code that runs once is left at `-O0`. The mutation
 copies are built without coverage counts, after one build of the unmutated
 design, so that each copy compiles only the generated files that its fault
-changes. A run of `.ci/run` in a fresh clone with an empty HOME passed in
-[figure to be filled in] minutes on 2 cores.
+changes. Held to 2 cores with `taskset -c 0,1`, on a machine whose other cores
+carried layout runs and other builds, a run of `.ci/run` in a fresh clone with
+an empty HOME passed in 56 minutes (3,337 s), against 101 minutes (6,042 s)
+for the same tests before these changes:
+
+| Target | 2 cores, before (s) | 2 cores, after (s) |
+|---|---|---|
+| `make lint` | 26 | 53, beside `make test` |
+| `make elab` | 141 | 301, beside `make test` |
+| `make test` | 1,952 (368 passed, 3 listed known issues) | 1,880 (368 passed, 3 listed known issues) |
+| `make coverage` | 10 | 8 |
+| `make formal` | 325 | 1,443, beside `make mutants` |
+| `make mutants` | 3,563 (28 killed, 2 waived) | 1,131 (28 killed, 2 waived, 1,824 s of processor time) |
+
+Both runs were made on the design before the timeout hold, the parser's
+hand-over register and the inbound order tests.
+
 Random and reset tests can be run at other seeds outside CI with
 `ODR_SEEDS`, for example `ODR_SEEDS=1-20 python3 -m pytest -n 2 -k
 test_random_reads_mix`.
