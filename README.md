@@ -299,7 +299,9 @@ with the same reason, so that CI passes while they remain visible.
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
-| Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
+| Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The synthesis figures above were made on the design before the timeout hold (`odr_cpl_hold`), the parser's hand-over register and the NP release changes of the receive path, and `make synth` has not been run since. The timeout decision now reaches the containment unit from the hold's registers through its tag-state and count lookups without a further register. |
+| A duplicate completion left in the receive path when its request ends | A request that ends normally keeps its tag's generation, so a completion of the old request that is still between the receive screen and the checks when the same index is given to a new request can lower the new request's count of unjudged completions by one. The new request's timeout can then be taken without waiting for one of its own completions received by the timeout cycle, which is then unexpected and fails the read with the error response. Only a device that sends an extra completion reaches it, and no test does. |
+| A non-posted request received while `link_up` is low | The specification does not say whether such a request gets an `rx_np_release` pulse once it is taken after the link comes up, and the design gives it one. A data link layer delivers no TLP while the link is down. |
 | Layout | `make pnr` passes on 22 of its 42 units (table above), and `odr_rx_parse` fails setup at WC by 90.5 ps on a path from `in_data` into `np_push` that keeps 40% of the period at the unit's boundary, which needs a register on `np_push` or a port budget taken from its place in `odr_rx`. 19 units have no finished layout, because the detailed router needs more memory than this machine has for more than one large route at a time. The large build's line data path (`wcb_data_large`, four macros) and `odr_cpl_rdout` (two macros) route globally with no overflow, but their detailed routes were stopped for memory, the first twice at 13.1 GB. The others of the 19 either reached global route with no overflow or were stopped before it, as the table says. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
