@@ -1,8 +1,6 @@
 # Inbound order probes
 
-from cocotb.triggers import RisingEdge
-
-from odr_rx_driver import RX_NP_DEPTH, RxDriver
+from odr_rx_driver import RxDriver
 
 # Stand-in for one idle cycle in the beat queue
 IDLE = None
@@ -29,57 +27,12 @@ class ScheduledRx(RxDriver):
         self._current = None
         self._idle()
 
-    async def _run(self):
-        while True:
-            await RisingEdge(self.clock)
-
-            if not self.reset_n.value:
-                self._current = None
-                self._idle()
-                continue
-
-            # Return NP credits on release
-            if self.rx_np_release.value:
-                self.np_released += 1
-                self.np_credits += 1
-                if self.np_credits > RX_NP_DEPTH:
-                    self.errors.append(f"port {self.port}: rx_np_release without an NP request")
-                    self.np_credits = RX_NP_DEPTH
-
-            # Retire the beat on handshake
-            if self._current is not None and self.rx_ready.value:
-                self._current = None
-                self.beats_sent += 1
-
-            if self._current is not None:
-                continue
-
-            if not self.packer.beats:
-                self.packer.flush()
-
-            # Spend an idle marker as one cycle with rx_valid low
-            if self.packer.beats and self.packer.beats[0] is IDLE:
-                self.packer.beats.popleft()
-                self.rx_valid.value = 0
-                continue
-
-            beat = None
-            if self.packer.beats:
-                head = self.packer.beats[0]
-                if not head.np_start or self.np_credits > 0:
-                    beat = self.packer.beats.popleft()
-                    if beat.np_start:
-                        self.np_credits -= 1
-                        self.np_sent += 1
-                        self.min_credits = min(self.min_credits, self.np_credits)
-                else:
-                    self.credit_waits += 1
-
-            if beat is None:
-                self.rx_valid.value = 0
-            else:
-                self._current = beat
-                self._drive(beat)
+    def _skip(self):
+        # Spend an idle marker as one cycle with rx_valid low
+        if self.packer.beats[0] is IDLE:
+            self.packer.beats.popleft()
+            return True
+        return False
 
 
 class DmaStalls:

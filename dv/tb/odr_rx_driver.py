@@ -242,6 +242,10 @@ class RxDriver:
         while self.busy:
             await RisingEdge(self.clock)
 
+    def _skip(self):
+        # Draw a gap
+        return self.gap and self.rng.random() < self.gap
+
     async def _run(self):
         while True:
             await RisingEdge(self.clock)
@@ -270,9 +274,9 @@ class RxDriver:
             if not self.packer.beats:
                 self.packer.flush()
 
-            # Offer the next beat unless a gap is drawn
+            # Offer the next beat unless the cycle is skipped
             beat = None
-            if self.packer.beats and not (self.gap and self.rng.random() < self.gap):
+            if self.packer.beats and not self._skip():
                 head = self.packer.beats[0]
                 if not head.np_start or self.np_credits > 0:
                     beat = self.packer.beats.popleft()
