@@ -276,7 +276,7 @@ class DmaReadBench:
     async def start(self, mps=2, rcb128=0, cpl_boundary=0, msi=True):
         env = self.env
         await env.start()
-        self.rx = env.attach_rx_drivers(gap=self.gap, start=self.start_mode)
+        self.rx = self.attach_rx()
         self.cpl = [CompletionCheck(self, port) for port in self.ports]
         self.dma_watch = [DmaWatch(self, port) for port in self.ports]
         self.msi = MsiWatch(self)
@@ -291,6 +291,9 @@ class DmaReadBench:
                 model.msi_mask = MSI_MASK | 0xFFFF_FFFF_0000_0000
         await env.set_error_mode(False, msi_enable=msi)
         return self
+
+    def attach_rx(self):
+        return self.env.attach_rx_drivers(gap=self.gap, start=self.start_mode)
 
     async def link(self, port, mps, rcb128, cpl_boundary):
         await self.env.setup_port(port, requester_id=self.requester_id(port), mps=mps, rcb128=rcb128,

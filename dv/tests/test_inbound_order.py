@@ -13,20 +13,16 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from odr_inbound_model import InboundModel, axi_reads  # noqa: E402
+from odr_inbound_model import axi_reads  # noqa: E402
 from odr_model import OKAY  # noqa: E402
 from odr_order_watch import DmaStalls, OrderProbe, ScheduledRx  # noqa: E402
 from odr_rx_driver import RX_NP_DEPTH, tlp_to_dws  # noqa: E402
 from test_dma_reads import (  # noqa: E402
     HOST_BASE,
     MSI_BASE,
-    MSI_MASK,
     REQUESTER,
-    CompletionCheck,
     DmaReadBench,
-    DmaWatch,
     HostReads,
-    MsiWatch,
     axi_base,
     make_mrd,
     make_msi,
@@ -72,26 +68,16 @@ class OrderBench(DmaReadBench):
         super().__init__(dut, gap=0.0, start=0)
         self.msi_windows = []
 
-    async def start(self, mps=2, rcb128=0, cpl_boundary=0, msi=True):
+    def attach_rx(self):
         env = self.env
         dut = self.dut
-        await env.start()
-        self.rx = [ScheduledRx(dut, port, dut.clk, dut.rst_n, seed=env.seed * 16 + port, gap=0.0, start=0,
-                               log=env.log) for port in self.ports]
-        env.rx = self.rx
-        self.cpl = [CompletionCheck(self, port) for port in self.ports]
-        self.dma_watch = [DmaWatch(self, port) for port in self.ports]
-        self.msi = MsiWatch(self)
-        self.models = [InboundModel(port, mps) for port in self.ports]
-        for port in self.ports:
-            await self.link(port, mps, rcb128, cpl_boundary)
-        if msi:
-            await env.reg_write_address("MSI_BASE", MSI_BASE)
-            await env.reg_write_address("MSI_MASK", MSI_MASK | 0xFFFF_FFFF_0000_0000)
-            for model in self.models:
-                model.msi_base = MSI_BASE
-                model.msi_mask = MSI_MASK | 0xFFFF_FFFF_0000_0000
-        await env.set_error_mode(False, msi_enable=msi)
+        env.rx = [ScheduledRx(dut, port, dut.clk, dut.rst_n, seed=env.seed * 16 + port, gap=0.0, start=0,
+                              log=env.log) for port in self.ports]
+        return env.rx
+
+    async def start(self, mps=2, rcb128=0, cpl_boundary=0, msi=True):
+        await super().start(mps, rcb128, cpl_boundary, msi)
+        env = self.env
         self.stalls = DmaStalls(env, PORT)
         self.probe = OrderProbe(env, PORT)
         self.failures = []
