@@ -6,8 +6,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.pcie.core.tlp import Tlp, TlpType
-from cocotbext.pcie.core.utils import PcieId
+from cocotbext.pcie.core.tlp import TlpType
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
@@ -20,7 +19,6 @@ from odr_rx_driver import RX_NP_DEPTH, tlp_to_dws  # noqa: E402
 from test_dma_reads import (  # noqa: E402
     HOST_BASE,
     MSI_BASE,
-    REQUESTER,
     DmaReadBench,
     HostReads,
     axi_base,
@@ -28,6 +26,7 @@ from test_dma_reads import (  # noqa: E402
     make_msi,
     make_mwr,
 )
+from test_inbound import make_np_other  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.inbound_order")
 
@@ -150,6 +149,12 @@ def fits_shared(kind, start):
     return not (kind == "msi" and start == 0)
 
 
+def take_completion(device):
+    entry = device.cpl_queue.pop(0)
+    device.outstanding.pop(entry[4].tlp.tag, None)
+    return entry[3]
+
+
 async def host_completion(bench, index):
     """Issue a host read and take its CplD from the device before the device sends it."""
     env = bench.env
@@ -162,9 +167,7 @@ async def host_completion(bench, index):
             break
         await RisingEdge(bench.dut.clk)
     assert device.cpl_queue, "the host read never reached the device"
-    entry = device.cpl_queue.pop(0)
-    device.outstanding.pop(entry[4].tlp.tag, None)
-    return read, arid, entry[3]
+    return read, arid, take_completion(device)
 
 
 async def order_case(bench, first_kind, second_kind, first_start, offset, second_start, profile, index):
@@ -371,9 +374,7 @@ async def take_completions(bench, count):
     await wait_until(bench.env, lambda: len(device.cpl_queue) >= count, 600)
     taken = []
     while device.cpl_queue:
-        entry = device.cpl_queue.pop(0)
-        device.outstanding.pop(entry[4].tlp.tag, None)
-        taken.append(entry[3])
+        taken.append(take_completion(device))
     return taken
 
 
@@ -464,13 +465,7 @@ ENTRY_KINDS = ("MWr", "MSI-X", "MRd", "CfgWr0", "CplD")
 
 
 def config_write(bench):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.CFG_WRITE_0
-    tlp.requester_id = PcieId.from_int(REQUESTER)
-    tlp.tag = bench.next_tag()
-    tlp.length = 1
-    tlp.first_be = 0xF
-    tlp.address = 0x10
+    tlp = make_np_other(TlpType.CFG_WRITE_0, bench.next_tag())
     tlp.data = bytearray(bench.rng.randbytes(4))
     return with_digest(tlp)
 
@@ -561,17 +556,6 @@ async def test_entry_pairs_in_shared_beats(dut):
 
 
 # NP queue at its advertised limit
-def unsupported_request(tag):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.CFG_READ_0
-    tlp.requester_id = PcieId.from_int(REQUESTER)
-    tlp.tag = tag
-    tlp.length = 1
-    tlp.first_be = 0xF
-    tlp.address = 0x10
-    return tlp
-
-
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_np_queue_at_limit(dut):
     bench = OrderBench(dut)
@@ -588,7 +572,7 @@ async def test_np_queue_at_limit(dut):
     for index in range(RX_NP_DEPTH):
         rx.start = (0, 4)[index % 2]
         if index % 8 == 7:
-            tlp = unsupported_request(bench.next_tag())
+            tlp = make_np_other(TlpType.CFG_READ_0, bench.next_tag())
             bench.send_unsupported(PORT, tlp, f"CfgRd0 tag {tlp.tag} in the full queue")
         else:
             tlp = make_mrd(HOST_BASE + 0x100 * index, rng.randint(1, 64), bench.next_tag(), four_dw=True)
