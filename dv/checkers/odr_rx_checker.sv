@@ -125,6 +125,7 @@ module odr_rx_checker
   logic                  count_check;
   logic                  count_match;
   logic                  w_held;
+  logic                  ar_held;
 
   // Non-posted requests taken and released
   logic                  start_data;
@@ -262,6 +263,15 @@ module odr_rx_checker
       w_held <= 1'b0;
     end else begin
       w_held <= wvalid && !wready;
+    end
+  end
+
+  // Track an AR left waiting for ARREADY
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_held <= 1'b0;
+    end else begin
+      ar_held <= arvalid && !arready;
     end
   end
 
@@ -422,6 +432,13 @@ module odr_rx_checker
   else $error("odr_rx: AR payload changed while stalled");
   c_rx_ar_stable :
   cover property (@(posedge clk) disable iff (!rst_n) arvalid && !arready ##1 arvalid);
+
+  // No host memory read from an AR first offered in containment
+  a_rx_ar_contained :
+  assert property (@(posedge clk) disable iff (!rst_n) contained && arvalid |-> ar_held)
+  else $error("odr_rx: AR addr %0h first offered in containment", araddr);
+  c_rx_ar_contained :
+  cover property (@(posedge clk) disable iff (!rst_n) contained && arvalid && ar_held);
 
   a_rx_ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -30,11 +30,6 @@ INBOUND_ORDER_TESTS = [
 ]
 
 INBOUND_ORDER_ISSUES = {
-    "test_software_trigger_around_answered_request": (
-        "a TRIGGER write 5 cycles after the last beat of an MRd whose BRESP fence is already clear is followed by "
-        "the MRd's first AR offer in the next cycle, though from the first cycle after the trigger only an AR "
-        "already offered may complete"
-    ),
     "test_short_link_down_behind_stalled_writes": (
         "a malformed MRd taken behind a 128-byte MWr with WREADY low, then link_up low for one cycle sampled 1 cycle "
         "after the MRd's last beat, gets an rx_np_release once W moves, and a_rx_np_release fires, though the MRd "

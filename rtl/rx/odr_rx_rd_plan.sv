@@ -75,6 +75,11 @@ module odr_rx_rd_plan
   logic      [CBUF_CNT_W-1:0] free_words;
   logic      [  RD_OUT_W-1:0] reads_out;
 
+  // AR register
+  logic                       ar_loaded;
+  logic                       ar_fresh;
+  logic                       ar_cancel;
+
   // Reads in return order
   logic                       info_in_ready;
   // Read data arrives only for reads in the queue, and RREADY keeps room for its word.
@@ -241,24 +246,38 @@ module odr_rx_rd_plan
   // AR register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_valid <= 1'b0;
-      ar_addr  <= '0;
-      ar_len   <= '0;
+      ar_loaded <= 1'b0;
+      ar_fresh  <= 1'b0;
+      ar_addr   <= '0;
+      ar_len    <= '0;
     end else if (issue) begin
-      ar_valid <= 1'b1;
-      ar_addr  <= {req_page, req_cur[PAGE_W-1:5], 5'b00000};
-      ar_len   <= seg.len;
-    end else if (ar_ready) begin
-      ar_valid <= 1'b0;
+      ar_loaded <= 1'b1;
+      ar_fresh  <= 1'b1;
+      ar_addr   <= {req_page, req_cur[PAGE_W-1:5], 5'b00000};
+      ar_len    <= seg.len;
+    end else begin
+      ar_fresh <= 1'b0;
+      if (ar_ready || ar_cancel) begin
+        ar_loaded <= 1'b0;
+      end
     end
   end
+
+  // Withhold an AR loaded in the trigger cycle
+  // The read was issued before the contained flag rose, and it is dropped in its first cycle
+  // instead of being offered, because no host read may start in containment. Taking the trigger
+  // itself into the issue would lengthen the receive input path. The dropped read's entry stays
+  // at the tail of the placement queue, where no read data reaches it, until the release flushes
+  // the queue.
+  assign ar_cancel = ar_loaded && ar_fresh && contained;
+  assign ar_valid  = ar_loaded && !ar_cancel;
 
   // Reads issued and not yet returned
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reads_out <= '0;
     end else begin
-      reads_out <= reads_out + RD_OUT_W'(issue) - RD_OUT_W'(read_return);
+      reads_out <= reads_out + RD_OUT_W'(issue) - RD_OUT_W'(read_return) - RD_OUT_W'(ar_cancel);
     end
   end
 
@@ -283,6 +302,6 @@ module odr_rx_rd_plan
 
   assign {info_word, info_half, info_final, info_addr} = info;
 
-  assign idle = !ar_valid && (reads_out == '0);
+  assign idle = !ar_loaded && (reads_out == '0);
 
 endmodule
