@@ -29,13 +29,7 @@ INBOUND_ORDER_TESTS = [
     "test_short_link_down_behind_stalled_writes",
 ]
 
-INBOUND_ORDER_ISSUES = {
-    "test_short_link_down_behind_stalled_writes": (
-        "a malformed MRd taken behind a 128-byte MWr with WREADY low, then link_up low for one cycle sampled 1 cycle "
-        "after the MRd's last beat, gets an rx_np_release once W moves, and a_rx_np_release fires, though the MRd "
-        "was received before the fall"
-    ),
-}
+INBOUND_ORDER_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(INBOUND_ORDER_TESTS, INBOUND_ORDER_ISSUES))

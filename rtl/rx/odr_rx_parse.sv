@@ -439,7 +439,9 @@ module odr_rx_parse
   end
 
   // Drop a stale beat's requests without a release
-  assign drop_take = take && !in_stale;
+  // A beat taken while link_up is low was received before the fall too, and its drop pulse
+  // would meet link_up high again after a one-cycle link down.
+  assign drop_take = take && link_up && !in_stale;
 
   // Release and error pulses
   always_ff @(posedge clk) begin

@@ -22,6 +22,7 @@ TESTS = [
     "test_np_in_receive_register_over_link_blip",
     "test_np_in_receive_register_over_two_cycle_link_down",
     "test_np_malformed_in_receive_register_over_link_blip",
+    "test_np_malformed_taken_in_link_blip",
 ]
 
 SOURCES = [

@@ -91,6 +91,9 @@ class RxBench:
         self.ars = []
         self.r_beats = deque()
         self.releases = 0
+        self.release_cycles = []
+        self.fall_cycle = None
+        self.takes_while_down = 0
         self.memory = {}
         self.cplin = []
         self.detects = []
@@ -174,6 +177,9 @@ class RxBench:
         if fall:
             self.contained = 1
             self.held_at_fall = int(dut.u_rx.in_valid.value)
+            self.fall_cycle = self.cycle - 1
+        if not int(dut.link_up.value) and dut.u_rx.in_valid.value and dut.u_rx.in_ready.value:
+            self.takes_while_down += 1
 
         # Note how the cut reached the parser, on a beat or with none waiting
         if int(dut.u_rx.parse_cut.value):
@@ -211,6 +217,7 @@ class RxBench:
             self.r_beats.popleft()
         if dut.rx_np_release.value:
             self.releases += 1
+            self.release_cycles.append(self.cycle - 1)
 
         if dut.cplin_valid.value and dut.cplin_ready.value:
             self.cplin.append(dict(cycle=self.cycle - 1, sop=int(dut.cplin_sop.value),
@@ -750,3 +757,34 @@ async def test_np_in_receive_register_over_two_cycle_link_down(dut):
 async def test_np_malformed_in_receive_register_over_link_blip(dut):
     """A malformed MRd in the receive register across a one-cycle link down gives no release."""
     await np_in_receive_register(dut, down_cycles=1, malformed_last=True)
+
+
+@cocotb.test()
+async def test_np_malformed_taken_in_link_blip(dut):
+    """A malformed MRd that the parser takes while link_up is low gives no release after the fall."""
+    bench = RxBench(dut)
+    await bench.start()
+    ok = True
+
+    # Move a one-cycle link down across the parser's take of a malformed MRd
+    for lead in range(1, 5):
+        tlp = make_mrd(0x62000 + 0x100 * lead, tag=70 + lead)
+        tlp.last_be = 0xF
+        takes_before = bench.takes_while_down
+        bench.send(pack(bench.rng, [tlp]))
+        await bench.wait(lead)
+        bench.link_down()
+        await bench.wait(1)
+        bench.link_up()
+        await bench.wait(20)
+        late = [cycle - bench.fall_cycle for cycle in bench.release_cycles if cycle > bench.fall_cycle]
+        taken_down = bench.takes_while_down - takes_before
+        dut._log.info("lead %d: %d beats taken with link_up low, pulses %s cycles after the fall",
+                      lead, taken_down, late)
+        ok = check(dut, not late, f"lead {lead}: rx_np_release {late} cycles after the fall for a "
+                                  "malformed MRd received before it") and ok
+        ok = await bench.recover() and ok
+
+    # Check that some round put the take in the low cycle
+    ok = check(dut, bench.takes_while_down > 0, "no round had the parser take a beat with link_up low") and ok
+    assert ok
