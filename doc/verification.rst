@@ -508,33 +508,35 @@ pulse for requests that the receive register holds at a fall of ``link_up``.
 ===================  ======  ======  ============  =========================
 Design               Passed  Failed  Known issues  Simulated cycles per test
 ===================  ======  ======  ============  =========================
-main                 15      1       2             603 to 31,266
+main, before         15      1       2             603 to 31,266
 parser changes       16      0       2             603 to 31,266
+both fixes below     18      0       0             603 to 31,266
 ===================  ======  ======  ============  =========================
 
-On the main design ``test_release_with_full_queue`` fails in its first
-round. With 32 MRds queued behind a held AR, a TRIGGER write and a release
-at the first DRAINED (the second status read), only 13 ``rx_np_release``
-pulses are given for the 32 requests, so the link partner loses 19 credits.
-The parser changes pass it with 32 pulses.
+On the design before the parser changes ``test_release_with_full_queue``
+fails in its first round. With 32 MRds queued behind a held AR, a TRIGGER
+write and a release at the first DRAINED (the second status read), only 13
+``rx_np_release`` pulses are given for the 32 requests, so the link partner
+loses 19 credits. The parser changes pass it with 32 pulses.
 
 The random mix counts once per seed (20240607, 11 and 12), and with the
-hand-over register it also passed at seeds 1 to 10 (``ODR_SEEDS=1-10``). The
-known issue fails the same way on both designs and belongs to
-``test_software_trigger_around_answered_request``. When the TRIGGER write
-lands 5 cycles after the MRd's last beat, the MRd's AR is first offered in
-the cycle after the trigger cycle. The specification lets only an AR already
-offered complete from that cycle on, the cycle from which W strobes are
-already zero. The read data is discarded and no CplD is sent, but host
-memory is still read for a contained port.
+hand-over register it also passed at seeds 1 to 10 (``ODR_SEEDS=1-10``).
 
-The second known issue, of ``test_short_link_down_behind_stalled_writes``,
-also fails on both designs. A 128-byte MWr and a malformed MRd (1 DW, Last BE
-1111) are taken with WREADY low, and ``link_up`` is sampled low for one cycle
-1 cycle after the MRd's last beat. When WREADY rises 40 cycles later, the
-dropped MRd gives an ``rx_np_release`` pulse (at 1,131 ns), and the checker
-assertion ``a_rx_np_release`` stops the run, although the MRd was received
-before the fall. The same case with a well-formed MRd gives no pulse.
+Two tests failed on both of the first two designs and passed once their
+faults were fixed. In ``test_software_trigger_around_answered_request`` a
+TRIGGER write lands 5 cycles after the MRd's last beat, and the MRd's AR was
+first offered in the cycle after the trigger cycle, so host memory was read
+for a contained port. The read engine now drops an AR that was loaded in the
+trigger cycle before it is offered, and ``a_rx_ar_contained`` checks that no
+AR is first offered while the port is contained. In
+``test_short_link_down_behind_stalled_writes`` a 128-byte MWr and a
+malformed MRd (1 DW, Last BE 1111) are taken with WREADY low, and
+``link_up`` is sampled low for one cycle 1 cycle after the MRd's last beat.
+The dropped MRd gave an ``rx_np_release`` pulse when WREADY rose 40 cycles
+later, because the parser took it in the low cycle and its drop pulse came
+when ``link_up`` was high again. The parser now gives no drop pulse for a
+beat taken while ``link_up`` is low, and the unit test
+``test_np_malformed_taken_in_link_blip`` covers the same case.
 
 Coalescing bound
 ----------------
