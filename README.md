@@ -181,54 +181,55 @@ MMIO units are past 40,000 cells, so they are laid out as their sub-modules,
 and apart from a few gates no parent keeps logic of its own. A sub-module's
 ports carry the same 30% delays as a unit's, which is stricter than its place
 inside the unit. The cells of a unit that was not laid out are from the
-synthesis step of `make pnr`.
+synthesis step of `make pnr`. The last column gives the commit whose RTL
+was laid out.
 
-| Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets | Result |
-|---|---|---|---|---|---|---|---|
-| `odr_tx` | 32,996 | 4,699.0 | 142.3 / 512.9 | 96.5 / 45.1 | 0 | 0 | pass |
-| `odr_wcb_data_large` | 22,879 | – | – | – | – | – | global route with no overflow (WC setup +9.6 ps), detailed route stopped by the machine running out of memory at 13.1 GB |
-| `odr_cpl_rdout` | 10,230 | – | – | – | – | – | global route with no overflow, detailed route stopped at 9.4 GB to free memory |
-| `odr_rx_rd_place` | 14,952 | – | – | – | – | – | global route with no overflow, detailed route not run |
-| `odr_rx_screen` | 1,031 | 108.0 | 48.8 / 418.3 | 104.0 / 50.6 | 0 | 0 | pass |
-| `odr_rx_parse` | 6,933 | 862.0 | −90.5 / 358.2 | 84.4 / 41.9 | 0 | 0 | fails setup at WC |
-| `odr_rx_dma` | 11,898 | 1,683.0 | 35.7 / 390.6 | 97.9 / 46.2 | 0 | 0 | pass |
-| `odr_rx_cplin` | 10,834 | 1,563.0 | 348.4 / 750.4 | 103.9 / 51.5 | 0 | 0 | pass |
-| `odr_rx_msi` | 2,966 | 453.0 | 671.4 / 1,031.8 | 103.6 / 51.4 | 0 | 0 | pass |
-| `odr_rx_rd_queue` | 26,966 | – | – | – | – | – | not laid out, stopped in placement to free memory |
-| `odr_rx_rd_plan` | 7,533 | 1,080.0 | 217.7 / 503.8 | 100.1 / 47.8 | 0 | 0 | pass |
-| `odr_rx_cpld_walk` | 26,791 | – | – | – | – | – | global route with no overflow, detailed route not run |
-| `odr_rx_cpld_fetch` | 10,878 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished |
-| `odr_rx_cpld_form` | 7,371 | – | – | – | – | – | not laid out |
-| `odr_cpl_check` | 17,616 | – | – | – | – | – | global route with no overflow, detailed route stopped to free memory |
-| `odr_cpl_scan` | 8,597 | 1,192.0 | 47.5 / 425.0 | 75.8 / 38.2 | 0 | 0 | pass |
-| `odr_cpl_tags` | 17,136 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished |
-| `odr_cpl_lists` | 3,698 | 554.0 | 215.7 / 822.6 | 103.9 / 51.5 | 0 | 0 | pass |
-| `odr_cpl_intake` | 4,267 | 595.0 | 63.2 / 436.6 | 103.8 / 51.4 | 0 | 0 | pass |
-| `odr_cpl_lookup` | 5,153 | – | – | – | – | – | not laid out, stopped in placement to free memory |
-| `odr_cpl_fence` | 13,824 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished |
-| `odr_cpl_select` | 6,976 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished |
-| `odr_cpl_wdone` | 2,241 | 193.0 | 547.5 / 660.5 | 101.4 / 49.8 | 0 | 0 | pass |
-| `odr_cpl_report` | 503 | 85.0 | 1,061.1 / 1,197.3 | 443.2 / 508.4 | 0 | 0 | pass |
-| `odr_wcb_beat` | 3,606 | 547.0 | 141.9 / 472.0 | 102.5 / 50.7 | 0 | 0 | pass |
-| `odr_wcb_doorbell` | 3,702 | 500.0 | 141.3 / 429.6 | 103.8 / 51.0 | 0 | 0 | pass |
-| `odr_wcb_supersede` | 2,422 | 219.0 | 51.6 / 433.0 | 104.7 / 50.9 | 0 | 0 | pass |
-| `odr_wcb_commit` | 1,678 | 193.0 | 113.8 / 457.0 | 104.9 / 47.3 | 0 | 0 | pass |
-| `odr_wcb_data` | 30,690 | – | – | – | – | – | not laid out |
-| `odr_wcb_barrier` | 616 | 90.0 | 856.0 / 1,111.4 | 105.7 / 51.4 | 0 | 0 | pass |
-| `odr_wcb_lines` | 7,869 | 1,215.0 | 559.9 / 957.4 | 102.8 / 50.7 | 0 | 0 | pass |
-| `odr_wcb_desc` | 3,073 | – | – | – | – | – | not laid out, stopped in placement to free memory |
-| `odr_mmio_decode` | 6,801 | 1,006.0 | 534.2 / 648.3 | 100.0 / 47.4 | 0 | 0 | pass |
-| `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not laid out |
-| `odr_mmio_bresp` | 8,523 | – | – | – | – | – | not laid out, stopped in placement to free memory |
-| `odr_mmio_rdec` | 5,648 | – | – | – | – | – | not laid out, stopped in placement to free memory |
-| `odr_mmio_rseg` | 7,862 | 1,099.0 | 158.5 / 493.7 | 104.0 / 51.4 | 0 | 0 | pass |
-| `odr_contain` | 2,065 | 331.0 | 542.6 / 655.0 | 60.3 / 28.4 | 0 | 0 | pass |
-| `odr_irq` | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 | pass |
-| `odr_rdret` | 18,333 | – | – | – | – | – | not laid out |
-| `odr_regs` | 15,926 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished |
-| `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass |
+| Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets | Result | RTL commit |
+|---|---|---|---|---|---|---|---|---|
+| `odr_tx` | 32,996 | 4,699.0 | 142.3 / 512.9 | 96.5 / 45.1 | 0 | 0 | pass | e7dc7c4 |
+| `odr_wcb_data_large` | 22,879 | – | – | – | – | – | global route with no overflow (WC setup +9.6 ps), detailed route stopped by the machine running out of memory at 13.1 GB | e7dc7c4 |
+| `odr_cpl_rdout` | 10,230 | – | – | – | – | – | global route with no overflow, detailed route stopped at 9.4 GB to free memory | e7dc7c4 |
+| `odr_rx_rd_place` | 14,952 | – | – | – | – | – | global route with no overflow, detailed route not run | e7dc7c4 |
+| `odr_rx_screen` | 1,031 | 108.0 | 48.8 / 418.3 | 104.0 / 50.6 | 0 | 0 | pass | e7dc7c4 |
+| `odr_rx_parse` | 6,933 | 862.0 | −90.5 / 358.2 | 84.4 / 41.9 | 0 | 0 | fails setup at WC | e7dc7c4 |
+| `odr_rx_dma` | 11,898 | 1,683.0 | 35.7 / 390.6 | 97.9 / 46.2 | 0 | 0 | pass | e7dc7c4 |
+| `odr_rx_cplin` | 10,834 | 1,563.0 | 348.4 / 750.4 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
+| `odr_rx_msi` | 2,966 | 453.0 | 671.4 / 1,031.8 | 103.6 / 51.4 | 0 | 0 | pass | e7dc7c4 |
+| `odr_rx_rd_queue` | 26,966 | – | – | – | – | – | not laid out, stopped in placement to free memory | e7dc7c4 |
+| `odr_rx_rd_plan` | 7,533 | 1,080.0 | 217.7 / 503.8 | 100.1 / 47.8 | 0 | 0 | pass | e7dc7c4 |
+| `odr_rx_cpld_walk` | 26,791 | – | – | – | – | – | global route with no overflow, detailed route not run | e7dc7c4 |
+| `odr_rx_cpld_fetch` | 10,878 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
+| `odr_rx_cpld_form` | 7,371 | – | – | – | – | – | not laid out | e7dc7c4 |
+| `odr_cpl_check` | 17,616 | – | – | – | – | – | global route with no overflow, detailed route stopped to free memory | e7dc7c4 |
+| `odr_cpl_scan` | 8,597 | 1,192.0 | 47.5 / 425.0 | 75.8 / 38.2 | 0 | 0 | pass | e7dc7c4 |
+| `odr_cpl_tags` | 17,136 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
+| `odr_cpl_lists` | 3,698 | 554.0 | 215.7 / 822.6 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
+| `odr_cpl_intake` | 4,267 | 595.0 | 63.2 / 436.6 | 103.8 / 51.4 | 0 | 0 | pass | e7dc7c4 |
+| `odr_cpl_lookup` | 5,153 | – | – | – | – | – | not laid out, stopped in placement to free memory | e7dc7c4 |
+| `odr_cpl_fence` | 13,824 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
+| `odr_cpl_select` | 6,976 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
+| `odr_cpl_wdone` | 2,241 | 193.0 | 547.5 / 660.5 | 101.4 / 49.8 | 0 | 0 | pass | e7dc7c4 |
+| `odr_cpl_report` | 503 | 85.0 | 1,061.1 / 1,197.3 | 443.2 / 508.4 | 0 | 0 | pass | e7dc7c4 |
+| `odr_wcb_beat` | 3,606 | 547.0 | 141.9 / 472.0 | 102.5 / 50.7 | 0 | 0 | pass | e7dc7c4 |
+| `odr_wcb_doorbell` | 3,702 | 500.0 | 141.3 / 429.6 | 103.8 / 51.0 | 0 | 0 | pass | e7dc7c4 |
+| `odr_wcb_supersede` | 2,422 | 219.0 | 51.6 / 433.0 | 104.7 / 50.9 | 0 | 0 | pass | e7dc7c4 |
+| `odr_wcb_commit` | 1,678 | 193.0 | 113.8 / 457.0 | 104.9 / 47.3 | 0 | 0 | pass | e7dc7c4 |
+| `odr_wcb_data` | 30,690 | – | – | – | – | – | not laid out | e7dc7c4 |
+| `odr_wcb_barrier` | 616 | 90.0 | 856.0 / 1,111.4 | 105.7 / 51.4 | 0 | 0 | pass | e7dc7c4 |
+| `odr_wcb_lines` | 7,869 | 1,215.0 | 559.9 / 957.4 | 102.8 / 50.7 | 0 | 0 | pass | e7dc7c4 |
+| `odr_wcb_desc` | 4,006 | 422.0 | 396.7 / 593.1 | 103.9 / 50.2 | 0 | 0 | pass | e7dc7c4 |
+| `odr_mmio_decode` | 6,801 | 1,006.0 | 534.2 / 648.3 | 100.0 / 47.4 | 0 | 0 | pass | e7dc7c4 |
+| `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not laid out | e7dc7c4 |
+| `odr_mmio_bresp` | 8,523 | – | – | – | – | – | not laid out, stopped in placement to free memory | e7dc7c4 |
+| `odr_mmio_rdec` | 5,648 | – | – | – | – | – | not laid out, stopped in placement to free memory | e7dc7c4 |
+| `odr_mmio_rseg` | 7,862 | 1,099.0 | 158.5 / 493.7 | 104.0 / 51.4 | 0 | 0 | pass | e7dc7c4 |
+| `odr_contain` | 2,065 | 331.0 | 542.6 / 655.0 | 60.3 / 28.4 | 0 | 0 | pass | e7dc7c4 |
+| `odr_irq` | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 | pass | e7dc7c4 |
+| `odr_rdret` | 18,333 | – | – | – | – | – | not laid out | e7dc7c4 |
+| `odr_regs` | 15,926 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
+| `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass | e7dc7c4 |
 
-`make pnr` passes on 22 of these 42 units, including `odr_tx` on the
+`make pnr` passes on 23 of these 42 units, including `odr_tx` on the
 current design. `odr_rx_parse` fails setup at WC by 90.5 ps on a path
 straight through it, from `in_data` through the header decode into
 `np_push`, which keeps only 40% of the period once both ports carry 30%.
@@ -281,7 +282,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 22 of its 42 units (table above), and `odr_rx_parse` fails setup at WC by 90.5 ps on a path from `in_data` into `np_push` that keeps 40% of the period at the unit's boundary, which needs a register on `np_push` or a port budget taken from its place in `odr_rx`. 19 units have no finished layout, because the detailed router needs more memory than this machine has for more than one large route at a time. The large build's line data path (`wcb_data_large`, four macros) and `odr_cpl_rdout` (two macros) route globally with no overflow, but their detailed routes were stopped for memory, the first twice at 13.1 GB. The others of the 19 either reached global route with no overflow or were stopped before it, as the table says. |
+| Layout | `make pnr` passes on 23 of its 42 units (table above), and `odr_rx_parse` fails setup at WC by 90.5 ps on a path from `in_data` into `np_push` that keeps 40% of the period at the unit's boundary, which needs a register on `np_push` or a port budget taken from its place in `odr_rx`. 18 units have no finished layout, because the detailed router needs more memory than this machine has for more than one large route at a time. The large build's line data path (`wcb_data_large`, four macros) and `odr_cpl_rdout` (two macros) route globally with no overflow, but their detailed routes were stopped for memory, the first twice at 13.1 GB. The others of the 18 either reached global route with no overflow or were stopped before it, as the table says. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
