@@ -321,11 +321,17 @@ Completions judged after a trigger
 The rule for completions received before containment and judged after the
 trigger, and the line store's bank choice, were reviewed in the same way from
 the requirements and the specification alone. Five faults were found, all in
-the completion rule. R1, R2, R3 and R5 are settled as the table shows, and R4
-is still a known issue. The bank choice held in the cases worked through (a
+the completion rule, and all five are settled as the table shows. The bank choice held in the cases worked through (a
 close and a read of one cycle, a full ring of one-DW writes, slot reuse, a line
 sent from staging, supersede of a closed line, discard and release with lines
 in the store).
+
+The completion timeout rule that was written to settle R4 was reviewed later
+in the same way. It says how a completion meets its request's timeout, and
+rows R6 to R15 give the cases worked through it. In them, T is the timeout
+cycle of the read, the first examination of its tag that finds the timeout
+passed. R6 to R13 were faults, and R14 and R15 record cases that came out
+right. Where a row names no test, the case is not yet covered.
 
 .. list-table::
    :header-rows: 1
@@ -394,13 +400,17 @@ in the store).
        the rule for completions whose tag times out after the first beat can
        be read as making it unexpected.
      - undefined outcome
-     - Not yet changed. The specification must say that a timeout in the
-       cycle of the first beat is not after it. The design does not agree
-       yet, because ``odr_cpl`` holds back a timeout only for a final
-       completion judged in the same cycle, so such a completion is judged
-       unexpected five or more cycles later.
-     - ``test_corner``: ``test_completion_at_timeout`` checks one answer on
-       either side of the timeout, not the outcome in that exact cycle.
+     - Fixed in the design. ``odr_cpl_hold`` counts the completions that the
+       receive screen takes while their tag waits and holds the timeout until
+       the checks judge the ones received by the timeout cycle. The tracker
+       now reports the timeout in the cycle in which it takes it, so the error
+       cycle is T + 1 and the tag stops waiting in T + 2. The specification
+       says that a completion with its first beat in or before T is applied.
+     - ``test_corner``: ``test_completion_at_timeout`` aims the first beat
+       from 6 cycles before to 4 after T. ``dv/unit/cpl``:
+       ``test_timeout_cycle_sweep`` predicts T from the send, the ticks and
+       the scan, and fails on the design that reported the timeout a cycle
+       late.
    * - R5
      - ``link_up`` falls while a CplD is part-way through the receive stream
        and no more of it arrives. No rule says what ends the open TLP, and
@@ -419,3 +429,187 @@ in the store).
        ``test_error_counts``: ``test_link_down_mid_completion`` cuts a 9-beat
        CplD and a 9-beat MWr and compares the counts, the log and
        ``CONTAINED`` with the error model at every step.
+   * - R6
+     - The final CplD of a read has its first beat in T + 1, the cycle in
+       which the timeout is taken and the request fails, which a testbench
+       can take as the cycle in which the timeout fires. The completion
+       rule makes the CplD unexpected and fails the read. The meeting table
+       says only "completion and its timeout in the same cycle", applies the
+       CplD and completes the read.
+     - undefined outcome
+     - The meeting table now has a row for a first beat in T, which is
+       applied, one for a first beat in T + 1, which is not applied and is
+       unexpected (or reported with its poisoned, UR, CA or CRS code), and
+       one for a completion judged in the cycle in which a held timeout is
+       taken. The design took the timeout in T + 1 but reported it a cycle
+       later, so a testbench that found T from the error cycle placed it a
+       cycle late. The timeout is now reported in T + 1.
+     - ``test_corner``: ``test_completion_at_timeout`` sends a final CplD and
+       the first of three from T - 4 to T + 2 and compares the R response and
+       both counts with the error model. ``dv/unit/cpl``:
+       ``test_timeout_cycle_sweep`` covers T - 4 to T + 2.
+   * - R7
+     - A 128-byte MRd gets its first 64-byte CplD at T - 20, and the checks
+       pass it at T - 14. Nothing more arrives. The first beat came before
+       the timeout cycle, so read as written the CplD holds the timeout until
+       it is judged, and the request then times out at the first later
+       examination, T + 64, with its error cycle in T + 65. Read as intended,
+       nothing held the timeout and the error cycle is T + 1. The same two
+       readings arise for a CplD judged in T itself, and for a holding CplD
+       judged in the cycle of a later examination.
+     - undefined timeout cycle
+     - The specification now says that a completion holds the timeout only
+       when its first beat is in or before T and the checks have not judged
+       it by the end of T. A held timeout is taken at the next examination,
+       T + 64, with its error cycle in T + 65, which is what the design does.
+     - ``dv/unit/cpl``: ``test_timeout_cycle_sweep`` sends a non-final CplD
+       16 cycles before T, judged before T, and expects the timeout on time,
+       and from T - 4 to T, judged after T, and expects it in T + 65. A CplD
+       judged in T + 64 is not covered.
+   * - R8
+     - The final CplD of a read has its first beat in T, and ``rx_valid``
+       then stays low with ``link_up`` high, so the rest of the TLP never
+       arrives and nothing ends it. If the checks judge it only after its
+       last beat, the timeout is held for ever. If they judge it from its
+       header, it passes, completes the request and cancels the timeout, and
+       its data never reaches the reassembly buffer. Either way the AXI read
+       is never answered. A device that keeps sending non-final completions cannot do this,
+       because only a completion with its first beat in or before T holds the
+       timeout. At one beat per cycle the text still gives only "5 or more
+       cycles" for the judgement, so a testbench cannot tell whether a held
+       timeout has its error cycle in T + 65 or T + 129.
+     - hang with the receive stream stopped inside a CplD, unverifiable
+       figure
+     - Fixed in the design. The checks judge a completion only when the
+       aligned 32-byte block that holds its first payload byte has arrived,
+       so the hold did wait for later beats. ``odr_cpl_hold`` now holds a
+       timeout for one scan at most. The examination at T + 64 takes it in
+       T + 65 unless the request has ended, and a holding completion judged
+       later finds its tag ended. The count of unjudged completions starts
+       from zero for each new request and takes off only completions of the
+       tag's own generation, so one left over from a failed request cannot
+       hold the next one. The specification gives the judgement as 5 or more
+       cycles after the first beat and states the bound.
+     - ``dv/unit/cpl``: ``test_timeout_cycle_sweep`` lets the screen take a
+       completion in T that never reaches the checks and expects the timeout
+       in T + 65 and the error response. A top-level test with the receive
+       stream stopped is not written.
+   * - R9
+     - A read on tag index 5 with generation 1 times out with nothing held,
+       so in T + 1 its timeout is taken, the request fails and the
+       generation advances. A poisoned CplD for index 5 and generation 1 has
+       its first beat in T + 1. If T + 1 still matches the old generation,
+       the tag is waiting and the CplD is reported as poisoned. If it
+       matches the new one, the CplD is of another generation and is
+       reported as unexpected, by header. A successful CplD in T + 1 is
+       unexpected either way, but its trigger cycle is T + 1 or the cycle of
+       its judgement.
+     - undefined error code and trigger cycle
+     - The specification now says that a request failed by timeout or
+       containment advances its generation in the cycle in which the tag
+       stops waiting, and that a completion is matched on the request's
+       generation until then, so the poisoned CplD in T + 1 is reported as
+       poisoned. The design already does this.
+     - ``dv/unit/cpl``: ``test_timeout_cycle_sweep`` covers a successful CplD
+       in T + 1 and T + 2. The poisoned case is not covered.
+   * - R10
+     - A read has its timeout taken in T + 1, and ``link_up`` is first
+       sampled low in T + 1 (a malformed TLP ending in T + 1 does the same).
+       The error cycle is not after the trigger, so the timeout is taken,
+       and containment fails every outstanding tag in the same cycle. The
+       request fails twice, and the text does not say whether its generation
+       advances by one or by two, which shows in the tag of the next read on
+       that index after release. The clause "a timeout whose error cycle
+       would come after a containment trigger is not taken" also names no
+       request, so read literally it stops the timeout of every read sent
+       after a later release, and a read that the device never answers is
+       never answered.
+     - undefined tag, hang if read literally
+     - Both clauses now name the requests outstanding at the trigger, and
+       the specification says that a timeout taken in the trigger cycle is
+       reported and advances the generation once. The design fails a tag once
+       because a tag that times out has left the waiting state when
+       containment fails the rest. With the timeout now reported in the cycle
+       in which it is taken, a trigger in T + 1 no longer meets a timeout
+       whose error cycle follows it.
+     - Not covered.
+   * - R11
+     - A 128-byte MRd gets its first CplD with the first beat in T, which
+       holds the timeout, and the second CplD with the first beat in T + 3.
+       A software trigger comes in T + 4, and the checks judge both after
+       it. The timeout rule makes the second CplD unexpected, because its
+       first beat came after the timeout cycle. The containment rule judges
+       both against the request as it stood at the end of T + 4, when it had
+       neither ended nor had its timeout taken, and its list of unexpected
+       cases leaves out a first beat after the timeout cycle, so the second
+       CplD passes and ends the request. ``ERR_COUNT7`` reads 1 or 0.
+     - undefined count
+     - The containment list now includes a first beat after the timeout
+       cycle and says "its timeout had been taken" for a timeout. The design
+       already finds the second CplD unexpected, because the held tag closes
+       to the checks once the first CplD is judged.
+     - Not covered.
+   * - R12
+     - ``CPL_TIMEOUT`` is 0, and a CfgRd0 ends on the transmit stream 10
+       cycles before its tag is examined and 400 cycles before the next
+       tick. The timeout cycle is defined as the first examination that
+       finds 0 microseconds passed, which gives an error cycle 11 cycles
+       after the send, while the next sentence fails the request at the
+       first tick, which gives 401 to 464 cycles. For other values the
+       window of ``CPL_TIMEOUT`` to ``CPL_TIMEOUT`` + 1 microseconds holds
+       only if passing means ``CPL_TIMEOUT`` + 1 ticks, which the text does
+       not say. Nor does it give the cycles of the ticks or which tag is
+       examined in which cycle, so a model written from it cannot place a
+       first beat in T, as the required corner case needs. The 66 cycles
+       are right once this is fixed (63 to the examination, 1 to the error
+       cycle and 2 to ``ERR_STATUS``), and so is one examination of each of
+       the 64 tags every 64 cycles.
+     - untestable timing
+     - The specification now gives the tick cycles from reset and after a
+       ``TICK_PRESCALE`` write, the examination cycles of each index from
+       reset and from a release, and T as the first examination after the
+       cycle of the (``CPL_TIMEOUT`` + 1)th tick that follows the end beat
+       and 3 or more cycles after it. The window sentence is dropped, because
+       the definition gives every cycle.
+     - ``dv/unit/cpl``: ``test_timeout_cycle_sweep`` predicts T of every
+       trial from this rule with ``CPL_TIMEOUT`` 1. ``test_corner``:
+       ``test_completion_at_timeout`` checks one read on each tag index.
+       Other values and phases are not covered.
+   * - R13
+     - The reset column of the register tables mixes radixes. ``ERR_CLASS``
+       and ``ERR_TRIGGER`` reset to 6033, which must be hex to match the
+       fatal and containing codes of the error table, while
+       ``TICK_PRESCALE`` resets to 533, which is decimal for 533 MHz.
+       ``CPL_TIMEOUT`` resets to 50000, which is 50 ms in decimal and
+       327.68 ms in hex, and both fit its 20 bits.
+     - ambiguous reset value
+     - Fixed on main, where the hexadecimal reset values have a 0x prefix
+       (0x4F445243 and 0x6033) and the decimal ones are plain.
+     - Not covered. A register test that compares every reset value with the
+       table is not written.
+   * - R14
+     - A CplD with its first beat in T holds the timeout, a trigger comes
+       before the checks judge it, and software writes ARM and RELEASE on
+       consecutive accesses.
+     - none
+     - None needed. The held timeout is dropped because its error cycle
+       comes after the trigger, and DRAINED stays low until the CplD has
+       been judged, so the RELEASE is ignored and release never meets a held
+       timeout. ARM is refused outside containment, where a held timeout
+       keeps its read outstanding and the port undrained.
+     - Not covered.
+   * - R15
+     - A poisoned, UR, CA or CRS completion, or a CplD with a wrong byte
+       count, has its first beat in T.
+     - none
+     - None needed. Each is judged as though the request had not timed out.
+       A UR, CA or CRS completion ends and fails the request, so its own
+       code is reported and no timeout. A poisoned or failing CplD does not
+       end it, so the request times out at the next examination after the
+       judgement (T + 64 at one beat per cycle) with its error cycle in
+       T + 65, and the read is answered once with the error response, 64
+       cycles later than without the CplD. The bound on the hold keeps this
+       figure whatever the judgement's delay.
+     - Not covered for these codes. ``dv/unit/cpl``:
+       ``test_timeout_cycle_sweep`` covers a non-final CplD in T, which does
+       not end the request either.

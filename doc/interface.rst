@@ -369,16 +369,21 @@ Completions of host requests
 
 A completion is unexpected, and is dropped and reported with its header, when
 its tag is not waiting for a completion (free, already ended, or of another
-generation) when its first beat is received or when it is checked, its
-requester ID differs from ``PORT_CFG.REQUESTER_ID``, its status is reserved,
-or a successful completion fails the check of its request type below.
-Completer ID and BCM are not checked. A poisoned, UR, CA or CRS completion
-whose tag was waiting when its first beat was received, with the right
-requester ID, is reported with that code only. It is reported so even if it
-fails the check of its request type or its tag ends or times out before it is
-checked, and it is then dropped. A tag stops waiting in the cycle after the
-one in which its request ends or times out, and the completions of a port are
-checked in the order in which they were received.
+generation) when its first beat is received or when it is checked, its first
+beat is received after the timeout cycle of its request (below), its requester
+ID differs from ``PORT_CFG.REQUESTER_ID``, its status is reserved, or a
+successful completion fails the check of its request type below. Completer ID
+and BCM are not checked. A poisoned, UR, CA or CRS completion whose tag was
+waiting when its first beat was received, with the right requester ID, is
+reported with that code only. It is reported so even if it fails the check of
+its request type or its tag ends or times out before it is checked, and it is
+then dropped. A tag stops waiting in the cycle after the one in which its
+request ends or its timeout is taken. A request that fails by timeout or
+containment advances the generation of its tag in that same cycle, and until
+then a completion is matched on the generation of the request, so a poisoned
+CplD of that generation with its first beat in the cycle in which the timeout
+is taken is reported as poisoned. The completions of a port are checked in the
+order in which they were received.
 
 =======================  ====================================================
 Request                  Successful completion must have
@@ -399,12 +404,52 @@ is answered with the error response on every beat, and a CRS completion to a
 CfgRd0 is not retried.
 
 The completion timeout counts from the end beat of the request on the transmit
-stream, so a request that is never sent never times out. It is reported
-between ``CPL_TIMEOUT`` and ``CPL_TIMEOUT`` + 1 microseconds after the send,
-plus up to 66 cycles, and a value of 0 fails a request at the first tick after
-its send. A non-final completion does not restart it. A final completion in
-the cycle of the timeout completes the request, and a non-final one is applied
-before the request fails.
+stream, so a request that is never sent never times out. It is measured in
+microsecond ticks. The tick is asserted for one cycle in every cycle n ·
+``TICK_PRESCALE`` (n = 1, 2, ...), counted from cycle 0, the first cycle in
+which ``rst_n`` is high, and a prescaler of 0 counts as 1. The tick runs on
+through containment and release. A write of ``TICK_PRESCALE`` does not restart
+the count, so the next tick comes in the first cycle in which the cycles since
+the last tick reach or pass the new value.
+
+The tracker examines one tag index per cycle, in index order. Index ``i`` is
+examined in the cycles 64 k + ``i`` + 1 counted from cycle 0, and after a
+release in the cycles 64 k + ``i`` + 2 counted from the cycle in which the
+release takes effect. The timeout cycle T of a request is the first
+examination of its tag index that comes after the cycle of the
+(``CPL_TIMEOUT`` + 1)th tick following the end beat, and 3 or more cycles
+after the end beat. A value of 0 therefore times a request out at the first
+examination after the first tick that follows its send. The timeout is taken
+in T + 1, which is the error cycle of the completion timeout error and the
+cycle in which the request fails. A non-final completion does not restart the
+timeout.
+
+A completion whose first beat is received (the handshake of ``rx_valid`` and
+``rx_ready`` with ``rx_sop``) in or before T, while its tag waits, is judged
+as though the request had not timed out. If the completion checks have not
+judged it by the end of T, it holds the timeout back. A final completion that
+passes its checks then completes the request, and no timeout is reported. A
+completion judged by the end of T holds nothing, because its outcome is known
+by then. A held timeout is taken at the next examination of the tag (T + 64),
+with its error cycle in T + 65, unless the request has ended by the end of
+that cycle. A completion that held the timeout and is judged later finds its
+tag ended. The checks judge a completion when its header reaches them with the
+aligned 32-byte block that holds its first payload byte, 5 or more cycles
+after its first beat, and later when that block or earlier TLPs are still on
+their way through the receive path. The hold is bounded by the next
+examination for that reason, so a stream that stops inside a completion cannot
+keep a request from failing.
+
+A completion whose first beat is received after T is not applied. It is
+unexpected, except that a poisoned, UR, CA or CRS completion whose tag was
+still waiting at its first beat is reported with that code, as above. Because
+the tag still waits in T + 1, a completion with its first beat in that cycle
+passes the header checks of the receive screen and is found unexpected by the
+completion checks. A completion that the checks judge after a containment
+trigger follows the same rule. A request that is outstanding at a containment
+trigger takes no timeout whose error cycle comes after the trigger cycle,
+because containment fails it. A timeout taken in the trigger cycle itself is
+reported, and the request then fails once and advances its generation once.
 
 Read data is released once the final completion is in the reassembly buffer
 and every inbound posted write and MSI-X write received before that
@@ -639,7 +684,9 @@ Each MRd waits in a receive queue of ``RX_NP_DEPTH`` entries.
 stream: when it leaves the queue, when it is dropped (malformed, or received
 in containment), or when it is discarded from the queue by containment. No
 pulse is given for requests that were received before ``link_up`` fell,
-because the data link layer starts again from its full credit. It is split into AXI reads of at most
+because the data link layer starts again from its full credit. This holds
+for a request that still waits in the receive path at the fall, even when it
+is processed or dropped after ``link_up`` has risen again. Each MRd is split into AXI reads of at most
 256 bytes that never cross a 256-byte boundary (``ARID`` 0, ``ARSIZE`` 5,
 INCR), each issued after every earlier inbound posted write has its BRESP, with
 up to 64 reads outstanding. An AXI read is also issued only after every MSI-X
@@ -789,20 +836,22 @@ completion checks find after the trigger. The checks judge such a completion
 against the requests as they stood at the end of the trigger cycle. A tag that
 was still waiting then goes on waiting for them, with its generation of that
 cycle, until a completion that they judge ends its request, and no request
-times out after the trigger cycle. Every such completion that passes the check
-of its request type advances the byte count and address that its request still
-expects, as it would before the trigger. For example, a 128-byte MRd answered
-by two CplDs at the RCB passes both checks when the trigger comes at the first
-beat of the second CplD and both are judged after it. Such a completion is
-therefore unexpected when it fails the check of its request type, when its
-request had ended or timed out by the end of the trigger cycle, or when an
-earlier completion has ended its request since. The error report takes its
-error at the same delay after the cycle in which the checks judge it as it
-takes every other error after its error cycle. A completion judged in cycle
-``n`` is counted and sets its ``ERR_STATUS`` bit in cycle ``n + 2``, and it is
-logged in that cycle only if the log is still empty then, as for a further
-trigger. An error whose error cycle is ``n - 1`` or earlier is therefore
-logged ahead of it. Its data is discarded, and its request stays failed.
+outstanding at the trigger times out after the trigger cycle. Every such
+completion that passes the check of its request type advances the byte count
+and address that its request still expects, as it would before the trigger.
+For example, a 128-byte MRd answered by two CplDs at the RCB passes both
+checks when the trigger comes at the first beat of the second CplD and both
+are judged after it. Such a completion is therefore unexpected when it fails
+the check of its request type, when its request had ended or its timeout had
+been taken by the end of the trigger cycle, when its first beat came after the
+timeout cycle of its request, or when an earlier completion has ended its
+request since. The error report takes its error at the same delay after the
+cycle in which the checks judge it as it takes every other error after its
+error cycle. A completion judged in cycle ``n`` is counted and sets its
+``ERR_STATUS`` bit in cycle ``n + 2``, and it is logged in that cycle only if
+the log is still empty then, as for a further trigger. An error whose error
+cycle is ``n - 1`` or earlier is therefore logged ahead of it. Its data is
+discarded, and its request stays failed.
 
 The fall of ``link_up`` ends a TLP that is open on the receive stream. The
 cut TLP raises no error of its own, because the link down is itself a
@@ -829,8 +878,9 @@ unexpected, by header    the first beat, when the tag was not waiting then, the
 unexpected, by checks    the cycle in which the completion checks judge it, 5
                          or more cycles after the first beat, when a
                          successful completion fails the check of its request
-                         type or its tag has ended or timed out since the first
-                         beat
+                         type, its tag has ended since the first beat, or the
+                         first beat came after the timeout cycle of its request
+                         while the tag still waited
 =======================  ======================================================
 
 When nothing of the port is outstanding on either AXI interface, the port
@@ -841,8 +891,11 @@ until every completion received before containment has been judged by the
 completion checks and has left the receive path and the checks, and it never
 reports drained in the first cycle of containment. Such a completion needs no
 further receive beats to get there, because containment ends it with zero
-data, so it delays drained by a few cycles only. Beats received in containment
-do not keep the port from draining.
+data, so it delays drained by a few cycles only. Containment discards the NP
+queue one request per cycle, and the port reports drained only once the queue
+is empty, so every request that was queued gets its ``rx_np_release`` pulse
+before a release clears the queue. Beats received in containment do not keep
+the port from draining.
 
 Release needs the link up, the port drained, and two register writes in
 order: ``CONTAIN_CTRL.ARM``, then ``CONTAIN_CTRL.RELEASE``. ARM is accepted only while the port is contained.
@@ -867,81 +920,82 @@ Registers are 32 bits wide. The global block is at offset 0x0000 and port
 listed, or to the block of a port that the build does not have, gets
 PSLVERR, and a read of it returns zero. Writes to read-only fields are
 ignored. Fields marked W1C are cleared by writing 1, and counters (type WC)
-are cleared by any write and are not changed by a read. The software header
+are cleared by any write and are not changed by a read. Reset values with a
+0x prefix are hexadecimal and the others decimal. The software header
 ``sw/odr_regs.h`` gives the same layout as C definitions.
 
 Global block
 ~~~~~~~~~~~~
 
-======  ================  ====  ========  ======================================
-Offset  Name              Type  Reset     Fields
-======  ================  ====  ========  ======================================
-0x000   ODR_ID            RO    4F445243  block identifier
-0x004   ODR_BUILD         RO    build     7:0 NUM_PORTS, 15:8 WCB_LINES,
-                                          23:16 tags per port, 31:24 DB_MAX
-0x008   ODR_CTRL          RW    0         0 ERR_ALL_ONES, 1 MSI_EN
-0x00C   ODR_IRQ_STATUS    RO    0         bit ``p``: port ``p`` raises err_irq
-0x010   MSI_BASE_LO       RW    0         31:2 address bits 31:2
-0x014   MSI_BASE_HI       RW    0         31:0 address bits 63:32
-0x018   MSI_MASK_LO       RW    0         31:2 mask bits 31:2
-0x01C   MSI_MASK_HI       RW    0         31:0 mask bits 63:32
-0x020   TICK_PRESCALE     RW    533       15:0 cycles per microsecond
-0x024   CPL_TIMEOUT       RW    50000     19:0 completion timeout, µs
-0x028   STALL_TIMEOUT     RW    1000      19:0 transmit stall limit, µs
-======  ================  ====  ========  ======================================
+======  ================  ====  ==========  ======================================
+Offset  Name              Type  Reset       Fields
+======  ================  ====  ==========  ======================================
+0x000   ODR_ID            RO    0x4F445243  block identifier
+0x004   ODR_BUILD         RO    build       7:0 NUM_PORTS, 15:8 WCB_LINES,
+                                            23:16 tags per port, 31:24 DB_MAX
+0x008   ODR_CTRL          RW    0           0 ERR_ALL_ONES, 1 MSI_EN
+0x00C   ODR_IRQ_STATUS    RO    0           bit ``p``: port ``p`` raises err_irq
+0x010   MSI_BASE_LO       RW    0           31:2 address bits 31:2
+0x014   MSI_BASE_HI       RW    0           31:0 address bits 63:32
+0x018   MSI_MASK_LO       RW    0           31:2 mask bits 31:2
+0x01C   MSI_MASK_HI       RW    0           31:0 mask bits 63:32
+0x020   TICK_PRESCALE     RW    533         15:0 cycles per microsecond
+0x024   CPL_TIMEOUT       RW    50000       19:0 completion timeout, µs
+0x028   STALL_TIMEOUT     RW    1000        19:0 transmit stall limit, µs
+======  ================  ====  ==========  ======================================
 
 Port block
 ~~~~~~~~~~
 
-======  ================  ====  ========  ======================================
-Offset  Name              Type  Reset     Fields
-======  ================  ====  ========  ======================================
-0x000   PORT_CFG          RW    0         15:0 REQUESTER_ID, 23:16 SEC_BUS
-0x004   PORT_LINK         RW    0         2:0 MPS, 4 RCB128, 10:8 CPL_BOUNDARY
-0x010   MEM_AXI_LO        RW    0         31:12 AXI base bits 31:12
-0x014   MEM_AXI_HI        RW    0         31:0 AXI base bits 63:32
-0x018   MEM_PCIE_LO       RW    0         31:12 PCIe base bits 31:12
-0x01C   MEM_PCIE_HI       RW    0         31:0 PCIe base bits 63:32
-0x020   MEM_CTRL          RW    0         0 EN, 1 COMBINE, 13:8 SIZE_LOG2
-0x030   CFG_AXI_LO        RW    0         31:20 AXI base bits 31:20
-0x034   CFG_AXI_HI        RW    0         31:0 AXI base bits 63:32
-0x038   CFG_CTRL          RW    0         0 EN
-0x040   DB_BASE_LO        RW    0         31:12 AXI address bits 31:12
-0x044   DB_BASE_HI        RW    0         31:0 AXI address bits 63:32
-0x048   DB_CTRL           RW    0         0 EN, 11:8 STRIDE_LOG2, 22:16 COUNT
-0x050   WCB_HOLD          RW    256       15:0 hold limit in cycles, 0 turns
-                                          combining off
-0x060   CONTAIN_CTRL      WO    0         0 TRIGGER, 1 ARM, 2 RELEASE
-0x064   CONTAIN_STATUS    RO    0         0 CONTAINED, 1 DRAINED, 2 ARMED,
-                                          3 LINK_UP
-0x070   ERR_STATUS        W1C   0         bit per error code
-0x074   ERR_CLASS         RW    6033      bit per error code, 1 fatal
-0x078   ERR_TRIGGER       RW    6033      bit per error code, 1 contains;
-                                          bits 13 and 14 read as 1
-0x07C   ERR_IRQ_EN        RW    0         bit per error code
-0x080   ERR_LOG           RW    0         3:0 code, 8 HAS_HEADER, 31 VALID
-                                          (W1C clears the log)
-0x084   ERR_LOG_HDR0      RO    0         header DW0 of the logged TLP
-0x088   ERR_LOG_HDR1      RO    0         header DW1
-0x08C   ERR_LOG_HDR2      RO    0         header DW2
-0x090   ERR_LOG_HDR3      RO    0         header DW3
-0x0A0   CREDIT_P_LIMIT    RO    0         7:0 header, 19:8 data, 29 HDR_INF,
-                                          30 DATA_INF, 31 INIT
-0x0A4   CREDIT_P_USED     RO    0         7:0 header, 19:8 data consumed
-0x0A8   CREDIT_NP_LIMIT   RO    0         as CREDIT_P_LIMIT
-0x0AC   CREDIT_NP_USED    RO    0         as CREDIT_P_USED
-0x0B0   CREDIT_CPL_LIMIT  RO    0         as CREDIT_P_LIMIT
-0x0B4   CREDIT_CPL_USED   RO    0         as CREDIT_P_USED
-0x0B8   TAG_STATUS        RO    0         6:0 tags in use
-0x100   ERR_COUNT0..15    WC    0         one 32-bit counter per error code,
-                                          at 0x100 + 4 * code
-0x140   CNT_DB_WRITE      WC    0         write beats that touch a doorbell
-0x144   CNT_SUPERSEDE     WC    0         doorbell supersedes
-0x148   CNT_DB_TLP        WC    0         MWr TLPs with bytes of a doorbell line
-0x14C   CNT_MWR_TLP       WC    0         MWr TLPs sent
-0x150   CNT_MERGE         WC    0         write beats merged into an open line
-0x154   CNT_NP_REQ        WC    0         NP requests sent
-======  ================  ====  ========  ======================================
+======  ================  ====  ==========  ======================================
+Offset  Name              Type  Reset       Fields
+======  ================  ====  ==========  ======================================
+0x000   PORT_CFG          RW    0           15:0 REQUESTER_ID, 23:16 SEC_BUS
+0x004   PORT_LINK         RW    0           2:0 MPS, 4 RCB128, 10:8 CPL_BOUNDARY
+0x010   MEM_AXI_LO        RW    0           31:12 AXI base bits 31:12
+0x014   MEM_AXI_HI        RW    0           31:0 AXI base bits 63:32
+0x018   MEM_PCIE_LO       RW    0           31:12 PCIe base bits 31:12
+0x01C   MEM_PCIE_HI       RW    0           31:0 PCIe base bits 63:32
+0x020   MEM_CTRL          RW    0           0 EN, 1 COMBINE, 13:8 SIZE_LOG2
+0x030   CFG_AXI_LO        RW    0           31:20 AXI base bits 31:20
+0x034   CFG_AXI_HI        RW    0           31:0 AXI base bits 63:32
+0x038   CFG_CTRL          RW    0           0 EN
+0x040   DB_BASE_LO        RW    0           31:12 AXI address bits 31:12
+0x044   DB_BASE_HI        RW    0           31:0 AXI address bits 63:32
+0x048   DB_CTRL           RW    0           0 EN, 11:8 STRIDE_LOG2, 22:16 COUNT
+0x050   WCB_HOLD          RW    256         15:0 hold limit in cycles, 0 turns
+                                            combining off
+0x060   CONTAIN_CTRL      WO    0           0 TRIGGER, 1 ARM, 2 RELEASE
+0x064   CONTAIN_STATUS    RO    0           0 CONTAINED, 1 DRAINED, 2 ARMED,
+                                            3 LINK_UP
+0x070   ERR_STATUS        W1C   0           bit per error code
+0x074   ERR_CLASS         RW    0x6033      bit per error code, 1 fatal
+0x078   ERR_TRIGGER       RW    0x6033      bit per error code, 1 contains;
+                                            bits 13 and 14 read as 1
+0x07C   ERR_IRQ_EN        RW    0           bit per error code
+0x080   ERR_LOG           RW    0           3:0 code, 8 HAS_HEADER, 31 VALID
+                                            (W1C clears the log)
+0x084   ERR_LOG_HDR0      RO    0           header DW0 of the logged TLP
+0x088   ERR_LOG_HDR1      RO    0           header DW1
+0x08C   ERR_LOG_HDR2      RO    0           header DW2
+0x090   ERR_LOG_HDR3      RO    0           header DW3
+0x0A0   CREDIT_P_LIMIT    RO    0           7:0 header, 19:8 data, 29 HDR_INF,
+                                            30 DATA_INF, 31 INIT
+0x0A4   CREDIT_P_USED     RO    0           7:0 header, 19:8 data consumed
+0x0A8   CREDIT_NP_LIMIT   RO    0           as CREDIT_P_LIMIT
+0x0AC   CREDIT_NP_USED    RO    0           as CREDIT_P_USED
+0x0B0   CREDIT_CPL_LIMIT  RO    0           as CREDIT_P_LIMIT
+0x0B4   CREDIT_CPL_USED   RO    0           as CREDIT_P_USED
+0x0B8   TAG_STATUS        RO    0           6:0 tags in use
+0x100   ERR_COUNT0..15    WC    0           one 32-bit counter per error code,
+                                            at 0x100 + 4 * code
+0x140   CNT_DB_WRITE      WC    0           write beats that touch a doorbell
+0x144   CNT_SUPERSEDE     WC    0           doorbell supersedes
+0x148   CNT_DB_TLP        WC    0           MWr TLPs with bytes of a doorbell line
+0x14C   CNT_MWR_TLP       WC    0           MWr TLPs sent
+0x150   CNT_MERGE         WC    0           write beats merged into an open line
+0x154   CNT_NP_REQ        WC    0           NP requests sent
+======  ================  ====  ==========  ======================================
 
 MPS is coded as ``128 << code`` bytes, from 0 (128) to 5 (4096), and
 CPL_BOUNDARY as ``64 << code`` bytes, from 0 (64) to 6 (4096). A completion
@@ -983,7 +1037,17 @@ expires in the same cycle                       commit; the byte is sent once,
 B of two ports for one ID                       AW order
 DMA completion against a write held for         the write is sent first
 combining
-completion and its timeout in the same cycle    the completion is applied first
+first beat of a completion in its request's     the completion is applied,
+timeout cycle                                   and a final one completes the
+                                                request
+first beat of a completion in the cycle in      the completion is not applied
+which its request's timeout is taken            and is unexpected (or reported
+                                                with its poisoned, UR, CA or
+                                                CRS code), and the request
+                                                fails by timeout
+completion judged in the cycle in which its     the completion is applied
+request's held timeout is taken                 first, and a final one
+                                                completes the request
 inbound posted write and a later MSI-X or       the MSI-X or read data waits for
 MMIO read completion                            the write's BRESP
 MSI-X write and a later MMIO read completion    the read data and the DMA read

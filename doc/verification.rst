@@ -138,8 +138,11 @@ Checker                    Assertions  Main clauses
                                        every type at every TLP start, no NP or
                                        completion grant before its stamp, no start
                                        while blocked
-``odr_cpl_checker``        14          each tag owned once, generation advance on
-                                       failure, reassembly address inside its slot
+``odr_cpl_checker``        17          each tag owned once, generation advance on
+                                       failure, reassembly address inside its slot,
+                                       a timeout held until the completions of its
+                                       timeout cycle are judged or for one scan, no
+                                       completion applied after its timeout cycle
 ``odr_rdret_checker``      7           R handshakes and per-ID return order
 ``odr_rx_checker``         39          receive and DMA handshakes, W beats per AW,
                                        outstanding writes and reads, NP queue, completion
@@ -191,11 +194,19 @@ Test                                  Stimulus and checks
                                       error response, CREDIT_P_USED is zero after the
                                       retrain, and later writes stay within the
                                       partner's finite credits
-``test_completion_at_timeout``        the final completion, or the first of three, swept
-                                      one cycle at a time across the completion timeout,
-                                      with one answer per read and the R response, the
-                                      timeout count and the unexpected-completion count
-                                      agreeing
+``test_completion_at_timeout``        one read without completion on each tag index,
+                                      timed out within the reporting window and with the
+                                      tags examined in index order, then the first beat of
+                                      the final completion, or of the first of three,
+                                      aimed from 6 cycles before to 4 cycles after its
+                                      request's timeout cycle and reaching every cycle
+                                      from 4 before to 2 after, applied in or before that
+                                      cycle and unexpected after it, with the R response,
+                                      one answer, both counts against the error model and
+                                      the cycle in which the timeout is taken, and a final
+                                      completion 1 to 3 cycles after the timeout cycle
+                                      judged by the checks while the tag still waits and
+                                      refused at its header after that
 ``test_poison_second_checked``        the second of three completions poisoned, the
                                       request still holds its tag, ERR_LOG holds the
                                       poisoned header, and a third completion with a wrong
@@ -239,9 +250,20 @@ Test                                  Stimulus and checks
 
 Some bounds allow for latencies that the specification leaves open. A write
 beat can take 8 cycles to reach the buffer, so a second ring within 8 cycles
-of the first ring's deadline may or may not supersede it. A completion must
-arrive 16 cycles before the nominal timeout to be sure to complete, and one
-that arrives more than 66 cycles after ``CPL_TIMEOUT`` + 1 µs must time out.
+of the first ring's deadline may or may not supersede it.
+
+``test_completion_at_timeout`` takes each request's timeout cycle from an
+earlier read on the same tag index that got no completion. Every MRd of the
+test is sent at a multiple of 256 cycles by holding ``tx_ready``, so the tag
+examinations and the microsecond ticks stand in the same phase for both reads.
+The timeout cycle of that earlier read is the cycle before its error cycle,
+and the testbench sees ``err_irq`` rise 4 cycles after an error cycle, which
+the test confirms on a repeated completion whose error cycle is its first
+beat. Where
+no completion holds the timeout back, the test checks that it is taken in the
+predicted cycle. A non-final completion that holds it back must see it taken a
+multiple of 64 cycles later, and one that the checks can have judged by the
+timeout cycle may also see it taken on time.
 
 Error counting and logging
 --------------------------
@@ -269,8 +291,9 @@ Test                                               Stimulus and checks
 ``test_completion_error_before_fatal_message``     the same before an ERR_FATAL message
 ``test_check_error_before_software_trigger``       a completion that only the checks can
                                                    fail (byte count 4 too high, a duplicate
-                                                   after the final completion, a read timing
-                                                   out after the first beat) with a TRIGGER
+                                                   after the final completion, a first beat
+                                                   in the cycle in which the read's timeout
+                                                   is taken) with a TRIGGER
                                                    write 1 to 4 cycles after its first beat,
                                                    counted and flagged, with the check and
                                                    timeout cycles taken from ``err_irq``
@@ -364,6 +387,154 @@ beat, which must be below 4 cycles. ``test_completion_error_dma_strobes``
 does the same with inbound writes on the DMA master and checks that every W
 beat first offered from the cycle after the completion's beat has zero
 strobes.
+
+Inbound order
+-------------
+
+The tests in ``dv/tests/test_inbound_order.py`` place a posted TLP and a
+later TLP on the receive stream of port 0 a set number of beats apart and
+check the order that the inbound rules require on the DMA master and at the
+interrupt output. You run them with
+``python3 -m pytest -n 2 dv/tests/test_runner_inbound_order.py``. The
+receive driver of ``dv/tb/odr_order_watch.py`` can queue idle cycles between
+beats, so that the second TLP starts in the beat where the first ends (DW4
+of a shared beat), in the next beat or two beats later, at DW0 or DW4. The
+order is taken at the first offer of the waiting transfer (``m_axi_arvalid``,
+``msi_valid`` or ``s_axi_rvalid``), because a stalled ready would hide an
+early offer at the handshake. An offer in the cycle of the BRESP handshake
+or of the ``msi_ready`` handshake is accepted.
+
+Every offset case runs once without stalls and once with each of these DMA
+stall windows, counted from the cycle in which the case queues its TLPs. The
+B window holds ``m_axi_bvalid`` low, because the block drives
+``m_axi_bready``. When an MSI-X write leads the case, ``msi_ready`` is held
+low from the start to the end of the B window.
+
+=======  =====================================================
+Profile  Cycles held low
+=======  =====================================================
+aw       AWREADY 0 to 47
+w        WREADY 0 to 47
+b        BVALID 0 to 63
+ar       ARREADY 0 to 47
+all      AWREADY 0 to 11, WREADY 4 to 27, BVALID 12 to 63,
+         ARREADY 0 to 79
+=======  =====================================================
+
+=================================================  ==============================================
+Test                                               Stimulus and checks
+=================================================  ==============================================
+``test_write_then_read_offsets``                   an MWr and an MRd of its bytes at every offset
+                                                   and start, the AR offered no earlier than the
+                                                   BRESP, the CplD carrying the written data, one
+                                                   ``rx_np_release``
+``test_write_then_msix_offsets``                   the same with an MSI-X write, offered no
+                                                   earlier than the BRESP with its address and
+                                                   data
+``test_write_then_completion_offsets``             the same with the CplD of a host read, its R
+                                                   data offered no earlier than the BRESP
+``test_msix_then_read_offsets``                    an MSI-X write and an MRd, the AR offered no
+                                                   earlier than the MSI-X acceptance
+``test_msix_then_completion_offsets``              an MSI-X write and a host read's CplD, the R
+                                                   data offered no earlier than the acceptance
+``test_order_random_mix``                          30 bursts of MWr, MSI-X, MRd and CplD with
+                                                   random starts, gaps and stall profiles, every
+                                                   AR and R run checked at its offer against the
+                                                   BRESPs and acceptances that it must follow
+``test_entry_pairs_in_shared_beats``               every ordered pair of MWr, MSI-X, MRd, CfgWr0
+                                                   and CplD in one shared beat, with and without
+                                                   the B window, every fence checked at the offer
+                                                   and one pulse per NP request
+``test_np_queue_at_limit``                         ``RX_NP_DEPTH`` MRds and CfgRd0s taken with
+                                                   ARREADY low, 24 MWrs written past the full
+                                                   queue, 8 more MRds held by the link partner
+                                                   for credits, then one completion run per
+                                                   request in arrival order and one pulse each
+``test_np_burst_within_credits``                   ``RX_NP_DEPTH`` MRds back to back with ARREADY
+                                                   low, one per beat and then in 31 shared beats,
+                                                   all taken with ``rx_ready`` high
+``test_malformed_trigger_around_request``          a malformed TLP ending 3 cycles before to 4
+                                                   cycles after an MRd that waits behind an MWr
+                                                   with its BRESP held, the TLP being an MWr or
+                                                   an MRd with a non-zero Last BE or an MRd of 9
+                                                   DWs whose count shows at its second beat
+``test_software_trigger_around_request``           a TRIGGER write landing 4 cycles before to 8
+                                                   cycles after that MRd's last beat
+``test_software_trigger_around_answered_request``  a TRIGGER write landing 4 cycles before to 30
+                                                   cycles after the last beat of an MRd whose
+                                                   BRESP is not held, so that the request is
+                                                   dropped, read or answered, with no AR first
+                                                   offered after the trigger cycle and no whole
+                                                   CplD starting from the fourth cycle after it
+``test_link_down_around_request``                  ``link_up`` sampled low 0 to 6 cycles after
+                                                   that MRd's last beat
+``test_short_link_down_around_request``            the same with ``link_up`` low for 1 or 2 cycles
+                                                   only, so that the link is up again when the
+                                                   pulses are counted
+``test_short_link_down_behind_stalled_writes``     an MRd, or a malformed MRd, taken behind a
+                                                   128-byte MWr with WREADY low, then ``link_up``
+                                                   low for 1 or 2 cycles 1 to 3 cycles after its
+                                                   last beat, with no pulse after the fall
+``test_release_with_full_queue``                   ``RX_NP_DEPTH`` MRds queued behind a held AR,
+                                                   a TRIGGER write, and ARM and RELEASE at the
+                                                   first read that shows DRAINED, with one pulse
+                                                   per queued request and the link partner's
+                                                   credits whole after the release
+=================================================  ==============================================
+
+The containment tests run with the MRd sharing the write's last beat and in
+a beat of its own. With the BRESP held they expect the port contained with
+its ``ERR_STATUS`` bit, no AR for the MRd, no completion for it, no W beat
+with strobes first offered after the trigger cycle, and every written byte
+either old or new. After a trigger every NP request taken must give exactly one
+pulse. After a fall no pulse may follow the fall cycle. A pulse in the first
+cycle in which ``link_up`` is sampled low counts as given before the fall,
+because the block drove it before it could see the fall. After each release
+a fresh MWr and MRd must pass with one pulse.
+
+A request beyond the advertised non-posted credits breaks a condition of
+use, and the specification gives no outcome for it, so the link partner
+model holds such a request until a pulse returns a credit. The logs show two
+of the 32 queued requests leaving the queue, with a pulse each, while ARREADY
+is low. The MRd behind a held BRESP gives its pulse 3 cycles after its last
+beat on the main design and 4 cycles after it with the parser's hand-over
+register, which also delays some AR offers and MSI-X acceptances by a cycle.
+
+The tests were run on the main design and on the parser changes, which push
+the NP, MSI-X and completion entries from a hand-over register, keep the port
+from draining until containment has discarded the NP queue, and give no
+pulse for requests that the receive register holds at a fall of ``link_up``.
+
+===================  ======  ======  ============  =========================
+Design               Passed  Failed  Known issues  Simulated cycles per test
+===================  ======  ======  ============  =========================
+main                 15      1       2             603 to 31,266
+parser changes       16      0       2             603 to 31,266
+===================  ======  ======  ============  =========================
+
+On the main design ``test_release_with_full_queue`` fails in its first
+round. With 32 MRds queued behind a held AR, a TRIGGER write and a release
+at the first DRAINED (the second status read), only 13 ``rx_np_release``
+pulses are given for the 32 requests, so the link partner loses 19 credits.
+The parser changes pass it with 32 pulses.
+
+The random mix counts once per seed (20240607, 11 and 12), and with the
+hand-over register it also passed at seeds 1 to 10 (``ODR_SEEDS=1-10``). The
+known issue fails the same way on both designs and belongs to
+``test_software_trigger_around_answered_request``. When the TRIGGER write
+lands 5 cycles after the MRd's last beat, the MRd's AR is first offered in
+the cycle after the trigger cycle. The specification lets only an AR already
+offered complete from that cycle on, the cycle from which W strobes are
+already zero. The read data is discarded and no CplD is sent, but host
+memory is still read for a contained port.
+
+The second known issue, of ``test_short_link_down_behind_stalled_writes``,
+also fails on both designs. A 128-byte MWr and a malformed MRd (1 DW, Last BE
+1111) are taken with WREADY low, and ``link_up`` is sampled low for one cycle
+1 cycle after the MRd's last beat. When WREADY rises 40 cycles later, the
+dropped MRd gives an ``rx_np_release`` pulse (at 1,131 ns), and the checker
+assertion ``a_rx_np_release`` stops the run, although the MRd was received
+before the fall. The same case with a well-formed MRd gives no pulse.
 
 Coalescing bound
 ----------------
@@ -811,6 +982,36 @@ Test                                             Stimulus and checks
                                                  request and the unsupported requests
                                                  counted
 ===============================================  ===========================================
+
+Completion tracker timeout
+--------------------------
+
+The tracker testbench in ``dv/unit/cpl`` drives the microsecond tick itself,
+one tick every 16 cycles, and releases the tracker before each timeout trial,
+so every trial starts in the same phase of the tick and the scan. The error
+output of the tracker is in the error cycle, as the containment unit takes it.
+
+=============================  ===================================================
+Test                           Stimulus and checks
+=============================  ===================================================
+``test_timeout``               a read with no completion, its timeout within
+                               ``CPL_TIMEOUT`` + 1 microseconds and 80 cycles, its
+                               late completion unexpected, and the next
+                               generation on the next use of its index
+``test_timeout_sweep``         a read answered by two CplDs at 48 delays across a
+                               2-microsecond timeout, either completed with no
+                               error or failed with one timeout
+``test_timeout_cycle_sweep``   the timeout cycle of each trial predicted from the
+                               send, the ticks and the examination cycle of its
+                               index, then a final CplD and the first of two with
+                               the first beat 16 cycles before it and from 4
+                               before to 2 after it, applied in or before it and
+                               unexpected after it, a held timeout reported 64
+                               cycles late, a second CplD after a held timeout
+                               unexpected, and a completion taken by the screen in
+                               the timeout cycle that never reaches the checks,
+                               whose timeout is taken 64 cycles late
+=============================  ===================================================
 
 Receive path and containment units
 ----------------------------------

@@ -29,6 +29,8 @@ module odr_rx
   logic                              cut_wait;
   logic                              cut_now;
   logic                              parse_cut;
+  logic      [            1:0]       stale_beats;
+  logic                              beat_stale;
   logic                              in_valid;
   logic                              in_ready;
   logic      [       IN_W-1:0]       in_data;
@@ -47,6 +49,7 @@ module odr_rx
   logic                              screen_waiting;
   logic      [            1:0][ 7:0] screen_look_tag;
   logic      [            1:0]       screen_look_waiting;
+  logic      [            1:0]       screen_look_start;
   logic                              parsed_valid;
   logic                              parsed_ready;
   rx_beat_t                          parsed_beat;
@@ -54,6 +57,7 @@ module odr_rx
   // Parser outputs
   logic      [            1:0]       np_push;
   rx_np_t    [            1:0]       np_entry;
+  logic                              np_stale;
   logic      [            1:0]       np_room;
   logic      [            1:0]       np_drop;
   logic      [            1:0]       msi_push;
@@ -71,6 +75,7 @@ module odr_rx
   logic      [ UP_FENCE_W-1:0]       wr_seq;
   logic      [ UP_FENCE_W-1:0]       msi_seq;
   // verilator lint_on UNUSEDSIGNAL
+  logic                              parse_idle;
 
   // Write engine
   logic                              cpl_data_push;
@@ -157,6 +162,22 @@ module odr_rx
       .out_data(in_data)
   );
 
+  // Count the beats that the receive register holds at a fall of link_up
+  // Their requests were received before the fall and must give no release, even when the parser
+  // takes them after link_up has risen again. The count comes from the register's own valid and
+  // ready flops, so that nothing is added to the path from the receive input.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_beats <= '0;
+    end else if (link_fall) begin
+      stale_beats <= 2'(in_valid) + 2'(!rx.ready) - 2'(in_valid && in_ready);
+    end else if (in_valid && in_ready && (stale_beats != '0)) begin
+      stale_beats <= stale_beats - 1'b1;
+    end
+  end
+
+  assign beat_stale = (stale_beats != '0);
+
   assign {
     beat_data,
     beat_sop,
@@ -187,6 +208,7 @@ module odr_rx
       .detect      (screen_detect),
       .look_tag    (screen_look_tag),
       .look_waiting(screen_look_waiting),
+      .look_start  (screen_look_start),
       .cpl_waiting (screen_waiting),
       .cpl_detect  (screen_cpl_detect)
   );
@@ -195,6 +217,7 @@ module odr_rx
   odr_rx_parse u_parse (
       .clk          (clk),
       .rst_n        (rst_n),
+      .link_up      (link_up),
       .mps          (beat_mps),
       .msi_en       (glb_cfg.msi_en),
       .msi_base     (glb_cfg.msi_base),
@@ -205,6 +228,7 @@ module odr_rx
       .in_valid     (in_valid),
       .in_ready     (in_ready),
       .in_cut       (parse_cut),
+      .in_stale     (beat_stale),
       .in_data      (beat_data),
       .in_sop       (beat_sop),
       .in_sop_pos   (beat_sop_pos),
@@ -215,6 +239,7 @@ module odr_rx
       .out_beat     (parsed_beat),
       .np_push      (np_push),
       .np_entry     (np_entry),
+      .np_stale     (np_stale),
       .np_room      (np_room),
       .msi_push     (msi_push),
       .msi_entry    (msi_entry),
@@ -228,7 +253,8 @@ module odr_rx
       .err_hdr_valid(parse_hdr_valid),
       .err_hdr      (parse_hdr),
       .wr_seq       (wr_seq),
-      .msi_seq      (msi_seq)
+      .msi_seq      (msi_seq),
+      .idle         (parse_idle)
   );
 
   // DMA write engine, also placing completion data on address lanes
@@ -282,6 +308,7 @@ module odr_rx
       .msi_count   (msi_count),
       .look_tag    (screen_look_tag),
       .look_waiting(screen_look_waiting),
+      .look_start  (screen_look_start),
       .busy        (cplin_busy),
       .cplin       (cplin)
   );
@@ -310,6 +337,7 @@ module odr_rx
       .release_pulse(ctl.release_pulse),
       .np_push      (np_push),
       .np_entry     (np_entry),
+      .np_stale     (np_stale),
       .np_room      (np_room),
       .np_drop      (np_drop),
       .np_release   (rx_np_release),
@@ -371,8 +399,10 @@ module odr_rx
   // Keep the port from draining while a TLP received before containment is still on its way
   // A completion received in the trigger cycle is judged after it, and a release before that
   // would judge it against the released port's tags. Beats received in containment are left
-  // out, so that receive traffic cannot hold the port.
-  assign ctl.rx_idle = write_idle && read_idle && !cplin_busy && !(in_valid && !beat_contained);
+  // out, so that receive traffic cannot hold the port. The parser's own flag covers the requests
+  // and completion headers that it holds for the queues.
+  assign ctl.rx_idle = write_idle && read_idle && !cplin_busy && parse_idle &&
+      !(in_valid && !beat_contained);
 
   // Trigger codes in their error cycle
   // The report below comes from the parser and the engines a cycle or more later, so the trigger

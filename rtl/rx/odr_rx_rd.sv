@@ -12,6 +12,7 @@ module odr_rx_rd
     // Receive queue
     input  logic     [           1:0] np_push,
     input  rx_np_t   [           1:0] np_entry,
+    input  logic                      np_stale,
     output logic     [           1:0] np_room,
     input  logic     [           1:0] np_drop,
     output logic                      np_release,
@@ -55,6 +56,7 @@ module odr_rx_rd
   logic                    info_final;
   logic   [    PAGE_W-1:5] info_addr;
   logic                    read_return;
+  logic                    plan_idle;
 
   // Receive queue
   odr_rx_rd_queue u_queue (
@@ -64,6 +66,7 @@ module odr_rx_rd
       .release_pulse(release_pulse),
       .np_push      (np_push),
       .np_entry     (np_entry),
+      .np_stale     (np_stale),
       .np_room      (np_room),
       .np_drop      (np_drop),
       .np_release   (np_release),
@@ -96,8 +99,13 @@ module odr_rx_rd
       .info_final   (info_final),
       .info_addr    (info_addr),
       .read_return  (read_return),
-      .idle         (idle)
+      .idle         (plan_idle)
   );
+
+  // Hold the drain until containment has emptied the queue
+  // Every discarded request owes its rx_np_release pulse, and a release flushes the queue, so a
+  // release while requests are still queued would lose their credits for good.
+  assign idle = plan_idle && !head_valid;
 
   // Read data placement and completion buffer
   odr_rx_rd_place u_place (
