@@ -195,7 +195,7 @@ was laid out.
 | `odr_cpl_rdout` | 10,230 | – | – | – | – | – | global route with no overflow, detailed route stopped at 9.4 GB to free memory | e7dc7c4 |
 | `odr_rx_rd_place` | 14,952 | – | – | – | – | – | global route with no overflow, detailed route not run | e7dc7c4 |
 | `odr_rx_screen` | 1,031 | 108.0 | 48.8 / 418.3 | 104.0 / 50.6 | 0 | 0 | pass | e7dc7c4 |
-| `odr_rx_parse` | 6,933 | 862.0 | −90.5 / 358.2 | 84.4 / 41.9 | 0 | 0 | fails setup at WC | e7dc7c4 |
+| `odr_rx_parse` | 6,492 | – | – | – | – | – | global route with no overflow (WC setup +262.3 ps), detailed route stopped to keep memory for the route of `odr_wcb_data_large` | ab87b37 |
 | `odr_rx_dma` | 11,898 | 1,683.0 | 35.7 / 390.6 | 97.9 / 46.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_rx_cplin` | 10,834 | 1,563.0 | 348.4 / 750.4 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
 | `odr_rx_msi` | 2,966 | 453.0 | 671.4 / 1,031.8 | 103.6 / 51.4 | 0 | 0 | pass | e7dc7c4 |
@@ -203,7 +203,7 @@ was laid out.
 | `odr_rx_rd_plan` | 7,533 | 1,080.0 | 217.7 / 503.8 | 100.1 / 47.8 | 0 | 0 | pass | e7dc7c4 |
 | `odr_rx_cpld_walk` | 26,791 | – | – | – | – | – | global route with no overflow, detailed route not run | e7dc7c4 |
 | `odr_rx_cpld_fetch` | 10,878 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
-| `odr_rx_cpld_form` | 7,371 | – | – | – | – | – | not laid out | e7dc7c4 |
+| `odr_rx_cpld_form` | 7,371 | – | – | – | – | – | global route with no overflow (WC setup +242.7 ps), detailed route stopped to keep memory for the route of `odr_wcb_data_large` | e7dc7c4 |
 | `odr_cpl_check` | 17,616 | – | – | – | – | – | global route with no overflow, detailed route stopped to free memory | e7dc7c4 |
 | `odr_cpl_scan` | 8,597 | 1,192.0 | 47.5 / 425.0 | 75.8 / 38.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_cpl_tags` | 17,136 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
@@ -224,8 +224,8 @@ was laid out.
 | `odr_wcb_desc` | 4,006 | 422.0 | 396.7 / 593.1 | 103.9 / 50.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_decode` | 6,801 | 1,006.0 | 534.2 / 648.3 | 100.0 / 47.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not laid out | e7dc7c4 |
-| `odr_mmio_bresp` | 8,523 | – | – | – | – | – | not laid out, stopped in placement to free memory | e7dc7c4 |
-| `odr_mmio_rdec` | 5,648 | – | – | – | – | – | not laid out, stopped in placement to free memory | e7dc7c4 |
+| `odr_mmio_bresp` | 8,603 | – | – | – | – | – | global route with no overflow (WC setup +317.5 ps), detailed route stopped to keep memory for the route of `odr_wcb_data_large` | e7dc7c4 |
+| `odr_mmio_rdec` | 5,648 | – | – | – | – | – | global route with no overflow (WC setup +433.7 ps), detailed route stopped to keep memory for the route of `odr_wcb_data_large` | e7dc7c4 |
 | `odr_mmio_rseg` | 7,862 | 1,099.0 | 158.5 / 493.7 | 104.0 / 51.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_contain` | 2,065 | 331.0 | 542.6 / 655.0 | 60.3 / 28.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_irq` | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 | pass | e7dc7c4 |
@@ -233,25 +233,23 @@ was laid out.
 | `odr_regs` | 15,926 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
 | `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass | e7dc7c4 |
 
-`make pnr` passes on 23 of these 42 units, including `odr_tx` on the
-current design. `odr_rx_parse` fails setup at WC by 90.5 ps on a path
-straight through it, from `in_data` through the header decode into
-`np_push`, which keeps only 40% of the period once both ports carry 30%.
-Inside `odr_rx` that path starts at the receive register and ends in the NP
-queue, and the receive unit has +316.9 ps in synthesis. Seven of the passing
-units (`odr_rx_dma`, `odr_rx_msi`, `odr_wcb_beat`, `odr_wcb_supersede`,
-`odr_wcb_barrier`, `odr_cpl_lists` and `odr_tick`) were laid out on an
-earlier commit whose logic for that unit is the same as now.
+`make pnr` passes on 23 of these 42 units. Seven of the passing units
+(`odr_rx_dma`, `odr_rx_msi`, `odr_wcb_beat`, `odr_wcb_supersede`,
+`odr_wcb_barrier`, `odr_cpl_lists` and `odr_tick`) were laid out on an earlier
+commit whose logic for that unit is the same as at e7dc7c4.
+
+`odr_rx_parse` failed setup at WC by 90.5 ps on e7dc7c4, on a path from
+`in_data` through the header decode into `np_push`. With the hand-over
+register of ab87b37 it reaches global route at +262.3 ps WC. Its detailed
+route was stopped for memory.
 
 The detailed router needs about 1 to 4 GB for the smaller units and about
-13 GB for the transmit unit and for the large build's line data path. On this
-24 GB machine only one of those two routes can run at a time, so several
-routes were stopped to free memory, and the units marked in the table did not
-reach or did not finish their detailed route. The detailed route of
-`wcb_data_large` stopped at 13.1 GB in its first iteration in each of its last
-two attempts, when the machine ran out of memory. Its best figure is the
-global route, with no overflow and a WC setup slack of +53.9 ps on the design
-before the bank choice.
+13 GB for the transmit unit. The route of the large build's line data path
+(`wcb_data_large`) grew past 16 GB with 4 threads. On this 24 GB machine,
+shared with simulation builds, no other route fits beside it, so the small
+routes started next to it were stopped to keep it from running out of memory,
+and the units marked in the table did not reach or did not finish their
+detailed route.
 
 The sub-modules that the splits added hold the following.
 
