@@ -194,7 +194,7 @@ was laid out.
 | `odr_wcb_data_large` | 22,879 | – | – | – | – | – | global route with no overflow (WC setup +9.6 ps), detailed route stopped by the machine running out of memory at 13.1 GB | e7dc7c4 |
 | `odr_cpl_rdout` | 10,230 | – | – | – | – | – | global route with no overflow, detailed route stopped at 9.4 GB to free memory | e7dc7c4 |
 | `odr_rx_rd_place` | 14,952 | – | – | – | – | – | global route with no overflow, detailed route not run | e7dc7c4 |
-| `odr_rx_screen` | 1,031 | 108.0 | 48.8 / 418.3 | 104.0 / 50.6 | 0 | 0 | pass | e7dc7c4 |
+| `odr_rx_screen` | 1,037 | 109.0 | 48.1 / 427.4 | 104.5 / 50.8 | 0 | 0 | pass | 3be6267 |
 | `odr_rx_parse` | 6,492 | – | – | – | – | – | global route with no overflow (WC setup +262.3 ps), detailed route stopped to keep memory for the route of `odr_wcb_data_large` | ab87b37 |
 | `odr_rx_dma` | 11,898 | 1,683.0 | 35.7 / 390.6 | 97.9 / 46.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_rx_cplin` | 10,834 | 1,563.0 | 348.4 / 750.4 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
