@@ -807,7 +807,7 @@ Results
 ~~~~~~~
 
 These figures come from the ``make test`` and ``make coverage`` steps of one
-run of ``.ci/run``, with 368 tests passed and 3 known issues.
+run of ``.ci/run``, with 397 tests passed and 3 known issues.
 
 =========  ==================  ==================
 Unit       Lines               Branches
@@ -815,8 +815,8 @@ Unit       Lines               Branches
 mmio       518 of 520, 99.6%   118 of 118, 100%
 wcb        341 of 341, 100%    92 of 92, 100%
 tx         537 of 537, 100%    198 of 198, 100%
-cpl        460 of 460, 100%    184 of 184, 100%
-rx         666 of 671, 99.3%   266 of 266, 100%
+cpl        502 of 502, 100%    196 of 196, 100%
+rx         705 of 706, 99.9%   274 of 274, 100%
 contain    88 of 88, 100%      22 of 22, 100%
 regs       199 of 199, 100%    38 of 38, 100%
 lib        97 of 97, 100%      56 of 56, 100%
@@ -831,11 +831,6 @@ Location                          Behaviour
 ``odr_mmio_window``, stride       a ``DB_CTRL.STRIDE_LOG2`` above 12, which the
 clamp                             register can hold and for which the
                                   specification gives no outcome
-``odr_rx_parse``, two NP or two   two non-posted requests, or two MSI-X writes,
-MSI-X pushes                      pushed from one beat (one ending in DW0 to
-                                  DW3, the next starting at DW4), which the
-                                  shared-beat tests of ``test_inbound_edges``
-                                  aim at but do not reach
 ``odr_rx_pkg``, ``rx_classify``   a header of kind ``RX_KIND_BAD`` that is not
 default arm                       malformed, which ``odr_rx_hdr`` never
                                   produces
@@ -879,7 +874,7 @@ Group                              Bins  Sampled in
 The checkers' cover properties are read from the same coverage data, and
 ``make coverage`` lists every one that never fired, because its assertion may
 then have passed without ever being tested. In the last full run of
-``make test`` and ``make coverage`` 252 of 257 were reached. Eleven had never
+``make test`` and ``make coverage`` 258 of 263 were reached. Eleven had never
 fired in earlier runs. The directed tests in ``dv/tests/test_covers.py`` and
 ``test_cfg_write_meets_read_return`` in the tracker testbench reach three of
 them, three were corrected in the checkers and now fire, and the table gives
