@@ -191,7 +191,7 @@ was laid out.
 | Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets | Result | RTL commit |
 |---|---|---|---|---|---|---|---|---|
 | `odr_tx` | 32,996 | 4,699.0 | 142.3 / 512.9 | 96.5 / 45.1 | 0 | 0 | pass | e7dc7c4 |
-| `odr_wcb_data_large` | 22,879 | – | – | – | – | – | global route with no overflow (WC setup +9.6 ps), detailed route stopped by the machine running out of memory at 13.1 GB | e7dc7c4 |
+| `odr_wcb_data_large` | 23,938 | 9,688.0 | 117.1 / 432.1 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
 | `odr_cpl_rdout` | 10,230 | – | – | – | – | – | global route with no overflow, detailed route stopped at 9.4 GB to free memory | e7dc7c4 |
 | `odr_rx_rd_place` | 14,952 | – | – | – | – | – | global route with no overflow, detailed route not run | e7dc7c4 |
 | `odr_rx_screen` | 1,037 | 109.0 | 48.1 / 427.4 | 104.5 / 50.8 | 0 | 0 | pass | 3be6267 |
@@ -233,7 +233,7 @@ was laid out.
 | `odr_regs` | 15,926 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
 | `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass | e7dc7c4 |
 
-`make pnr` passes on 23 of these 42 units. Seven of the passing units
+`make pnr` passes on 24 of these 42 units. Seven of the passing units
 (`odr_rx_dma`, `odr_rx_msi`, `odr_wcb_beat`, `odr_wcb_supersede`,
 `odr_wcb_barrier`, `odr_cpl_lists` and `odr_tick`) were laid out on an earlier
 commit whose logic for that unit is the same as at e7dc7c4.
@@ -245,11 +245,11 @@ route was stopped for memory.
 
 The detailed router needs about 1 to 4 GB for the smaller units and about
 13 GB for the transmit unit. The route of the large build's line data path
-(`wcb_data_large`) grew past 16 GB with 4 threads. On this 24 GB machine,
-shared with simulation builds, no other route fits beside it, so the small
-routes started next to it were stopped to keep it from running out of memory,
-and the units marked in the table did not reach or did not finish their
-detailed route.
+(`wcb_data_large`) peaked at 17.4 GB with 4 threads and took 1 hour 54
+minutes. On this 24 GB machine, shared with simulation builds, no other route
+fits beside it, so the small routes started next to it were stopped to keep it
+from running out of memory, and the units marked in the table did not reach or
+did not finish their detailed route.
 
 The sub-modules that the splits added hold the following.
 
