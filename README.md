@@ -214,6 +214,7 @@ was laid out.
 | `odr_cpl_select` | 6,976 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
 | `odr_cpl_wdone` | 2,241 | 193.0 | 547.5 / 660.5 | 101.4 / 49.8 | 0 | 0 | pass | e7dc7c4 |
 | `odr_cpl_report` | 501 | 84.0 | 750.4 / 750.4 | 443.2 / 508.6 | 0 | 0 | pass | 3be6267 |
+| `odr_cpl_hold` | 3,553 | – | – | – | – | – | global route with no overflow (WC setup +276.3 ps), detailed route not finished by the end of the runs | 3be6267 |
 | `odr_wcb_beat` | 3,606 | 547.0 | 141.9 / 472.0 | 102.5 / 50.7 | 0 | 0 | pass | e7dc7c4 |
 | `odr_wcb_doorbell` | 3,702 | 500.0 | 141.3 / 429.6 | 103.8 / 51.0 | 0 | 0 | pass | e7dc7c4 |
 | `odr_wcb_supersede` | 2,422 | 219.0 | 51.6 / 433.0 | 104.7 / 50.9 | 0 | 0 | pass | e7dc7c4 |
@@ -225,7 +226,7 @@ was laid out.
 | `odr_mmio_decode` | 6,801 | 1,006.0 | 534.2 / 648.3 | 100.0 / 47.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not laid out | e7dc7c4 |
 | `odr_mmio_bresp` | 8,603 | – | – | – | – | – | global route with no overflow (WC setup +317.5 ps), detailed route stopped to keep memory for the route of `odr_wcb_data_large` | e7dc7c4 |
-| `odr_mmio_rdec` | 5,648 | – | – | – | – | – | global route with no overflow (WC setup +433.7 ps), detailed route stopped to keep memory for the route of `odr_wcb_data_large` | e7dc7c4 |
+| `odr_mmio_rdec` | 5,838 | 822.0 | 450.3 / 645.2 | 103.3 / 50.8 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_rseg` | 7,862 | 1,099.0 | 158.5 / 493.7 | 104.0 / 51.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_contain` | 2,065 | 331.0 | 542.6 / 655.0 | 60.3 / 28.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_irq` | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 | pass | e7dc7c4 |
@@ -233,7 +234,7 @@ was laid out.
 | `odr_regs` | 15,926 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
 | `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass | e7dc7c4 |
 
-`make pnr` passes on 24 of these 42 units. Seven of the passing units
+`make pnr` passes on 25 of these 43 units. Seven of the passing units
 (`odr_rx_dma`, `odr_rx_msi`, `odr_wcb_beat`, `odr_wcb_supersede`,
 `odr_wcb_barrier`, `odr_cpl_lists` and `odr_tick`) were laid out on an earlier
 commit whose logic for that unit is the same as at e7dc7c4.
