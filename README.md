@@ -225,7 +225,7 @@ was laid out.
 | `odr_wcb_desc` | 4,006 | 422.0 | 396.7 / 593.1 | 103.9 / 50.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_decode` | 6,801 | 1,006.0 | 534.2 / 648.3 | 100.0 / 47.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not laid out | e7dc7c4 |
-| `odr_mmio_bresp` | 8,603 | – | – | – | – | – | global route with no overflow (WC setup +317.5 ps), detailed route stopped to keep memory for the route of `odr_wcb_data_large` | e7dc7c4 |
+| `odr_mmio_bresp` | 8,275 | 1,116.0 | 336.5 / 562.5 | 104.2 / 51.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_rdec` | 5,838 | 822.0 | 450.3 / 645.2 | 103.3 / 50.8 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_rseg` | 7,862 | 1,099.0 | 158.5 / 493.7 | 104.0 / 51.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_contain` | 2,065 | 331.0 | 542.6 / 655.0 | 60.3 / 28.4 | 0 | 0 | pass | e7dc7c4 |
@@ -234,15 +234,19 @@ was laid out.
 | `odr_regs` | 15,926 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
 | `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass | e7dc7c4 |
 
-`make pnr` passes on 25 of these 43 units. Seven of the passing units
+`make pnr` passes on 26 of these 43 units. Seven of the passing units
 (`odr_rx_dma`, `odr_rx_msi`, `odr_wcb_beat`, `odr_wcb_supersede`,
 `odr_wcb_barrier`, `odr_cpl_lists` and `odr_tick`) were laid out on an earlier
-commit whose logic for that unit is the same as at e7dc7c4.
+commit whose logic for that unit is the same as at e7dc7c4. The logic of
+`odr_rx_cplin` and `odr_cpl_scan` changed with the timeout hold (c03188a)
+after their layout, so their rows are of e7dc7c4 and not of the current
+design.
 
 `odr_rx_parse` failed setup at WC by 90.5 ps on e7dc7c4, on a path from
 `in_data` through the header decode into `np_push`. With the hand-over
 register of ab87b37 it reaches global route at +262.3 ps WC. Its detailed
-route was stopped for memory.
+route was stopped for memory, and its later change at 358bfe4, which marks a
+beat held at a link fall as stale, was not laid out.
 
 The detailed router needs about 1 to 4 GB for the smaller units and about
 13 GB for the transmit unit. The route of the large build's line data path
@@ -285,7 +289,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 23 of its 42 units (table above), and `odr_rx_parse` fails setup at WC by 90.5 ps on a path from `in_data` into `np_push` that keeps 40% of the period at the unit's boundary, which needs a register on `np_push` or a port budget taken from its place in `odr_rx`. 18 units have no finished layout, because the detailed router needs more memory than this machine has for more than one large route at a time. The large build's line data path (`wcb_data_large`, four macros) and `odr_cpl_rdout` (two macros) route globally with no overflow, but their detailed routes were stopped for memory, the first twice at 13.1 GB. The others of the 18 either reached global route with no overflow or were stopped before it, as the table says. |
+| Layout | `make pnr` passes on 26 of its 43 units (table above), two of them (`odr_rx_cplin` and `odr_cpl_scan`) on logic that has changed since. 17 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` reaches global route at +262.3 ps WC with its hand-over register, but its later change for a beat held at a link fall was not laid out. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
