@@ -214,7 +214,7 @@ was laid out.
 | `odr_cpl_select` | 6,976 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
 | `odr_cpl_wdone` | 2,241 | 193.0 | 547.5 / 660.5 | 101.4 / 49.8 | 0 | 0 | pass | e7dc7c4 |
 | `odr_cpl_report` | 501 | 84.0 | 750.4 / 750.4 | 443.2 / 508.6 | 0 | 0 | pass | 3be6267 |
-| `odr_cpl_hold` | 3,553 | – | – | – | – | – | global route with no overflow (WC setup +276.3 ps), detailed route not finished by the end of the runs | 3be6267 |
+| `odr_cpl_hold` | 3,553 | – | – | – | – | – | global route with no overflow (WC setup +276.3 ps), detailed route stopped unfinished with 62 violations after its second iteration | 3be6267 |
 | `odr_wcb_beat` | 3,606 | 547.0 | 141.9 / 472.0 | 102.5 / 50.7 | 0 | 0 | pass | e7dc7c4 |
 | `odr_wcb_doorbell` | 3,702 | 500.0 | 141.3 / 429.6 | 103.8 / 51.0 | 0 | 0 | pass | e7dc7c4 |
 | `odr_wcb_supersede` | 2,422 | 219.0 | 51.6 / 433.0 | 104.7 / 50.9 | 0 | 0 | pass | e7dc7c4 |
