@@ -239,8 +239,8 @@ was laid out.
 `odr_wcb_barrier`, `odr_cpl_lists` and `odr_tick`) were laid out on an earlier
 commit whose logic for that unit is the same as at e7dc7c4. The logic of
 `odr_rx_cplin` and `odr_cpl_scan` changed with the timeout hold (c03188a)
-after their layout, so their rows are of e7dc7c4 and not of the current
-design.
+after their layout, and that of `odr_rx_rd_plan` with the withheld DMA AR
+(3e237c0), so their rows are of e7dc7c4 and not of the current design.
 
 `odr_rx_parse` failed setup at WC by 90.5 ps on e7dc7c4, on a path from
 `in_data` through the header decode into `np_push`. With the hand-over
@@ -289,7 +289,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 26 of its 43 units (table above), two of them (`odr_rx_cplin` and `odr_cpl_scan`) on logic that has changed since. 17 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` reaches global route at +262.3 ps WC with its hand-over register, but its later change for a beat held at a link fall was not laid out. |
+| Layout | `make pnr` passes on 26 of its 43 units (table above), three of them (`odr_rx_cplin`, `odr_cpl_scan` and `odr_rx_rd_plan`) on logic that has changed since. 17 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` reaches global route at +262.3 ps WC with its hand-over register, but its later change for a beat held at a link fall was not laid out. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
