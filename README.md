@@ -206,7 +206,7 @@ was laid out.
 | Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets | Result | RTL commit |
 |---|---|---|---|---|---|---|---|---|
 | `odr_tx` | 32,996 | 4,699.0 | 142.3 / 512.9 | 96.5 / 45.1 | 0 | 0 | pass | e7dc7c4 |
-| `odr_wcb_data_large` | 22,879 | – | – | – | – | – | global route with no overflow (WC setup +9.6 ps), detailed route stopped by the machine running out of memory at 13.1 GB | e7dc7c4 |
+| `odr_wcb_data_large` | 23,938 | 9,688.0 | 117.1 / 432.1 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
 | `odr_cpl_rdout` | 10,230 | – | – | – | – | – | global route with no overflow, detailed route stopped at 9.4 GB to free memory | e7dc7c4 |
 | `odr_rx_rd_place` | 14,952 | – | – | – | – | – | global route with no overflow, detailed route not run | e7dc7c4 |
 | `odr_rx_screen` | 1,037 | 109.0 | 48.1 / 427.4 | 104.5 / 50.8 | 0 | 0 | pass | 3be6267 |
@@ -229,6 +229,7 @@ was laid out.
 | `odr_cpl_select` | 6,976 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
 | `odr_cpl_wdone` | 2,241 | 193.0 | 547.5 / 660.5 | 101.4 / 49.8 | 0 | 0 | pass | e7dc7c4 |
 | `odr_cpl_report` | 501 | 84.0 | 750.4 / 750.4 | 443.2 / 508.6 | 0 | 0 | pass | 3be6267 |
+| `odr_cpl_hold` | 3,553 | – | – | – | – | – | global route with no overflow (WC setup +276.3 ps), detailed route stopped unfinished with 62 violations after its second iteration | 3be6267 |
 | `odr_wcb_beat` | 3,606 | 547.0 | 141.9 / 472.0 | 102.5 / 50.7 | 0 | 0 | pass | e7dc7c4 |
 | `odr_wcb_doorbell` | 3,702 | 500.0 | 141.3 / 429.6 | 103.8 / 51.0 | 0 | 0 | pass | e7dc7c4 |
 | `odr_wcb_supersede` | 2,422 | 219.0 | 51.6 / 433.0 | 104.7 / 50.9 | 0 | 0 | pass | e7dc7c4 |
@@ -239,8 +240,8 @@ was laid out.
 | `odr_wcb_desc` | 4,006 | 422.0 | 396.7 / 593.1 | 103.9 / 50.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_decode` | 6,801 | 1,006.0 | 534.2 / 648.3 | 100.0 / 47.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not laid out | e7dc7c4 |
-| `odr_mmio_bresp` | 8,603 | – | – | – | – | – | global route with no overflow (WC setup +317.5 ps), detailed route stopped to keep memory for the route of `odr_wcb_data_large` | e7dc7c4 |
-| `odr_mmio_rdec` | 5,648 | – | – | – | – | – | global route with no overflow (WC setup +433.7 ps), detailed route stopped to keep memory for the route of `odr_wcb_data_large` | e7dc7c4 |
+| `odr_mmio_bresp` | 8,275 | 1,116.0 | 336.5 / 562.5 | 104.2 / 51.2 | 0 | 0 | pass | e7dc7c4 |
+| `odr_mmio_rdec` | 5,838 | 822.0 | 450.3 / 645.2 | 103.3 / 50.8 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_rseg` | 7,862 | 1,099.0 | 158.5 / 493.7 | 104.0 / 51.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_contain` | 2,065 | 331.0 | 542.6 / 655.0 | 60.3 / 28.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_irq` | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 | pass | e7dc7c4 |
@@ -248,23 +249,27 @@ was laid out.
 | `odr_regs` | 15,926 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
 | `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass | e7dc7c4 |
 
-`make pnr` passes on 23 of these 42 units. Seven of the passing units
+`make pnr` passes on 26 of these 43 units. Seven of the passing units
 (`odr_rx_dma`, `odr_rx_msi`, `odr_wcb_beat`, `odr_wcb_supersede`,
 `odr_wcb_barrier`, `odr_cpl_lists` and `odr_tick`) were laid out on an earlier
-commit whose logic for that unit is the same as at e7dc7c4.
+commit whose logic for that unit is the same as at e7dc7c4. The logic of
+`odr_rx_cplin` and `odr_cpl_scan` changed with the timeout hold (c03188a)
+after their layout, and that of `odr_rx_rd_plan` with the withheld DMA AR
+(3e237c0), so their rows are of e7dc7c4 and not of the current design.
 
 `odr_rx_parse` failed setup at WC by 90.5 ps on e7dc7c4, on a path from
 `in_data` through the header decode into `np_push`. With the hand-over
 register of ab87b37 it reaches global route at +262.3 ps WC. Its detailed
-route was stopped for memory.
+route was stopped for memory, and its later change at 358bfe4, which marks a
+beat held at a link fall as stale, was not laid out.
 
 The detailed router needs about 1 to 4 GB for the smaller units and about
 13 GB for the transmit unit. The route of the large build's line data path
-(`wcb_data_large`) grew past 16 GB with 4 threads. On this 24 GB machine,
-shared with simulation builds, no other route fits beside it, so the small
-routes started next to it were stopped to keep it from running out of memory,
-and the units marked in the table did not reach or did not finish their
-detailed route.
+(`wcb_data_large`) peaked at 17.4 GB with 4 threads and took 1 hour 54
+minutes. On this 24 GB machine, shared with simulation builds, no other route
+fits beside it, so the small routes started next to it were stopped to keep it
+from running out of memory, and the units marked in the table did not reach or
+did not finish their detailed route.
 
 The sub-modules that the splits added hold the following.
 
@@ -301,7 +306,7 @@ with the same reason, so that CI passes while they remain visible.
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The synthesis figures above were made on the design before the timeout hold (`odr_cpl_hold`), the parser's hand-over register and the NP release changes of the receive path, and `make synth` has not been run since. The timeout decision now reaches the containment unit from the hold's registers through its tag-state and count lookups without a further register. |
 | A duplicate completion left in the receive path when its request ends | A request that ends normally keeps its tag's generation, so a completion of the old request that is still between the receive screen and the checks when the same index is given to a new request can lower the new request's count of unjudged completions by one. The new request's timeout can then be taken without waiting for one of its own completions received by the timeout cycle, which is then unexpected and fails the read with the error response. Only a device that sends an extra completion reaches it, and no test does. |
 | A non-posted request received while `link_up` is low | The specification does not say whether such a request gets an `rx_np_release` pulse once it is taken after the link comes up, and the design gives it one. A data link layer delivers no TLP while the link is down. |
-| Layout | `make pnr` passes on 23 of its 42 units (table above), and `odr_rx_parse` fails setup at WC by 90.5 ps on a path from `in_data` into `np_push` that keeps 40% of the period at the unit's boundary, which needs a register on `np_push` or a port budget taken from its place in `odr_rx`. 18 units have no finished layout, because the detailed router needs more memory than this machine has for more than one large route at a time. The large build's line data path (`wcb_data_large`, four macros) and `odr_cpl_rdout` (two macros) route globally with no overflow, but their detailed routes were stopped for memory, the first twice at 13.1 GB. The others of the 18 either reached global route with no overflow or were stopped before it, as the table says. |
+| Layout | `make pnr` passes on 26 of its 43 units (table above), three of them (`odr_rx_cplin`, `odr_cpl_scan` and `odr_rx_rd_plan`) on logic that has changed since. 17 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` reaches global route at +262.3 ps WC with its hand-over register, but its later change for a beat held at a link fall was not laid out. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
