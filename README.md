@@ -135,7 +135,14 @@ for the same tests before these changes:
 | `make mutants` | 3,563 (28 killed, 2 waived) | 1,131 (28 killed, 2 waived, 1,824 s of processor time) |
 
 Both runs were made on the design before the timeout hold, the parser's
-hand-over register and the inbound order tests.
+hand-over register and the inbound order tests, which add 29 tests, and the
+2-core time has not been measured since. On the current design a run on 8
+cores, shared with layout runs, took 27 minutes (1,647 s): `make lint` 70 s
+and `make elab` 403 s beside `make test` 1,238 s (397 passed, 3 listed known
+issues), `make coverage` 10 s, and `make formal` 383 s beside `make mutants`
+391 s. That `make mutants` failed on one row, m20, whose line the read
+planner's last change had moved, and with the row corrected `make mutants`
+passed alone in 187 s (28 killed, 2 waived) from the same compiler cache.
 
 Random and reset tests can be run at other seeds outside CI with
 `ODR_SEEDS`, for example `ODR_SEEDS=1-20 python3 -m pytest -n 2 -k
@@ -210,7 +217,7 @@ was laid out.
 | `odr_cpl_rdout` | 10,230 | – | – | – | – | – | global route with no overflow, detailed route stopped at 9.4 GB to free memory | e7dc7c4 |
 | `odr_rx_rd_place` | 14,952 | – | – | – | – | – | global route with no overflow, detailed route not run | e7dc7c4 |
 | `odr_rx_screen` | 1,037 | 109.0 | 48.1 / 427.4 | 104.5 / 50.8 | 0 | 0 | pass | 3be6267 |
-| `odr_rx_parse` | 6,492 | – | – | – | – | – | global route with no overflow (WC setup +262.3 ps), detailed route stopped to keep memory for the route of `odr_wcb_data_large` | ab87b37 |
+| `odr_rx_parse` | 7,504 | 1,026.0 | 278.2 / 580.2 | 97.3 / 49.5 | 0 | 0 | pass on the hand-over register, before its two link-fall changes | c6f753f |
 | `odr_rx_dma` | 11,898 | 1,683.0 | 35.7 / 390.6 | 97.9 / 46.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_rx_cplin` | 10,834 | 1,563.0 | 348.4 / 750.4 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
 | `odr_rx_msi` | 2,966 | 453.0 | 671.4 / 1,031.8 | 103.6 / 51.4 | 0 | 0 | pass | e7dc7c4 |
@@ -249,7 +256,7 @@ was laid out.
 | `odr_regs` | 15,926 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
 | `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass | e7dc7c4 |
 
-`make pnr` passes on 26 of these 43 units. Seven of the passing units
+`make pnr` passes on 27 of these 43 units. Seven of the passing units
 (`odr_rx_dma`, `odr_rx_msi`, `odr_wcb_beat`, `odr_wcb_supersede`,
 `odr_wcb_barrier`, `odr_cpl_lists` and `odr_tick`) were laid out on an earlier
 commit whose logic for that unit is the same as at e7dc7c4. The logic of
@@ -259,9 +266,11 @@ after their layout, and that of `odr_rx_rd_plan` with the withheld DMA AR
 
 `odr_rx_parse` failed setup at WC by 90.5 ps on e7dc7c4, on a path from
 `in_data` through the header decode into `np_push`. With the hand-over
-register of ab87b37 it reaches global route at +262.3 ps WC. Its detailed
-route was stopped for memory, and its later change at 358bfe4, which marks a
-beat held at a link fall as stale, was not laid out.
+register of c6f753f, which pushes the NP, MSI-X and completion entries from
+flops, it passes at +278.2 ps WC. A second run on ab87b37, the same logic,
+reached global route at +262.3 ps WC before its detailed route was stopped
+for memory. Its later changes at 358bfe4 and 9d51085, which give no release
+for a beat held or taken at a link fall, were not laid out.
 
 The detailed router needs about 1 to 4 GB for the smaller units and about
 13 GB for the transmit unit. The route of the large build's line data path
@@ -306,7 +315,7 @@ with the same reason, so that CI passes while they remain visible.
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The synthesis figures above were made on the design before the timeout hold (`odr_cpl_hold`), the parser's hand-over register and the NP release changes of the receive path, and `make synth` has not been run since. The timeout decision now reaches the containment unit from the hold's registers through its tag-state and count lookups without a further register. |
 | A duplicate completion left in the receive path when its request ends | A request that ends normally keeps its tag's generation, so a completion of the old request that is still between the receive screen and the checks when the same index is given to a new request can lower the new request's count of unjudged completions by one. The new request's timeout can then be taken without waiting for one of its own completions received by the timeout cycle, which is then unexpected and fails the read with the error response. Only a device that sends an extra completion reaches it, and no test does. |
 | A non-posted request received while `link_up` is low | The specification does not say whether such a request gets an `rx_np_release` pulse once it is taken after the link comes up, and the design gives it one. A data link layer delivers no TLP while the link is down. |
-| Layout | `make pnr` passes on 26 of its 43 units (table above), three of them (`odr_rx_cplin`, `odr_cpl_scan` and `odr_rx_rd_plan`) on logic that has changed since. 17 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` reaches global route at +262.3 ps WC with its hand-over register, but its later change for a beat held at a link fall was not laid out. |
+| Layout | `make pnr` passes on 27 of its 43 units (table above), four of them (`odr_rx_cplin`, `odr_cpl_scan`, `odr_rx_rd_plan` and `odr_rx_parse`) on logic that has changed since. 16 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` passes with its hand-over register (c6f753f), but its later changes for a beat held or taken at a link fall were not laid out. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
