@@ -68,7 +68,8 @@ parameters of `odr_top`.
 - Completion tracker: 64 tags per port with a 2-bit generation, completion
   checks by request type, poisoned, UR, CA and CRS handling, a 16 KiB
   reassembly buffer in one 256 x 512 RAM, completion timeout in microsecond
-  ticks, and release of read data behind earlier inbound writes and MSI-X
+  ticks with a completion received by its timeout cycle applied first, and
+  release of read data behind earlier inbound writes and MSI-X
   writes.
 - Inbound path: parsing at one beat per cycle with TLPs starting at DW0 or
   DW4, malformed-TLP checks, DMA writes (one AXI write per MWr, 16
