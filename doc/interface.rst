@@ -686,7 +686,21 @@ in containment), or when it is discarded from the queue by containment. No
 pulse is given for requests that were received before ``link_up`` fell,
 because the data link layer starts again from its full credit. This holds
 for a request that still waits in the receive path at the fall, even when it
-is processed or dropped after ``link_up`` has risen again. Each MRd is split into AXI reads of at most
+is processed or dropped after ``link_up`` has risen again.
+
+A request is received in the cycle in which the first beat of its TLP is
+taken on the receive stream. It gets a pulse only if it was received while
+``link_up`` was high and ``link_up`` has not fallen since, so that every
+pulse returns a credit of the up period in which its request arrived. A
+request received while ``link_up`` is low never gets a pulse, whatever its
+type, whether it is well formed or malformed and whether or not the port is
+contained. A first
+beat that is offered while ``link_up`` is low and taken after it has risen
+belongs to the new up period and gets its pulse. No pulse is given from the
+second cycle in which ``link_up`` is sampled low until it rises. A pulse in
+the first such cycle returns a credit of the period that has just ended.
+
+Each MRd is split into AXI reads of at most
 256 bytes that never cross a 256-byte boundary (``ARID`` 0, ``ARSIZE`` 5,
 INCR), each issued after every earlier inbound posted write has its BRESP, with
 up to 64 reads outstanding. An AXI read is also issued only after every MSI-X
@@ -1061,6 +1075,10 @@ Conditions of use
 
 - The data link layer returns non-posted receive credits only on
   ``rx_np_release`` and advertises infinite completion credits.
+- The data link layer presents no beat while ``link_up`` is low. A TLP
+  whose first beat is taken in such a cycle is handled as any TLP received
+  in that cycle under the containment rules, and it gives no
+  ``rx_np_release`` pulse.
 - The fabric behind each DMA master makes writes of one AXI ID visible to
   every observer in the order in which they were issued (the AXI
   Ordered_Write_Observation property), because BRESPs alone do not order the

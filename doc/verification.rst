@@ -480,6 +480,13 @@ Test                                               Stimulus and checks
                                                    first read that shows DRAINED, with one pulse
                                                    per queued request and the link partner's
                                                    credits whole after the release
+``test_link_down_with_requests_offered``           ten one-beat MRds, malformed MRds and CfgRd0s
+                                                   behind an MWr with its BRESP held, offered
+                                                   through a ``link_up`` low of 1, 2 or 4 cycles
+                                                   and, with W held, of 8, 14 or 20 cycles, as
+                                                   many pulses after the fall as requests whose
+                                                   first beat was taken after the rise, none
+                                                   while ``link_up`` was low
 =================================================  ==============================================
 
 The containment tests run with the MRd sharing the write's last beat and in
@@ -511,6 +518,7 @@ Design               Passed  Failed  Known issues  Simulated cycles per test
 main, before         15      1       2             603 to 31,266
 parser changes       16      0       2             603 to 31,266
 both fixes below     18      0       0             603 to 31,266
+link state per beat  19      0       0             734 to 31,266
 ===================  ======  ======  ============  =========================
 
 On the design before the parser changes ``test_release_with_full_queue``
@@ -537,6 +545,16 @@ later, because the parser took it in the low cycle and its drop pulse came
 when ``link_up`` was high again. The parser now gives no drop pulse for a
 beat taken while ``link_up`` is low, and the unit test
 ``test_np_malformed_taken_in_link_blip`` covers the same case.
+
+``test_link_down_with_requests_offered`` breaks the condition of use that
+no beat is presented while ``link_up`` is low, and counts the pulses that the
+specification allows for the requests received after the rise. On the design
+before the receive register carried the link state of each beat, it failed in
+its first round on ``a_rx_np_release``. A malformed MRd taken in the one low
+cycle was taken by the parser after the rise and gave a pulse, for which the
+checker had counted no request. With the link state carried, it passes, and
+its rounds take requests in the first low cycle, in later low cycles, in the
+last low cycle and after the rise.
 
 Coalescing bound
 ----------------
@@ -1039,7 +1057,25 @@ Test                                           Stimulus and checks
                                                beat reaches the tracker as 2
                                                beats with no DW enabled, and the
                                                next CplD is delivered whole
+``test_np_offered_while_link_down``            one-beat MRds, malformed MRds and
+                                               CfgRd0s offered back to back
+                                               through a ``link_up`` low of 1 to
+                                               5 cycles, with and without
+                                               containment before the fall, as
+                                               many pulses after the fall as
+                                               requests taken after the rise
+``test_np_held_at_ready_over_link_down``       the same requests held at
+                                               ``rx_ready`` low by a full NP
+                                               queue through a ``link_up`` low of
+                                               1 to 30 cycles, taken before or
+                                               after the rise
 =============================================  ===================================
+
+Both NP tests failed on the design before the receive register carried the
+link state of each beat. In every round of ``test_np_offered_while_link_down``
+and in the 3, 5 and 8-cycle rounds of ``test_np_held_at_ready_over_link_down``
+the request taken in the last low cycle reached the parser after the rise and
+gave one pulse more than the requests received after the rise.
 
 ``dv/unit/contain`` drives ``odr_contain`` with the reports of its units at
 the cycles in which those units give them. A malformed TLP triggers in its

@@ -15,7 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from odr_inbound_model import axi_reads  # noqa: E402
 from odr_model import OKAY  # noqa: E402
 from odr_order_watch import DmaStalls, OrderProbe, ScheduledRx  # noqa: E402
-from odr_rx_driver import RX_NP_DEPTH, tlp_to_dws  # noqa: E402
+from odr_rx_driver import RX_NP_DEPTH, stream_nonposted, tlp_to_dws  # noqa: E402
 from test_dma_reads import (  # noqa: E402
     HOST_BASE,
     MSI_BASE,
@@ -1188,3 +1188,176 @@ async def test_link_down_around_request(dut):
     leads = range(0, 7)
     plans = [(shared, lead, None) for lead in leads for shared in (False, True)]
     await contain_sweep(dut, "link down", plans, [(shared, lead) for shared, lead, _ in plans])
+
+
+# Requests offered while link_up is low
+OFFERED_KINDS = ("MRd", "malformed MRd", "CfgRd0")
+
+
+def offered_request(bench, kind, index):
+    """An NP request of one beat: an MRd, an MRd with a non-zero Last BE, or a CfgRd0 that gets a UR."""
+    if kind == "CfgRd0":
+        return make_np_other(TlpType.CFG_READ_0, bench.next_tag())
+    tlp = make_mrd(HOST_BASE + 0x100 * (index % 32), 4 if kind == "MRd" else 1, bench.next_tag(), four_dw=True)
+    if kind != "MRd":
+        tlp.last_be = 0xF
+    return tlp
+
+
+class OfferedLinkDown:
+    """Drop link_up after a count of NP starts while the link partner goes on offering beats, raise it again after
+    down cycles, and record the handshake of every NP start with the link_up of its cycle."""
+
+    def __init__(self, bench, after_starts, down, release_w=None):
+        self.bench = bench
+        self.after_starts = after_starts
+        self.down = down
+        self.release_w = release_w
+        self.device = bench.env.devices[PORT]
+        self.rx = {name: getattr(bench.dut, f"p{PORT}_rx_{name}") for name in ("valid", "ready", "sop", "sop_pos",
+                                                                              "data")}
+        self.starts = []
+        self.low = []
+        self.fall_cycle = None
+
+    @property
+    def done(self):
+        return self.fall_cycle is not None and self.low and self.low[-1] < self.bench.env.cycle
+
+    def __call__(self, cycle):
+        # Sample the cycle before any drive of this listener
+        link = int(self.device.link_up.value)
+        if not link:
+            self.low.append(cycle)
+        rx = self.rx
+        if int(rx["valid"].value) and int(rx["ready"].value) and int(rx["sop"].value):
+            dw0 = int(rx["data"].value) >> (128 * int(rx["sop_pos"].value)) & 0xFFFFFFFF
+            if stream_nonposted([dw0]):
+                self.starts.append((cycle, link))
+
+        # Raise the link so that it is sampled high after down cycles low
+        if self.fall_cycle is not None:
+            if cycle + 1 == self.fall_cycle + self.down:
+                self.device.bring_link_up()
+            if self.release_w is not None and cycle + 1 == self.fall_cycle + self.release_w:
+                self.bench.stalls.hold("w", False)
+            return
+
+        # Drop the link without stopping the receive driver
+        if len(self.starts) >= self.after_starts:
+            device = self.device
+            device.link_up.value = 0
+            device.link = False
+            for queue in device.pending_updates.values():
+                queue.clear()
+            device.pending_returns.clear()
+            self.fall_cycle = cycle + 1
+
+
+async def offered_round(bench, lead, down, index, release_w=None):
+    """Offer NP requests of every kind through a link down behind an MWr whose BRESP is held, and check that only
+    those taken after the rise pulse rx_np_release."""
+    env = bench.env
+    dut = bench.dut
+    rx = bench.rx[PORT]
+    probe = bench.probe
+    ram = env.dma[PORT]
+    held = release_w is not None
+
+    # Clear the error state and hold the write's BRESP, and with W held back the stream too
+    await env.reg_write("ERR_STATUS", ALL_CODES, PORT)
+    await env.reg_write("ERR_LOG", LOG_VALID, PORT)
+    await RisingEdge(dut.clk)
+    probe.clear()
+    bench.stalls.hold("b")
+    if held:
+        bench.stalls.hold("w")
+    action = OfferedLinkDown(bench, lead, down, release_w)
+
+    # Queue the writes and the requests behind them, then fire the fall from the cycle loop
+    # Three long MWrs with W held keep rx_ready low, where one would be taken whole.
+    rx.start = 0
+    writes = [make_mwr(bench.rng, HOST_BASE + 0x6000 + 0x400 * (index % 4) + 0x100 * number, 32 if held else 6)
+              for number in range(3 if held else 1)]
+    for write in writes:
+        rx.send(write)
+    rx.end_beat()
+    kinds = [OFFERED_KINDS[(index + position) % len(OFFERED_KINDS)] for position in range(10)]
+    for position, kind in enumerate(kinds):
+        rx.send(offered_request(bench, kind, 10 * index + position))
+    if held:
+        backed_up = await wait_until(env, lambda: rx.np_sent and int(action.rx["valid"].value) and
+                                     not int(action.rx["ready"].value), 200)
+        bench.check(backed_up, f"round {index}: no NP request waits at rx_ready low with W held")
+    env.cycle_listeners.append(action)
+    await wait_until(env, lambda: action.done and not rx.busy, 600)
+    await ClockCycles(dut.clk, 8)
+    env.cycle_listeners.remove(action)
+    bench.stalls.hold("w", False)
+    await ClockCycles(dut.clk, CONTAIN_B_HOLD)
+    bench.stalls.hold("b", False)
+    await ClockCycles(dut.clk, 200)
+
+    # Count the pulses after the fall against the requests received in the new up period
+    fall = action.fall_cycle
+    label = f"{down}-cycle link down after {action.after_starts} NP starts" + (", W held" if held else "")
+    if not bench.check(fall is not None and action.low, f"{label}: no link down"):
+        return set()
+    rise = action.low[-1] + 1
+    received = [cycle for cycle, link in action.starts if cycle >= rise and link]
+    pulses = [cycle for cycle in probe.releases if cycle > fall]
+    places = []
+    reached = set()
+    for position, (cycle, link) in enumerate(action.starts):
+        if cycle < fall:
+            continue
+        place = "fall" if cycle == fall else "last low" if cycle == rise - 1 else "low" if cycle < rise else "up"
+        reached.add(place)
+        places.append(f"{kinds[position]} at {cycle - fall}{'' if link else ' low'}")
+    log.info("%s: rise at %d, NP starts %s, pulses at %s from the fall", label, rise - fall, places,
+             [cycle - fall for cycle in probe.releases])
+    bench.check(not [cycle for cycle in pulses if cycle < rise], f"{label}: rx_np_release while link_up was low, "
+                                                                 f"at {[cycle - fall for cycle in pulses]}")
+    bench.check(len(pulses) == len(received), f"{label}: {len(pulses)} rx_np_release pulses after the fall for "
+                                              f"{len(received)} NP requests received after the rise")
+    status = await env.reg_read_fields("CONTAIN_STATUS", PORT)
+    bench.check(status["CONTAINED"] == 1 and status["LINK_UP"] == 1, f"{label}: status {status}")
+
+    # Restart the partner's credits, release, then check a fresh write and read
+    rx.clear()
+    bench.models[PORT].np_requests = 0
+    await release_port(bench, label)
+    env.devices[PORT].forget_outstanding()
+    for write in writes:
+        stored = ram.read(write.address, 4 * write.length)
+        for model in bench.models:
+            model.memory.update({write.address + offset: stored[offset] for offset in range(len(stored))})
+    bench.writes_sent[PORT] = len(bench.dma_watch[PORT].b_cycles)
+    probe.clear()
+    after = make_mwr(bench.rng, HOST_BASE + 0x5000 + 0x100 * (index % 16), 4)
+    bench.send_write(PORT, after)
+    bench.send_read(PORT, make_mrd(after.address, 4, bench.next_tag(), four_dw=True))
+    await bench.drain()
+    bench.check(len(probe.releases) == 1, f"{label}: {len(probe.releases)} pulses for one MRd after the release")
+    bench.check(rx.np_credits == RX_NP_DEPTH, f"{label}: link partner holds {rx.np_credits} NP credits")
+    return reached
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_link_down_with_requests_offered(dut):
+    bench = OrderBench(dut)
+    await bench.start()
+    bench.preload(PORT, HOST_BASE, 0x8000)
+    reached = set()
+    index = 0
+    for down in (1, 2, 4):
+        for lead in (1, 2, 3):
+            reached |= await offered_round(bench, lead, down, index)
+            index += 1
+    for down, release_w in ((8, 2), (14, 2), (20, 6)):
+        reached |= await offered_round(bench, 0, down, index, release_w=release_w)
+        index += 1
+    log.info("NP starts reached %s of the link down", sorted(reached))
+    for place in ("fall", "low", "last low", "up"):
+        bench.check(place in reached, f"no NP start taken at the {place} of a link down")
+    await bench.finish()

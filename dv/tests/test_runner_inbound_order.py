@@ -27,6 +27,7 @@ INBOUND_ORDER_TESTS = [
     "test_short_link_down_around_request",
     "test_release_with_full_queue",
     "test_short_link_down_behind_stalled_writes",
+    "test_link_down_with_requests_offered",
 ]
 
 INBOUND_ORDER_ISSUES = {}

@@ -22,7 +22,7 @@ module odr_rx
            odr_err_if.src    err
 );
 
-  localparam int IN_W = DATA_W + 4 + DW_IDX_W + 5 + ERR_TYPES;
+  localparam int IN_W = DATA_W + 4 + DW_IDX_W + 6 + ERR_TYPES;
 
   logic                              link_up_q;
   logic                              link_fall;
@@ -40,6 +40,7 @@ module odr_rx
   logic                              beat_eop;
   logic      [   DW_IDX_W-1:0]       beat_eop_dw;
   logic                              beat_cut;
+  logic                              beat_down;
   logic                              beat_contained;
   logic                              beat_waiting;
   logic      [  ERR_TYPES-1:0]       beat_cpl_evt;
@@ -135,9 +136,9 @@ module odr_rx
   end
 
   // Receive register
-  // Each beat carries the containment state, MPS, tag state and completion codes of its receive
-  // cycle, so that a TLP whose last beat is in the trigger cycle is still processed and reported,
-  // and the parser and the completion checks judge every TLP as the receive screen did.
+  // Each beat carries the link, containment state, MPS, tag state and completion codes of its
+  // receive cycle, so that a TLP whose last beat is in the trigger cycle is still processed and
+  // reported, and the parser and the completion checks judge every TLP as the receive screen did.
   odr_skid #(
       .WIDTH(IN_W)
   ) u_in (
@@ -152,6 +153,7 @@ module odr_rx
         rx.eop,
         rx.eop_dw,
         cut_now,
+        !link_up,
         ctl.contained,
         screen_waiting,
         screen_cpl_detect,
@@ -176,7 +178,10 @@ module odr_rx
     end
   end
 
-  assign beat_stale = (stale_beats != '0);
+  // Mark a beat received while link_up was low as stale too
+  // Its request belongs to no up period, so it gives no release even when the parser takes it
+  // after link_up has risen again.
+  assign beat_stale = (stale_beats != '0) || beat_down;
 
   assign {
     beat_data,
@@ -185,6 +190,7 @@ module odr_rx
     beat_eop,
     beat_eop_dw,
     beat_cut,
+    beat_down,
     beat_contained,
     beat_waiting,
     beat_cpl_evt,

@@ -320,7 +320,7 @@ module odr_rx_parse
   // Hand-over register
   // A request taken or held while link_up is low is marked stale, so that the NP queue gives it
   // no release, as if it had been queued at the fall. So is a request from a beat that the
-  // receive register held at the fall.
+  // receive register held at the fall or took while link_up was low.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hand_np_push    <= '0;

@@ -23,6 +23,8 @@ TESTS = [
     "test_np_in_receive_register_over_two_cycle_link_down",
     "test_np_malformed_in_receive_register_over_link_blip",
     "test_np_malformed_taken_in_link_blip",
+    "test_np_offered_while_link_down",
+    "test_np_held_at_ready_over_link_down",
 ]
 
 SOURCES = [

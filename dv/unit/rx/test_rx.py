@@ -10,7 +10,7 @@ from cocotbext.pcie.core.tlp import Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from odr_inbound_model import InboundModel, axi_reads
-from odr_rx_driver import RxPacker, tlp_to_dws
+from odr_rx_driver import RxPacker, stream_nonposted, tlp_to_dws
 
 ERR_MALFORMED = 0
 REQUESTER_ID = 0x0100
@@ -63,7 +63,8 @@ def pack(rng, tlps, start=0):
     """Return the receive beats of a list of TLPs, each starting at start."""
     packer = RxPacker(rng)
     for tlp in tlps:
-        packer.add(tlp_to_dws(tlp), start)
+        dws = tlp_to_dws(tlp)
+        packer.add(dws, start, stream_nonposted(dws))
     packer.flush()
     return list(packer.beats)
 
@@ -101,6 +102,9 @@ class RxBench:
         self.report_headers = []
         self.held_at_fall = None
         self.cut_paths = set()
+        self.np_starts = []
+        self.low_cycles = []
+        self.down_plan = None
 
     async def start(self):
         dut = self.dut
@@ -157,9 +161,13 @@ class RxBench:
     def sample(self):
         """Record what the block did in the cycle that just ended."""
         dut = self.dut
+        if not int(dut.link_up.value):
+            self.low_cycles.append(self.cycle - 1)
         if dut.rx_valid.value and dut.rx_ready.value:
-            self.beats.popleft()
+            beat = self.beats.popleft()
             self.beats_taken += 1
+            if beat.sop and beat.np_start:
+                self.np_starts.append((self.cycle - 1, int(dut.link_up.value)))
         detect = int(dut.rx_detect.value)
         if detect:
             self.detects.append((self.cycle - 1, detect))
@@ -225,8 +233,26 @@ class RxBench:
                                    length=int(dut.cplin_length.value),
                                    dw_en=int(dut.cplin_dw_en.value)))
 
+    def plan_link_down(self, after_starts, cycles):
+        """Drop link_up for some cycles from the cycle after the given count of NP starts is taken."""
+        self.down_plan = [len(self.np_starts) + after_starts, cycles]
+
+    def follow_plan(self):
+        if self.down_plan is None:
+            return
+        starts, cycles = self.down_plan
+        if len(self.np_starts) < starts:
+            return
+        if cycles == 0:
+            self.link = 1
+            self.down_plan = None
+            return
+        self.link = 0
+        self.down_plan[1] -= 1
+
     def drive(self):
         dut = self.dut
+        self.follow_plan()
         dut.link_up.value = self.link
         dut.contained.value = self.contained
         dut.release_pulse.value = int(self.release_at == self.cycle)
@@ -787,4 +813,162 @@ async def test_np_malformed_taken_in_link_blip(dut):
 
     # Check that some round put the take in the low cycle
     ok = check(dut, bench.takes_while_down > 0, "no round had the parser take a beat with link_up low") and ok
+    assert ok
+
+
+NP_KINDS = ("MRd", "malformed MRd", "CfgRd0")
+
+
+def make_np(kind, index):
+    """Return a one-beat NP request of a kind: an MRd, an MRd with a non-zero Last BE or a CfgRd0 for a UR."""
+    if kind == "CfgRd0":
+        tlp = Tlp()
+        tlp.fmt_type = TlpType.CFG_READ_0
+        tlp.requester_id = PcieId.from_int(0x0200)
+        tlp.tag = index % 256
+        tlp.length = 1
+        tlp.first_be = 0xF
+        tlp.last_be = 0
+        return tlp
+    tlp = make_mrd(0x64000 + 0x100 * (index % 64), tag=index % 256)
+    if kind == "malformed MRd":
+        tlp.last_be = 0xF
+    return tlp
+
+
+def np_period(bench, start_index, fall):
+    """Sort the NP starts since start_index by their handshake against the link down that began at fall.
+
+    Return the starts and the cycle in which link_up was sampled high again. Only the starts taken in that
+    cycle or later belong to the up period in which the pulses after the fall are given.
+    """
+    low = [cycle for cycle in bench.low_cycles if cycle >= fall]
+    rise = low[-1] + 1
+    starts = bench.np_starts[start_index:]
+    return starts, rise
+
+
+def check_period_pulses(bench, start_index, pulses_before, kinds, label):
+    """Count the pulses after the fall against the NP requests received after the rise."""
+    dut = bench.dut
+    fall = bench.fall_cycle
+    starts, rise = np_period(bench, start_index, fall)
+    after = [cycle for cycle, link in starts if cycle >= rise and link]
+    pulses = [cycle for cycle in bench.release_cycles[pulses_before:] if cycle > fall]
+    where = []
+    for index, (cycle, link) in enumerate(starts):
+        if cycle < fall or cycle >= rise + 4:
+            continue
+        where.append(f"{kinds[index] if index < len(kinds) else 'MRd'}@{cycle - fall}"
+                     f"{'' if link else ' low'}")
+    dut._log.info("%s: fall at %d, rise at %d, NP starts by offset %s, pulses at %s, %d expected", label,
+                  fall, rise - fall, where, [cycle - fall for cycle in pulses], len(after))
+    ok = check(dut, not [cycle for cycle in pulses if cycle < rise],
+               f"{label}: no pulse while link_up is low after the fall")
+    ok = check(dut, len(pulses) == len(after),
+               f"{label}: {len(pulses)} pulses after the fall for {len(after)} NP requests received after the "
+               "rise") and ok
+    return ok, starts, rise
+
+
+async def release_after(bench, label):
+    """Wait for the port to drain and release it."""
+    ok = await bench.wait_for(lambda: not bench.beats and bench.down_plan is None, 400, f"{label}: the stream")
+    await bench.wait(8)
+    ok = await bench.wait_for(lambda: int(bench.dut.rx_idle.value), 400, f"{label}: rx_idle") and ok
+    await bench.wait(20)
+    return ok
+
+
+@cocotb.test()
+async def test_np_offered_while_link_down(dut):
+    """NP requests offered through a link down pulse rx_np_release only when taken after the rise."""
+    bench = RxBench(dut)
+    await bench.start()
+    ok = True
+    reached = set()
+    index = 0
+    for down in (1, 2, 3, 5):
+        for lead in (0, 1, 2):
+            for contained_before in (False, True):
+                label = (f"{down}-cycle link down after {lead} NP starts, "
+                         f"{'contained' if contained_before else 'not contained'} before it")
+                if contained_before:
+                    bench.contained = 1
+                    await bench.wait(2)
+                # Rotate the kinds so that each of them meets the fall with and without containment
+                kinds = [NP_KINDS[(index // 2 + position) % len(NP_KINDS)] for position in range(8)]
+                tlps = [make_np(kind, 8 * index + position) for position, kind in enumerate(kinds)]
+                start_index = len(bench.np_starts)
+                pulses_before = len(bench.release_cycles)
+                bench.plan_link_down(lead, down)
+                bench.send(pack(bench.rng, tlps))
+                ok = await release_after(bench, label) and ok
+                good, starts, rise = check_period_pulses(bench, start_index, pulses_before, kinds, label)
+                ok = good and ok
+                for position, (cycle, link) in enumerate(starts):
+                    if cycle == bench.fall_cycle:
+                        reached.add((kinds[position], "fall", contained_before))
+                    elif bench.fall_cycle < cycle < rise:
+                        reached.add((kinds[position], "low", True))
+                    elif cycle == rise:
+                        reached.add((kinds[position], "rise", True))
+                bench.release()
+                await bench.wait(4)
+                index += 1
+
+    # Check that every kind met the fall cycle, a later low cycle and the rise
+    wanted = [(kind, "fall", contained) for kind in NP_KINDS for contained in (False, True)]
+    wanted += [(kind, place, True) for kind in NP_KINDS for place in ("low", "rise")]
+    missed = [key for key in wanted if key not in reached]
+    ok = check(dut, not missed, f"every kind taken at the fall, while low and at the rise, missed {missed}") and ok
+
+    # A request after the last release gets its one pulse
+    before = len(bench.release_cycles)
+    bench.send(pack(bench.rng, [make_mrd(0x61000, tag=61)]))
+    ok = await bench.wait_for(lambda: len(bench.release_cycles) > before, 200, "the new request's release") and ok
+    await bench.wait(20)
+    ok = check(dut, len(bench.release_cycles) == before + 1,
+               f"{len(bench.release_cycles) - before} releases for one request") and ok
+    assert ok
+
+
+@cocotb.test()
+async def test_np_held_at_ready_over_link_down(dut):
+    """NP requests held by rx_ready through a link down pulse only when their first beat is taken after the rise."""
+    bench = RxBench(dut)
+    await bench.start()
+    ok = True
+    index = 0
+    edges = {"before": 0, "low": 0, "after": 0}
+    for down in (1, 2, 3, 5, 8, 30):
+        label = f"{down}-cycle link down with the NP queue full"
+
+        # Back the stream up behind a full NP queue, with NP requests offered at rx_ready low
+        bench.arready = 0
+        filler = [make_mrd(0x40000 + 0x100 * position, tag=position) for position in range(RX_NP_DEPTH + 4)]
+        kinds = ["MRd"] * len(filler) + [NP_KINDS[(index + position) % len(NP_KINDS)] for position in range(12)]
+        tlps = filler + [make_np(kind, 16 * index + position) for position, kind in enumerate(kinds[len(filler):])]
+        start_index = len(bench.np_starts)
+        pulses_before = len(bench.release_cycles)
+        bench.send(pack(bench.rng, tlps))
+        await bench.wait(80)
+        ok = check(dut, bench.beats and int(dut.rx_valid.value) and not int(dut.rx_ready.value),
+                   f"{label}: an NP request waits at rx_ready low") and ok
+
+        # Let containment discard the queue, so that the stream moves again
+        bench.arready = 1
+        bench.plan_link_down(0, down)
+        ok = await release_after(bench, label) and ok
+        good, starts, rise = check_period_pulses(bench, start_index, pulses_before, kinds, label)
+        ok = good and ok
+        for cycle, _ in starts:
+            edges["before" if cycle < bench.fall_cycle else "low" if cycle < rise else "after"] += 1
+        bench.release()
+        await bench.wait(4)
+        index += 1
+
+    dut._log.info("NP starts taken before the fall, while low and after the rise: %s", edges)
+    ok = check(dut, edges["low"] > 0 and edges["after"] > 0,
+               f"some requests taken while low and some after the rise, {edges}") and ok
     assert ok
