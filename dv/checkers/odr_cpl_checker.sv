@@ -10,8 +10,8 @@ module odr_cpl_checker
     input logic                            release_pulse,
     input logic                            cpl_idle,
     input logic       [  TAG_IDX_W:0]      tags_used,
-    input tag_state_e                      tag_state    [NP_TAGS],
-    input logic       [TAG_GEN_W-1:0]      tag_gen      [NP_TAGS],
+    input tag_state_e                      tag_state        [NP_TAGS],
+    input logic       [TAG_GEN_W-1:0]      tag_gen          [NP_TAGS],
     input logic                            alloc,
     input logic       [TAG_IDX_W-1:0]      alloc_idx,
     input logic                            rd_free_valid,
@@ -27,6 +27,10 @@ module odr_cpl_checker
     input logic       [          1:0]      look_waiting,
     input logic       [          1:0][7:0] look_tag,
     input logic                            judge_waiting,
+    input logic                            fence_waiting,
+    input logic                            fence_wr_reached,
+    input logic                            fence_msi_reached,
+    input logic                            fence_pop,
     input logic       [          7:0]      judge_tag,
     input logic                            apply_valid,
     input logic                            late_valid,
@@ -46,7 +50,7 @@ module odr_cpl_checker
     input logic                            npreq_valid,
     input logic                            npreq_ready,
     input logic       [          7:0]      npreq_tag,
-    input logic       [          8:0]      end_byte     [NP_TAGS]
+    input logic       [          8:0]      end_byte         [NP_TAGS]
 );
 
   logic [  TAG_IDX_W:0] busy_count;
@@ -302,50 +306,68 @@ module odr_cpl_checker
   c_cpl_release_idle :
   cover property (@(posedge clk) disable iff (!rst_n) release_pulse);
 
+  // An ended request through one fence is never held by it again while it waits on the other
+  a_cpl_fence_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_waiting && !fence_pop && !contained && !release_pulse |=>
+      (!$past(
+      fence_wr_reached
+  ) || fence_wr_reached) && (!$past(
+      fence_msi_reached
+  ) || fence_msi_reached))
+  else $error("odr_cpl: ended request held by a fence after passing it");
+  c_cpl_fence_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fence_waiting && fence_wr_reached && !fence_msi_reached ##1 fence_waiting && !fence_pop);
+
 endmodule
 
 bind odr_cpl odr_cpl_checker u_cpl_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .contained    (ctl.contained),
-    .release_pulse(release_q),
-    .cpl_idle     (ctl.cpl_idle),
-    .tags_used    (tags_used),
-    .tag_state    (state_q),
-    .tag_gen      (gen_q),
-    .alloc        (alloc),
-    .alloc_idx    (alloc_idx),
-    .rd_free_valid(rd_free_valid),
-    .rd_free_idx  (rd_free_idx),
-    .wd_go        (wd_go),
-    .wd_idx       (wd_idx),
-    .timeout_fire (timeout_fire),
-    .timeout_idx  (timeout_slot),
-    .timeout_race (u_hold.due_q && apply_valid && apply_end && (apply_idx == timeout_slot)),
-    .scan_valid   (timeout_valid),
-    .scan_idx     (scan2_idx_q),
-    .look_start   (cplin.look_start),
-    .look_waiting (cplin.look_waiting),
-    .look_tag     (cplin.look_tag),
-    .judge_waiting(judge_waiting),
-    .judge_tag    (u_check.h.tag),
-    .apply_valid  (apply_valid),
-    .late_valid   (late_valid),
-    .wq_push      (u_check.wq_push_word),
-    .wq_push_addr (u_check.wq_push_addr),
-    .sel_valid    (rd.sel_valid),
-    .sel_ready    (rd.sel_ready),
-    .sel_id       (rd.sel_id),
-    .head_ready   (rd.head_ready),
-    .err_all_ones (glb_cfg.err_all_ones),
-    .beat_valid   (rd.beat_valid),
-    .beat_ready   (rd.beat_ready),
-    .beat_last    (rd.beat_last),
-    .beat_data    (rd.beat_data),
-    .beat_resp    (rd.beat_resp),
-    .queue_resp   (u_rdout.queue_resp),
-    .npreq_valid  (npreq.valid),
-    .npreq_ready  (npreq.ready),
-    .npreq_tag    (npreq.tag),
-    .end_byte     (end_q)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .contained        (ctl.contained),
+    .release_pulse    (release_q),
+    .cpl_idle         (ctl.cpl_idle),
+    .tags_used        (tags_used),
+    .tag_state        (state_q),
+    .tag_gen          (gen_q),
+    .alloc            (alloc),
+    .alloc_idx        (alloc_idx),
+    .rd_free_valid    (rd_free_valid),
+    .rd_free_idx      (rd_free_idx),
+    .wd_go            (wd_go),
+    .wd_idx           (wd_idx),
+    .timeout_fire     (timeout_fire),
+    .timeout_idx      (timeout_slot),
+    .timeout_race     (u_hold.due_q && apply_valid && apply_end && (apply_idx == timeout_slot)),
+    .scan_valid       (timeout_valid),
+    .scan_idx         (scan2_idx_q),
+    .look_start       (cplin.look_start),
+    .look_waiting     (cplin.look_waiting),
+    .look_tag         (cplin.look_tag),
+    .judge_waiting    (judge_waiting),
+    .fence_waiting    (u_fence.count != '0),
+    .fence_wr_reached (u_fence.wr_reached),
+    .fence_msi_reached(u_fence.msi_reached),
+    .fence_pop        (fence_pop),
+    .judge_tag        (u_check.h.tag),
+    .apply_valid      (apply_valid),
+    .late_valid       (late_valid),
+    .wq_push          (u_check.wq_push_word),
+    .wq_push_addr     (u_check.wq_push_addr),
+    .sel_valid        (rd.sel_valid),
+    .sel_ready        (rd.sel_ready),
+    .sel_id           (rd.sel_id),
+    .head_ready       (rd.head_ready),
+    .err_all_ones     (glb_cfg.err_all_ones),
+    .beat_valid       (rd.beat_valid),
+    .beat_ready       (rd.beat_ready),
+    .beat_last        (rd.beat_last),
+    .beat_data        (rd.beat_data),
+    .beat_resp        (rd.beat_resp),
+    .queue_resp       (u_rdout.queue_resp),
+    .npreq_valid      (npreq.valid),
+    .npreq_ready      (npreq.ready),
+    .npreq_tag        (npreq.tag),
+    .end_byte         (end_q)
 );

@@ -72,6 +72,15 @@ module odr_rx_checker
     // Upstream sequence numbers and counts
     input logic [           1:0] msi_push,
     input logic [           1:0] msi_held,
+    // Fence marks
+    input logic                  msi_head_valid,
+    input logic                  msi_head_ready,
+    input logic                  msi_reached,
+    input logic [  NP_CNT_W-1:0] np_wr_passed,
+    input logic [  NP_CNT_W-1:0] np_msi_passed,
+    input logic                  plan_req_valid,
+    input logic                  plan_fence_ok,
+    input logic                  plan_finish,
     input logic [UP_FENCE_W-1:0] wr_seq,
     input logic [UP_FENCE_W-1:0] msi_seq,
     input logic [UP_FENCE_W-1:0] bresp_count,
@@ -116,8 +125,8 @@ module odr_rx_checker
   logic [          31:0] outstanding;
 
   // Burst lengths, in AW order and in W order
-  logic [ AXI_LEN_W-1:0] aw_len      [TRACK];
-  logic [ AXI_LEN_W-1:0] w_len       [TRACK];
+  logic [ AXI_LEN_W-1:0] aw_len         [    TRACK];
+  logic [ AXI_LEN_W-1:0] w_len          [    TRACK];
   logic [   TRACK_W-1:0] aw_index;
   logic [   TRACK_W-1:0] w_index;
   logic [          31:0] w_bursts;
@@ -149,6 +158,8 @@ module odr_rx_checker
   logic [UP_FENCE_W-1:0] b_seen;
   logic [UP_FENCE_W-1:0] ar_wr_gap;
   logic [UP_FENCE_W-1:0] ar_msi_gap;
+  logic                  ar_wr_early;
+  logic                  ar_msi_early;
   logic [UP_FENCE_W-1:0] msi_retired;
   logic [UP_FENCE_W-1:0] msi_pending;
   logic [UP_FENCE_W-1:0] msi_pushes;
@@ -215,7 +226,7 @@ module odr_rx_checker
 
   // Retire every MSI-X write once, when accepted or when containment discards it
   // Only a write already on the interrupt output survives a contained cycle.
-  assign msi_fire = msi_valid && msi_ready;
+  assign msi_fire   = msi_valid && msi_ready;
   assign msi_pushes = UP_FENCE_W'(msi_push[0]) + UP_FENCE_W'(msi_push[1]);
 
   // Count the MSI-X writes that the parser holds for its queue, which msi_seq already counts
@@ -237,6 +248,12 @@ module odr_rx_checker
   assign wr_owed = wr_seq - bresp_count;
   assign ar_wr_gap = b_seen - ar_wr_fence;
   assign ar_msi_gap = msi_retired - ar_msi_fence;
+
+  // A fence is early only while it is ahead of the count by no more than the writes stamped and
+  // not yet answered, which keeps the test valid when a read waited past half the count range
+  assign ar_wr_early = (ar_wr_gap != '0) && (UP_FENCE_W'(-ar_wr_gap) <= UP_FENCE_W'(wr_seq - b_seen));
+  assign ar_msi_early = (ar_msi_gap != '0) &&
+      (UP_FENCE_W'(-ar_msi_gap) <= UP_FENCE_W'(msi_seq - msi_retired));
   assign ar_first = araddr[11:0];
   assign ar_last = araddr[11:0] + {arlen, 5'b11111};
 
@@ -456,27 +473,69 @@ module odr_rx_checker
 
   // No AR before every earlier BRESP and accepted MSI-X write
   a_rx_ar_fence :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ar_issue |-> !ar_wr_gap[UP_FENCE_W-1] && !ar_msi_gap[UP_FENCE_W-1])
+  assert property (@(posedge clk) disable iff (!rst_n) ar_issue |-> !ar_wr_early && !ar_msi_early)
   else $error("odr_rx: AR issued %0d BRESPs and %0d MSI-X writes early", -ar_wr_gap, -ar_msi_gap);
   c_rx_ar_fence :
   cover property (@(posedge clk) disable iff (!rst_n) ar_issue && (ar_wr_fence == b_seen) &&
       (ar_wr_fence != '0));
 
+  // A head through its fence is never held by it again
+  a_rx_msi_fence_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msi_head_valid && msi_reached && !msi_head_ready && !contained && !release_pulse |=>
+      msi_reached)
+  else $error("odr_rx: MSI-X head held by its fence after passing it");
+  c_rx_msi_fence_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      msi_head_valid && msi_reached && msi_valid && !msi_ready);
+
+  a_rx_np_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (np_wr_passed <= np_count) && (np_msi_passed <= np_count))
+  else
+    $error(
+        "odr_rx: %0d and %0d NP requests marked with %0d queued",
+        np_wr_passed,
+        np_msi_passed,
+        np_count
+    );
+  c_rx_np_marks :
+  cover property (@(posedge clk) disable iff (!rst_n) np_wr_passed > NP_CNT_W'(1));
+
+  a_rx_plan_fence_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_req_valid && plan_fence_ok && !plan_finish && !contained && !release_pulse |=>
+      plan_fence_ok)
+  else $error("odr_rx: read request held by its fence after passing it");
+  c_rx_plan_fence_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      plan_req_valid && plan_fence_ok && !ar_issue && !plan_finish);
+
   // Fence counts keep pace with the sequence numbers stamped into requests
   a_rx_msi_retire :
   assert property (@(posedge clk) disable iff (!rst_n)
       (msi_count == msi_retired) && (msi_seq - msi_count == msi_parsed))
-  else $error("odr_rx: MSI-X count %0d and sequence %0d with %0d retired and %0d pending",
-              msi_count, msi_seq, msi_retired, msi_parsed);
+  else
+    $error(
+        "odr_rx: MSI-X count %0d and sequence %0d with %0d retired and %0d pending",
+        msi_count,
+        msi_seq,
+        msi_retired,
+        msi_parsed
+    );
   c_rx_msi_retire :
   cover property (@(posedge clk) disable iff (!rst_n) contained && (msi_pending > UP_FENCE_W'(1)));
 
   a_rx_bresp_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       (bresp_count == b_seen) && !wr_owed[UP_FENCE_W-1])
-  else $error("odr_rx: BRESP count %0d with write sequence %0d and %0d BRESPs taken",
-              bresp_count, wr_seq, b_seen);
+  else
+    $error(
+        "odr_rx: BRESP count %0d with write sequence %0d and %0d BRESPs taken",
+        bresp_count,
+        wr_seq,
+        b_seen
+    );
   c_rx_bresp_count :
   cover property (@(posedge clk) disable iff (!rst_n) wr_owed > UP_FENCE_W'(8));
 
@@ -484,8 +543,10 @@ module odr_rx_checker
   a_rx_release_fence :
   assert property (@(posedge clk) disable iff (!rst_n) release_pulse |->
       (wr_owed == '0) && (msi_seq - msi_count == UP_FENCE_W'(msi_valid)))
-  else $error("odr_rx: released with %0d BRESPs and %0d MSI-X writes owed",
-              wr_owed, msi_seq - msi_count);
+  else
+    $error(
+        "odr_rx: released with %0d BRESPs and %0d MSI-X writes owed", wr_owed, msi_seq - msi_count
+    );
   c_rx_release_fence :
   cover property (@(posedge clk) disable iff (!rst_n) release_pulse && msi_valid && !msi_ready);
 
@@ -594,8 +655,13 @@ module odr_rx_checker
   a_rx_detect_merge :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rx_detect & ~AXI_CODE) == ((screen_detect | cpl_detect) & ~AXI_CODE))
-  else $error("odr_rx: trigger codes %0h, screen %0h and completion codes %0h", rx_detect,
-               screen_detect, cpl_detect);
+  else
+    $error(
+        "odr_rx: trigger codes %0h, screen %0h and completion codes %0h",
+        rx_detect,
+        screen_detect,
+        cpl_detect
+    );
   c_rx_detect_merge :
   cover property (@(posedge clk) disable iff (!rst_n) screen_detect[ERR_POISONED] &&
       cpl_detect[ERR_POISONED]);
@@ -611,8 +677,10 @@ module odr_rx_checker
 
   a_rx_detect_axi :
   assert property (@(posedge clk) disable iff (!rst_n) rx_detect[ERR_AXI_RESP] == axi_error)
-  else $error("odr_rx: AXI error detect %0b with error handshake %0b", rx_detect[ERR_AXI_RESP],
-               axi_error);
+  else
+    $error(
+        "odr_rx: AXI error detect %0b with error handshake %0b", rx_detect[ERR_AXI_RESP], axi_error
+    );
   c_rx_detect_axi :
   cover property (@(posedge clk) disable iff (!rst_n) rvalid && rready && (rresp != AXI_OKAY));
 
@@ -715,6 +783,14 @@ bind odr_rx odr_rx_checker u_rx_checker (
     .seg_words      (u_rd.u_plan.seg_words),
     .msi_push       (u_parse.msi_push),
     .msi_held       (u_parse.hand_msi_push),
+    .msi_head_valid (u_msi.head_valid),
+    .msi_head_ready (u_msi.head_ready),
+    .msi_reached    (u_msi.reached),
+    .np_wr_passed   (u_rd.u_queue.passed[0]),
+    .np_msi_passed  (u_rd.u_queue.passed[1]),
+    .plan_req_valid (u_rd.u_plan.req_valid),
+    .plan_fence_ok  (u_rd.u_plan.fence_ok),
+    .plan_finish    (u_rd.u_plan.req_finish),
     .wr_seq         (u_parse.wr_seq),
     .msi_seq        (u_parse.msi_seq),
     .bresp_count    (bresp_count),

@@ -242,9 +242,9 @@ module odr_cpl_formal
         .wq_count    (u_cpl.u_check.u_wq.count),
         .wq_rd_ptr   (u_cpl.u_check.u_wq.rd_ptr),
         .wq_meta     (wq_meta),
-        .fence_count (u_cpl.u_fence.u_queue.count),
-        .fence_rd_ptr(u_cpl.u_fence.u_queue.rd_ptr),
-        .fence_mem   (u_cpl.u_fence.u_queue.mem)
+        .fence_count (u_cpl.u_fence.count),
+        .fence_rd_ptr(u_cpl.u_fence.rd_ptr),
+        .fence_mem   (u_cpl.u_fence.mem)
     );
   end
 

@@ -23,42 +23,94 @@ module odr_cpl_fence
     output logic [     TAG_W-1:0] pop_idx
 );
 
-  // The queue is sized to the tag count, so its room and occupancy are left open
-  // verilator lint_off PINCONNECTEMPTY
-
+  localparam int CNT_W = TAG_W + 1;
   localparam int FENCE_W = TAG_W + 2 * UP_FENCE_W;
 
-  logic                  fence_valid;
-  logic [   FENCE_W-1:0] fence_head;
-  logic [UP_FENCE_W-1:0] fence_wr;
-  logic [UP_FENCE_W-1:0] fence_msi;
+  // The queue holds one entry per tag and is never full, so its room is not checked
+  logic [   FENCE_W-1:0] mem            [TAGS];
+  logic [UP_FENCE_W-1:0] wr_scan_fence;
+  logic [UP_FENCE_W-1:0] msi_scan_fence;
+  // Each read uses one field of its entry
+  // verilator lint_off UNUSEDSIGNAL
+  logic [   FENCE_W-1:0] wr_scan_entry;
+  logic [   FENCE_W-1:0] msi_scan_entry;
+  logic [   FENCE_W-1:0] head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [     TAG_W-1:0] wr_ptr;
+  logic [     TAG_W-1:0] rd_ptr;
+  logic [     CNT_W-1:0] count;
+  logic                  push;
+  logic                  clear;
+
+  // Fence scans
+  logic [     TAG_W-1:0] wr_scan_ptr;
+  logic [     TAG_W-1:0] msi_scan_ptr;
   logic [UP_FENCE_W-1:0] fence_wr_gap;
   logic [UP_FENCE_W-1:0] fence_msi_gap;
+  logic                  wr_scan_pass;
+  logic                  msi_scan_pass;
+  logic [     CNT_W-1:0] wr_passed;
+  logic [     CNT_W-1:0] msi_passed;
+  logic                  wr_reached;
+  logic                  msi_reached;
 
   // Hold ended requests until their upstream writes and MSI-X writes are through
-  odr_fifo #(
-      .WIDTH(FENCE_W),
-      .DEPTH(TAGS)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (contained || flush),
-      .in_valid (push_valid && !contained),
-      .in_ready (),
-      .in_data  ({push_idx, push_wr_fence, push_msi_fence}),
-      .out_valid(fence_valid),
-      .out_ready(pop_valid),
-      .out_data (fence_head),
-      .count    ()
-  );
+  assign clear = contained || flush;
+  assign push  = push_valid && !contained;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      count  <= '0;
+    end else begin
+      wr_ptr <= wr_ptr + TAG_W'(push);
+      rd_ptr <= rd_ptr + TAG_W'(pop_valid);
+      count  <= count + CNT_W'(push) - CNT_W'(pop_valid);
+    end
+  end
+
+  // Storage, not reset
+  always_ff @(posedge clk) begin
+    if (push) begin
+      mem[wr_ptr] <= {push_idx, push_wr_fence, push_msi_fence};
+    end
+  end
+
+  // Mark entries through each fence, oldest first and one a cycle
+  // An ended request can wait on one fence while the other counter runs on, far past the half
+  // range in which the gap is valid, and the requests behind it wait too. The mark holds until
+  // the pop. Requests end in receive order, so the fences rise along the queue and the next
+  // entry is still within range when the scan reaches it.
+  assign wr_scan_entry  = mem[wr_scan_ptr];
+  assign msi_scan_entry = mem[msi_scan_ptr];
+  assign wr_scan_fence  = wr_scan_entry[2*UP_FENCE_W-1:UP_FENCE_W];
+  assign msi_scan_fence = msi_scan_entry[UP_FENCE_W-1:0];
+  assign fence_wr_gap   = bresp_count - wr_scan_fence;
+  assign fence_msi_gap  = msi_count - msi_scan_fence;
+  assign wr_scan_pass   = (wr_passed != count) && !fence_wr_gap[UP_FENCE_W-1];
+  assign msi_scan_pass  = (msi_passed != count) && !fence_msi_gap[UP_FENCE_W-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      wr_scan_ptr  <= '0;
+      msi_scan_ptr <= '0;
+      wr_passed    <= '0;
+      msi_passed   <= '0;
+    end else begin
+      wr_scan_ptr  <= wr_scan_ptr + TAG_W'(wr_scan_pass);
+      msi_scan_ptr <= msi_scan_ptr + TAG_W'(msi_scan_pass);
+      wr_passed    <= wr_passed + CNT_W'(wr_scan_pass) - CNT_W'(pop_valid);
+      msi_passed   <= msi_passed + CNT_W'(msi_scan_pass) - CNT_W'(pop_valid);
+    end
+  end
 
   // Release the head once both counters have passed its fences
-  assign {pop_idx, fence_wr, fence_msi} = fence_head;
-  assign fence_wr_gap = bresp_count - fence_wr;
-  assign fence_msi_gap = msi_count - fence_msi;
-  assign pop_valid = fence_valid && !contained && !fence_wr_gap[UP_FENCE_W-1] &&
-      !fence_msi_gap[UP_FENCE_W-1];
-
-  // verilator lint_on PINCONNECTEMPTY
+  // A scan with no marks looks at the head itself.
+  assign wr_reached  = (wr_passed != '0) || wr_scan_pass;
+  assign msi_reached = (msi_passed != '0) || msi_scan_pass;
+  assign pop_valid   = (count != '0) && !contained && wr_reached && msi_reached;
+  assign head        = mem[rd_ptr];
+  assign pop_idx     = head[FENCE_W-1:2*UP_FENCE_W];
 
 endmodule

@@ -3,6 +3,7 @@
 module odr_rx_fifo2 #(
     parameter  int WIDTH  = 8,
     parameter  int DEPTH  = 4,
+    parameter  int PEEKS  = 1,
     localparam int PTR_W  = $clog2(DEPTH),
     localparam int CNT_W  = $clog2(DEPTH + 1),
     localparam int LOW_W  = WIDTH / 2,
@@ -17,7 +18,9 @@ module odr_rx_fifo2 #(
     output logic                        out_valid,
     input  logic                        out_ready,
     output logic [WIDTH-1:0]            out_data,
-    output logic [CNT_W-1:0]            count
+    output logic [CNT_W-1:0]            count,
+    input  logic [PEEKS-1:0][PTR_W-1:0] peek_ptr,
+    output logic [PEEKS-1:0][WIDTH-1:0] peek_data
 );
 
   // Two banks of flops, because two writes per cycle rule out a single-port RAM and one bank
@@ -33,8 +36,15 @@ module odr_rx_fifo2 #(
   // Port 0 holds the older entry, and port 1 moves down when port 0 is idle
   assign in_room[0] = (count <= CNT_W'(DEPTH - 1));
   assign in_room[1] = (count <= CNT_W'(DEPTH - 2));
-  assign out_valid = (count != '0);
-  assign out_data = {mem_high[rd_ptr], mem_low[rd_ptr]};
+  assign out_valid  = (count != '0);
+  assign out_data   = {mem_high[rd_ptr], mem_low[rd_ptr]};
+
+  // Read any slot for the fence scans of the users
+  always_comb begin
+    for (int i = 0; i < PEEKS; i++) begin
+      peek_data[i] = {mem_high[peek_ptr[i]], mem_low[peek_ptr[i]]};
+    end
+  end
   assign pop = out_valid && out_ready;
   assign pushes = CNT_W'(in_valid[0]) + CNT_W'(in_valid[1]);
   assign second_ptr = wr_ptr + PTR_W'(in_valid[0]);

@@ -17,12 +17,23 @@ module odr_rx_msi
            odr_msi_if.src                  msi
 );
 
+  localparam int PTR_W = $clog2(MSI_DEPTH);
   localparam int CNT_W = $clog2(MSI_DEPTH + 1);
 
   logic                     head_valid;
   logic                     head_ready;
+  // The head's fence is read through the scan
+  // verilator lint_off UNUSEDSIGNAL
   rx_msi_t                  head;
-  logic    [UP_FENCE_W-1:0] fence_gap;
+  // verilator lint_on UNUSEDSIGNAL
+  // Only the fence of the scanned entry is read
+  // verilator lint_off UNUSEDSIGNAL
+  rx_msi_t                  scan;
+  // verilator lint_on UNUSEDSIGNAL
+  logic    [     PTR_W-1:0] scan_ptr;
+  logic    [UP_FENCE_W-1:0] scan_gap;
+  logic                     scan_pass;
+  logic    [     CNT_W-1:0] passed;
   logic                     reached;
   logic    [     CNT_W-1:0] count;
   logic                     flush;
@@ -41,15 +52,33 @@ module odr_rx_msi
       .out_valid(head_valid),
       .out_ready(head_ready),
       .out_data (head),
-      .count    (count)
+      .count    (count),
+      .peek_ptr (scan_ptr),
+      .peek_data(scan)
   );
 
   assign flush = contained || release_pulse;
 
   // Wait until every earlier DMA write has its BRESP
-  assign fence_gap = bresp_count - head.wr_fence;
-  assign reached = !fence_gap[UP_FENCE_W-1];
+  // The gap to a fence is only valid within half the count range, and writes received after an
+  // entry go on while it waits for the output. Entries are therefore marked once through their
+  // fence, oldest first and one a cycle, and the mark holds until the pop. The fences rise along
+  // the queue, so the entry after a marked one is still within range when the scan reaches it.
+  assign scan_gap = bresp_count - scan.wr_fence;
+  assign scan_pass = (passed != count) && !scan_gap[UP_FENCE_W-1];
+  assign reached = (passed != '0) || scan_pass;
   assign head_ready = head_valid && reached && !flush && (!msi.valid || msi.ready);
+
+  // Count the marked entries from the head
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      scan_ptr <= '0;
+      passed   <= '0;
+    end else begin
+      scan_ptr <= scan_ptr + PTR_W'(scan_pass);
+      passed   <= passed + CNT_W'(scan_pass) - CNT_W'(head_ready);
+    end
+  end
 
   // Retire the writes that containment discards along with the accepted ones. Reads stamp
   // the sequence number of every earlier MSI-X write, so a discarded write left out of the

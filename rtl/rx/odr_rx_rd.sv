@@ -57,49 +57,57 @@ module odr_rx_rd
   logic   [    PAGE_W-1:5] info_addr;
   logic                    read_return;
   logic                    plan_idle;
+  logic                    head_wr_passed;
+  logic                    head_msi_passed;
 
   // Receive queue
   odr_rx_rd_queue u_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .link_up      (link_up),
-      .release_pulse(release_pulse),
-      .np_push      (np_push),
-      .np_entry     (np_entry),
-      .np_stale     (np_stale),
-      .np_room      (np_room),
-      .np_drop      (np_drop),
-      .np_release   (np_release),
-      .head_valid   (head_valid),
-      .head_pop     (head_pop),
-      .head         (head)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .link_up        (link_up),
+      .release_pulse  (release_pulse),
+      .np_push        (np_push),
+      .np_entry       (np_entry),
+      .np_stale       (np_stale),
+      .np_room        (np_room),
+      .np_drop        (np_drop),
+      .np_release     (np_release),
+      .head_valid     (head_valid),
+      .head_pop       (head_pop),
+      .head           (head),
+      .bresp_count    (bresp_count),
+      .msi_count      (msi_count),
+      .head_wr_passed (head_wr_passed),
+      .head_msi_passed(head_msi_passed)
   );
 
   // Request splitter
   odr_rx_rd_plan u_plan (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .contained    (contained),
-      .release_pulse(release_pulse),
-      .head_valid   (head_valid),
-      .head_pop     (head_pop),
-      .head         (head),
-      .bresp_count  (bresp_count),
-      .msi_count    (msi_count),
-      .ar_valid     (ar_valid),
-      .ar_ready     (ar_ready),
-      .ar_addr      (ar_addr),
-      .ar_len       (ar_len),
-      .job_push     (job_push),
-      .job          (job),
-      .job_ready    (job_ready),
-      .buf_free     (buf_free),
-      .info_word    (info_word),
-      .info_half    (info_half),
-      .info_final   (info_final),
-      .info_addr    (info_addr),
-      .read_return  (read_return),
-      .idle         (plan_idle)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .contained      (contained),
+      .release_pulse  (release_pulse),
+      .head_valid     (head_valid),
+      .head_pop       (head_pop),
+      .head           (head),
+      .head_wr_passed (head_wr_passed),
+      .head_msi_passed(head_msi_passed),
+      .bresp_count    (bresp_count),
+      .msi_count      (msi_count),
+      .ar_valid       (ar_valid),
+      .ar_ready       (ar_ready),
+      .ar_addr        (ar_addr),
+      .ar_len         (ar_len),
+      .job_push       (job_push),
+      .job            (job),
+      .job_ready      (job_ready),
+      .buf_free       (buf_free),
+      .info_word      (info_word),
+      .info_half      (info_half),
+      .info_final     (info_final),
+      .info_addr      (info_addr),
+      .read_return    (read_return),
+      .idle           (plan_idle)
   );
 
   // Hold the drain until containment has emptied the queue

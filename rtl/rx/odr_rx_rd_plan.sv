@@ -12,6 +12,8 @@ module odr_rx_rd_plan
     input  logic                     head_valid,
     output logic                     head_pop,
     input  rx_np_t                   head,
+    input  logic                     head_wr_passed,
+    input  logic                     head_msi_passed,
     // Upstream fence
     input  logic    [UP_FENCE_W-1:0] bresp_count,
     input  logic    [UP_FENCE_W-1:0] msi_count,
@@ -57,12 +59,16 @@ module odr_rx_rd_plan
   logic      [   BYTES_W-1:0] req_end;
   logic      [UP_FENCE_W-1:0] req_wr_fence;
   logic      [UP_FENCE_W-1:0] req_msi_fence;
+  logic                       req_wr_passed;
+  logic                       req_msi_passed;
   rx_job_t                    head_job;
   rx_job_t                    head_job_q;
   logic      [   BYTES_W-1:0] head_end;
   logic                       load;
   logic      [UP_FENCE_W-1:0] wr_gap;
   logic      [UP_FENCE_W-1:0] msi_gap;
+  logic                       wr_ok;
+  logic                       msi_ok;
   logic                       fence_ok;
   seg_plan_t                  seg;
   seg_plan_t                  seg_from_cur;
@@ -155,9 +161,27 @@ module odr_rx_rd_plan
   end
 
   // Fence of the request being split
+  // Each fence is marked once passed, because the request can wait on buffer room or AR for
+  // longer than the half count range in which the gap is valid. The queue hands over the marks
+  // that it made while the request waited there.
   assign wr_gap = bresp_count - req_wr_fence;
   assign msi_gap = msi_count - req_msi_fence;
-  assign fence_ok = !wr_gap[UP_FENCE_W-1] && !msi_gap[UP_FENCE_W-1];
+  assign wr_ok = req_wr_passed || !wr_gap[UP_FENCE_W-1];
+  assign msi_ok = req_msi_passed || !msi_gap[UP_FENCE_W-1];
+  assign fence_ok = wr_ok && msi_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || contained || release_pulse) begin
+      req_wr_passed  <= 1'b0;
+      req_msi_passed <= 1'b0;
+    end else if (load) begin
+      req_wr_passed  <= head_wr_passed;
+      req_msi_passed <= head_msi_passed;
+    end else if (req_valid) begin
+      req_wr_passed  <= wr_ok;
+      req_msi_passed <= msi_ok;
+    end
+  end
 
   // Plan the next AXI read a cycle ahead, from the request start or the read being issued
   assign seg_from_cur = plan_read(req_cur, req_end);

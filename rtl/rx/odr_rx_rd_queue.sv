@@ -4,35 +4,54 @@ module odr_rx_rd_queue
   import odr_pkg::*;
   import odr_rx_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         link_up,
-    input  logic         release_pulse,
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    link_up,
+    input  logic                    release_pulse,
     // Requests from the parser
-    input  logic   [1:0] np_push,
-    input  rx_np_t [1:0] np_entry,
-    input  logic         np_stale,
-    output logic   [1:0] np_room,
-    input  logic   [1:0] np_drop,
-    output logic         np_release,
+    input  logic   [           1:0] np_push,
+    input  rx_np_t [           1:0] np_entry,
+    input  logic                    np_stale,
+    output logic   [           1:0] np_room,
+    input  logic   [           1:0] np_drop,
+    output logic                    np_release,
     // Queue head
-    output logic         head_valid,
-    input  logic         head_pop,
-    output rx_np_t       head
+    output logic                    head_valid,
+    input  logic                    head_pop,
+    output rx_np_t                  head,
+    // Upstream fence
+    input  logic   [UP_FENCE_W-1:0] bresp_count,
+    input  logic   [UP_FENCE_W-1:0] msi_count,
+    output logic                    head_wr_passed,
+    output logic                    head_msi_passed
 );
 
-  logic [NP_CNT_W-1:0] np_count;
-  logic [NP_CNT_W-1:0] stale;
-  logic                stale_pop;
-  logic [NP_CNT_W-1:0] stale_push;
-  logic [         2:0] release_inc;
-  logic [         5:0] release_pending;
-  logic [         5:0] release_total;
+  localparam int PTR_W = $clog2(RX_NP_DEPTH);
+
+  logic   [NP_CNT_W-1:0]                 np_count;
+  logic   [NP_CNT_W-1:0]                 stale;
+  logic                                  stale_pop;
+  logic   [NP_CNT_W-1:0]                 stale_push;
+  logic   [         2:0]                 release_inc;
+  logic   [         5:0]                 release_pending;
+  logic   [         5:0]                 release_total;
+
+  // Fence scans, write fence first
+  // Only the fences of the scanned entries are read
+  // verilator lint_off UNUSEDSIGNAL
+  rx_np_t [         1:0]                 scan;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   [         1:0][     PTR_W-1:0] scan_ptr;
+  logic   [         1:0][UP_FENCE_W-1:0] scan_gap;
+  logic   [         1:0]                 scan_pass;
+  logic   [         1:0]                 scan_skip;
+  logic   [         1:0][  NP_CNT_W-1:0] passed;
 
   // Request queue
   odr_rx_fifo2 #(
       .WIDTH($bits(rx_np_t)),
-      .DEPTH(RX_NP_DEPTH)
+      .DEPTH(RX_NP_DEPTH),
+      .PEEKS(2)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -43,8 +62,42 @@ module odr_rx_rd_queue
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
-      .count    (np_count)
+      .count    (np_count),
+      .peek_ptr (scan_ptr),
+      .peek_data(scan)
   );
+
+  // Mark requests through each fence, oldest first and one a cycle
+  // A request can wait here far longer than the half count range in which the gap to its fence
+  // is valid, because posted writes received after it are not held. The mark holds until the
+  // pop. The fences rise along the queue, so the next request is still within range when the
+  // scan reaches it. The planner and containment can take an unmarked head, and the scan then
+  // moves on to the next request.
+  assign scan_gap[0] = bresp_count - scan[0].wr_fence;
+  assign scan_gap[1] = msi_count - scan[1].msi_fence;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      scan_pass[i] = (passed[i] != np_count) && !scan_gap[i][UP_FENCE_W-1];
+      scan_skip[i] = head_pop && head_valid && (passed[i] == '0) && !scan_pass[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_pulse) begin
+      scan_ptr <= '0;
+      passed   <= '0;
+    end else begin
+      for (int i = 0; i < 2; i++) begin
+        scan_ptr[i] <= scan_ptr[i] + PTR_W'(scan_pass[i] || scan_skip[i]);
+        passed[i] <= passed[i] + NP_CNT_W'(scan_pass[i]) -
+            NP_CNT_W'(head_pop && head_valid && !scan_skip[i]);
+      end
+    end
+  end
+
+  assign head_wr_passed = (passed[0] != '0);
+  assign head_msi_passed = (passed[1] != '0);
 
   // Give no credit back for requests received before the link went down
   // The parser holds a beat's requests for at least a cycle before the push, and marks those

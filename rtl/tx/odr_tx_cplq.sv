@@ -27,6 +27,8 @@ module odr_tx_cplq
   logic                   stamped;
   logic                   stamp_reached;
   logic                   marked;
+  logic                   done;
+  logic                   drained;
   logic     [DRAIN_W-1:0] target;
   logic     [DRAIN_W-1:0] left;
   logic     [  SEQ_W-1:0] stamp;
@@ -82,12 +84,24 @@ module odr_tx_cplq
     end
   end
 
+  // Keep the lines counted once done, because posted lines go on while the completion waits for
+  // credit and the gap to the target is only valid within half its range
+  assign drained = done || (marked && !left[DRAIN_W-1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || stamp_now || req_take) begin
+      done <= 1'b0;
+    end else begin
+      done <= drained;
+    end
+  end
+
   // Grant only on an evaluation made after the last take
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       req_valid <= 1'b0;
     end else begin
-      req_valid <= stamped && marked && !left[DRAIN_W-1] && credit_ok && !req_take;
+      req_valid <= stamped && drained && credit_ok && !req_take;
     end
   end
 

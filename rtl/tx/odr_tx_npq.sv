@@ -62,6 +62,8 @@ module odr_tx_npq
   logic                             head_load;
   logic                             head_reached;
   logic                             head_marked;
+  logic                             head_done;
+  logic                             head_drained;
   logic         [DRAIN_W-1:0]       head_target;
   logic         [DRAIN_W-1:0]       head_left;
   logic         [  SEQ_W-1:0]       head_stamp;
@@ -216,13 +218,25 @@ module odr_tx_npq
     end
   end
 
+  // Keep the lines counted once done, because posted lines go on while the head waits for
+  // credit and the gap to the target is only valid within half its range
+  assign head_drained = head_done || (head_marked && !head_left[DRAIN_W-1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || head_load) begin
+      head_done <= 1'b0;
+    end else begin
+      head_done <= head_drained;
+    end
+  end
+
   // Grant only on an evaluation made after the last take, so a stale credit test never
   // grants twice on one credit
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       req_valid <= 1'b0;
     end else begin
-      req_valid <= head_valid && !req_take && head_marked && !head_left[DRAIN_W-1] && credit_ok;
+      req_valid <= head_valid && !req_take && head_drained && credit_ok;
     end
   end
 

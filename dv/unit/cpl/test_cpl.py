@@ -570,6 +570,42 @@ async def test_fence(dut):
 
 
 @cocotb.test()
+async def test_fence_stays_passed(dut):
+    """An ended read through one fence stays through while it waits on the other one.
+
+    The first read passes its write fence and waits on its MSI-X fence, and the second ends behind
+    it. The BRESP count then runs on by more than half its range, a step a cycle, before the MSI-X
+    count reaches the fence of both reads.
+    """
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    env.bresp_count = 0x0012
+    env.msi_count = 0x0005
+    reads = [Read(3, 0x60000, 5, 1), Read(4, 0x61000, 5, 0)]
+    for read in reads:
+        env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) == len(reads), 300, "the requests")
+    for number, r in enumerate(env.forwarded):
+        cpls = mrd_completions(env.rng, r["tag"], r["addr"], r["len"], r["first_be"],
+                               r["last_be"], 64, 0)
+        cpls[-1].wr_fence = 0x0010 + 2 * number
+        cpls[-1].msi_fence = 0x0006
+        for cpl in cpls:
+            env.send_completion(cpl)
+    await env.cycles(80)
+    assert env.r_beats == [], "read data left before its MSI-X fence"
+
+    # Run the BRESP count on by 0x9000, then pass the MSI-X fence
+    dut._log.info("cpl: BRESP count runs on by 0x9000 with the reads held")
+    for _ in range(0x90):
+        env.bresp_count = (env.bresp_count + 0x100) & 0xFFFF
+        await env.cycles(1)
+    env.msi_count = 0x0006
+    await finish(env, reads, limit=300)
+    check_reads(env, reads)
+
+
+@cocotb.test()
 async def test_header_lookup(dut):
     """The screen lookup follows the tag table, and header errors are marked as repeats."""
     env = Tracker(dut, seed=seed(), auto_complete=False)

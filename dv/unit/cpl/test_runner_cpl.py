@@ -19,6 +19,7 @@ TESTS = [
     "test_header_lookup",
     "test_error_all_ones",
     "test_fence",
+    "test_fence_stays_passed",
     "test_timeout",
     "test_timeout_sweep",
     "test_timeout_cycle_sweep",

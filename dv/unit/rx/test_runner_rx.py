@@ -24,6 +24,13 @@ TESTS = [
     "test_np_malformed_in_receive_register_over_link_blip",
     "test_np_malformed_taken_in_link_blip",
 ]
+FENCE_TESTS = [
+    "test_msi_fence_stays_passed",
+    "test_msi_fence_after_flush",
+    "test_read_write_fence_stays_passed",
+    "test_read_msi_fence_stays_passed",
+    "test_read_fence_after_flush",
+]
 
 SOURCES = [
     "rtl/pkg/odr_pkg.sv",
@@ -45,16 +52,19 @@ BENCH_SOURCES = [
     "dv/unit/rx/tb_rx.sv",
 ]
 
-def sources():
+def sources(bench_sources):
     """Give the shared sources, the inbound path in the order of its file list, then the bench."""
     rx = ROOT / "rtl" / "rx"
     files = [ROOT / source for source in SOURCES]
     files += [rx / name for name in (rx / "rx.f").read_text().split()]
-    return files + [ROOT / source for source in BENCH_SOURCES]
+    return files + [ROOT / source for source in bench_sources]
 
 
-BENCH = UnitBench("rx", "tb_rx", "test_rx", sources(), "rx_unit",
-                  [HERE, ROOT / "dv" / "tb", ROOT / "dv" / "model"])
+PATH = [HERE, ROOT / "dv" / "tb", ROOT / "dv" / "model"]
+BENCH = UnitBench("rx", "tb_rx", "test_rx", sources(BENCH_SOURCES), "rx_unit", PATH)
+FENCE_BENCH = UnitBench("rx fence", "tb_rx_fence", "test_rx_fence",
+                        sources(BENCH_SOURCES[:-1] + ["dv/unit/rx/tb_rx_fence.sv"]),
+                        "rx_fence_unit", PATH)
 
 
 def run(testcase, seed=1):
@@ -64,6 +74,11 @@ def run(testcase, seed=1):
 @pytest.mark.parametrize("testcase", TESTS)
 def test_rx(testcase):
     run(testcase)
+
+
+@pytest.mark.parametrize("testcase", FENCE_TESTS)
+def test_rx_fence(testcase):
+    FENCE_BENCH.run(testcase, f"{testcase}_seed1", 1)
 
 
 if __name__ == "__main__":
