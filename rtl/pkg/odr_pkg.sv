@@ -71,18 +71,14 @@ package odr_pkg;
   // Flow-control credit fields
   localparam int FC_HDR_W = 8;
   localparam int FC_DATA_W = 12;
-  localparam int FC_DATA_BYTES = 16;
 
   // AXI response codes
   localparam logic [1:0] AXI_OKAY = 2'b00;
-  localparam logic [1:0] AXI_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_SLVERR = 2'b10;
   localparam logic [1:0] AXI_DECERR = 2'b11;
 
-  // AXI burst types
-  localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
+  // AXI burst type
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
 
   // TLP format and type, byte 0 of DW0
   localparam logic [2:0] FMT_3DW_NODATA = 3'b000;
@@ -110,12 +106,7 @@ package odr_pkg;
   localparam logic [7:0] MSG_ERR_NONFATAL = 8'h31;
   localparam logic [7:0] MSG_ERR_FATAL = 8'h33;
 
-  // Max Payload Size and completion boundary codes, 128 << code bytes
-  localparam logic [2:0] MPS_128 = 3'd0;
-  localparam logic [2:0] MPS_256 = 3'd1;
-  localparam logic [2:0] MPS_512 = 3'd2;
-  localparam logic [2:0] MPS_1024 = 3'd3;
-  localparam logic [2:0] MPS_2048 = 3'd4;
+  // Largest Max Payload Size and completion boundary code, 128 << code bytes
   localparam logic [2:0] MPS_4096 = 3'd5;
 
   // Header DW0, PCIe figure order with byte 0 in bits 31:24
