@@ -104,10 +104,6 @@ module odr_rx
   logic                              buf_read_slot;
   logic      [     LINE_W-1:0]       buf_rdata;
   logic      [            6:0]       buf_free;
-  // MSI-X idle is not part of the AXI drain condition.
-  // verilator lint_off UNUSEDSIGNAL
-  logic                              msi_idle;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Detect the fall of link_up
   always_ff @(posedge clk) begin
@@ -330,7 +326,9 @@ module odr_rx
       .room         (msi_room),
       .bresp_count  (bresp_count),
       .msi_count    (msi_count),
-      .idle         (msi_idle),
+      // verilator lint_off PINCONNECTEMPTY
+      .idle         (),
+      // verilator lint_on PINCONNECTEMPTY
       .msi          (msi)
   );
 
