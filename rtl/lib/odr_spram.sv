@@ -15,9 +15,17 @@ module odr_spram #(
 
 `ifdef ODR_ASAP7
   localparam int MACRO_W = 256;
+  localparam int FLOP_BITS_MAX = 4096;
   localparam int COLUMNS = WIDTH / MACRO_W;
-  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096) && (WIDTH % MACRO_W == 0) &&
-      ((DEPTH == 64) || (DEPTH == 256));
+  localparam bit LARGE = (DEPTH * WIDTH > FLOP_BITS_MAX);
+  localparam bit USE_MACRO = LARGE && (WIDTH % MACRO_W == 0) && ((DEPTH == 64) || (DEPTH == 256));
+
+  // Refuse a large array that no macro fits
+  if (LARGE && !USE_MACRO) begin : g_no_macro
+    $error(
+        "odr_spram: no ASAP7 macro fits %0d x %0d, which would be built from flops", DEPTH, WIDTH
+    );
+  end
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
