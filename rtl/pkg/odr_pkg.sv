@@ -107,7 +107,8 @@ package odr_pkg;
   localparam logic [7:0] MSG_ERR_FATAL = 8'h33;
 
   // Largest Max Payload Size and completion boundary code, 128 << code bytes
-  localparam logic [2:0] MPS_4096 = 3'd5;
+  localparam int SIZE_CODE_W = 3;
+  localparam logic [SIZE_CODE_W-1:0] MPS_4096 = SIZE_CODE_W'(5);
 
   // Header DW0, PCIe figure order with byte 0 in bits 31:24
   typedef struct packed {
@@ -195,34 +196,36 @@ package odr_pkg;
 
   // Window and port settings
   typedef struct packed {
-    logic                mem_en;
-    logic                mem_combine;
-    logic [5:0]          mem_size_log2;
-    logic [ADDR_W-1:12]  mem_axi_base;
-    logic [ADDR_W-1:12]  mem_pcie_base;
-    logic                cfg_en;
-    logic [ADDR_W-1:20]  cfg_axi_base;
-    logic                db_en;
-    logic [ADDR_W-1:12]  db_base;
-    logic [3:0]          db_stride_log2;
-    logic [DB_CNT_W-1:0] db_count;
-    logic [15:0]         hold_limit;
-    logic [15:0]         requester_id;
-    logic [7:0]          sec_bus;
-    logic [2:0]          mps;
-    logic                rcb128;
-    logic [2:0]          cpl_boundary;
+    logic                   mem_en;
+    logic                   mem_combine;
+    logic [5:0]             mem_size_log2;
+    logic [ADDR_W-1:12]     mem_axi_base;
+    logic [ADDR_W-1:12]     mem_pcie_base;
+    logic                   cfg_en;
+    logic [ADDR_W-1:20]     cfg_axi_base;
+    logic                   db_en;
+    logic [ADDR_W-1:12]     db_base;
+    logic [3:0]             db_stride_log2;
+    logic [DB_CNT_W-1:0]    db_count;
+    logic [15:0]            hold_limit;
+    logic [15:0]            requester_id;
+    logic [7:0]             sec_bus;
+    logic [SIZE_CODE_W-1:0] mps;
+    logic                   rcb128;
+    logic [SIZE_CODE_W-1:0] cpl_boundary;
   } port_cfg_t;
 
   // Global settings
+  localparam int TIMEOUT_US_W = 20;
+
   typedef struct packed {
-    logic              err_all_ones;
-    logic              msi_en;
-    logic [ADDR_W-1:2] msi_base;
-    logic [ADDR_W-1:2] msi_mask;
-    logic [15:0]       tick_prescale;
-    logic [19:0]       cpl_timeout_us;
-    logic [19:0]       stall_timeout_us;
+    logic                    err_all_ones;
+    logic                    msi_en;
+    logic [ADDR_W-1:2]       msi_base;
+    logic [ADDR_W-1:2]       msi_mask;
+    logic [15:0]             tick_prescale;
+    logic [TIMEOUT_US_W-1:0] cpl_timeout_us;
+    logic [TIMEOUT_US_W-1:0] stall_timeout_us;
   } glb_cfg_t;
 
   // Counter events of one port, each a one-cycle pulse

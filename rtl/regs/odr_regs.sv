@@ -182,8 +182,8 @@ module odr_regs
           msi_base: {rw_q[RW_MSI_BASE_HI], rw_q[RW_MSI_BASE_LO][31:2]},
           msi_mask: {rw_q[RW_MSI_MASK_HI], rw_q[RW_MSI_MASK_LO][31:2]},
           tick_prescale: rw_q[RW_TICK_PRESCALE][15:0],
-          cpl_timeout_us: rw_q[RW_CPL_TIMEOUT][19:0],
-          stall_timeout_us: rw_q[RW_STALL_TIMEOUT][19:0]
+          cpl_timeout_us: rw_q[RW_CPL_TIMEOUT][TIMEOUT_US_W-1:0],
+          stall_timeout_us: rw_q[RW_STALL_TIMEOUT][TIMEOUT_US_W-1:0]
       };
 
   // Select the global read data

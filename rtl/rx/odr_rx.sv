@@ -22,7 +22,7 @@ module odr_rx
            odr_err_if.src    err
 );
 
-  localparam int IN_W = DATA_W + 4 + DW_IDX_W + 6 + ERR_TYPES;
+  localparam int IN_W = DATA_W + 3 + DW_IDX_W + 4 + ERR_TYPES + SIZE_CODE_W;
 
   logic                              link_up_q;
   logic                              link_fall;
@@ -44,7 +44,7 @@ module odr_rx
   logic                              beat_contained;
   logic                              beat_waiting;
   logic      [  ERR_TYPES-1:0]       beat_cpl_evt;
-  logic      [            2:0]       beat_mps;
+  logic      [SIZE_CODE_W-1:0]       beat_mps;
   logic      [  ERR_TYPES-1:0]       screen_detect;
   logic      [  ERR_TYPES-1:0]       screen_cpl_detect;
   logic                              screen_waiting;
@@ -103,7 +103,7 @@ module odr_rx
   logic      [ CBUF_PTR_W-1:0]       buf_read_word;
   logic                              buf_read_slot;
   logic      [     LINE_W-1:0]       buf_rdata;
-  logic      [            6:0]       buf_free;
+  logic      [REQ_WORDS_W-1:0]       buf_free;
 
   // Detect the fall of link_up
   always_ff @(posedge clk) begin

@@ -4,26 +4,26 @@ module odr_rx_cpld
   import odr_pkg::*;
   import odr_rx_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic          [          15:0] completer_id,
-    input  logic          [           2:0] mps,
-    input  logic                           rcb128,
-    input  logic          [           2:0] cpl_boundary,
-    input  logic                           contained,
-    input  logic                           release_pulse,
-    input  logic                           job_push,
-    input  rx_job_t                        job_in,
-    output logic                           job_ready,
-    input  logic                           done_valid,
-    input  rx_done_t                       done,
-    output logic                           done_ready,
-    output logic                           buf_read,
-    output logic          [CBUF_PTR_W-1:0] buf_read_word,
-    input  logic                           buf_read_slot,
-    input  logic          [    LINE_W-1:0] buf_rdata,
-    output logic          [           6:0] buf_free,
-           odr_tlp_if.src                  cpl_tlp
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic          [           15:0] completer_id,
+    input  logic          [SIZE_CODE_W-1:0] mps,
+    input  logic                            rcb128,
+    input  logic          [SIZE_CODE_W-1:0] cpl_boundary,
+    input  logic                            contained,
+    input  logic                            release_pulse,
+    input  logic                            job_push,
+    input  rx_job_t                         job_in,
+    output logic                            job_ready,
+    input  logic                            done_valid,
+    input  rx_done_t                        done,
+    output logic                            done_ready,
+    output logic                            buf_read,
+    output logic          [ CBUF_PTR_W-1:0] buf_read_word,
+    input  logic                            buf_read_slot,
+    input  logic          [     LINE_W-1:0] buf_rdata,
+    output logic          [REQ_WORDS_W-1:0] buf_free,
+           odr_tlp_if.src                   cpl_tlp
 );
 
   // Completions and their buffer words

@@ -4,27 +4,27 @@ module odr_rx_cpld_fetch
   import odr_pkg::*;
   import odr_rx_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          contained,
-    input  logic                          release_pulse,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           contained,
+    input  logic                           release_pulse,
     // Buffer words of each completion
-    input  logic                          read_valid,
-    input  rx_cpl_read_t                  read_head,
-    output logic                          read_pop,
-    input  logic         [           6:0] abort_words,
+    input  logic                           read_valid,
+    input  rx_cpl_read_t                   read_head,
+    output logic                           read_pop,
+    input  logic         [REQ_WORDS_W-1:0] abort_words,
     // Completion buffer
-    output logic                          buf_read,
-    output logic         [CBUF_PTR_W-1:0] buf_read_word,
-    input  logic                          buf_read_slot,
-    input  logic         [    LINE_W-1:0] buf_rdata,
-    output logic         [           6:0] buf_free,
+    output logic                           buf_read,
+    output logic         [ CBUF_PTR_W-1:0] buf_read_word,
+    input  logic                           buf_read_slot,
+    input  logic         [     LINE_W-1:0] buf_rdata,
+    output logic         [REQ_WORDS_W-1:0] buf_free,
     // Words for the former
-    output logic                          word_valid,
-    output logic                          word_has_high,
-    output logic                          word_has_low,
-    output logic         [    LINE_W-1:0] word_data,
-    input  logic                          word_pop
+    output logic                           word_valid,
+    output logic                           word_has_high,
+    output logic                           word_has_low,
+    output logic         [     LINE_W-1:0] word_data,
+    input  logic                           word_pop
 );
 
   localparam int WORD_DEPTH = 4;
@@ -32,7 +32,7 @@ module odr_rx_cpld_fetch
   localparam int WORD_ENTRY_W = 2 + LINE_W;
 
   logic                    flush;
-  logic [             6:0] read_done_words;
+  logic [ REQ_WORDS_W-1:0] read_done_words;
   logic                    read_issue;
   logic                    read_first;
   logic                    read_last;
@@ -44,7 +44,7 @@ module odr_rx_cpld_fetch
   assign flush = contained || release_pulse;
 
   // Free each word as it is read, and the words that an aborted request never reads
-  assign buf_free = (read_issue ? 7'd1 : 7'd0) + abort_words;
+  assign buf_free = REQ_WORDS_W'(read_issue) + abort_words;
 
   // Read one word in each read slot while the word queue has room
   assign read_first = (read_done_words == '0);

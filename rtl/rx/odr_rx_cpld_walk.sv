@@ -4,29 +4,29 @@ module odr_rx_cpld_walk
   import odr_pkg::*;
   import odr_rx_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic         [2:0] mps,
-    input  logic               rcb128,
-    input  logic         [2:0] cpl_boundary,
-    input  logic               contained,
-    input  logic               release_pulse,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic         [SIZE_CODE_W-1:0] mps,
+    input  logic                           rcb128,
+    input  logic         [SIZE_CODE_W-1:0] cpl_boundary,
+    input  logic                           contained,
+    input  logic                           release_pulse,
     // Requests and their read data status
-    input  logic               job_push,
-    input  rx_job_t            job_in,
-    output logic               job_ready,
-    input  logic               done_valid,
-    input  rx_done_t           done,
-    output logic               done_ready,
+    input  logic                           job_push,
+    input  rx_job_t                        job_in,
+    output logic                           job_ready,
+    input  logic                           done_valid,
+    input  rx_done_t                       done,
+    output logic                           done_ready,
     // Completions for the former
-    output logic               fmt_valid,
-    output rx_cpl_fmt_t        fmt_head,
-    input  logic               fmt_pop,
+    output logic                           fmt_valid,
+    output rx_cpl_fmt_t                    fmt_head,
+    input  logic                           fmt_pop,
     // Buffer words of each completion
-    output logic               read_valid,
-    output rx_cpl_read_t       read_head,
-    input  logic               read_pop,
-    output logic         [6:0] abort_words
+    output logic                           read_valid,
+    output rx_cpl_read_t                   read_head,
+    input  logic                           read_pop,
+    output logic         [REQ_WORDS_W-1:0] abort_words
 );
 
   localparam int JOB_W = $bits(rx_job_t);
@@ -34,49 +34,49 @@ module odr_rx_cpld_walk
   localparam int JOB_HIGH_W = JOB_W - JOB_LOW_W;
 
   // Completion boundary
-  logic         [           3:0] wanted_log2;
-  logic         [           3:0] floor_log2;
-  logic         [           3:0] ceiling_log2;
-  logic         [           3:0] boundary_log2;
-  logic         [   BYTES_W-1:0] boundary_mask;
-  logic         [   BYTES_W-1:0] boundary_bytes;
+  logic         [            3:0] wanted_log2;
+  logic         [            3:0] floor_log2;
+  logic         [            3:0] ceiling_log2;
+  logic         [            3:0] boundary_log2;
+  logic         [    BYTES_W-1:0] boundary_mask;
+  logic         [    BYTES_W-1:0] boundary_bytes;
 
   // Job walk
-  logic                          flush;
-  logic                          job_valid;
-  logic                          job_pop;
-  rx_job_t                       job;
-  logic         [     JOB_W-1:0] job_in_bits;
-  logic         [ JOB_LOW_W-1:0] job_low;
-  logic         [JOB_HIGH_W-1:0] job_high;
-  logic                          job_low_ready;
-  logic                          job_high_ready;
-  logic                          job_low_valid;
-  logic                          job_high_valid;
-  logic                          walk;
-  logic         [   BYTES_W-1:0] walk_cur;
-  logic         [   BYTES_W-1:0] walk_end;
-  logic         [CBUF_PTR_W-1:0] walk_word;
-  logic                          walk_err;
-  logic         [    PAGE_W-1:0] walk_err_addr;
-  logic                          start;
-  logic                          step;
-  logic         [   BYTES_W-1:0] next_edge;
-  logic                          end_hit;
+  logic                           flush;
+  logic                           job_valid;
+  logic                           job_pop;
+  rx_job_t                        job;
+  logic         [      JOB_W-1:0] job_in_bits;
+  logic         [  JOB_LOW_W-1:0] job_low;
+  logic         [ JOB_HIGH_W-1:0] job_high;
+  logic                           job_low_ready;
+  logic                           job_high_ready;
+  logic                           job_low_valid;
+  logic                           job_high_valid;
+  logic                           walk;
+  logic         [    BYTES_W-1:0] walk_cur;
+  logic         [    BYTES_W-1:0] walk_end;
+  logic         [ CBUF_PTR_W-1:0] walk_word;
+  logic                           walk_err;
+  logic         [     PAGE_W-1:0] walk_err_addr;
+  logic                           start;
+  logic                           step;
+  logic         [    BYTES_W-1:0] next_edge;
+  logic                           end_hit;
   // The low bits of the last byte and the top bit of a full 4 KB byte count are not needed.
   // verilator lint_off UNUSEDSIGNAL
-  logic         [   BYTES_W-1:0] cpl_last;
-  logic         [   BYTES_W-1:0] remaining;
+  logic         [    BYTES_W-1:0] cpl_last;
+  logic         [    BYTES_W-1:0] remaining;
   // verilator lint_on UNUSEDSIGNAL
-  logic                          cpl_abort;
-  logic                          walk_final;
-  logic         [           6:0] cpl_words;
-  logic         [           6:0] rest_words;
-  rx_cpl_fmt_t                   fmt_new;
-  rx_cpl_read_t                  read_new;
-  logic                          fmt_in_ready;
-  logic                          read_in_ready;
-  logic                          read_push;
+  logic                           cpl_abort;
+  logic                           walk_final;
+  logic         [REQ_WORDS_W-1:0] cpl_words;
+  logic         [REQ_WORDS_W-1:0] rest_words;
+  rx_cpl_fmt_t                    fmt_new;
+  rx_cpl_read_t                   read_new;
+  logic                           fmt_in_ready;
+  logic                           read_in_ready;
+  logic                           read_push;
 
   assign flush = contained || release_pulse;
 
@@ -183,8 +183,10 @@ module odr_rx_cpld_walk
   assign end_hit = (next_edge >= walk_end);
   assign cpl_last = end_hit ? walk_end - 1'b1 : next_edge - 1'b1;
   assign remaining = walk_end - walk_cur;
-  assign cpl_words = 7'(cpl_last[BYTES_W-1:6]) - 7'(walk_cur[BYTES_W-1:6]) + 7'd1;
-  assign rest_words = 7'(((walk_end - 1'b1) >> 6) - (walk_cur >> 6)) + 7'd1;
+  assign cpl_words = REQ_WORDS_W'(cpl_last[BYTES_W-1:LINE_OFF_W]) -
+      REQ_WORDS_W'(walk_cur[BYTES_W-1:LINE_OFF_W]) + REQ_WORDS_W'(1);
+  assign rest_words = REQ_WORDS_W'(((walk_end - 1'b1) >> LINE_OFF_W) - (walk_cur >> LINE_OFF_W)) +
+      REQ_WORDS_W'(1);
   assign cpl_abort = walk_err && (cpl_last >= {1'b0, walk_err_addr});
   assign walk_final = job.unsup || job.zero || cpl_abort || end_hit;
 
@@ -233,7 +235,7 @@ module odr_rx_cpld_walk
   assign job_pop = step && walk_final;
 
   // Free the words that an aborted request never reads
-  assign abort_words = (step && cpl_abort) ? rest_words : 7'd0;
+  assign abort_words = (step && cpl_abort) ? rest_words : '0;
 
   odr_fifo #(
       .WIDTH($bits(rx_cpl_fmt_t)),

@@ -6,13 +6,13 @@ module odr_rx_hdr
 (
     // The reserved address bits 1:0 of a 4-DW header are not checked.
     // verilator lint_off UNUSEDSIGNAL
-    input  logic    [  4*32-1:0] hdr,
+    input  logic    [       4*32-1:0] hdr,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic    [       2:0] mps,
-    input  logic                 msi_en,
-    input  logic    [ADDR_W-1:2] msi_base,
-    input  logic    [ADDR_W-1:2] msi_mask,
-    output rx_hdr_t              decoded
+    input  logic    [SIZE_CODE_W-1:0] mps,
+    input  logic                      msi_en,
+    input  logic    [     ADDR_W-1:2] msi_base,
+    input  logic    [     ADDR_W-1:2] msi_mask,
+    output rx_hdr_t                   decoded
 );
 
   // Traffic class, attributes, hints, requester ID and tag do not change how a TLP is routed.

@@ -34,6 +34,7 @@ package odr_rx_pkg;
   localparam int CPLIN_DATA_DEPTH = 4;
   localparam int PAGE_W = 12;
   localparam int BYTES_W = PAGE_W + 1;
+  localparam int REQ_WORDS_W = BYTES_W - LINE_OFF_W;
   localparam int READ_BLOCK_W = 8;
 
   // AtomicOp request types
@@ -179,10 +180,10 @@ package odr_rx_pkg;
 
   // The buffer words of one completion
   typedef struct packed {
-    logic [CBUF_PTR_W-1:0] first_word;
-    logic                  first_half;
-    logic                  last_half;
-    logic [6:0]            words;
+    logic [CBUF_PTR_W-1:0]  first_word;
+    logic                   first_half;
+    logic                   last_half;
+    logic [REQ_WORDS_W-1:0] words;
   } rx_cpl_read_t;
 
   // Classify a decoded header outside containment

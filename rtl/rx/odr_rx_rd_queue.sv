@@ -26,8 +26,8 @@ module odr_rx_rd_queue
   logic                stale_pop;
   logic [NP_CNT_W-1:0] stale_push;
   logic [         2:0] release_inc;
-  logic [         5:0] release_pending;
-  logic [         5:0] release_total;
+  logic [NP_CNT_W-1:0] release_pending;
+  logic [NP_CNT_W-1:0] release_total;
 
   // Request queue
   odr_rx_fifo2 #(
@@ -53,7 +53,7 @@ module odr_rx_rd_queue
   assign stale_pop = head_pop && (stale != '0);
   assign stale_push = np_stale ? NP_CNT_W'(np_push[0]) + NP_CNT_W'(np_push[1]) : '0;
   assign release_inc = (link_up ? {1'b0, np_drop} : 3'd0) + 3'(head_pop && !stale_pop && link_up);
-  assign release_total = release_pending + 6'(release_inc);
+  assign release_total = release_pending + NP_CNT_W'(release_inc);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -70,7 +70,7 @@ module odr_rx_rd_queue
         release_pending <= '0;
         np_release      <= 1'b0;
       end else begin
-        release_pending <= release_total - 6'(release_total != '0);
+        release_pending <= release_total - NP_CNT_W'(release_total != '0);
         np_release      <= (release_total != '0);
       end
     end

@@ -4,28 +4,28 @@ module odr_rx_screen
   import odr_pkg::*;
   import odr_rx_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic [          2:0]      mps,
-    input  logic [         15:0]      requester_id,
-    input  logic                      contained,
-    input  logic                      in_take,
-    input  logic                      in_cut,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic [SIZE_CODE_W-1:0]      mps,
+    input  logic [           15:0]      requester_id,
+    input  logic                        contained,
+    input  logic                        in_take,
+    input  logic                        in_cut,
     // Only the header DWs at the two start positions are decoded here.
     // verilator lint_off UNUSEDSIGNAL
-    input  logic [   DATA_W-1:0]      in_data,
+    input  logic [     DATA_W-1:0]      in_data,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                      in_sop,
-    input  logic                      in_sop_pos,
-    input  logic                      in_eop,
-    input  logic [ DW_IDX_W-1:0]      in_eop_dw,
-    output logic [ERR_TYPES-1:0]      detect,
+    input  logic                        in_sop,
+    input  logic                        in_sop_pos,
+    input  logic                        in_eop,
+    input  logic [   DW_IDX_W-1:0]      in_eop_dw,
+    output logic [  ERR_TYPES-1:0]      detect,
     // Completion header against the tag table
-    output logic [          1:0][7:0] look_tag,
-    input  logic [          1:0]      look_waiting,
-    output logic [          1:0]      look_start,
-    output logic                      cpl_waiting,
-    output logic [ERR_TYPES-1:0]      cpl_detect
+    output logic [            1:0][7:0] look_tag,
+    input  logic [            1:0]      look_waiting,
+    output logic [            1:0]      look_start,
+    output logic                        cpl_waiting,
+    output logic [  ERR_TYPES-1:0]      cpl_detect
 );
 
   // Open TLP

@@ -4,20 +4,20 @@ module odr_tx_plan
   import odr_pkg::*;
   import odr_tx_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  logic           flush,
-    input  logic     [2:0] mps,
-    input  logic           busy,
-    input  logic           coming,
-    input  logic           stream_valid,
-    input  logic           line_valid,
-    output logic           line_ready,
-    input  tx_line_t       line,
-    output logic           rec_valid,
-    input  logic           rec_ready,
-    output tx_prec_t       rec,
-    output logic           idle
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       flush,
+    input  logic     [SIZE_CODE_W-1:0] mps,
+    input  logic                       busy,
+    input  logic                       coming,
+    input  logic                       stream_valid,
+    input  logic                       line_valid,
+    output logic                       line_ready,
+    input  tx_line_t                   line,
+    output logic                       rec_valid,
+    input  logic                       rec_ready,
+    output tx_prec_t                   rec,
+    output logic                       idle
 );
 
   // Chaining stops after this many held cycles with the stream idle. A line reaches the planner

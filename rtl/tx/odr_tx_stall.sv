@@ -1,20 +1,22 @@
 // Transmit stall timer of one source
 
-module odr_tx_stall (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        flush,
-    input  logic        tick_us,
-    input  logic [19:0] limit,
-    input  logic        waiting,
-    input  logic        grant,
-    output logic        stall
+module odr_tx_stall
+  import odr_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    flush,
+    input  logic                    tick_us,
+    input  logic [TIMEOUT_US_W-1:0] limit,
+    input  logic                    waiting,
+    input  logic                    grant,
+    output logic                    stall
 );
 
-  logic [19:0] elapsed;
-  logic        at_limit;
-  logic        fired;
-  logic        expire;
+  logic [TIMEOUT_US_W-1:0] elapsed;
+  logic                    at_limit;
+  logic                    fired;
+  logic                    expire;
 
   assign at_limit = (elapsed >= limit);
   assign expire   = at_limit && !fired && (limit != '0);
