@@ -21,10 +21,8 @@ module odr_contain
 );
 
   // Report sources in header priority order
-  // The log, status and counters take an error REPORT_LAG cycles after its error cycle, which is
-  // the lag of the receive parser. AXI response errors reach this unit one cycle after their
-  // handshake, and link down, the software trigger, transmit stalls, completion timeouts and the
-  // completion checks' own findings in their error cycle, so they are delayed to match.
+  // The log, status and counters take an error at the receive parser's lag of REPORT_LAG cycles.
+  // Every other source is delayed to match.
   localparam int REPORT_LAG = 2;
   localparam int SOURCES = 4;
   localparam int SRC_RX = 0;
@@ -86,9 +84,9 @@ module odr_contain
 
   assign link_down = link_up_q && !link_up;
 
-  // Merge the events of this cycle for the trigger
-  // Receive-side errors come from the receive unit's detection in their error cycle, not from its
-  // report, so that contained rises in the cycle after the beat at fault or the error response.
+  // Merge this cycle's trigger events
+  // Receive errors are taken from the receive unit's detection, not its later report, so that
+  // contained rises in the cycle after the beat at fault.
   always_comb begin
     local_evt                 = '0;
     local_evt[ERR_SW_TRIGGER] = ctl_in.sw_trigger;
@@ -149,9 +147,8 @@ module odr_contain
       | report_evt[SRC_DIRECT];
 
   // Update the error status
-  // A W1C also removes the reports of the next cycle, which carry errors from before the write.
-  // The software trigger sets its bit in its own cycle instead, so that the next access sees it,
-  // and it never meets a W1C because both are register writes.
+  // A W1C also drops the next cycle's reports, which carry errors from before the write. The
+  // software trigger sets its bit in its own cycle, so that the next access sees it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_status <= '0;
@@ -195,9 +192,8 @@ module odr_contain
     end
   end
 
-  // Hold the first error until software clears the log
-  // Reports in the cycle of a clear and the cycle after it carry errors from before the clear, so
-  // they are not logged, and the first report after them is.
+  // Hold the first error until cleared
+  // Reports in the cycle of a clear and the next one predate the clear and are not logged.
   assign log_capture = (report_all != '0) && !err_log.valid && !ctl_in.log_clear && !log_clear_q;
 
   always_ff @(posedge clk) begin
@@ -226,18 +222,14 @@ module odr_contain
   end
 
   // Decide on release
-  // host_busy covers the host requests that the MMIO slave holds for the port, such as a write
-  // that still owes its W beats, which no unit of the port sees.
-  // The first contained cycle never drains, because the idle flags still show the trigger
-  // cycle, in which the completion checks can take the last beat of a completion that the
-  // receive side no longer holds.
+  // The first contained cycle never drains, because the idle flags still show the trigger cycle,
+  // in which the completion checks can take a completion's last beat that no unit still holds.
   assign units_idle = ctl.wcb_idle && ctl.tx_idle && ctl.cpl_idle && ctl.rx_idle;
   assign drained = contained_q && contained_age[0] && units_idle && !host_busy;
   assign release_ok = ctl_in.release_req && armed_q && drained && link_up && !trigger;
 
   // Track the containment state
-  // contained stays high in the cycle of release_pulse, so that the units reset their queues
-  // before they accept new work, and a trigger in that cycle keeps the port contained.
+  // contained stays high in the release_pulse cycle, so that the units flush before new work.
   assign contained_next = trigger || (contained_q && !release_pulse_q);
 
   always_ff @(posedge clk) begin
@@ -257,8 +249,7 @@ module odr_contain
   end
 
   // Block TLP starts from the fourth cycle after the trigger
-  // The three cycles of contained before tx_block let the transmit unit stop its earlier stages
-  // through registers, and only the last stage has to act on tx_block in the same cycle.
+  // The lead lets the transmit unit stop its earlier stages from registers.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       contained_age <= '0;

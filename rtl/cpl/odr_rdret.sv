@@ -239,10 +239,8 @@ module odr_rdret
       };
 
   // Hold the chosen segment until its port takes it
-  // A chained segment is loaded before its port shows it as the list head, so it goes only
-  // once the head flags show it ready. This puts the flags on the path to sel_valid, in
-  // parallel with head_rlast, which was there already. While it waits, any other ID with a
-  // ready segment takes its place.
+  // A chained segment is loaded before its port shows it as the list head, so it waits for the
+  // head flags, and another ID with a ready segment may take its place meanwhile.
   assign sel_port_ready = port_sel_ready[sel_q.port];
   assign sel_head_ready = port_head_valid[sel_q.id][sel_q.port] &&
       port_head_ready[sel_q.id][sel_q.port];

@@ -117,9 +117,8 @@ module odr_rx
   assign link_fall = link_up_q && !link_up;
 
   // Cut the parser's open TLP behind the beats received before the fall
-  // The first beat received from the fall on carries the cut, and a cut still waiting reaches
-  // the parser from its register once the receive register is empty. The parser's cut then comes
-  // from flops only. The screen takes the fall itself, because it sees the beats as they arrive.
+  // The cut rides on the first beat received from the fall, or waits in cut_wait while the receive
+  // register is empty, so that the parser's cut comes from flops only.
   assign cut_now   = link_fall || cut_wait;
   assign parse_cut = in_valid ? beat_cut : cut_wait;
 
@@ -132,9 +131,8 @@ module odr_rx
   end
 
   // Receive register
-  // Each beat carries the link, containment state, MPS, tag state and completion codes of its
-  // receive cycle, so that a TLP whose last beat is in the trigger cycle is still processed and
-  // reported, and the parser and the completion checks judge every TLP as the receive screen did.
+  // Each beat carries the state of its receive cycle, so that the parser and the completion checks
+  // judge every TLP as the receive screen did, also across the trigger cycle.
   odr_skid #(
       .WIDTH(IN_W)
   ) u_in (
@@ -161,9 +159,8 @@ module odr_rx
   );
 
   // Count the beats that the receive register holds at a fall of link_up
-  // Their requests were received before the fall and must give no release, even when the parser
-  // takes them after link_up has risen again. The count comes from the register's own valid and
-  // ready flops, so that nothing is added to the path from the receive input.
+  // Their requests must give no release even when parsed after link_up rises again. The count uses
+  // the register's own flops to keep the receive input path short.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stale_beats <= '0;
@@ -400,11 +397,9 @@ module odr_rx
       .cpl_tlp      (cpl_tlp)
   );
 
-  // Keep the port from draining while a TLP received before containment is still on its way
-  // A completion received in the trigger cycle is judged after it, and a release before that
-  // would judge it against the released port's tags. Beats received in containment are left
-  // out, so that receive traffic cannot hold the port. The parser's own flag covers the requests
-  // and completion headers that it holds for the queues.
+  // Keep the port from draining while a TLP received before containment is on its way
+  // A release before a trigger-cycle completion is judged would judge it against the released
+  // tags. Beats received in containment are left out, so that traffic cannot hold the port.
   assign ctl.rx_idle = write_idle && read_idle && !cplin_busy && parse_idle &&
       !(in_valid && !beat_contained);
 

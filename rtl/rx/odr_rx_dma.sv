@@ -283,7 +283,6 @@ module odr_rx_dma
       .out_valid(w_out_valid),
       .out_ready(m_axi_wready),
       .out_data (w_out_data),
-      // The occupancy is not needed because in_ready gives the room.
       // verilator lint_off PINCONNECTEMPTY
       .count    ()
       // verilator lint_on PINCONNECTEMPTY
@@ -325,7 +324,6 @@ module odr_rx_dma
       .out_valid(aw_out_valid),
       .out_ready(m_axi_awready && aw_room),
       .out_data (aw_out_data),
-      // The occupancy is not needed because in_ready gives the room.
       // verilator lint_off PINCONNECTEMPTY
       .count    ()
       // verilator lint_on PINCONNECTEMPTY
