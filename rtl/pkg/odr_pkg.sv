@@ -71,18 +71,14 @@ package odr_pkg;
   // Flow-control credit fields
   localparam int FC_HDR_W = 8;
   localparam int FC_DATA_W = 12;
-  localparam int FC_DATA_BYTES = 16;
 
   // AXI response codes
   localparam logic [1:0] AXI_OKAY = 2'b00;
-  localparam logic [1:0] AXI_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_SLVERR = 2'b10;
   localparam logic [1:0] AXI_DECERR = 2'b11;
 
-  // AXI burst types
-  localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
+  // AXI burst type
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
 
   // TLP format and type, byte 0 of DW0
   localparam logic [2:0] FMT_3DW_NODATA = 3'b000;
@@ -110,13 +106,9 @@ package odr_pkg;
   localparam logic [7:0] MSG_ERR_NONFATAL = 8'h31;
   localparam logic [7:0] MSG_ERR_FATAL = 8'h33;
 
-  // Max Payload Size and completion boundary codes, 128 << code bytes
-  localparam logic [2:0] MPS_128 = 3'd0;
-  localparam logic [2:0] MPS_256 = 3'd1;
-  localparam logic [2:0] MPS_512 = 3'd2;
-  localparam logic [2:0] MPS_1024 = 3'd3;
-  localparam logic [2:0] MPS_2048 = 3'd4;
-  localparam logic [2:0] MPS_4096 = 3'd5;
+  // Largest Max Payload Size and completion boundary code, 128 << code bytes
+  localparam int SIZE_CODE_W = 3;
+  localparam logic [SIZE_CODE_W-1:0] MPS_4096 = SIZE_CODE_W'(5);
 
   // Header DW0, PCIe figure order with byte 0 in bits 31:24
   typedef struct packed {
@@ -204,34 +196,36 @@ package odr_pkg;
 
   // Window and port settings
   typedef struct packed {
-    logic                mem_en;
-    logic                mem_combine;
-    logic [5:0]          mem_size_log2;
-    logic [ADDR_W-1:12]  mem_axi_base;
-    logic [ADDR_W-1:12]  mem_pcie_base;
-    logic                cfg_en;
-    logic [ADDR_W-1:20]  cfg_axi_base;
-    logic                db_en;
-    logic [ADDR_W-1:12]  db_base;
-    logic [3:0]          db_stride_log2;
-    logic [DB_CNT_W-1:0] db_count;
-    logic [15:0]         hold_limit;
-    logic [15:0]         requester_id;
-    logic [7:0]          sec_bus;
-    logic [2:0]          mps;
-    logic                rcb128;
-    logic [2:0]          cpl_boundary;
+    logic                   mem_en;
+    logic                   mem_combine;
+    logic [5:0]             mem_size_log2;
+    logic [ADDR_W-1:12]     mem_axi_base;
+    logic [ADDR_W-1:12]     mem_pcie_base;
+    logic                   cfg_en;
+    logic [ADDR_W-1:20]     cfg_axi_base;
+    logic                   db_en;
+    logic [ADDR_W-1:12]     db_base;
+    logic [3:0]             db_stride_log2;
+    logic [DB_CNT_W-1:0]    db_count;
+    logic [15:0]            hold_limit;
+    logic [15:0]            requester_id;
+    logic [7:0]             sec_bus;
+    logic [SIZE_CODE_W-1:0] mps;
+    logic                   rcb128;
+    logic [SIZE_CODE_W-1:0] cpl_boundary;
   } port_cfg_t;
 
   // Global settings
+  localparam int TIMEOUT_US_W = 20;
+
   typedef struct packed {
-    logic              err_all_ones;
-    logic              msi_en;
-    logic [ADDR_W-1:2] msi_base;
-    logic [ADDR_W-1:2] msi_mask;
-    logic [15:0]       tick_prescale;
-    logic [19:0]       cpl_timeout_us;
-    logic [19:0]       stall_timeout_us;
+    logic                    err_all_ones;
+    logic                    msi_en;
+    logic [ADDR_W-1:2]       msi_base;
+    logic [ADDR_W-1:2]       msi_mask;
+    logic [15:0]             tick_prescale;
+    logic [TIMEOUT_US_W-1:0] cpl_timeout_us;
+    logic [TIMEOUT_US_W-1:0] stall_timeout_us;
   } glb_cfg_t;
 
   // Counter events of one port, each a one-cycle pulse

@@ -22,7 +22,7 @@ module odr_rx
            odr_err_if.src    err
 );
 
-  localparam int IN_W = DATA_W + 4 + DW_IDX_W + 6 + ERR_TYPES;
+  localparam int IN_W = DATA_W + 3 + DW_IDX_W + 4 + ERR_TYPES + SIZE_CODE_W;
 
   logic                              link_up_q;
   logic                              link_fall;
@@ -44,7 +44,7 @@ module odr_rx
   logic                              beat_contained;
   logic                              beat_waiting;
   logic      [  ERR_TYPES-1:0]       beat_cpl_evt;
-  logic      [            2:0]       beat_mps;
+  logic      [SIZE_CODE_W-1:0]       beat_mps;
   logic      [  ERR_TYPES-1:0]       screen_detect;
   logic      [  ERR_TYPES-1:0]       screen_cpl_detect;
   logic                              screen_waiting;
@@ -103,11 +103,7 @@ module odr_rx
   logic      [ CBUF_PTR_W-1:0]       buf_read_word;
   logic                              buf_read_slot;
   logic      [     LINE_W-1:0]       buf_rdata;
-  logic      [            6:0]       buf_free;
-  // MSI-X idle is not part of the AXI drain condition.
-  // verilator lint_off UNUSEDSIGNAL
-  logic                              msi_idle;
-  // verilator lint_on UNUSEDSIGNAL
+  logic      [REQ_WORDS_W-1:0]       buf_free;
 
   // Detect the fall of link_up
   always_ff @(posedge clk) begin
@@ -121,9 +117,8 @@ module odr_rx
   assign link_fall = link_up_q && !link_up;
 
   // Cut the parser's open TLP behind the beats received before the fall
-  // The first beat received from the fall on carries the cut, and a cut still waiting reaches
-  // the parser from its register once the receive register is empty. The parser's cut then comes
-  // from flops only. The screen takes the fall itself, because it sees the beats as they arrive.
+  // The cut rides on the first beat received from the fall, or waits in cut_wait while the receive
+  // register is empty, so that the parser's cut comes from flops only.
   assign cut_now   = link_fall || cut_wait;
   assign parse_cut = in_valid ? beat_cut : cut_wait;
 
@@ -136,9 +131,8 @@ module odr_rx
   end
 
   // Receive register
-  // Each beat carries the link, containment state, MPS, tag state and completion codes of its
-  // receive cycle, so that a TLP whose last beat is in the trigger cycle is still processed and
-  // reported, and the parser and the completion checks judge every TLP as the receive screen did.
+  // Each beat carries the state of its receive cycle, so that the parser and the completion checks
+  // judge every TLP as the receive screen did, also across the trigger cycle.
   odr_skid #(
       .WIDTH(IN_W)
   ) u_in (
@@ -165,9 +159,8 @@ module odr_rx
   );
 
   // Count the beats that the receive register holds at a fall of link_up
-  // Their requests were received before the fall and must give no release, even when the parser
-  // takes them after link_up has risen again. The count comes from the register's own valid and
-  // ready flops, so that nothing is added to the path from the receive input.
+  // Their requests must give no release even when parsed after link_up rises again. The count uses
+  // the register's own flops to keep the receive input path short.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stale_beats <= '0;
@@ -330,7 +323,9 @@ module odr_rx
       .room         (msi_room),
       .bresp_count  (bresp_count),
       .msi_count    (msi_count),
-      .idle         (msi_idle),
+      // verilator lint_off PINCONNECTEMPTY
+      .idle         (),
+      // verilator lint_on PINCONNECTEMPTY
       .msi          (msi)
   );
 
@@ -402,11 +397,9 @@ module odr_rx
       .cpl_tlp      (cpl_tlp)
   );
 
-  // Keep the port from draining while a TLP received before containment is still on its way
-  // A completion received in the trigger cycle is judged after it, and a release before that
-  // would judge it against the released port's tags. Beats received in containment are left
-  // out, so that receive traffic cannot hold the port. The parser's own flag covers the requests
-  // and completion headers that it holds for the queues.
+  // Keep the port from draining while a TLP received before containment is on its way
+  // A release before a trigger-cycle completion is judged would judge it against the released
+  // tags. Beats received in containment are left out, so that traffic cannot hold the port.
   assign ctl.rx_idle = write_idle && read_idle && !cplin_busy && parse_idle &&
       !(in_valid && !beat_contained);
 
