@@ -347,16 +347,33 @@ reads per ID, from AR to last R beat   8, local answers included
 tags per port                          64
 =====================================  ======================================
 
-A port that has all 64 tags in use holds further requests in its queue in
-the slave, and while the queue of the port that the AR pipeline serves next
+A port that has all 64 tags in use or held (below) holds further requests in
+its queue in the slave, and while the queue of the port that the AR pipeline serves next
 is full, AR is not accepted for any port. While an ID has 8 reads
 outstanding, AR is not accepted for any ID.
 
 Tags are used in index order after reset or release, and afterwards the tag
 freed longest ago is used first. The tag sent is the 6-bit index with a
-2-bit generation in bits 7:6, and the generation of an index advances when
-its request fails by completion timeout or by containment, and at no other
-time. A completion matches a request on all 8 bits.
+2-bit generation in bits 7:6. The generation of an index advances once for
+each request that is sent, in the cycle in which the request stops waiting:
+when a completion ends it, when it fails by completion timeout, or when
+containment fails it while it waits. A request made in containment is never
+sent and leaves the generation alone. A completion matches a request on all
+8 bits, so a completion of one of the three requests before it on the same
+index never matches.
+
+A tag is freed in the cycle after the last R beat of its read or the
+response of its configuration write, unless a completion that the receive
+screen took for it while its request waited has not been judged by the
+completion checks by then. The index is then held: it is not allocated, it
+counts as in use in ``TAG_STATUS``, and it is freed in the cycle after the
+cycle in which the checks judge the last such completion, which finds the
+request ended and is unexpected. A held index that is freed in the same cycle
+as another tag counts as freed first. A completion of an earlier request on
+an index is therefore never applied to a later request on it and never holds
+or changes its timeout. While the receive stream stops inside such a
+completion its index stays held, until the stream goes on or the link goes
+down, which ends the completion, or until a release.
 
 The ordering guarantee to software is stated at the AXI handshakes. A read or
 configuration access observes every write to its port whose B was issued
@@ -378,9 +395,9 @@ waiting when its first beat was received, with the right requester ID, is
 reported with that code only. It is reported so even if it fails the check of
 its request type or its tag ends or times out before it is checked, and it is
 then dropped. A tag stops waiting in the cycle after the one in which its
-request ends or its timeout is taken. A request that fails by timeout or
-containment advances the generation of its tag in that same cycle, and until
-then a completion is matched on the generation of the request, so a poisoned
+request ends or its timeout is taken. The generation of its tag advances in
+that same cycle, and until then a completion is matched on the generation of
+the request, so a poisoned
 CplD of that generation with its first beat in the cycle in which the timeout
 is taken is reported as poisoned. The completions of a port are checked in the
 order in which they were received.
@@ -891,7 +908,9 @@ until every completion received before containment has been judged by the
 completion checks and has left the receive path and the checks, and it never
 reports drained in the first cycle of containment. Such a completion needs no
 further receive beats to get there, because containment ends it with zero
-data, so it delays drained by a few cycles only. Containment discards the NP
+data, so it delays drained by a few cycles only. A held tag index (see the
+reads above) keeps the port from draining until it is freed, one cycle after
+its last completion is judged. Containment discards the NP
 queue one request per cycle, and the port reports drained only once the queue
 is empty, so every request that was queued gets its ``rx_np_release`` pulse
 before a release clears the queue. Beats received in containment do not keep
@@ -986,7 +1005,7 @@ Offset  Name              Type  Reset       Fields
 0x0AC   CREDIT_NP_USED    RO    0           as CREDIT_P_USED
 0x0B0   CREDIT_CPL_LIMIT  RO    0           as CREDIT_P_LIMIT
 0x0B4   CREDIT_CPL_USED   RO    0           as CREDIT_P_USED
-0x0B8   TAG_STATUS        RO    0           6:0 tags in use
+0x0B8   TAG_STATUS        RO    0           6:0 tags in use or held
 0x100   ERR_COUNT0..15    WC    0           one 32-bit counter per error code,
                                             at 0x100 + 4 * code
 0x140   CNT_DB_WRITE      WC    0           write beats that touch a doorbell
@@ -1048,6 +1067,9 @@ which its request's timeout is taken            and is unexpected (or reported
 completion judged in the cycle in which its     the completion is applied
 request's held timeout is taken                 first, and a final one
                                                 completes the request
+completion taken while its request waited and   unexpected, and its index is
+judged after the request ended                  held until then, so no later
+                                                request on the index meets it
 inbound posted write and a later MSI-X or       the MSI-X or read data waits for
 MMIO read completion                            the write's BRESP
 MSI-X write and a later MMIO read completion    the read data and the DMA read
