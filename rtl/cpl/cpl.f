@@ -1,4 +1,5 @@
 odr_cpl_pkg.sv
+odr_cpl_free.sv
 odr_cpl_intake.sv
 odr_cpl_lookup.sv
 odr_cpl_check.sv

@@ -105,6 +105,9 @@ module odr_cpl
   logic       [              1:0]                mark;
   logic       [              1:0][    TAG_W-1:0] mark_slot;
   logic       [         TAGS-1:0]                closed;
+  logic       [         TAGS-1:0]                unjudged;
+  logic                                          settled;
+  logic       [        TAG_W-1:0]                settled_slot;
 
   // Read-out
   logic                                          sel_fire;
@@ -171,6 +174,9 @@ module odr_cpl
       .read_free_slot  (rd_free_slot),
       .write_free_valid(wd_go),
       .write_free_slot (wd_idx),
+      .unjudged        (unjudged),
+      .settled         (settled),
+      .settled_slot    (settled_slot),
       .tags_used       (tags_used)
   );
 
@@ -317,7 +323,10 @@ module odr_cpl
       .apply_end    (apply_end),
       .timeout_fire (timeout_fire),
       .timeout_slot (timeout_slot),
-      .closed       (closed)
+      .closed       (closed),
+      .unjudged     (unjudged),
+      .settled      (settled),
+      .settled_slot (settled_slot)
   );
 
   // Keep the state and request of every tag

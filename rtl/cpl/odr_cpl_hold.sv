@@ -34,7 +34,11 @@ module odr_cpl_hold
     // Timeout decision
     output logic                                  timeout_fire,
     output logic       [    TAG_W-1:0]            timeout_slot,
-    output logic       [     TAGS-1:0]            closed
+    output logic       [     TAGS-1:0]            closed,
+    // Completions taken for each tag and not yet judged, and the tag whose last one was judged
+    output logic       [     TAGS-1:0]            unjudged,
+    output logic                                  settled,
+    output logic       [    TAG_W-1:0]            settled_slot
 );
 
   // The receive register, the completion queue and the checks hold fewer than 16 completions
@@ -44,6 +48,9 @@ module odr_cpl_hold
   logic [       1:0]            mark_q;
   logic [       1:0][TAG_W-1:0] mark_slot_q;
   logic [PEND_W-1:0]            pend_q       [TAGS];
+  logic [PEND_W-1:0]            taken_q      [TAGS];
+  logic [  TAGS-1:0]            taken_mark;
+  logic                         settle;
   logic [  TAGS-1:0]            expired_q;
   logic                         due_q;
   logic [ TAG_W-1:0]            due_slot_q;
@@ -129,6 +136,53 @@ module odr_cpl_hold
         end
       end
     end
+  end
+
+  // Count every completion that the screen took for each tag while it waited, until the checks
+  // judge it
+  // Unlike the count above, this one also counts a completion received after the timeout cycle,
+  // and it is not cleared when the tag is given out, because the tag is freed only once it is zero.
+  // A completion is taken only while its tag waits, and the tag waits only after it was freed, so
+  // every completion counted here belongs to the tag's present or last request.
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      taken_mark[t] = (mark_q[0] && (mark_slot_q[0] == TAG_W'(t))) ||
+          (mark_q[1] && (mark_slot_q[1] == TAG_W'(t)));
+      unjudged[t] = (taken_q[t] != '0) || taken_mark[t];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (int t = 0; t < TAGS; t++) begin
+        taken_q[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        logic [1:0] arrive;
+        logic       leave;
+        for (int pos = 0; pos < 2; pos++) begin
+          arrive[pos] = mark_q[pos] && (mark_slot_q[pos] == TAG_W'(t));
+        end
+        leave = judge_valid && (judge_slot == TAG_W'(t)) && (taken_q[t] != '0);
+        taken_q[t] <= taken_q[t] + PEND_W'(arrive[0]) + PEND_W'(arrive[1]) - PEND_W'(leave);
+      end
+    end
+  end
+
+  // Tell the intake, from flops, which tag had its last such completion judged
+  assign settle = judge_valid && (taken_q[judge_slot] == PEND_W'(1)) && !taken_mark[judge_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      settled <= 1'b0;
+    end else begin
+      settled <= settle;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    settled_slot <= judge_slot;
   end
 
   // Close an expired tag to the checks once its last early completion is judged

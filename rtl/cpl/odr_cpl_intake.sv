@@ -49,6 +49,11 @@ module odr_cpl_intake
     input  logic     [    TAG_W-1:0] read_free_slot,
     input  logic                     write_free_valid,
     input  logic     [    TAG_W-1:0] write_free_slot,
+    // Completions that the receive screen took for each tag and the checks have not judged, and
+    // the tag whose last such completion was judged in the last cycle
+    input  logic     [     TAGS-1:0] unjudged,
+    input  logic                     settled,
+    input  logic     [    TAG_W-1:0] settled_slot,
     output logic     [  TAG_IDX_W:0] tags_used
 );
 
@@ -63,8 +68,12 @@ module odr_cpl_intake
   logic                 fresh_left;
   logic                 free_valid;
   logic [    TAG_W-1:0] free_head;
-  logic                 free_push;
-  logic [    TAG_W-1:0] free_push_idx;
+  logic                 free_end;
+  logic [    TAG_W-1:0] free_end_idx;
+  logic                 free_hold;
+  logic                 free_settle;
+  logic [         1:0]  free_push;
+  logic [     TAGS-1:0] held_q;
   logic                 tag_avail;
   logic [TAG_IDX_W-1:0] alloc_tag;
 
@@ -100,19 +109,37 @@ module odr_cpl_intake
   end
 
   // Return freed tags. A write response waits a cycle when the read-out frees one.
-  assign free_push = read_free_valid || write_free_valid;
-  assign free_push_idx = read_free_valid ? read_free_slot : write_free_slot;
+  // A tag whose completions taken by the receive screen are not all judged is held off the list
+  // until the checks judge the last of them, so that none of them meets a later request on the
+  // index. Such a completion is judged at most once per cycle, so at most one held tag settles
+  // in a cycle, and it joins the list ahead of a tag that ends in that cycle.
+  assign free_end = read_free_valid || write_free_valid;
+  assign free_end_idx = read_free_valid ? read_free_slot : write_free_slot;
+  assign free_hold = free_end && unjudged[free_end_idx];
+  assign free_settle = settled && held_q[settled_slot];
+  assign free_push = {free_end && !free_hold, free_settle};
 
-  odr_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(TAGS)
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_q) begin
+      held_q <= '0;
+    end else begin
+      if (free_settle) begin
+        held_q[settled_slot] <= 1'b0;
+      end
+      if (free_hold) begin
+        held_q[free_end_idx] <= 1'b1;
+      end
+    end
+  end
+
+  odr_cpl_free #(
+      .TAGS(TAGS)
   ) u_free (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (release_q),
       .in_valid (free_push),
-      .in_ready (),
-      .in_data  (free_push_idx),
+      .in_data  ({free_end_idx, settled_slot}),
       .out_valid(free_valid),
       .out_ready(alloc && !fresh_left),
       .out_data (free_head),
@@ -186,13 +213,13 @@ module odr_cpl_intake
   assign {npreq_kind, npreq_addr, npreq_bdf, npreq_len, npreq_first_be, npreq_last_be,
           npreq_wdata, npreq_tag, npreq_stamp} = fwd_out_data;
 
-  // Count tags in use
+  // Count tags in use, a held tag among them
   always_ff @(posedge clk) begin
     if (!rst_n || release_q) begin
       tags_used <= '0;
     end else begin
-      tags_used <= tags_used + (TAG_IDX_W + 1)'(alloc) - (TAG_IDX_W + 1)'(read_free_valid) -
-          (TAG_IDX_W + 1)'(write_free_valid);
+      tags_used <= tags_used + (TAG_IDX_W + 1)'(alloc) - (TAG_IDX_W + 1)'(free_push[0]) -
+          (TAG_IDX_W + 1)'(free_push[1]);
     end
   end
 

@@ -91,6 +91,9 @@ module odr_cpl_tags
   assign check_kind   = check_kind_q;
 
   // Update the state of every tag
+  // The generation advances once per request, as it stops waiting, so a completion of one of the
+  // three requests before it on the index never matches. A request made in containment is never
+  // sent and leaves it alone.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < TAGS; t++) begin
@@ -123,6 +126,7 @@ module odr_cpl_tags
             end else if (apply_valid && (apply_slot == TAG_W'(t)) && apply_end) begin
               state_q[t]  <= TAG_FENCE;
               failed_q[t] <= failed_q[t] || apply_failed;
+              gen_q[t]    <= gen_q[t] + 1'b1;
             end else if (timeout_fire && (timeout_idx == TAG_W'(t))) begin
               state_q[t]  <= TAG_READY;
               failed_q[t] <= 1'b1;
@@ -138,7 +142,6 @@ module odr_cpl_tags
             if (contained) begin
               state_q[t]  <= TAG_READY;
               failed_q[t] <= 1'b1;
-              gen_q[t]    <= gen_q[t] + 1'b1;
             end else if (fence_pop && (fence_idx == TAG_W'(t))) begin
               state_q[t] <= TAG_READY;
             end

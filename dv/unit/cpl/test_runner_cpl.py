@@ -47,6 +47,7 @@ SOURCES = [
     "rtl/lib/odr_rr_arb.sv",
     "rtl/lib/odr_spram.sv",
     "rtl/cpl/odr_cpl_pkg.sv",
+    "rtl/cpl/odr_cpl_free.sv",
     "rtl/cpl/odr_cpl_intake.sv",
     "rtl/cpl/odr_cpl_lookup.sv",
     "rtl/cpl/odr_cpl_check.sv",
