@@ -29,7 +29,9 @@ module odr_cpl_checker
     input logic                            judge_waiting,
     input logic       [          7:0]      judge_tag,
     input logic                            apply_valid,
+    input logic                            apply_end,
     input logic                            late_valid,
+    input logic       [  NP_TAGS-1:0]      held,
     input logic                            wq_push,
     input logic       [          7:0]      wq_push_addr,
     input logic                            sel_valid,
@@ -65,14 +67,27 @@ module odr_cpl_checker
   logic [TAG_IDX_W-1:0] judge_slot;
   logic                 judge_late;
   logic [          4:0] early_max;
+  logic [          4:0] taken_q    [NP_TAGS];
+  logic [  NP_TAGS-1:0] taken_now;
+  logic [  NP_TAGS-1:0] taken_was;
+  logic [  NP_TAGS-1:0] held_was;
+  logic [  NP_TAGS-1:0] held_early;
+  logic [  NP_TAGS-1:0] tag_free;
+  logic [  TAG_IDX_W:0] held_count;
+  logic [          4:0] taken_max;
 
   // Unpack the tag table
+  // A request stops waiting by containment, by its timeout or by a completion that ends it, and
+  // its generation then advances once.
   always_comb begin
     busy_count = '0;
+    held_count = '0;
     for (int t = 0; t < NP_TAGS; t++) begin
       busy_count += (TAG_IDX_W + 1)'(tag_state[t] != TAG_FREE);
-      fail_now[t] = (contained && ((tag_state[t] == TAG_WAIT) || (tag_state[t] == TAG_FENCE))) ||
-          (timeout_fire && (timeout_idx == TAG_IDX_W'(t)));
+      held_count += (TAG_IDX_W + 1)'(held[t]);
+      fail_now[t] = (tag_state[t] == TAG_WAIT) && (contained ||
+          (timeout_fire && (timeout_idx == TAG_IDX_W'(t))) ||
+          (apply_valid && apply_end && (judge_tag[TAG_IDX_W-1:0] == TAG_IDX_W'(t))));
     end
   end
 
@@ -128,14 +143,20 @@ module odr_cpl_checker
   c_cpl_free_gone :
   cover property (@(posedge clk) disable iff (!rst_n) rd_free_valid && (rd_free_idx == '1));
 
-  // Count the tags in use
+  // Count the tags in use, held ones among them
   a_cpl_tags_used :
-  assert property (@(posedge clk) disable iff (!rst_n) tags_used == busy_count)
-  else $error("odr_cpl: tags_used %0d with %0d tags held", tags_used, busy_count);
+  assert property (@(posedge clk) disable iff (!rst_n) tags_used == busy_count + held_count)
+  else
+    $error(
+        "odr_cpl: tags_used %0d with %0d tags outstanding and %0d held",
+        tags_used,
+        busy_count,
+        held_count
+    );
   c_cpl_tags_used :
   cover property (@(posedge clk) disable iff (!rst_n) tags_used == (TAG_IDX_W + 1)'(NP_TAGS));
 
-  // Advance a generation exactly when its request fails by timeout or containment
+  // Advance a generation exactly when its request stops waiting
   a_cpl_gen_advance :
   assert property (@(posedge clk) disable iff (!rst_n) (settled_q && !$past(
       release_pulse
@@ -238,6 +259,82 @@ module odr_cpl_checker
   c_cpl_hold_room :
   cover property (@(posedge clk) disable iff (!rst_n) early_max >= 5'd2);
 
+  // Count per tag every completion that the screen took while the tag waited, less those judged
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_pulse) begin
+      for (int t = 0; t < NP_TAGS; t++) begin
+        taken_q[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < NP_TAGS; t++) begin
+        int count;
+        count = int'(taken_q[t]);
+        for (int pos = 0; pos < 2; pos++) begin
+          if (look_start[pos] && look_waiting[pos] &&
+              (look_tag[pos][TAG_IDX_W-1:0] == TAG_IDX_W'(t))) begin
+            count++;
+          end
+        end
+        if (judge_waiting && (judge_slot == TAG_IDX_W'(t)) && (taken_q[t] != '0)) begin
+          count--;
+        end
+        taken_q[t] <= 5'(count);
+      end
+    end
+  end
+
+  always_comb begin
+    taken_max = '0;
+    for (int t = 0; t < NP_TAGS; t++) begin
+      taken_now[t] = taken_q[t] != '0;
+      tag_free[t]  = tag_state[t] == TAG_FREE;
+      if (taken_q[t] > taken_max) begin
+        taken_max = taken_q[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    taken_was <= taken_now;
+    held_was  <= held;
+  end
+
+  // Give a tag to a new request only once every completion taken for its last one is judged
+  a_cpl_issue_judged :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !taken_now[alloc_idx])
+  else
+    $error(
+        "odr_cpl: tag %0d given out with %0d completions of its last request unjudged",
+        alloc_idx,
+        taken_q[alloc_idx]
+    );
+  c_cpl_issue_judged :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc && held_was[alloc_idx]);
+
+  // Hold an ended tag only while such a completion is on its way, and free it in the cycle after
+  // the last one is judged
+  assign held_early = held & ~taken_now & ~taken_was;
+
+  a_cpl_held_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || release_pulse) held_early == '0)
+  else $error("odr_cpl: tags %b held with no completion on its way", held_early);
+  c_cpl_held_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) (held != '0) && !contained);
+
+  // Hold only a tag that no request has
+  a_cpl_held_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (held & ~tag_free) == '0)
+  else $error("odr_cpl: tags %b held while in use", held & ~tag_free);
+  c_cpl_held_free :
+  cover property (@(posedge clk) disable iff (!rst_n) (held != '0) ##1 (held == '0));
+
+  // Keep the completions taken and not judged of one tag within the count
+  a_cpl_taken_room :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_max < 5'd16)
+  else $error("odr_cpl: %0d completions of one tag taken and not judged", taken_max);
+  c_cpl_taken_room :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_max >= 5'd2);
+
   // Write completion data only inside the slot of a request in flight
   assign wq_tag  = wq_push_addr[7:2];
   assign wq_word = wq_push_addr[1:0];
@@ -330,7 +427,9 @@ bind odr_cpl odr_cpl_checker u_cpl_checker (
     .judge_waiting(judge_waiting),
     .judge_tag    (u_check.h.tag),
     .apply_valid  (apply_valid),
+    .apply_end    (apply_end),
     .late_valid   (late_valid),
+    .held         (u_intake.held_q),
     .wq_push      (u_check.wq_push_word),
     .wq_push_addr (u_check.wq_push_addr),
     .sel_valid    (rd.sel_valid),

@@ -20,6 +20,7 @@ module odr_cpl_tag_checker
     input logic [    TAG_W-1:0] free_rd_ptr,
     input logic [    TAG_W-1:0] free_mem    [TAGS],
     input logic [  TAG_IDX_W:0] tags_used,
+    input logic [     TAGS-1:0] held,
 
     // Completions, timeouts and fences
     input logic                 judge,
@@ -84,8 +85,8 @@ module odr_cpl_tag_checker
   end
 
   // Follow every tag from issue to return
-  // The generation moves on whenever a request fails, so a late completion of the failed
-  // request no longer matches.
+  // The generation moves on whenever a request stops waiting, so a late completion of the
+  // ended request no longer matches.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_q   <= '0;
@@ -121,13 +122,11 @@ module odr_cpl_tag_checker
                        apply_end) begin
             wait_q[tag]  <= 1'b0;
             fence_q[tag] <= 1'b1;
+            gen_q[tag]   <= gen_q[tag] + 1'b1;
           end
         end
         if (fence_q[tag] && (contained || (fence_pop && (fence_idx == TAG_W'(tag))))) begin
           fence_q[tag] <= 1'b0;
-          if (contained) begin
-            gen_q[tag] <= gen_q[tag] + 1'b1;
-          end
         end
         if (returned[tag]) begin
           out_q[tag] <= 1'b0;
@@ -140,7 +139,7 @@ module odr_cpl_tag_checker
   always_comb begin
     for (int tag = 0; tag < TAGS; tag++) begin
       int places;
-      places = int'(out_q[tag]) + int'(tag >= int'(fresh));
+      places = int'(out_q[tag]) + int'(held[tag]) + int'(tag >= int'(fresh));
       for (int entry = 0; entry < TAGS; entry++) begin
         logic [TAG_W-1:0] offset;
         offset = TAG_W'(entry) - free_rd_ptr;
@@ -280,6 +279,7 @@ bind odr_cpl odr_cpl_tag_checker #(
     .free_rd_ptr  (u_intake.u_free.rd_ptr),
     .free_mem     (u_intake.u_free.mem),
     .tags_used    (tags_used),
+    .held         (u_intake.held_q),
     .judge        (u_check.live),
     .judge_tag    (u_check.h.tag),
     .apply_valid  (apply_valid),

@@ -41,6 +41,14 @@ module odr_cpl_inv
     input logic [    TAG_W-1:0] free_mem    [TAGS],
     input logic [  TAG_IDX_W:0] tags_used,
 
+    // Held tags and the completions taken for each tag and not yet judged
+    input logic [     TAGS-1:0] held,
+    input logic [          3:0] taken       [TAGS],
+    input logic [          1:0] mark,
+    input logic [1:0][TAG_W-1:0] mark_slot,
+    input logic                 settled,
+    input logic [    TAG_W-1:0] settled_slot,
+
     // Configuration write responses
     input logic             wd_valid,
     input logic [TAG_W-1:0] wd_idx,
@@ -96,6 +104,18 @@ module odr_cpl_inv
   logic                 mid_s2;
   logic                 mid_s1;
   logic [    CNT_W-1:0] busy;
+  logic [     TAGS-1:0] bad_taken;
+  logic                 bad_mark;
+
+  // Take a completion only for a waiting tag, so a mark in flight names a tag that is not free
+  always_comb begin
+    bad_mark = 1'b0;
+    for (int pos = 0; pos < 2; pos++) begin
+      if (mark[pos] && (tag_state[mark_slot[pos]] == TAG_FREE)) begin
+        bad_mark = 1'b1;
+      end
+    end
+  end
 
   // Follow list membership and position
   always_ff @(posedge clk) begin
@@ -153,20 +173,29 @@ module odr_cpl_inv
       logic [3:0] ends;
       logic ready;
 
-      busy = busy + CNT_W'(tag_state[tag] != TAG_FREE);
+      busy = busy + CNT_W'(tag_state[tag] != TAG_FREE) + CNT_W'(held[tag]);
       ready = (tag_state[tag] == TAG_READY);
 
       // Place among fresh, free and outstanding
-      places = 4'(tag_state[tag] != TAG_FREE) + 4'(32'(tag) >= 32'(fresh));
+      // A held tag is free in the table and in none of the other places
+      places = 4'(tag_state[tag] != TAG_FREE) + 4'(32'(tag) >= 32'(fresh)) + 4'(held[tag]);
+      bad_taken[tag] = 1'b0;
       for (int entry = 0; entry < TAGS; entry++) begin
         logic [TAG_W-1:0] offset;
         offset = TAG_W'(entry) - free_rd_ptr;
         if ((CNT_W'(offset) < free_count) && (free_mem[entry] == TAG_W'(tag))) begin
           places = places + 1'b1;
+          bad_taken[tag] = taken[tag] != '0;
         end
       end
-      bad_place[tag] = (places != 4'd1) || ((tag_state[tag] != TAG_FREE) &&
+      bad_place[tag] = (places != 4'd1) || (held[tag] && (tag_state[tag] != TAG_FREE)) ||
+          ((tag_state[tag] != TAG_FREE) &&
           ((tag_kind[tag] == np_kind_e'(2'd3)) || (32'(tag_id[tag]) >= IDS)));
+
+      // A tag that is fresh or free has no completion taken for it
+      if (32'(tag) >= 32'(fresh)) begin
+        bad_taken[tag] = taken[tag] != '0;
+      end
 
       // Hold a listed tag in its list only
       bad_list[tag] = 1'b0;
@@ -269,6 +298,9 @@ module odr_cpl_inv
   always_comb begin
     if (rst_n && !init) begin
       a_cpl_inv_place : assert (bad_place == '0);
+      a_cpl_inv_taken : assert (bad_taken == '0);
+      a_cpl_inv_mark : assert (!bad_mark);
+      a_cpl_inv_settled : assert (!settled || (taken[settled_slot] == '0));
       a_cpl_inv_used : assert (32'(tags_used) == 32'(busy));
       a_cpl_inv_fresh : assert (32'(fresh) <= TAGS);
       a_cpl_inv_list : assert (bad_list == '0);
@@ -282,3 +314,13 @@ module odr_cpl_inv
   end
 
 endmodule
+
+bind odr_cpl_free odr_fifo_inv #(
+    .DEPTH(TAGS)
+) u_fifo_inv (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .wr_ptr(wr_ptr),
+    .rd_ptr(rd_ptr),
+    .count (count)
+);

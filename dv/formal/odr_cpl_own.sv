@@ -35,6 +35,8 @@ module odr_cpl_own
     input logic [AXI_ID_W-1:0] sel_id,
     input logic [ AXI_IDS-1:0] head_ready,
     input logic [ TAG_IDX_W:0] tags_used,
+    input logic [     TAGS-1:0] held,
+    input logic [     TAGS-1:0] unjudged,
 
     // Tag events inside the unit
     input logic                 release_q,
@@ -196,7 +198,7 @@ module odr_cpl_own
       (held_q && (judge_tag[7:6] == held_gen_q));
 
   // Follow the watched tag from issue to return
-  // The generation moves on whenever a request fails, so a late completion of the failed
+  // The generation moves on whenever a request stops waiting, so a late completion of the ended
   // request no longer matches.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -220,13 +222,11 @@ module odr_cpl_own
         end else if (cpl_end) begin
           wait_q  <= 1'b0;
           fence_q <= 1'b1;
+          gen_q   <= gen_q + 1'b1;
         end
       end
       if (fence_q && (contained || fenced)) begin
         fence_q <= 1'b0;
-        if (contained) begin
-          gen_q <= gen_q + 1'b1;
-        end
       end
       if (returned) begin
         out_q <= 1'b0;
@@ -269,14 +269,18 @@ module odr_cpl_own
         queued = queued + 1'b1;
       end
     end
-    places = queued + (TAG_W + 2)'(out_q) + (TAG_W + 2)'({1'b0, watch} >= fresh);
+    places = queued + (TAG_W + 2)'(out_q) + (TAG_W + 2)'(held[watch]) +
+        (TAG_W + 2)'({1'b0, watch} >= fresh);
   end
 
   // Check ownership
   always_comb begin
     if (rst_n && !init_q) begin
-      // Issue only a tag that is not outstanding
+      // Issue only a tag that is not outstanding, and only once every completion that the screen
+      // took for its last request has been judged
       a_cpl_issue_free : assert (!issue || !out_q);
+      a_cpl_issue_judged : assert (!issue || !unjudged[watch]);
+      a_cpl_held_out : assert (!held[watch] || !out_q);
 
       // Retire only an outstanding tag of the matching generation
       a_cpl_retire_known : assert (!(judge && apply_valid) || judge_known);
@@ -319,6 +323,7 @@ module odr_cpl_own
   always_comb begin
     if (rst_n && !init_q) begin
       c_cpl_reissue : cover (issue && (32'(fresh) == TAGS));
+      c_cpl_held : cover (held[watch] && !contained);
       c_cpl_timeout : cover (timeout);
       c_cpl_stale : cover (judged && !expected && wait_q && (gen_q != '0) &&
           (judge_tag[7:6] == gen_q - 1'b1));
