@@ -181,3 +181,83 @@ def random_read(rng, rid, base):
     while ((offset & ~(nbytes - 1)) + (length + 1) * nbytes) > 4096:
         length -= 1
     return Read(rid, base + offset, size, length)
+
+
+class TagIndices:
+    """The specification's rule for giving a tag index to a new request.
+
+    An index whose request has ended becomes free only once every completion that the receive
+    screen took for it while it waited has been judged by the completion checks, so a completion
+    taken for one request never meets a later request on its index. Until then the index is not
+    allocatable and counts as in use.
+    """
+
+    def __init__(self, tags=64):
+        self.tags = tags
+        self.request = {}
+        self.unjudged = {index: 0 for index in range(tags)}
+        self.held = set()
+
+    def in_use(self):
+        return len(self.request) + len(self.held)
+
+    def allocatable(self, index):
+        return index not in self.request and index not in self.held
+
+    def allocate(self, index, request):
+        assert self.allocatable(index), f"index {index} given out while in use or held"
+        self.request[index] = request
+
+    def take(self, index):
+        """The screen takes a completion's first beat; return the request it is taken for, if any."""
+        request = self.request.get(index)
+        if request is not None and request.get("waiting", True):
+            self.unjudged[index] += 1
+            return request
+        return None
+
+    def judge(self, index, taken_for):
+        """The checks judge a completion; return the request it may be applied to, or None if unexpected."""
+        if taken_for is not None:
+            self.unjudged[index] -= 1
+            if index in self.held and self.unjudged[index] == 0:
+                self.held.discard(index)
+        current = self.request.get(index)
+        if taken_for is None or current is not taken_for or not current.get("waiting", True):
+            return None
+        return current
+
+    def end(self, index):
+        """The request's read data or write response has been given."""
+        del self.request[index]
+        if self.unjudged[index]:
+            self.held.add(index)
+
+
+def duplicate_final_outcome():
+    """Follow a final CplD sent twice for one request whose index is at once wanted by a new request.
+
+    Return (applied, unexpected): whether the extra copy is applied to the new request, and the number
+    of completions found unexpected, for a device that answers the new request once.
+    """
+    model = TagIndices()
+    first = {"name": "first"}
+    model.allocate(0, first)
+    taken = [model.take(0), model.take(0)]
+    unexpected = 0
+    assert model.judge(0, taken[0]) is first
+    first["waiting"] = False
+    model.end(0)
+    again = {"name": "again"}
+    if model.allocatable(0):
+        model.allocate(0, again)
+    applied = model.judge(0, taken[1])
+    unexpected += applied is None
+    if model.allocatable(0):
+        model.allocate(0, again)
+    own = model.take(0)
+    if applied is None:
+        assert model.judge(0, own) is again
+    else:
+        unexpected += 1
+    return applied is again, unexpected

@@ -8,9 +8,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from cpl_model import (CA, CRS, KIND_CFGRD, KIND_CFGWR, KIND_MRD, OKAY, REQUESTER_ID, SLVERR,
+from cpl_model import (CA, CRS, KIND_CFGRD, KIND_CFGWR, KIND_MRD, OKAY, REQUESTER_ID, SC, SLVERR,
                        UR, CfgRead, Completion, Read, cfgrd_completion, cfgwr_completion,
-                       mrd_completions, random_read)
+                       duplicate_final_outcome, mem_byte, mrd_completions, random_read)
 
 ERR_CPL_TIMEOUT = 6
 ERR_CPL_UNEXP = 7
@@ -52,7 +52,10 @@ class Tracker:
         self.received = []
         self.receiving = None
         self.rx_plan = []
+        self.rx_entries = {}
         self.stuck_plan = []
+        self.send_mask = []
+        self.unsent = []
         self.requests = {}
         self.forwarded = []
         self.r_beats = []
@@ -138,9 +141,14 @@ class Tracker:
         """Let the screen take the first beat of a completion whose later beats never reach the tracker."""
         self.stuck_plan.append((cycle, tag, pos))
 
-    def receive_at(self, cycle, cpl, pos=0):
-        """Take the first beat of a completion at the port in the given cycle, at start position pos."""
-        self.rx_plan.append((cycle, cpl, pos))
+    def receive_at(self, cycle, cpl, pos=0, hold=0):
+        """Take the first beat of a completion at the port in the given cycle, at start position pos.
+
+        hold adds cycles in which the receive path keeps the completion from the tracker, as when the
+        stream stops inside it. The entry in rx_entries, keyed by id(cpl), holds the cycle in which the
+        completion may reach the tracker, and a test may move it.
+        """
+        self.rx_plan.append((cycle, cpl, pos, hold))
         self.rx_plan.sort(key=lambda item: item[0])
 
     async def run(self):
@@ -168,7 +176,10 @@ class Tracker:
                        last_be=int(dut.npreq_last_be.value))
             self.forwarded.append(req)
             self.requests[tag] = req
-            self.sent_queue.append((self.cycle + self.rng.randint(*self.sent_delay), tag))
+            if self.send_mask and not self.send_mask.pop(0):
+                self.unsent.append(tag)
+            else:
+                self.sent_queue.append((self.cycle + self.rng.randint(*self.sent_delay), tag))
         if int(dut.rvalid.value) and int(dut.rready.value):
             self.r_beats.append(dict(cycle=self.cycle, id=int(dut.rid.value),
                                      data=int(dut.rdata.value), resp=int(dut.rresp.value),
@@ -298,10 +309,11 @@ class Tracker:
         if len(self.received) >= RX_ROOM:
             return
         pos = 0
+        hold = 0
         if self.rx_plan:
             if self.rx_plan[0][0] > self.cycle:
                 return
-            cycle, cpl, pos = self.rx_plan.pop(0)
+            cycle, cpl, pos, hold = self.rx_plan.pop(0)
             assert cycle == self.cycle, f"completion planned for cycle {cycle} taken in cycle {self.cycle}"
         elif self.cpl_queue:
             cpl = self.cpl_queue.pop(0)
@@ -316,7 +328,8 @@ class Tracker:
         dut.look_tag.value = cpl.tag
         if not self.contained:
             dut.look_start.value = 1 << pos
-        self.receiving = [cpl, self.cycle + RX_DELAY, None]
+        self.receiving = [cpl, self.cycle + RX_DELAY + hold, None]
+        self.rx_entries[id(cpl)] = self.receiving
         self.received.append(self.receiving)
 
     async def cycles(self, n):
@@ -364,12 +377,14 @@ def check_reads(env, reads, failed=(), err_resp=SLVERR, ones=False):
     assert not unknown, f"R beats for IDs {sorted(unknown)} that were never read"
 
 
-async def finish(env, reads, limit=20000):
+async def finish(env, reads, limit=20000, held=0):
+    """Wait for the R beats of reads and for their tags to return, all but held ones."""
     total = sum(r.length + 1 for r in reads)
     await env.wait_for(lambda: len(env.r_beats) >= total, limit, f"{total} R beats")
-    await env.wait_for(lambda: int(env.dut.tags_used.value) == 0, 200, "tags to return")
+    await env.wait_for(lambda: int(env.dut.tags_used.value) == held, 200, "tags to return")
     await env.cycles(4)
-    assert int(env.dut.cpl_idle.value) == 1, "tracker not idle with no tags in use"
+    if not held:
+        assert int(env.dut.cpl_idle.value) == 1, "tracker not idle with no tags in use"
 
 
 def seed():
@@ -927,9 +942,9 @@ async def predicted_timeout(env, start, timeout_us):
     return examined - start
 
 
-async def timeout_outcome(env, read, failed):
+async def timeout_outcome(env, read, failed, held=0):
     """Wait for the read's answer, and return its error codes with their cycles and any fault in the answer."""
-    await finish(env, [read], limit=1000)
+    await finish(env, [read], limit=1000, held=held)
     await env.cycles(SCAN_PERIOD + 8)
     try:
         check_reads(env, [read], failed=[read] if failed else [])
@@ -1004,10 +1019,11 @@ async def test_timeout_cycle_sweep(dut):
     if sorted(got, key=str) != sorted(expect, key=str):
         problems.append(f"held tag answered again: errors {got}, expected {expect}")
 
-    # Take a held timeout at the next examination when the completion that held it is never judged
+    # Take a held timeout at the next examination when the completion that held it is never judged.
+    # The completion keeps the index held and in use, so it is the last trial.
     start, read = await timeout_trial(env, number, [])
     env.stuck_at(start + timeout_cycle, env.forwarded[-1]["tag"])
-    errors, fault = await timeout_outcome(env, read, failed=True)
+    errors, fault = await timeout_outcome(env, read, failed=True, held=1)
     expect = [(start + timeout_cycle + SCAN_PERIOD + TIMEOUT_REPORT, ERR_CPL_TIMEOUT)]
     dut._log.info("cpl: completion at the timeout cycle that never reaches the checks, errors %s",
                   [(cycle - start, code) for cycle, code in errors])
@@ -1157,3 +1173,193 @@ async def test_cfg_write_meets_read_return(dut):
     assert env.wdones == writes, f"write responses {env.wdones}, expected {writes}"
     assert env.errors == [], f"unexpected errors {env.errors}"
     assert min(distances.values()) < 0 < max(distances.values()), f"the sweep did not cross, distances {distances}"
+
+
+# The extra copy of a final completion, sent this many idle cycles after the first. At 16 the copy
+# comes after the new read has taken the index.
+DUP_GAPS = (0, 1, 2, 4, 8, 16)
+# At most this many cycles in which the receive path keeps the extra copy from the checks, as when
+# the stream stops inside it
+DUP_LINGER = 40
+# The new read at the old read's address, at another lower address, and 256 bytes on, where the
+# lower address is the same
+DUP_OFFSETS = {"same": 0x000, "near": 0x020, "far": 0x100}
+
+
+def stale_byte(addr):
+    """Device content when the first read is answered, which differs from what the second read sees."""
+    return mem_byte(addr) ^ 0xA5
+
+
+def timeout_cycle_at(sent, index, start, timeout_us):
+    """The timeout cycle of a request on index sent in cycle sent, with the scan restarted by a release in start."""
+    ticks = 0
+    cycle = sent
+    while ticks < timeout_us + 1:
+        ticks += int(cycle % US_CYCLES == 0)
+        cycle += 1
+    slot = (cycle - 1 - start - SCAN_START - index) % SCAN_PERIOD
+    examined = cycle - 1 + (SCAN_PERIOD - slot) % SCAN_PERIOD + 1
+    while examined < sent + 3:
+        examined += SCAN_PERIOD
+    return examined
+
+
+def beat_fault(beat, addr, content, what):
+    """Compare one 32-byte R beat with the content at addr, or return what differs."""
+    if beat["resp"] != OKAY:
+        return f"{what}: RRESP {beat['resp']}"
+    for lane in range(32):
+        got = (beat["data"] >> (8 * lane)) & 0xFF
+        if got != content(addr + lane):
+            return f"{what}: lane {lane} {got:#04x}, expected {content(addr + lane):#04x}"
+    return None
+
+
+async def duplicate_trial(env, number, gap, offset, linger, at_timeout):
+    """Answer a read with its final CplD twice while 63 other tags are in use and a new read waits for a tag.
+
+    The first read takes index 0 after a release, and the other 63 are never sent, so they stay in use and
+    never time out. The second copy follows the first after gap idle cycles, and with linger the receive
+    path keeps it from the checks until the new read is sent (and then until the new read's timeout
+    cycle if at_timeout), or for DUP_LINGER cycles. The new read is answered once, in the cycle after it
+    is sent or in its timeout cycle. Return a list of differences from the expected outcome.
+    """
+    dut = env.dut
+    await env.wait_for(lambda: int(dut.tags_used.value) == 0 and not env.received and
+                       env.cpl_stream is None and not env.rx_plan, 2000, "an idle tracker")
+    releases = len(env.release_cycles)
+    env.release = 1
+    await env.wait_for(lambda: len(env.release_cycles) > releases, 4, "the release")
+    start = env.release_cycles[-1]
+    # The first read is answered well within the long timeout, and the short one starts with its data
+    timeout_us = 1 if at_timeout else 1000
+    dut.cpl_timeout_us.value = 1000
+    env.errors.clear()
+    env.r_beats.clear()
+    env.sent_cycles.clear()
+    env.unsent.clear()
+    forwarded = len(env.forwarded)
+
+    base = 0xE0000 + 0x1000 * number
+    first = Read(0, base, 5, 0)
+    others = [Read(1 + n % 15, base + 0x200 + 0x20 * n, 5, 0) for n in range(63)]
+    again = Read(0, base + offset, 5, 0)
+    env.send_mask = [True] + [False] * 63 + [True]
+    for read in [first, *others, again]:
+        env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) > forwarded and env.sent_cycles, 200, "the first read")
+    req = env.forwarded[forwarded]
+    tag = req["tag"]
+    assert tag & 0x3F == 0, f"first read after the release on tag {tag:#x}"
+    # The new read's tag may be the same, so only its own send is kept
+    del env.sent_cycles[tag]
+    await env.wait_for(lambda: len(env.forwarded) >= forwarded + 64, 400, "the other 63 reads to take their tags")
+
+    def copy():
+        return Completion(tag, SC, byte_count=32, lower_addr=base & 0x7F, length=8, has_data=True,
+                          data_start=base, data_end=base + 32, payload=stale_byte)
+
+    extra = copy()
+    when = env.cycle + 4
+    env.receive_at(when, copy())
+    env.receive_at(when + 1 + gap, extra, hold=10 ** 6 if linger else 0)
+    deadline = when + 1 + gap + DUP_LINGER
+    planned = False
+    problems = []
+    in_use_held = []
+    own_cycle = None
+    for _ in range(3000):
+        entry = env.rx_entries.get(id(extra))
+        held = entry is not None and entry[1] > env.cycle + 10 ** 5
+        if held and env.cycle >= deadline:
+            entry[1] = env.cycle
+        # A copy that the screen took while the first read waited keeps its index held and in use
+        if held and entry[2]:
+            in_use_held.append(int(dut.tags_used.value))
+        if any(b["id"] == 0 for b in env.r_beats):
+            dut.cpl_timeout_us.value = timeout_us
+        if not planned and len(env.forwarded) >= forwarded + 65:
+            req_b = env.forwarded[forwarded + 64]
+            if req_b["tag"] in env.sent_cycles:
+                sent = env.sent_cycles[req_b["tag"]]
+                own_cycle = (timeout_cycle_at(sent, req_b["tag"] & 0x3F, start, timeout_us)
+                             if at_timeout else env.cycle + 2)
+                if own_cycle <= env.cycle:
+                    problems.append(f"the new read's timeout cycle {own_cycle - start} came before its "
+                                    "completion could be planned")
+                    own_cycle = env.cycle + 2
+                own = mrd_completions(env.rng, req_b["tag"], req_b["addr"], req_b["len"],
+                                      req_b["first_be"], req_b["last_be"], 64, 0)
+                assert len(own) == 1
+                env.receive_at(own_cycle, own[0])
+                if held:
+                    entry[1] = max(env.cycle + 1, own_cycle)
+                planned = True
+        if planned and len([b for b in env.r_beats if b["id"] == 0]) >= 2:
+            break
+        await RisingEdge(dut.clk)
+    await env.cycles(SCAN_PERIOD + 16)
+
+    applied, unexpected = duplicate_final_outcome()
+    beats = [b for b in env.r_beats if b["id"] == 0]
+    if len(beats) != 2:
+        problems.append(f"{len(beats)} R beats for the two reads of ID 0")
+    else:
+        fault = beat_fault(beats[0], base, stale_byte, "first read")
+        if fault:
+            problems.append(fault)
+        fault = beat_fault(beats[1], base + offset, stale_byte if applied else mem_byte, "new read")
+        if fault:
+            problems.append(fault)
+    codes = [code for _, code in env.errors]
+    if codes.count(ERR_CPL_UNEXP) != unexpected:
+        problems.append(f"{codes.count(ERR_CPL_UNEXP)} unexpected completions, expected {unexpected}")
+    if ERR_CPL_TIMEOUT in codes:
+        problems.append(f"timeout reported {[c - start for c, code in env.errors if code == ERR_CPL_TIMEOUT]} "
+                        f"cycles after the release, new read's completion at {own_cycle and own_cycle - start}")
+    if set(codes) - {ERR_CPL_UNEXP, ERR_CPL_TIMEOUT}:
+        problems.append(f"errors {codes}")
+    if any(count != 64 for count in in_use_held):
+        problems.append(f"tags in use {sorted(set(in_use_held))} while the extra copy taken for the first "
+                        "read was on its way")
+
+    # Send and answer the other 63, and check their data
+    dut.cpl_timeout_us.value = 1000
+    env.send_mask = []
+    for other_tag in env.unsent:
+        env.sent_queue.append((env.cycle + 1, other_tag))
+        req_o = env.requests[other_tag]
+        for cpl in mrd_completions(env.rng, other_tag, req_o["addr"], req_o["len"], req_o["first_be"],
+                                   req_o["last_be"], 64, 0):
+            env.send_completion(cpl)
+    env.unsent.clear()
+    await env.wait_for(lambda: len(env.r_beats) >= 65, 3000, "the other reads")
+    await env.wait_for(lambda: int(dut.tags_used.value) == 0, 200, "tags to return")
+    try:
+        check_reads(type("Beats", (), {"r_beats": [b for b in env.r_beats if b["id"] != 0]}), others)
+    except AssertionError as error:
+        problems.append(f"other reads: {error}")
+    return problems
+
+
+@cocotb.test()
+async def test_duplicate_final(dut):
+    """A final CplD sent twice while the index is wanted at once by a new read of the same or another address."""
+    env = Tracker(dut, seed=seed(), auto_complete=False, sent_delay=(3, 3))
+    await env.start()
+    problems = []
+    number = 0
+    for at_timeout in (False, True):
+        for linger in (False, True):
+            for name, offset in DUP_OFFSETS.items():
+                for gap in DUP_GAPS:
+                    found = await duplicate_trial(env, number, gap, offset, linger, at_timeout)
+                    number += 1
+                    case = (f"gap {gap}, {name} address, {'lingering' if linger else 'prompt'} copy, "
+                            f"new completion {'in its timeout cycle' if at_timeout else 'at once'}")
+                    dut._log.info("cpl: %s: %s", case, "; ".join(found) if found else "as expected")
+                    problems += [f"{case}: {problem}" for problem in found]
+    for problem in problems:
+        dut._log.error("cpl: %s", problem)
+    assert not problems, f"{len(problems)} differences in {number} trials of a duplicate final completion"

@@ -28,6 +28,7 @@ TESTS = [
     "test_idle_waits_for_late_completion",
     "test_read_rate",
     "test_cfg_write_meets_read_return",
+    "test_duplicate_final",
 ]
 RANDOM_TESTS = ["test_random_reads"]
 
