@@ -65,8 +65,9 @@ parameters of `odr_top`.
   boundaries, header and data credit checks of all three types with refunds
   for nullified TLPs, MWr runs across lines with the byte-enable, Max
   Payload Size and 4 KB rules, and a stall timer per source.
-- Completion tracker: 64 tags per port with a 2-bit generation, completion
-  checks by request type, poisoned, UR, CA and CRS handling, a 16 KiB
+- Completion tracker: 64 tags per port with a 2-bit generation that advances
+  at the end of every request, an ended tag held off the free list until
+  every completion taken for it is judged, completion checks by request type, poisoned, UR, CA and CRS handling, a 16 KiB
   reassembly buffer in one 256 x 512 RAM, completion timeout in microsecond
   ticks with a completion received by its timeout cycle applied first, and
   release of read data behind earlier inbound writes and MSI-X
@@ -263,7 +264,10 @@ was laid out.
 commit whose logic for that unit is the same as at e7dc7c4. The logic of
 `odr_rx_cplin` and `odr_cpl_scan` changed with the timeout hold (c03188a)
 after their layout, and that of `odr_rx_rd_plan` with the withheld DMA AR
-(3e237c0), so their rows are of e7dc7c4 and not of the current design.
+(3e237c0), so their rows are of e7dc7c4 and not of the current design. The
+logic of `odr_cpl_intake`, `odr_cpl_hold` and `odr_cpl_tags` changed with the
+held tag index and the generation rule (eca0eb3), so their rows are not of the
+current design either.
 
 `odr_rx_parse` failed setup at WC by 90.5 ps on e7dc7c4, on a path from
 `in_data` through the header decode into `np_push`. With the hand-over
@@ -291,9 +295,9 @@ The sub-modules that the splits added hold the following.
 | `odr_rx_cpld_walk` | request queue, completion boundary and completion walk |
 | `odr_rx_cpld_fetch` | completion buffer reads and word queue |
 | `odr_rx_cpld_form` | CplD header, payload rotation and output register |
-| `odr_cpl_intake` | release register, tag allocation and free list, request queue to the transmit unit, count of tags in use |
+| `odr_cpl_intake` | release register, tag allocation, free list with two write ports and held tags, request queue to the transmit unit, count of tags in use |
 | `odr_cpl_lookup` | table lookups of the completion checks and the receive screen (no register) |
-| `odr_cpl_hold` | count per tag of completions not yet judged, timeout decision held for them for one scan at most |
+| `odr_cpl_hold` | counts per tag of completions not yet judged, those received by the timeout cycle and all of them, timeout decision held for them for one scan at most |
 | `odr_cpl_fence` | queue of ended requests waiting for their upstream writes and MSI-X writes |
 | `odr_cpl_select` | list heads shown to the read return, selection, lookup of the segment being loaded (no register) |
 | `odr_cpl_wdone` | configuration write responses |
@@ -314,9 +318,8 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The synthesis figures above were made on the design before the timeout hold (`odr_cpl_hold`), the parser's hand-over register and the NP release changes of the receive path, and `make synth` has not been run since. The timeout decision now reaches the containment unit from the hold's registers through its tag-state and count lookups without a further register. |
-| A duplicate completion left in the receive path when its request ends | A request that ends normally keeps its tag's generation, so a completion of the old request that is still between the receive screen and the checks when the same index is given to a new request can lower the new request's count of unjudged completions by one. The new request's timeout can then be taken without waiting for one of its own completions received by the timeout cycle, which is then unexpected and fails the read with the error response. Only a device that sends an extra completion reaches it, and no test does. |
 | A non-posted request received while `link_up` is low | The specification does not say whether such a request gets an `rx_np_release` pulse once it is taken after the link comes up, and the design gives it one. A data link layer delivers no TLP while the link is down. |
-| Layout | `make pnr` passes on 27 of its 43 units (table above), four of them (`odr_rx_cplin`, `odr_cpl_scan`, `odr_rx_rd_plan` and `odr_rx_parse`) on logic that has changed since. 16 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` passes with its hand-over register (c6f753f), but its later changes for a beat held or taken at a link fall were not laid out. |
+| Layout | `make pnr` passes on 27 of its 43 units (table above), five of them (`odr_rx_cplin`, `odr_cpl_scan`, `odr_rx_rd_plan`, `odr_rx_parse` and `odr_cpl_intake`) on logic that has changed since, and `odr_cpl_hold` and `odr_cpl_tags`, which have no finished layout, have changed too. 16 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` passes with its hand-over register (c6f753f), but its later changes for a beat held or taken at a link fall were not laid out. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
