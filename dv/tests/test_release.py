@@ -224,7 +224,8 @@ TAG_INDEX = 0x3F
 GENERATION_SHIFT = 6
 
 
-# Tags run in index order after reset and after release, and containment advances the generation of failed tags
+# Tags run in index order after reset and after release, and every request that was sent advances the
+# generation of its tag once, as it stops waiting
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_tag_order_after_release(dut):
     bench = ReleaseBench(dut)
@@ -267,7 +268,7 @@ async def test_tag_order_after_release(dut):
     for index, tag in enumerate(after[:9]):
         generation = tag >> GENERATION_SHIFT
         old = before[index] >> GENERATION_SHIFT
-        expected = (old + 1) % 4 if index >= 6 else old
+        expected = (old + 1) % 4
         bench.check(generation == expected, f"index {index}: generation {generation} after the release, "
                                             f"{old} before, expected {expected}")
     tags = await env.reg_read_fields("TAG_STATUS", port)
