@@ -29,6 +29,7 @@ TESTS = [
     "test_idle_waits_for_late_completion",
     "test_read_rate",
     "test_cfg_write_meets_read_return",
+    "test_duplicate_final",
 ]
 RANDOM_TESTS = ["test_random_reads"]
 
@@ -48,6 +49,7 @@ SOURCES = [
     "rtl/lib/odr_rr_arb.sv",
     "rtl/lib/odr_spram.sv",
     "rtl/cpl/odr_cpl_pkg.sv",
+    "rtl/cpl/odr_cpl_free.sv",
     "rtl/cpl/odr_cpl_intake.sv",
     "rtl/cpl/odr_cpl_lookup.sv",
     "rtl/cpl/odr_cpl_check.sv",
