@@ -613,3 +613,319 @@ right. Where a row names no test, the case is not yet covered.
      - Not covered for these codes. ``dv/unit/cpl``:
        ``test_timeout_cycle_sweep`` covers a non-final CplD in T, which does
        not end the request either.
+
+Tag generations and held indices
+--------------------------------
+
+The tag rule that advances an index's generation at the end of every request
+and holds an ended index until the completions taken for it are judged was
+reviewed in the same way, from the requirements and the specification alone.
+In the rows, c is the cycle of the first beat of the first CplD, J the cycle in
+which the checks judge it, X a trigger cycle and T a timeout cycle. A tag is
+written as the byte sent, so index 5 with generation 1 is 0x45. R16 to R26 are
+faults, and R27 to R35 record cases that came out right.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R16
+     - A CfgRd0 on index 5 gets a UR Cpl with its first beat in c and an
+       identical copy in c + 2, and the screen takes both while the request
+       waits. The hold paragraph says that the last such completion "finds
+       the request ended and is unexpected", and the new meeting-table row
+       says the same. The completion rules say that a poisoned, UR, CA or CRS
+       completion whose tag was waiting at its first beat "is reported with
+       that code only", even when its tag ends before it is checked. One text
+       gives ``ERR_COUNT9`` 2 and ``ERR_COUNT7`` 0, the other 1 and 1. The
+       text also does not say whether a UR, CA or CRS completion ends its
+       request at its first beat or when the checks judge it. At the first
+       beat, the copy would find the tag not waiting, be unexpected by header
+       and hold nothing. A poisoned copy of a good final CplD meets the same
+       conflict.
+     - wrong error answer
+     - End the hold sentence with "which finds the request ended and is
+       unexpected, or is reported with its poisoned, UR, CA or CRS code only"
+       and change the meeting-table row the same way. State that a UR, CA or
+       CRS completion ends its request in the cycle in which the checks judge
+       it.
+     - Not covered.
+   * - R17
+     - A CfgWr0 on index 5 (tag 0x45) gets a Cpl with EP set while the other
+       63 tags are in use. "A poisoned completion fails the request without
+       ending it", and the B of a configuration write comes "once its
+       request fails", so the B is given while the write still waits for its
+       timeout. The new rule frees the tag in the cycle after that B, and the
+       generation advances only "in the cycle in which the request stops
+       waiting", so the next CfgRd0 is sent as 0x45 while the write still
+       waits on that tag. When the write's timeout is taken, the generation
+       advances under the CfgRd0, whose own CplD is then of another
+       generation and unexpected, and the CfgRd0 fails by timeout. A read
+       failed by a poisoned non-final CplD meets the same case, because the
+       text does not say when a failed read is answered.
+     - tag owned twice, wrong error answer or stale data
+     - Free a tag only after its request has stopped waiting: "A tag is freed
+       in the cycle after the later of the last R beat of its segment (or
+       the B of its configuration write) and the cycle in which its request
+       stops waiting, unless ...". State when a failed request is answered.
+     - Not covered.
+   * - R18
+     - A 64-byte MRd gets a poisoned CplD with byte count 64 in c and a clean
+       copy in c + 2. Outside containment the text does not say whether a
+       poisoned completion advances the byte count and address that its
+       request expects, or whether a poisoned final completion ends the
+       request. If it advances and ends it, the copy is held and unexpected
+       and the read is answered at once with the error response. If it does
+       neither, the copy passes and ends the request, and only the poison is
+       reported. If it advances without ending, the copy fails its
+       byte-count check and the read is answered only when its timeout is
+       taken, about ``CPL_TIMEOUT`` later, with ``ERR_COUNT6`` and
+       ``ERR_COUNT7`` 1 each. Poison on the second of three split
+       completions, a required corner case, has the same three outcomes for
+       the third CplD, and the cycle in which the generation advances
+       differs with each.
+     - ambiguous error answer and answer time
+     - State that a poisoned completion is checked as a successful one,
+       advances the expected byte count and address when it passes, and
+       ends the request when it is the final one, and that the request then
+       fails.
+     - Not covered.
+   * - R19
+     - A 128-byte MRd on index 7 (tag 0x47) gets its first 64-byte CplD with
+       its first beat in the trigger cycle X of a software trigger. The
+       checks pass it in X + 6, and it does not end the request. The
+       containment text says that the tag "goes on waiting ... until a
+       completion that they judge ends its request", and the new rule
+       advances the generation "in the cycle in which the request stops
+       waiting", so read literally the generation never advances. After the
+       release, the eighth request is sent as 0x47. The device's second CplD
+       (byte count 64, lower address 0x40) arrives after the release and
+       passes the checks of a 64-byte read whose address ends in 0x40, which
+       then returns the old data. This is row 7 again.
+     - stale data on one reading
+     - "A request that containment fails stops waiting, and its generation
+       advances, in the cycle after the trigger cycle. The completions
+       received before containment are still judged against the requests and
+       generations of the trigger cycle."
+     - Not covered.
+   * - R20
+     - A one-beat MRd on index 12 (tag 0x8C) leaves without ``tx_nullify`` in
+       X + 2, which the 4-cycle bound allows. Containment failed it in X,
+       before it waited, and "A request made in containment is never sent
+       and leaves the generation alone" does not cover it, so the text does
+       not say whether its generation advances. If it does not, the 13th
+       request after the release is also sent as 0x8C. The device's answer to
+       the earlier MRd, if it arrives after the release, matches that
+       request. The text also leaves open the generation of a request that
+       holds a tag at the trigger and never leaves (no NP credits) or leaves
+       with ``tx_nullify``, which shows in the tag of the next request on its
+       index. It also does not say whether a TLP carries the generation
+       that its index had when the tag was given or when the TLP is sent.
+     - stale data on one reading, ambiguous tag
+     - "Every request that is given a tag advances the generation of its
+       index exactly once, when it stops waiting or, if it never waits, when
+       containment fails it. The tag sent carries the generation that the
+       index had when the tag was given."
+     - Not covered.
+   * - R21
+     - A 128-byte MRd on index 5 gets its first CplD with the first beat in X
+       and its second in X + 2, in containment. The tag goes on waiting for
+       the first CplD through X + 6, so the second one meets a waiting tag on
+       all 8 bits. "Completions received in containment are dropped without a
+       report", but the hold counts "a completion that the receive screen
+       took for it while its request waited". If the screen counts the
+       second CplD, that CplD is never judged. Index 5 then stays held,
+       ``DRAINED`` never rises, every RELEASE is ignored, and the port stays
+       contained until reset. Only "Beats received in containment do not keep
+       the port from draining" points to the other reading.
+     - hang on one reading
+     - "A completion received in containment is never taken for a tag, so it
+       neither holds an index nor keeps the port from draining."
+     - Not covered.
+   * - R22
+     - Index 5 is held by a copy whose first beat was taken, and
+       ``rx_valid`` stays low inside the copy with ``link_up`` high. Software
+       triggers containment. The hold paragraph keeps the index held "until
+       the stream goes on or the link goes down, which ends the completion,
+       or until a release", so ``DRAINED`` stays low and the port is never
+       released while the link stays up. The drain paragraph says that
+       containment ends such a completion with zero data, so it is judged,
+       the index is freed and ``DRAINED`` rises. "Until a release" cannot
+       come first, because a release needs ``DRAINED``, and that needs every
+       held index freed.
+     - ambiguous drain, hang on one reading
+     - Replace the clause with "until the stream goes on, or until
+       containment, including the fall of ``link_up``, ends the completion
+       with zero data and the checks judge it".
+     - Not covered.
+   * - R23
+     - A CfgRd0 on index 5 gets two one-beat CplDs with 8 idle cycles
+       between them, in c and c + 9. The checks judge the first "5 or more
+       cycles after its first beat", and the tag waits until J. If J is
+       c + 8 or earlier, the copy is unexpected by header, its error cycle is
+       c + 9 and the index is not held. If J is c + 9 or later, the screen
+       takes the copy, its error cycle is its own judgement at c + 14 or
+       later, and the index is held until then. ``ERR_COUNT7`` is 1 either
+       way. The cycle of the ``ERR_STATUS`` bit, the log order against
+       another error in those cycles, ``TAG_STATUS``, the cycle in which a
+       queued read takes index 5, and with ``ERR_TRIGGER`` bit 7 set the
+       trigger cycle, all differ. With 0 to 4 idle cycles (first beats 1 to
+       5 apart) the copy is always taken.
+     - ambiguous cycle and log order
+     - Give the judgement cycle exactly when nothing is ahead in the receive
+       path (for example 5 cycles after the first beat when that beat holds
+       the first payload byte), or add a meeting-table row that makes the
+       outcome free for a copy whose first beat comes from c + 6 on and
+       keeps ``ERR_COUNT7`` exact.
+     - Not covered.
+   * - R24
+     - A 512-byte read is two segments on tags 0 and 1, and "the last R beat
+       of its read" frees tag 0 after R beat 8 or after beat 16. A read on tag
+       3 returns its last R beat in n and a CfgWr0 on tag 4 has its B in n,
+       so both are freed in n + 1. "The tag freed longest ago is used first"
+       does not order them, so with every other tag in use the next MRd
+       carries index 3 or 4. "The response" can be ``s_axi_bvalid`` or the
+       handshake. A copy judged in n + 1, the cycle after the last R beat,
+       can count as judged "by then", which frees the index in n + 1, or not,
+       which frees it in n + 2.
+     - ambiguous tag
+     - "A tag is freed in the cycle after the last R beat of its segment or
+       the B handshake of its configuration write. A completion judged in
+       that cycle holds it one more cycle. Of tags freed in one cycle, a held
+       index counts as freed first and the others in index order."
+     - Not covered.
+   * - R25
+     - 63 tags wait on reads that the device does not answer, so every new
+       read takes index 5. Software polls one register with 4-byte reads. A
+       read sent as 0x05 ends, and the device sends a copy of its CplD after
+       the tag has stopped waiting, which the screen does not take. Reads
+       0x45, 0x85 and 0xC5 follow, and the copy arrives while the next read,
+       again 0x05, waits. It matches on all 8 bits, passes the checks and
+       returns the old value. The rule says "A completion of an earlier
+       request on an index is therefore never applied to a later request on
+       it", which holds only for completions that the screen took.
+     - stale data at the generation wrap, stated as impossible
+     - Limit the sentence to completions that the screen took for their
+       request. State that a completion whose first beat comes after its
+       request stopped waiting is told apart only from the next three
+       requests on the index and can be applied to the fourth, and add that
+       case to the meeting table.
+     - Not covered.
+   * - R26
+     - The text does not give the value of the generations after reset, so
+       the first MRd after reset can carry tag 0x00 or another generation.
+     - ambiguous tag
+     - "Every generation is 0 after reset."
+     - Not covered.
+   * - R27
+     - The only CplD of a 4-byte read on index 5 (tag 0x45) has its first
+       beat in c, and a copy follows with 0, 1, 2 or 4 idle cycles between
+       them. The other 63 tags are in use, and a read waits in the slave
+       queue.
+     - none
+     - None needed. J is c + 5 or later, and the tag waits until J, so the
+       screen takes the copy. The copy is judged after J, finds the request
+       ended and is unexpected. ``ERR_COUNT7`` reads 1, and the header of the
+       copy is logged 2 cycles after its judgement if the log is empty. Index
+       5 is freed in the cycle after that judgement, and the queued read takes
+       it as 0x85. No completion of the earlier read is left, so the new
+       read's own CplD in its T is judged as though the read had not timed
+       out and completes it.
+     - Not covered.
+   * - R28
+     - A 128-byte MRd on index 5 has its first CplD judged before T. The
+       second has its first beat in T, and ``rx_valid`` then stays low with
+       ``link_up`` high before its first payload block.
+     - none
+     - None needed. The second CplD holds the timeout, which is taken at the
+       examination in T + 64 with its error cycle in T + 65. The read is
+       answered with the error response, and index 5 stays held while the
+       stream stops, so no later read meets the CplD and the port keeps its
+       other 63 tags. When the stream goes on, the CplD is unexpected and
+       frees the index. A CplD whose first beat comes after the tag stopped
+       waiting is unexpected by header, holds nothing, and cannot match the
+       next request on the index, which has the next generation.
+     - Not covered.
+   * - R29
+     - The only CplD of a read on index 5 has its first beat in c and a copy
+       follows in c + 2. A software trigger comes in c + 3, or in c + 7 after
+       the request ended, and software writes ARM and RELEASE back to back.
+     - none
+     - None needed. Both CplDs were received before containment and are
+       judged against the requests as they stood at the trigger. The first
+       ends the request, so its generation advances once, and the copy is
+       unexpected. The read is answered with the error response unless its last
+       R beat left before the trigger. Index 5 is
+       freed in the cycle after the copy is judged, and ``DRAINED`` waits for
+       that, so a RELEASE before it is ignored and a later one finds every
+       tag free. After the release, ``TAG_STATUS`` reads 0 and index 5 is
+       used sixth, with the next generation. A trigger in c + 1 puts the copy
+       in containment (R21).
+     - Not covered.
+   * - R30
+     - Index 5 is held by a copy whose first beat was taken, and ``link_up``
+       falls in X while the copy is open on the receive stream.
+     - none
+     - None needed. The fall ends the copy, which is judged from its header
+       with zero data against the requests as they stood at the end of X,
+       finds the read ended and is counted as unexpected beside the link-down
+       error. The index is freed in the cycle after, ``DRAINED`` follows, and
+       the release waits for ``link_up``.
+     - Not covered.
+   * - R31
+     - A CfgWr0 on index 5 gets a CplD with data and status SC, then its Cpl,
+       then a copy of the Cpl taken while the write waited. A CfgRd0 is given
+       index 5 afterwards.
+     - none
+     - None needed. The CplD fails the check of its request type and is
+       unexpected without ending the write. The Cpl ends it, and its B is
+       OKAY. The copy holds the index until it is judged and is unexpected.
+       The CfgRd0 has the next generation, so neither leftover meets it. UR,
+       CA, CRS and poisoned copies are rows R16 and R17.
+     - Not covered.
+   * - R32
+     - Index 5 is held and its copy is judged in n - 1, and the read on tag 9
+       returns its last R beat in n - 1. Every other tag is in use.
+     - none
+     - None needed. Both are freed in n, index 5 counts as freed first, and
+       the next two requests take index 5 and then index 9. The tie between
+       a read and a configuration write is row R24.
+     - Not covered.
+   * - R33
+     - 63 tags wait on a device that does not answer, index 5 is held by a
+       copy inside which the receive stream has stopped, and the host keeps
+       writing doorbells to the port.
+     - none
+     - None needed. ``TAG_STATUS`` reads 64, reads wait in the port's queue
+       in the slave, and AR stops for every port while that queue is full,
+       as with 64 tags in use. Posted writes do not wait for reads, so they
+       keep entering the buffer and leaving on the posted source. The held
+       index waits only for the receive stream, and the other 63 tags are
+       freed by their timeouts as before.
+     - Not covered.
+   * - R34
+     - A read on index 5 sent as 0x05 ends, and the device sends a leftover
+       CplD of it after the tag stopped waiting. With 63 tags stuck, three
+       more reads take index 5, as 0x45, 0x85 and 0xC5, and the leftover
+       arrives while the third of them waits.
+     - none
+     - None needed. The leftover is of another generation, is unexpected by
+       header, is not applied and holds no timeout. The fourth read is
+       row R25.
+     - Not covered.
+   * - R35
+     - ``TAG_STATUS`` is read with indices in use and held, across a
+       containment and a release.
+     - none
+     - None needed. Each index is counted once, as in use or held, so the
+       count cannot pass 64, and bits 6:0 hold 64. A held index keeps
+       ``DRAINED`` low, so no index is held at a release, and ``TAG_STATUS``
+       reads 0 after it. A held index counts although no AXI request uses
+       it, so the count can exceed the reads that software has outstanding,
+       as the field name says.
+     - Not covered.
