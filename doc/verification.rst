@@ -265,6 +265,50 @@ predicted cycle. A non-final completion that holds it back must see it taken a
 multiple of 64 cycles later, and one that the checks can have judged by the
 timeout cycle may also see it taken on time.
 
+Leftover completions
+--------------------
+
+The tests in ``dv/tests/test_leftover_completion.py`` answer a 32-byte read
+with its final CplD twice while 63 reads hold every other tag, so that the
+freed index goes to the next read at once. The copy is the original ``Tlp``
+with the old read's tag, and every other read is answered with the tag that
+the device saw on the transmit stream, so the tests hold for any generation
+that the new read is given. The device changes the old read's bytes once it
+has taken them, so stale data is seen at the same address too. The new read
+is at the same address, at another address with the same bits 6:0 (the copy
+passes its checks), or at another address with other bits 6:0 (the copy
+fails them). You run them on the small build with ``-k leftover``.
+
+=========================================  ==============================================
+Test                                       Stimulus and checks
+=========================================  ==============================================
+``test_leftover_completion``               the copy 0, 1, 2, 4 and 8 idle cycles after
+                                           the original, with both reads OKAY with their
+                                           own data in one R beat each, the counts,
+                                           status and log against the error model (one
+                                           unexpected completion logged with the copy's
+                                           header, no timeout), the new read on the old
+                                           read's index with TAG_STATUS at 64, and
+                                           TAG_STATUS 0 at the end
+``test_leftover_completion_at_timeout``    the same with the first beat of the new
+                                           read's CplD in its timeout cycle, so that only
+                                           the hold keeps the read alive
+``test_leftover_completion_before_send``   the copy received after the new MRd is offered
+                                           and before it is sent, the MRd held by
+                                           ``tx_ready``, with the new read's CplD early or
+                                           in its timeout cycle
+=========================================  ==============================================
+
+The timeout cases run with ``TICK_PRESCALE`` 1 and ``CPL_TIMEOUT`` 1200, so
+the timeout cycle follows from the send cycle and the examination phase of the
+tag index alone. The phase is taken from one read without completion, and a
+second one, sent so that its timeout cycle falls 32 cycles after the
+(``CPL_TIMEOUT`` + 1)th tick, must time out in the predicted cycle. Every new
+read of these cases is sent the same way, so the prediction has a margin of
+32 cycles on either side. A case of the first two tests is run again, up to
+three times, until the copy has the idle cycles asked for and the CplD has its
+first beat in the timeout cycle.
+
 Error counting and logging
 --------------------------
 

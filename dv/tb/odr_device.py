@@ -708,6 +708,13 @@ class OdrDevice:
     def release_completions(self):
         self.withhold_completions = False
 
+    def answer_now(self, requests, cycle):
+        """Bring the queued completions of some requests forward to a cycle, for requests planned with a long delay."""
+        serials = {request.serial for request in requests}
+        for entry in self.cpl_queue:
+            if entry[1] in serials:
+                entry[0] = min(entry[0], cycle)
+
     def forget_outstanding(self):
         """Stop checking tag reuse of requests left unanswered, after a timeout or containment."""
         self.outstanding.clear()
