@@ -4,7 +4,8 @@ module odr_wcb
   import odr_pkg::*;
 #(
     parameter int WCB_LINES = 8,
-    parameter int SEQ_W = $clog2(WCB_LINES) + 2
+    parameter int SEQ_W = $clog2(WCB_LINES) + 2,
+    parameter int TIME_W = 17
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +23,6 @@ module odr_wcb
 );
 
   localparam int IDX_W = $clog2(WCB_LINES);
-  localparam int TIME_W = 17;
   localparam int BARRIER_DEPTH = 4;
   localparam int BARRIER_CNT_W = $clog2(BARRIER_DEPTH + 1);
   localparam int DESC_DEPTH = 2;

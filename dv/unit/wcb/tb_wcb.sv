@@ -4,6 +4,7 @@ module tb_wcb
   import odr_pkg::*;
 #(
     parameter int WCB_LINES = 8,
+    parameter int TIME_W = 17,
     localparam int SEQ_W = $clog2(WCB_LINES) + 2
 ) (
     input  logic                   clk,
@@ -108,7 +109,8 @@ module tb_wcb
 
   odr_wcb #(
       .WCB_LINES(WCB_LINES),
-      .SEQ_W    (SEQ_W)
+      .SEQ_W    (SEQ_W),
+      .TIME_W   (TIME_W)
   ) u_wcb (
       .clk  (clk),
       .rst_n(rst_n),

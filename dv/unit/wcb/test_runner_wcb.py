@@ -8,7 +8,11 @@ from unit_bench import ROOT, UnitBench
 
 HERE = Path(__file__).resolve().parent
 SEED = 1
-BUILDS = {"small": 8, "large": 32}
+BUILDS = {
+    "small": {"WCB_LINES": 8},
+    "large": {"WCB_LINES": 32},
+    "short_time": {"WCB_LINES": 8, "TIME_W": 10},
+}
 TESTS = [
     "test_merge_directed",
     "test_noncombinable_split",
@@ -36,7 +40,12 @@ TESTS = [
     "test_flush_at_supersede",
     "test_sent_lag",
     "test_contained_discard",
+    "test_deadline_past_range",
 ]
+
+# Tests that also run with a 10-bit cycle count, which wraps in 1,024 cycles, so that a hold past
+# the range of the deadline compare takes a few hundred cycles instead of 65,536
+SHORT_TIME_TESTS = ["test_deadline_past_range"]
 
 SOURCES = [
     "rtl/pkg/odr_pkg.sv",
@@ -69,7 +78,7 @@ BENCH = UnitBench("wcb", "tb_wcb", "test_wcb", [ROOT / source for source in SOUR
 
 
 def run(config, testcase):
-    BENCH.run(testcase, testcase, SEED, config, {"WCB_LINES": BUILDS[config]})
+    BENCH.run(testcase, testcase, SEED, config, BUILDS[config])
 
 
 # Known design faults, kept in the suite as expected failures
@@ -78,15 +87,15 @@ ISSUES = {}
 
 def cases():
     for testcase in TESTS:
-        reason = ISSUES.get(testcase)
-        if reason:
-            yield pytest.param(testcase, marks=pytest.mark.xfail(strict=False, reason=reason))
-        else:
-            yield testcase
+        for config in BUILDS:
+            if config == "short_time" and testcase not in SHORT_TIME_TESTS:
+                continue
+            reason = ISSUES.get(testcase)
+            marks = [pytest.mark.xfail(strict=False, reason=reason)] if reason else []
+            yield pytest.param(config, testcase, marks=marks, id=f"{testcase}-{config}")
 
 
-@pytest.mark.parametrize("config", list(BUILDS))
-@pytest.mark.parametrize("testcase", list(cases()))
+@pytest.mark.parametrize("config,testcase", list(cases()))
 def test_wcb(config, testcase):
     run(config, testcase)
 

@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 
 from wcb_model import Beat, Line, barrier_deadlines, check_doorbells, match_lines
 
@@ -59,6 +59,7 @@ class WcbBench:
         self.wr_fire = False
         self.desc_ready = False
         self.data_ready = False
+        self.skip_cycles = 0
 
     async def start(self, clock=True, reset=True):
         dut = self.dut
@@ -123,6 +124,28 @@ class WcbBench:
             self.drive()
             await ReadOnly()
             self.predict_handshakes()
+            if self.skip_cycles:
+                await self.skip()
+
+    async def skip(self):
+        """Let the clock run for skip_cycles cycles with the inputs held, sampling nothing.
+
+        The simulator runs these cycles without a callback per cycle, which is what makes a hold of
+        65,536 cycles cheap. Nothing may move meanwhile, so the ring pointers are checked after it.
+        """
+        dut = self.dut
+        cycles, self.skip_cycles = self.skip_cycles, 0
+        busy = (self.current is not None or self.pending or self.wr_fire or self.done_due
+                or int(dut.line_done.value) or int(dut.desc_valid.value) or int(dut.data_valid.value))
+        assert not busy, f"cannot skip {cycles} cycles at cycle {self.cycle} with a transfer pending"
+        pointers = [int(dut.seq_tail.value), int(dut.seq_commit.value), int(dut.seq_sent.value)]
+
+        # End a quarter period before the falling edge of the last skipped cycle
+        await Timer(cycles * CLOCK_PS - CLOCK_PS // 4, unit="ps")
+        self.cycle += cycles - 1
+        after = [int(dut.seq_tail.value), int(dut.seq_commit.value), int(dut.seq_sent.value)]
+        assert after == pointers, (
+            f"tail, commit and sent moved from {pointers} to {after} in {cycles} skipped cycles")
 
     def sample_outputs(self):
         """Record registered outputs, which were updated by the last rising edge."""
@@ -891,6 +914,121 @@ async def test_deadline_under_write(dut):
             split.append(first - due)
         bench.stop()
     assert not split, f"write split by the deadline with its first beat at {split} from it"
+
+
+async def stall_past_range(bench, opened, deadline_span):
+    """Hold the ring still until the line opened at cycle opened is past its deadline by the compare's span."""
+    dut = bench.dut
+    target = opened + bench.hold + deadline_span + 16
+    dut._log.info("Holding the last beat for %d cycles after the line opened", target - opened)
+
+    # Let the beats already taken reach the ring first
+    await ClockCycles(dut.clk, 4)
+    cycles = target - bench.cycle - 4
+    if cycles > 1:
+        bench.skip_cycles = cycles
+        await Timer(cycles * CLOCK_PS, unit="ps")
+    while bench.cycle < target:
+        await FallingEdge(dut.clk)
+
+
+async def flush_if_held(bench, committed):
+    """Commit every line with a flush when the held line was not committed, so the round can drain."""
+    if committed is not None:
+        return
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    dut.flush_np.value = 1
+    await FallingEdge(dut.clk)
+    dut.flush_np.value = 0
+
+
+async def wait_accepted(bench, count):
+    while len(bench.accepted) < count:
+        await FallingEdge(bench.dut.clk)
+
+
+def first_commit_after(bench, cycle):
+    return next((later for later in bench.commit_cycles if later > cycle), None)
+
+
+@cocotb.test()
+async def test_deadline_past_range(dut):
+    """A line held by a write for longer than the deadline compare's range still counts as due."""
+    hold = 256
+    span = 1 << (int(dut.TIME_W.value) - 1)
+    faults = []
+
+    # Hold a line with a two-beat write, then write the same line again at once
+    bench = WcbBench(dut, seed=140, hold=hold)
+    await bench.start()
+    rng = bench.rng
+    addr = 0x2A00
+    bench.write([Beat(addr=addr, data=beat_data(rng), strb=FULL_STRB, first=True, last=False,
+                      combine=True, barrier=False, db_touch=False)])
+    await wait_accepted(bench, 1)
+    await stall_past_range(bench, bench.accepted[0].cycle, span)
+    bench.write([Beat(addr=addr + 1, data=beat_data(rng), strb=FULL_STRB, first=False, last=True,
+                      combine=True, barrier=False, db_touch=False)])
+    bench.write([Beat(addr=addr, data=beat_data(rng), strb=0xF, first=True, last=True,
+                      combine=True, barrier=False, db_touch=False)])
+    await wait_accepted(bench, 3)
+    last = bench.accepted[1].cycle
+    await ClockCycles(dut.clk, 4 * HOLD_SLACK)
+    committed = first_commit_after(bench, last)
+    dut._log.info("Last beat %d cycles after the deadline, line committed at %s, %d merges",
+                  last - bench.accepted[0].cycle - hold, committed, bench.merge_events)
+    if committed is None or committed - last > HOLD_SLACK:
+        faults.append(f"held line not committed within {HOLD_SLACK} cycles of its last beat "
+                      f"(commit at {committed}, last beat at {last})")
+    if bench.merge_events != 1:
+        faults.append(f"new write merged into a line past its deadline ({bench.merge_events} merges)")
+    await flush_if_held(bench, committed)
+    await bench.drain()
+    lines = bench.check()
+    if len(lines) != 2:
+        faults.append(f"{len(lines)} lines sent, expected the held line and the new write's own")
+    bench.stop()
+
+    # Ring a doorbell, hold its line with a write into the next line, and ring it again
+    bench = WcbBench(dut, seed=141, hold=hold)
+    await bench.start(clock=False)
+    rng = bench.rng
+    first = ring(rng, 0)
+    bench.write(first)
+    await wait_accepted(bench, 1)
+    gaps = 0xF0F0_F0F0
+    line = DB_BASE >> 5
+    bench.write([Beat(addr=line + 1, data=beat_data(rng), strb=gaps, first=True, last=False,
+                      combine=True, barrier=False, db_touch=False)])
+    await wait_accepted(bench, 2)
+    await stall_past_range(bench, first[0].cycle, span)
+    bench.write([Beat(addr=line + 2, data=beat_data(rng), strb=gaps, first=False, last=True,
+                      combine=True, barrier=False, db_touch=False)])
+    late = ring(rng, 0)
+    bench.write(late)
+    await wait_accepted(bench, 4)
+    last = bench.accepted[2].cycle
+    await ClockCycles(dut.clk, 4 * HOLD_SLACK)
+    committed = first_commit_after(bench, last)
+    dut._log.info("Second ring after a hold of %d cycles: line committed at %s, %d supersede pulses",
+                  last - first[0].cycle, committed, len(bench.supersede_cycles))
+    if bench.supersede_cycles:
+        faults.append("second ring superseded a value past its deadline")
+    if committed is None or committed - last > HOLD_SLACK:
+        faults.append(f"held doorbell line not committed within {HOLD_SLACK} cycles of the last beat "
+                      f"(commit at {committed}, last beat at {last})")
+    await flush_if_held(bench, committed)
+    await bench.drain()
+    try:
+        lines = bench.check()
+        values = [doorbell_value(sent, 0) for sent in lines if sent.be & 0xF == 0xF]
+        if values != [beat_value(first[0]), beat_value(late[0])]:
+            faults.append("both rings did not reach the device in order")
+    except Exception as error:
+        faults.append(f"model check failed: {error}")
+    bench.stop()
+    assert not faults, f"{len(faults)} faults: {faults}"
 
 
 @cocotb.test()
