@@ -111,6 +111,11 @@ module odr_wcb_checker
   logic [   COUNT_W-1:0] done_count_q;
   logic [   COUNT_W-1:0] done_behind;
   logic [ WCB_LINES-1:0] overdue;
+  logic [ WCB_LINES-1:0] uncommitted;
+  logic [ WCB_LINES-1:0] late_now;
+  logic [ WCB_LINES-1:0] late_q;
+  logic [ WCB_LINES-1:0] wrapped;
+  logic [ WCB_LINES-1:0] overdue_late;
   logic [ WCB_LINES-1:0] arriving;
   logic [     SEQ_W-1:0] first_seq_q;
   logic [     SEQ_W-1:0] last_commit_q;
@@ -289,8 +294,26 @@ module odr_wcb_checker
       logic [TIME_W-1:0] elapsed;
       offset = IDX_W'(slot) - commit[IDX_W-1:0];
       elapsed = now - deadline[slot];
-      overdue[slot] = (SEQ_W'(offset) < (tail - commit)) && !elapsed[TIME_W-1] &&
-          (elapsed > TIME_W'(HOLD_SLACK)) && !arriving[slot] && (release_q[slot] == '0);
+      uncommitted[slot] = SEQ_W'(offset) < (tail - commit);
+      late_now[slot] = !elapsed[TIME_W-1] && (elapsed > TIME_W'(HOLD_SLACK));
+      wrapped[slot] = elapsed[TIME_W-1];
+      overdue[slot] = uncommitted[slot] && late_now[slot] && !arriving[slot] &&
+          (release_q[slot] == '0);
+      overdue_late[slot] = uncommitted[slot] && late_q[slot] && !arriving[slot] &&
+          (release_q[slot] == '0);
+    end
+  end
+
+  // Remember a line past its hold bound until its slot opens again
+  // The difference from the deadline turns negative again 2^(TIME_W-1) cycles after it, so a
+  // line held that long under a multi-beat write is tracked by this flag alone.
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < WCB_LINES; slot++) begin
+      if (!rst_n || release_pulse || (line_open && (tail[IDX_W-1:0] == IDX_W'(slot)))) begin
+        late_q[slot] <= 1'b0;
+      end else if (late_now[slot]) begin
+        late_q[slot] <= 1'b1;
+      end
     end
   end
 
@@ -469,6 +492,13 @@ module odr_wcb_checker
   else $error("odr_wcb: uncommitted lines %b past their deadline", overdue);
   c_wcb_hold_bound :
   cover property (@(posedge clk) disable iff (!rst_n) commit != $past(commit) && !line_open);
+
+  // Commit a line held past the range of the deadline compare once its write has arrived
+  a_wcb_hold_late :
+  assert property (@(posedge clk) disable iff (!rst_n) overdue_late == '0)
+  else $error("odr_wcb: uncommitted lines %b held past their deadline", overdue_late);
+  c_wcb_hold_late :
+  cover property (@(posedge clk) disable iff (!rst_n) (uncommitted & late_q & wrapped) != '0);
 
   // Hold every line of a write still arriving
   // The start may follow the commit pointer once a flush has committed the first line.

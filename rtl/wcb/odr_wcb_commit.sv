@@ -178,7 +178,9 @@ module odr_wcb_commit
 
   // Keep new writes out of an open line at its deadline
   // Without this a stream of writes into the line would hold it for good. The flag is set from
-  // the cycle in which the deadline is reached, and it is cleared when another line opens.
+  // the cycle in which the deadline is reached, and it is cleared when another line opens. It
+  // stays set while the line is open, because a line held under a multi-beat write can pass its
+  // deadline by more than the compare's range.
   assign open_elapsed = now - open_deadline_q;
   assign open_reached = !open_elapsed[TIME_W-1] || (open_elapsed == '1);
 
@@ -186,7 +188,8 @@ module odr_wcb_commit
     if (!rst_n || clear) begin
       open_due_q <= 1'b0;
     end else begin
-      open_due_q <= open_valid && open_reached && !line_open && !(line_merge && inherit);
+      open_due_q <= open_valid && (open_reached || open_due_q) && !line_open &&
+          !(line_merge && inherit);
     end
   end
 
@@ -321,6 +324,7 @@ module odr_wcb_commit
       .deadline    (line_deadline),
       .commit      (commit_q),
       .tail        (tail_q),
+      .line_open   (line_open),
       .write_open  (write_open_q),
       .write_start (write_start_q),
       .expire_valid(expire_valid),

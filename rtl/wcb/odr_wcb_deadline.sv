@@ -13,6 +13,7 @@ module odr_wcb_deadline #(
     input  logic [TIME_W-1:0] deadline    [LINES],
     input  logic [ SEQ_W-1:0] commit,
     input  logic [ SEQ_W-1:0] tail,
+    input  logic              line_open,
     input  logic              write_open,
     input  logic [ SEQ_W-1:0] write_start,
     output logic              expire_valid,
@@ -20,6 +21,8 @@ module odr_wcb_deadline #(
 );
 
   logic [TIME_W-1:0] ahead_q;
+  logic [ LINES-1:0] in_range;
+  logic [ LINES-1:0] due_q;
   logic [ LINES-1:0] due;
   logic [ LINES-1:0] uncommitted;
   logic [ LINES-1:0] arriving;
@@ -61,10 +64,26 @@ module odr_wcb_deadline #(
   always_comb begin
     for (int slot = 0; slot < LINES; slot++) begin
       logic [TIME_W-1:0] elapsed;
-      elapsed   = ahead_q - deadline[slot];
-      due[slot] = !elapsed[TIME_W-1];
+      elapsed = ahead_q - deadline[slot];
+      in_range[slot] = !elapsed[TIME_W-1];
     end
   end
+
+  // Keep a line due until its slot opens again
+  // A line held under a multi-beat write can pass its deadline by more than the compare's range,
+  // and it must still be committed once the write's last beat is placed. The slot that opens is
+  // the one at the tail.
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < LINES; slot++) begin
+      if (!rst_n || clear || (line_open && (tail[IDX_W-1:0] == IDX_W'(slot)))) begin
+        due_q[slot] <= 1'b0;
+      end else if (in_range[slot]) begin
+        due_q[slot] <= 1'b1;
+      end
+    end
+  end
+
+  assign due = in_range | due_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

@@ -43,6 +43,8 @@ module odr_wcb_lines
 
   logic [LINE_BYTES-1:0] line_be_next  [WCB_LINES];
   logic [ WCB_LINES-1:0] line_be_write;
+  logic [ WCB_LINES-1:0] line_in_range;
+  logic [ WCB_LINES-1:0] reached_q;
 
   // Count cycles
   always_ff @(posedge clk) begin
@@ -61,9 +63,24 @@ module odr_wcb_lines
     for (int slot = 0; slot < WCB_LINES; slot++) begin
       logic [TIME_W-1:0] elapsed;
       elapsed = now - line_deadline[slot];
-      line_reached[slot] = !elapsed[TIME_W-1];
+      line_in_range[slot] = !elapsed[TIME_W-1];
     end
   end
+
+  // Keep a reached deadline until the slot opens again
+  // A line held under a multi-beat write can pass its deadline by 2^16 cycles or more, where the
+  // sign of the difference turns back, so the compare alone would let it merge and be superseded.
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < WCB_LINES; slot++) begin
+      if (!rst_n || release_pulse || (line_open && (tail_slot == IDX_W'(slot)))) begin
+        reached_q[slot] <= 1'b0;
+      end else if (line_in_range[slot]) begin
+        reached_q[slot] <= 1'b1;
+      end
+    end
+  end
+
+  assign line_reached = line_in_range | reached_q;
 
   // Work out byte enables
   // The clear is applied before the beat's own bytes, because the superseding write may be
