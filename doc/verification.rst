@@ -123,8 +123,9 @@ Checker                    Assertions  Main clauses
 ``odr_mmio_host_checker``  8           every B and last R beat answers the oldest open
                                        transaction of its ID, a configuration write's B
                                        after its completion, at most 8 reads per ID
-``odr_wcb_checker``        38          handshakes, ring occupancy, commit between sent
-                                       and tail, data behind descriptors, hold bound,
+``odr_wcb_checker``        39          handshakes, ring occupancy, commit between sent
+                                       and tail, data behind descriptors, hold bound
+                                       also past the range of the deadline compare,
                                        barrier done after transmission, supersede only
                                        in an uncommitted line at or above the floor,
                                        flush of the open line, nothing offered while
@@ -251,6 +252,19 @@ Test                                  Stimulus and checks
 Some bounds allow for latencies that the specification leaves open. A write
 beat can take 8 cycles to reach the buffer, so a second ring within 8 cycles
 of the first ring's deadline may or may not supersede it.
+
+A line that a multi-beat write holds can pass its deadline by more than the
+2^16 cycles that the sign of the 17-bit cycle difference can show. The unit
+test ``test_deadline_past_range`` in ``dv/unit/wcb`` holds the last beat of a
+two-beat write until 16 cycles past that range, with a hold limit of 256. It
+checks that the line is committed within 8 cycles of the last beat, that a new
+write to the line opens a line of its own, and that a second ring of a
+doorbell in the held line leaves both values to be sent. It runs on both unit
+builds at the production width, where the testbench lets the simulator run the
+stall without a callback per cycle, and on an 8-line build with a 10-bit cycle
+count (``short_time``), where the stall is 784 cycles. On the design before
+the reached flags were made to hold, every one of these checks failed and
+``a_wcb_hold_late`` stopped the ``short_time`` run soon after the last beat.
 
 ``test_completion_at_timeout`` takes each request's timeout cycle from an
 earlier read on the same tag index that got no completion. Every MRd of the

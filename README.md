@@ -262,8 +262,10 @@ was laid out.
 `odr_wcb_barrier`, `odr_cpl_lists` and `odr_tick`) were laid out on an earlier
 commit whose logic for that unit is the same as at e7dc7c4. The logic of
 `odr_rx_cplin` and `odr_cpl_scan` changed with the timeout hold (c03188a)
-after their layout, and that of `odr_rx_rd_plan` with the withheld DMA AR
-(3e237c0), so their rows are of e7dc7c4 and not of the current design.
+after their layout, that of `odr_rx_rd_plan` with the withheld DMA AR
+(3e237c0), and that of `odr_wcb_lines` and `odr_wcb_commit` with the reached
+flags that hold until a line opens again (e56f0cd), so their rows are of
+e7dc7c4 and not of the current design.
 
 `odr_rx_parse` failed setup at WC by 90.5 ps on e7dc7c4, on a path from
 `in_data` through the header decode into `np_push`. With the hand-over
@@ -316,7 +318,7 @@ with the same reason, so that CI passes while they remain visible.
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The synthesis figures above were made on the design before the timeout hold (`odr_cpl_hold`), the parser's hand-over register and the NP release changes of the receive path, and `make synth` has not been run since. The timeout decision now reaches the containment unit from the hold's registers through its tag-state and count lookups without a further register. |
 | A duplicate completion left in the receive path when its request ends | A request that ends normally keeps its tag's generation, so a completion of the old request that is still between the receive screen and the checks when the same index is given to a new request can lower the new request's count of unjudged completions by one. The new request's timeout can then be taken without waiting for one of its own completions received by the timeout cycle, which is then unexpected and fails the read with the error response. Only a device that sends an extra completion reaches it, and no test does. |
 | A non-posted request received while `link_up` is low | The specification does not say whether such a request gets an `rx_np_release` pulse once it is taken after the link comes up, and the design gives it one. A data link layer delivers no TLP while the link is down. |
-| Layout | `make pnr` passes on 27 of its 43 units (table above), four of them (`odr_rx_cplin`, `odr_cpl_scan`, `odr_rx_rd_plan` and `odr_rx_parse`) on logic that has changed since. 16 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` passes with its hand-over register (c6f753f), but its later changes for a beat held or taken at a link fall were not laid out. |
+| Layout | `make pnr` passes on 27 of its 43 units (table above), six of them (`odr_rx_cplin`, `odr_cpl_scan`, `odr_rx_rd_plan`, `odr_rx_parse`, `odr_wcb_lines` and `odr_wcb_commit`) on logic that has changed since. 16 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` passes with its hand-over register (c6f753f), but its later changes for a beat held or taken at a link fall were not laid out. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
