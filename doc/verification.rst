@@ -556,6 +556,107 @@ checker had counted no request. With the link state carried, it passes, and
 its rounds take requests in the first low cycle, in later low cycles, in the
 last low cycle and after the rise.
 
+Long waits
+----------
+
+The tests in ``dv/tests/test_long_waits.py`` keep a request or a message of
+port 0 waiting while a count that decides its release runs far past the value
+it was compared with. You run them with
+``python3 -m pytest -n 2 dv/tests/test_runner_long_waits.py``. The fence tests
+send 33,000 one-DW MWrs (2^15 plus 232), each answered with its BRESP, after
+the waiting item has passed its upstream fence, and then lift the hold. The
+transmit tests withhold one credit type after a first TLP has spent its only
+header credit, so that an MRd or a CplD waits after its earlier posted lines
+have been sent, and 136 posted lines are sent past it before the credit
+returns. Expected data comes from the device model, from
+``dma_completions`` of the inbound model and from the bytes that the test
+wrote. The specification gives no latency for a message after ``msi_ready``
+rises or for a request after its credit returns, so those bounds are set by
+the testbench.
+
+==========================================  ===================================================
+Test                                        Stimulus and checks
+==========================================  ===================================================
+``test_msix_after_fence_wrap``              an MSI-X write offered with ``msi_ready`` low
+                                            through the later writes, ``msi_valid`` held until
+                                            ``msi_ready`` and the write accepted within 4 cycles
+``test_read_data_after_fence_wrap``         a host read's CplD received behind an MSI-X write
+                                            held at ``msi_ready`` through the later writes, the
+                                            R data no earlier than the acceptance and within 64
+                                            cycles of it, with the device's data
+``test_dma_read_after_fence_wrap``          a 4 KB MRd with AR ready held after 4 of its 16 AXI
+                                            reads, all 16 issued within 256 cycles of AR ready
+                                            returning and every CplD within 2,000 cycles
+``test_msix_queue_after_fence_wrap``        a DMA write and three MSI-X writes behind it with
+                                            ``msi_ready`` low, all three accepted in order with
+                                            their addresses and data, the first within 4 cycles
+                                            of ``msi_ready`` and each later one within 4 cycles
+                                            of the one before
+``test_queued_reads_after_fence_wrap``      a 512-byte MRd (two AXI reads) and a 256-byte MRd
+                                            behind it with AR ready low from the start, all
+                                            three AXI reads issued within 256 cycles of AR ready
+                                            returning and the 12 CplDs in request order with the
+                                            host memory's data within 2,000 cycles
+``test_np_request_after_posted_wrap``       two lines written and then read by the host while
+                                            the NP credits are withheld, 136 later lines sent
+                                            past the waiting MRd, the MRd at the device within
+                                            64 cycles of the credit return and after its two
+                                            lines, and the read returning their bytes
+``test_completion_after_posted_wrap``       two lines written ahead of a 256-byte MRd whose
+                                            CplDs wait for completion credits, 136 later lines
+                                            sent past them, the first CplD at the device within
+                                            64 cycles of the credit return and after the two
+                                            lines, and all four with the host memory's data
+``test_line_held_past_deadline``            a doorbell line held by a 2-beat write whose second
+                                            beat comes 70,000 cycles after the first, the line
+                                            started within 32 cycles of that beat, its five DWs
+                                            in write order and no supersede of the due value
+``test_config_write_beside_read_stream``    a CfgWr0 completion received while 500 four-beat
+                                            reads on both ports keep R busy, and its B given
+                                            before the stream ends
+``test_config_writes_in_completion_order``  two CfgWr0s whose completions return in the
+                                            opposite order of their tags, and the B of the one
+                                            completed first given first
+==========================================  ===================================================
+
+A read or a completion is sent only after every line that was in the buffer
+when it committed the buffer, while posted TLPs never wait for the other
+sources. The transmit tests therefore expect the 136 later lines ahead of the
+waiting MRd or CplD and its two earlier lines before it. The host read's
+lines had their B before its AR, so the read must return their bytes.
+
+The module was run on the design with the fence and drain fixes and, for the
+four tests added with those fixes, on the design before them (3a94dba). The
+cycles are those that the runner printed.
+
+==========================================  ==================  ==================
+Test                                        With the fixes      Before the fixes
+==========================================  ==================  ==================
+``test_msix_after_fence_wrap``              passed, 37,508
+``test_read_data_after_fence_wrap``         passed, 37,557
+``test_dma_read_after_fence_wrap``          passed, 38,121
+``test_msix_queue_after_fence_wrap``        passed, 37,519      failed, 37,818
+``test_queued_reads_after_fence_wrap``      passed, 37,618      failed, 39,671
+``test_np_request_after_posted_wrap``       passed, 1,018       failed, 1,341
+``test_completion_after_posted_wrap``       passed, 1,158       failed, 3,101
+``test_line_held_past_deadline``            failed, 70,560
+``test_config_write_beside_read_stream``    passed, 2,154
+``test_config_writes_in_completion_order``  passed, 433
+==========================================  ==================  ==================
+
+With the fixes the three queued MSI-X writes were accepted 2, 3 and 3 cycles
+apart, the three AXI reads were issued within 5 cycles of AR ready returning,
+and the MRd and the first CplD reached the device 5 cycles after their credit
+returned. Before the fixes only the first MSI-X write was accepted within 400
+cycles of ``msi_ready`` rising, only one of the three AXI reads was issued within 256
+cycles of AR ready returning, and neither the MRd nor any CplD was sent after
+the credit returned, so the host read was still waiting 400 cycles later and
+no CplD arrived within 2,000 cycles.
+
+``test_line_held_past_deadline`` is a listed known issue. Its line started
+430 cycles after the second beat against a bound of 32, and the ring after
+the deadline superseded the due value (``CNT_SUPERSEDE`` 1).
+
 Coalescing bound
 ----------------
 

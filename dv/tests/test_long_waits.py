@@ -13,12 +13,14 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import test_doorbell as doorbell  # noqa: E402
-from odr_device import MEMORY_WRITES, Answer  # noqa: E402
+from odr_device import COMPLETION, COMPLETIONS, MEMORY_READS, MEMORY_WRITES, NON_POSTED, Answer  # noqa: E402
+from odr_inbound_model import axi_reads, dma_completions  # noqa: E402
 from odr_model import OKAY  # noqa: E402
 from odr_order_watch import DmaStalls  # noqa: E402
 from test_dma_reads import (  # noqa: E402
     HOST_BASE,
     MSI_BASE,
+    WINDOW_LOG2,
     DmaReadBench,
     HostReads,
     axi_base,
@@ -49,6 +51,24 @@ CPL_RELEASE_CYCLES = 2000
 # A 4 KB MRd is read in 16 AXI reads, of which the first few are let through
 DMA_READ_BYTES = 4096
 AR_LET_THROUGH = 4
+
+# Queued entries: three MSI-X writes behind a DMA write, and a 512-byte MRd with a 256-byte MRd behind it. One port
+# sends at most one message every three cycles, and the bench allows one cycle more.
+MSI_QUEUED = 3
+MSI_FOLLOW_CYCLES = 4
+QUEUED_READ_BYTES = (512, 256)
+
+# The transmit side compares 8-bit counts of posted lines, so 128 lines sent behind a waiting request make its
+# drained lines read as not sent. The earlier lines are written before the request, the passing lines while it waits.
+EARLIER_LINES = 2
+PASSING_LINES = 136
+LINE_BYTES = 64
+BURST_BYTES = 256
+EARLIER_OFFSET = 0x400
+PASSING_OFFSET = 0x1000
+CREDIT_RELEASE_CYCLES = 64
+LINES_SENT_CYCLES = 8000
+CPL_QUEUE_CYCLES = 200
 
 # Deadline test: a line opened by a doorbell ring and held by a 2-beat write that stalls between its beats
 HOLD_CYCLES = 256
@@ -195,6 +215,60 @@ async def release_msi(bench, offer):
     return released, bench.msi.accepted[PORT][accepted] - released
 
 
+async def write_lines(env, address, count):
+    """Write count 64-byte lines from address in 256-byte bursts, wait for every B and return the bytes."""
+    data = env.rng.randbytes(count * LINE_BYTES)
+    tasks = [env.host_write_nowait(address + offset, data[offset:offset + BURST_BYTES], awid=index % 16)
+             for index, offset in enumerate(range(0, len(data), BURST_BYTES))]
+    responses = [await with_timeout(task, 200, "us") for task in tasks]
+    assert all(response.resp == OKAY for response in responses), \
+        f"line writes answered {[response.resp for response in responses]}"
+    return data
+
+
+def lines_at_device(device, start, stop, since=0):
+    """64-byte lines in [start, stop) that MWrs carried to the device, from record index since on."""
+    lines = set()
+    for record in device.received[since:]:
+        tlp = record.tlp
+        if tlp.fmt_type in MEMORY_WRITES and start <= tlp.address < stop:
+            lines.update(range(tlp.address & ~0x3F, tlp.address + 4 * tlp.length, LINE_BYTES))
+    return lines
+
+
+def first_record(device, kinds, since=0):
+    """Index of the first TLP of one of the kinds received from record index since on, or None."""
+    return next((index for index, record in enumerate(device.received) if index >= since
+                 and record.tlp.fmt_type in kinds), None)
+
+
+def last_write_to(device, start, stop):
+    """Index of the last MWr record with a DW in [start, stop), or None."""
+    found = None
+    for index, record in enumerate(device.received):
+        tlp = record.tlp
+        if tlp.fmt_type in MEMORY_WRITES and tlp.address < stop and tlp.address + 4 * tlp.length > start:
+            found = index
+    return found
+
+
+async def pass_lines(bench, label):
+    """Write the passing lines while a request waits, and return how many reached the device."""
+    env = bench.env
+    device = env.devices[PORT]
+    since = len(device.received)
+    start = pcie_base(PORT) + PASSING_OFFSET
+    started = env.cycle
+    await write_lines(env, axi_base(PORT) + PASSING_OFFSET, PASSING_LINES)
+    assert await wait_until(env, lambda: not env.model.pending(), LINES_SENT_CYCLES), \
+        f"{env.model.pending()} bytes of the passing lines not at the device"
+    passed = len(lines_at_device(device, start, start + PASSING_LINES * LINE_BYTES, since))
+    log.info("cycle %d: %d lines sent past the waiting %s in %d cycles", env.cycle, passed, label,
+             env.cycle - started)
+    assert passed == PASSING_LINES, f"{passed} of {PASSING_LINES} passing lines reached the device"
+    return passed
+
+
 # MSI-X write offered with msi_ready low while 2^15 later writes complete
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_msix_after_fence_wrap(dut):
@@ -314,6 +388,200 @@ async def test_dma_read_after_fence_wrap(dut):
         f"{watch.ar_count} of {segments} AXI reads issued {AR_RELEASE_CYCLES} cycles after AR ready returned"
     assert not bench.cpl[PORT].pending, f"CplDs missing {CPL_RELEASE_CYCLES} cycles after AR ready returned"
     check_written(bench, payload)
+    await bench.finish()
+
+
+# MSI-X writes behind the head of the queue while 2^15 later writes complete
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_msix_queue_after_fence_wrap(dut):
+    bench = DmaReadBench(dut, gap=0.0, start=0)
+    await bench.start()
+    env = bench.env
+    offer = MsiOffer(bench)
+    watch = bench.dma_watch[PORT]
+
+    # Queue a DMA write and the MSI-X writes behind it with msi_ready low
+    bench.msi.hold = True
+    lead = make_mwr(bench.rng, WRITE_BASE - 0x100, 8)
+    bench.send_write(PORT, lead, label="lead write")
+    for index in range(MSI_QUEUED):
+        bench.send_write(PORT, make_msi(bench.rng, MSI_BASE + 0x40 + 4 * index), label=f"MSI-X write {index + 1}")
+    assert await wait_until(env, lambda: offer.first is not None and not bench.rx[PORT].busy, 400), \
+        "the first MSI-X write was never offered"
+    log.info("cycle %d: first of %d MSI-X writes offered with msi_ready low, lead BRESP at cycle %s", offer.first,
+             MSI_QUEUED, watch.b_cycles[:1])
+    assert len(watch.b_cycles) == 1, f"{len(watch.b_cycles)} BRESPs before the later writes, expected 1"
+
+    # Complete the later writes, then raise msi_ready
+    payload = await send_wrap_writes(bench)
+    withdrawn = list(offer.withdrawn)
+    bench.msi.hold = False
+    released = env.cycle
+    await wait_until(env, lambda: bench.msi.accepted_from(PORT) >= MSI_QUEUED, 400)
+    accepted = list(bench.msi.accepted[PORT])
+    gaps = [cycle - previous for previous, cycle in zip([released] + accepted, accepted)]
+    log.info("cycle %d: msi_ready raised, %d of %d MSI-X writes accepted, %s cycles apart", released,
+             len(accepted), MSI_QUEUED, gaps)
+    assert not withdrawn, f"msi_valid fell at cycle {withdrawn[0]} before msi_ready"
+    assert len(accepted) == MSI_QUEUED, \
+        f"{len(accepted)} of {MSI_QUEUED} MSI-X writes accepted 400 cycles after msi_ready rose"
+    assert gaps[0] <= MSI_ACCEPT_CYCLES, \
+        f"first MSI-X write accepted {gaps[0]} cycles after msi_ready rose, bound {MSI_ACCEPT_CYCLES}"
+    assert max(gaps[1:]) <= MSI_FOLLOW_CYCLES, \
+        f"MSI-X writes accepted {gaps[1:]} cycles after the one before, bound {MSI_FOLLOW_CYCLES}"
+    assert bytes(env.dma[PORT].read(lead.address, 4 * lead.length)) == bytes(lead.data), \
+        "DMA memory differs from the lead write"
+    check_written(bench, payload)
+    await bench.finish()
+
+
+# MRds in the read planner and the NP queue behind a held AR while 2^15 later writes complete
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_queued_reads_after_fence_wrap(dut):
+    bench = DmaReadBench(dut, gap=0.0, start=0)
+    await bench.start()
+    env = bench.env
+    watch = bench.dma_watch[PORT]
+    stalls = DmaStalls(env, PORT)
+    bench.preload(PORT, HOST_BASE, sum(QUEUED_READ_BYTES))
+    arvalid = getattr(dut, f"p{PORT}_m_axi_arvalid")
+
+    # Hold AR ready and send the MRds back to back
+    stalls.hold("ar")
+    requests = []
+    address = HOST_BASE
+    for length in QUEUED_READ_BYTES:
+        requests.append(mrd_for_bytes(address, length, bench.next_tag()))
+        address += length
+    for tlp in requests:
+        bench.send_read(PORT, tlp)
+    segments = sum(len(axi_reads(tlp)) for tlp in requests)
+    assert await wait_until(env, lambda: int(arvalid.value) and not bench.rx[PORT].busy, 400), \
+        "the first AXI read was never offered"
+    log.info("cycle %d: first of %d AXI reads offered with AR ready low", env.cycle, segments)
+
+    # Complete the later writes, then let AR through
+    payload = await send_wrap_writes(bench)
+    assert watch.ar_count == 0, f"{watch.ar_count} AXI reads taken with AR ready held"
+    stalls.hold("ar", False)
+    released = env.cycle
+    await wait_until(env, lambda: watch.ar_count == segments, AR_RELEASE_CYCLES)
+    ar_done = env.cycle - released
+    await wait_until(env, lambda: not bench.cpl[PORT].pending, CPL_RELEASE_CYCLES)
+    arrivals = bench.cpl[PORT].arrivals
+    log.info("cycle %d: AR ready returned, %d of %d AXI reads issued after %d cycles, %d CplDs by cycle %s",
+             released, watch.ar_count, segments, ar_done, len(arrivals), arrivals[-1][0] if arrivals else None)
+    assert watch.ar_count == segments, \
+        f"{watch.ar_count} of {segments} AXI reads issued {AR_RELEASE_CYCLES} cycles after AR ready returned"
+    assert not bench.cpl[PORT].pending, \
+        f"CplDs of {[state['label'] for state in bench.cpl[PORT].pending.values()]} missing " \
+        f"{CPL_RELEASE_CYCLES} cycles after AR ready returned"
+    tags = [tag for _, tag in arrivals]
+    expected = [tlp.tag for tlp in requests
+                for _ in dma_completions(tlp, bench.boundary[PORT], bench.models[PORT].read_bytes)]
+    assert tags == expected, f"CplD tags in the order {tags}, expected {expected}"
+    check_written(bench, payload)
+    await bench.finish()
+
+
+# Host read held for NP credits while more than 128 posted lines pass it
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_np_request_after_posted_wrap(dut):
+    bench = DmaReadBench(dut, gap=0.0, start=0)
+    env = bench.env
+    env.set_credits(PORT, NON_POSTED, 1, 0)
+    await bench.start()
+    host = HostReads(bench)
+    await host.setup(PORT)
+    device = env.devices[PORT]
+    device.withhold_types.add(NON_POSTED)
+    base = axi_base(PORT)
+    earlier_bytes = EARLIER_LINES * LINE_BYTES
+
+    # Spend the one NP header credit on a first read
+    first = await with_timeout(env.host_read(base, 32, arid=1), 20, "us")
+    assert first.resp == OKAY, f"first read answered {first.resp}"
+    assert device.available(NON_POSTED)[0] == 0, f"NP credits {device.available(NON_POSTED)} after the first read"
+
+    # Write the earlier lines, then start the read of them
+    earlier = await write_lines(env, base + EARLIER_OFFSET, EARLIER_LINES)
+    requests = len(device.requests)
+    read = cocotb.start_soon(env.host_read(base + EARLIER_OFFSET, earlier_bytes, arid=2))
+    start = pcie_base(PORT) + EARLIER_OFFSET
+    assert await wait_until(env, lambda: len(lines_at_device(device, start, start + earlier_bytes)) == EARLIER_LINES,
+                            400), "the earlier lines did not reach the device"
+    log.info("cycle %d: read waits for NP credits, its %d earlier lines sent", env.cycle, EARLIER_LINES)
+
+    # Pass the waiting MRd with posted lines, then return the credit
+    await pass_lines(bench, "MRd")
+    assert len(device.requests) == requests and not read.done(), "the MRd was sent with no NP credit"
+    device.release_credits([NON_POSTED])
+    released = env.cycle
+    await wait_until(env, lambda: len(device.requests) > requests, CREDIT_RELEASE_CYCLES)
+    sent = device.requests[requests].cycle - released if len(device.requests) > requests else None
+    await wait_until(env, read.done, 400)
+    log.info("cycle %d: NP credit returned, MRd at the device %s cycles later, read %s", released, sent,
+             "returned" if read.done() else "still waiting")
+    assert sent is not None, f"no MRd at the device {CREDIT_RELEASE_CYCLES} cycles after the NP credit returned"
+    assert read.done(), "the read did not return 400 cycles after the NP credit returned"
+    response = read.result()
+    assert response.resp == OKAY, f"read answered {response.resp}"
+    assert bytes(response.data) == earlier, f"read returned {bytes(response.data).hex()}, the earlier writes " \
+                                            f"wrote {earlier.hex()}"
+    mrd = first_record(device, MEMORY_READS, last_write_to(device, start, start + earlier_bytes))
+    assert mrd is not None and device.received[mrd].tlp.address == start, \
+        "the MRd reached the device ahead of its earlier lines"
+    await bench.finish(host.model)
+
+
+# DMA read completion held for completion credits while more than 128 posted lines pass it
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_completion_after_posted_wrap(dut):
+    bench = DmaReadBench(dut, gap=0.0, start=0)
+    env = bench.env
+    env.set_credits(PORT, COMPLETION, 1, 0)
+    await bench.start()
+    await env.setup_memory_window(PORT, axi_base(PORT), pcie_base(PORT), WINDOW_LOG2, combine=True)
+    device = env.devices[PORT]
+    device.withhold_types.add(COMPLETION)
+    watch = bench.dma_watch[PORT]
+    checker = bench.cpl[PORT]
+    bench.preload(PORT, HOST_BASE, 0x400)
+
+    # Spend the one completion header credit on a 1-DW read
+    bench.send_read(PORT, mrd_for_bytes(HOST_BASE + 0x300, 4, bench.next_tag()))
+    assert await wait_until(env, lambda: not checker.pending, 400), "the first CplD never arrived"
+    assert device.available(COMPLETION)[0] == 0, \
+        f"completion credits {device.available(COMPLETION)} after the first CplD"
+
+    # Write the earlier lines, then send the MRd and let its CplD reach the head of the queue
+    await write_lines(env, axi_base(PORT) + EARLIER_OFFSET, EARLIER_LINES)
+    tlp = mrd_for_bytes(HOST_BASE, QUEUED_READ_BYTES[1], bench.next_tag())
+    bench.send_read(PORT, tlp)
+    segments = watch.ar_count + len(axi_reads(tlp))
+    assert await wait_until(env, lambda: watch.ar_count == segments, 400), "the AXI read of the MRd never issued"
+    await ClockCycles(dut.clk, CPL_QUEUE_CYCLES)
+    start = pcie_base(PORT) + EARLIER_OFFSET
+    earlier_sent = len(lines_at_device(device, start, start + EARLIER_LINES * LINE_BYTES))
+    log.info("cycle %d: CplD waits for completion credits, %d of its %d earlier lines sent", env.cycle,
+             earlier_sent, EARLIER_LINES)
+    assert earlier_sent == EARLIER_LINES, f"{earlier_sent} of {EARLIER_LINES} earlier lines sent before the CplD"
+
+    # Pass the waiting CplD with posted lines, then return the credit
+    await pass_lines(bench, "CplD")
+    assert tlp.tag in checker.pending and checker.received == 1, "a CplD was sent with no completion credit"
+    device.release_credits([COMPLETION])
+    released = env.cycle
+    await wait_until(env, lambda: checker.received > 1, CREDIT_RELEASE_CYCLES)
+    sent = checker.arrivals[1][0] - released if checker.received > 1 else None
+    await wait_until(env, lambda: not checker.pending, CPL_RELEASE_CYCLES)
+    log.info("cycle %d: completion credit returned, first CplD at the device %s cycles later, %d CplDs", released,
+             sent, checker.received - 1)
+    assert sent is not None, f"no CplD at the device {CREDIT_RELEASE_CYCLES} cycles after the credit returned"
+    assert not checker.pending, f"CplDs missing {CPL_RELEASE_CYCLES} cycles after the credit returned"
+    cpl = first_record(device, COMPLETIONS, last_write_to(device, start, start + EARLIER_LINES * LINE_BYTES))
+    assert cpl is not None and device.received[cpl].tlp.tag == tlp.tag, \
+        "the CplD reached the device ahead of its earlier lines"
     await bench.finish()
 
 
