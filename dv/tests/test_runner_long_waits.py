@@ -23,11 +23,7 @@ LONG_WAIT_TESTS = [
     "test_config_writes_in_completion_order",
 ]
 
-LONG_WAIT_ISSUES = {
-    "test_line_held_past_deadline": "the line held by a 2-beat write whose second beat comes 70,000 cycles after the "
-                                    "first starts 430 cycles after that beat against a bound of 32, and the ring "
-                                    "after the deadline supersedes the due value (CNT_SUPERSEDE 1)",
-}
+LONG_WAIT_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", with_issues(LONG_WAIT_TESTS, LONG_WAIT_ISSUES))

@@ -316,7 +316,6 @@ with the same reason, so that CI passes while they remain visible.
 | 8-line coalescing is 1.22 against 4 (`test_doorbell[test_coalescing_benchmark]`) | The buffer takes the offered rate, but it holds about 5 uncommitted lines, about 12 cycles of this traffic, while a queue rings every 20 cycles on average, so only 2,887 of 16,044 writes find their doorbell's earlier value uncommitted. Lines are committed by ring pressure 7,853 times, as dead lines 576 times and by flushes 91 times. The target is met on the 32-line buffer. An ideal 8-line ring with no pipeline, replaying the same host trace under the specification's ordering rules, reaches only 2.44 writes per TLP (6,579 TLPs) against 12.37 for an ideal 32-line ring, so 8 lines cannot meet the target under these rules. |
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
-| A line held past its deadline by a write that stalls between its beats (`test_long_waits[test_line_held_past_deadline]`) | With a 2-beat write whose second beat comes 70,000 cycles after the first, the line started 430 cycles after that beat against the 32 that the commit and start bounds allow, and the ring after the deadline superseded the due value (`CNT_SUPERSEDE` 1). |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The synthesis figures above were made on the design before the timeout hold (`odr_cpl_hold`), the parser's hand-over register and the NP release changes of the receive path, and `make synth` has not been run since. The timeout decision now reaches the containment unit from the hold's registers through its tag-state and count lookups without a further register. |
 | Layout | `make pnr` passes on 27 of its 43 units (table above), five of them (`odr_rx_cplin`, `odr_cpl_scan`, `odr_rx_rd_plan`, `odr_rx_parse` and `odr_cpl_intake`) on logic that has changed since, and `odr_cpl_hold` and `odr_cpl_tags`, which have no finished layout, have changed too. 16 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` passes with its hand-over register (c6f753f), but its later changes for a beat held or taken at a link fall were not laid out. |
