@@ -1399,3 +1399,126 @@ async def test_duplicate_final(dut):
     for problem in problems:
         dut._log.error("cpl: %s", problem)
     assert not problems, f"{len(problems)} differences in {number} trials of a duplicate final completion"
+
+
+async def fill_tags(env, base):
+    """Issue a request, then enough reads to take every other tag, then one read that must wait."""
+    fillers = [Read(n % 16, base + 0x100 * n, 5, 0) for n in range(63)]
+    queued = Read(2, base + 0x8000, 5, 0)
+    for read in fillers + [queued]:
+        env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) == 64, 600, "64 requests")
+    await env.cycles(40)
+    assert len(env.forwarded) == 64, f"{len(env.forwarded)} requests forwarded with 64 tags"
+    tags = [req["tag"] for req in env.forwarded]
+    assert tags == list(range(64)), f"tags {tags} after reset, expected indices 0 to 63 with generation 0"
+    return fillers, queued
+
+
+def complete_forwarded(env, start):
+    """Answer every request forwarded from position start with clean completions."""
+    for req in env.forwarded[start:]:
+        for cpl in mrd_completions(env.rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                                   req["last_be"], env.rcb, 0):
+            env.send_completion(cpl)
+
+
+@cocotb.test()
+async def test_poisoned_write_ends(dut):
+    """A poisoned Cpl ends its configuration write before the index is given to the next request."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    env.cfg_write(3, 1, 0x10, 0x12345678)
+    fillers, queued = await fill_tags(env, 0x90000)
+    write_tag = env.forwarded[0]["tag"]
+
+    # Poison the write's only completion
+    cpl = cfgwr_completion(write_tag)
+    cpl.poisoned = True
+    env.send_completion(cpl)
+    await env.wait_for(lambda: len(env.forwarded) == 65, 400, "the waiting read to take the index")
+    given = env.cycle
+    new_tag = env.forwarded[64]["tag"]
+    dut._log.info("cpl: write %#x answered in cycle %s, index given again as %#x by cycle %d",
+                  write_tag, env.wdone_cycles, new_tag, given)
+    assert env.wdones == [(3, 1, SLVERR)], f"write responses {env.wdones}"
+    assert env.wdone_cycles[0] <= given, "index given again before the write was answered"
+    assert new_tag == (write_tag + 0x40) & 0xFF, \
+        f"index of {write_tag:#x} given again as {new_tag:#x}, expected the next generation"
+
+    # The new read meets only its own completion
+    complete_forwarded(env, 1)
+    await finish(env, fillers + [queued])
+    check_reads(env, fillers + [queued])
+    assert [code for _, code in env.errors] == [ERR_POISONED], f"errors {env.errors}"
+
+
+@cocotb.test()
+async def test_poisoned_read_waits(dut):
+    """A read failed by a poisoned non-final CplD keeps its tag and its answer until its final CplD."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    read = Read(1, 0x40000, 5, 5)
+    env.read(read)
+    fillers, queued = await fill_tags(env, 0xA0000)
+    req = env.forwarded[0]
+    parts = mrd_completions(env.rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                            req["last_be"], 64, 2)
+    assert len(parts) == 3, f"{len(parts)} completions for a 192-byte read"
+
+    # Poison the second of three, and hold the third back
+    parts[1].poisoned = True
+    env.send_completion(parts[0])
+    env.send_completion(parts[1])
+    await env.cycles(300)
+    dut._log.info("cpl: %d R beats and %d requests 300 cycles after the poisoned CplD",
+                  len(env.r_beats), len(env.forwarded))
+    assert not env.r_beats, "the read was answered while it still waited for its final CplD"
+    assert len(env.forwarded) == 64, "the index was given again while its read still waited"
+    assert int(dut.tags_used.value) == 64, f"{int(dut.tags_used.value)} tags in use"
+
+    # The final CplD passes, ends the read and frees the index with the next generation
+    env.send_completion(parts[2])
+    await env.wait_for(lambda: len(env.forwarded) == 65, 400, "the waiting read to take the index")
+    new_tag = env.forwarded[64]["tag"]
+    assert new_tag == (req["tag"] + 0x40) & 0xFF, \
+        f"index of {req['tag']:#x} given again as {new_tag:#x}, expected the next generation"
+    complete_forwarded(env, 1)
+    await finish(env, [read] + fillers + [queued])
+    check_reads(env, [read] + fillers + [queued], failed=[read])
+    assert [code for _, code in env.errors] == [ERR_POISONED], f"errors {env.errors}"
+
+
+@cocotb.test()
+async def test_unsent_request_advances(dut):
+    """A request that holds its tag at containment without having left advances its generation once."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    env.send_mask = [0]
+    held = Read(1, 0xC0000, 5, 0)
+    env.read(held)
+    await env.wait_for(lambda: len(env.forwarded) == 1, 300, "the request")
+    old = env.forwarded[0]
+    assert env.unsent == [old["tag"]], f"request {old['tag']:#x} was sent"
+
+    # Contain and release with the request never sent
+    await env.cycles(10)
+    env.contained = 1
+    await finish(env, [held])
+    check_reads(env, [held], failed=[held])
+    env.contained = 0
+    env.release = 1
+    await env.cycles(4)
+    env.r_beats.clear()
+
+    # The next request on the index carries the next generation
+    env.auto_complete = True
+    again = Read(1, 0xC0100, 5, 0)
+    env.read(again)
+    await finish(env, [again])
+    check_reads(env, [again])
+    new = env.forwarded[1]
+    dut._log.info("cpl: unsent request %#x, first request after the release %#x", old["tag"], new["tag"])
+    assert new["tag"] == (old["tag"] + 0x40) & 0xFF, \
+        f"request after the release sent as {new['tag']:#x}, expected {(old['tag'] + 0x40) & 0xFF:#x}"
+    assert env.errors == [], f"errors {env.errors}"

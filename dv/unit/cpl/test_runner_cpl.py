@@ -30,6 +30,9 @@ TESTS = [
     "test_read_rate",
     "test_cfg_write_meets_read_return",
     "test_duplicate_final",
+    "test_poisoned_write_ends",
+    "test_poisoned_read_waits",
+    "test_unsent_request_advances",
 ]
 RANDOM_TESTS = ["test_random_reads"]
 
