@@ -354,26 +354,48 @@ outstanding, AR is not accepted for any ID.
 
 Tags are used in index order after reset or release, and afterwards the tag
 freed longest ago is used first. The tag sent is the 6-bit index with a
-2-bit generation in bits 7:6. The generation of an index advances once for
-each request that is sent, in the cycle in which the request stops waiting:
-when a completion ends it, when it fails by completion timeout, or when
-containment fails it while it waits. A request made in containment is never
-sent and leaves the generation alone. A completion matches a request on all
-8 bits, so a completion of one of the three requests before it on the same
-index never matches.
+2-bit generation in bits 7:6. Every generation is 0 after reset, and a
+release keeps them. A TLP carries the generation that its index had when the
+tag was given.
 
-A tag is freed in the cycle after the last R beat of its read or the
-response of its configuration write, unless a completion that the receive
-screen took for it while its request waited has not been judged by the
-completion checks by then. The index is then held: it is not allocated, it
-counts as in use in ``TAG_STATUS``, and it is freed in the cycle after the
-cycle in which the checks judge the last such completion, which finds the
-request ended and is unexpected. A held index that is freed in the same cycle
-as another tag counts as freed first. A completion of an earlier request on
-an index is therefore never applied to a later request on it and never holds
-or changes its timeout. While the receive stream stops inside such a
-completion its index stays held, until the stream goes on or the link goes
-down, which ends the completion, or until a release.
+A tag waits for a completion from the cycle after it is given, so a
+completion can match its request before the request has left on the transmit
+stream. Only the completion timeout counts from the end beat of the request
+(below). A request given a tag outside containment stops waiting when a
+completion ends it, when it fails by completion timeout, or when containment
+fails it, and the generation of its index advances once, in the cycle in
+which it stops waiting. This holds also for a request that has not left when
+containment comes, or that leaves in the cycles after the trigger or with
+``tx_nullify``. A request given a tag in containment fails at once, never
+waits and leaves the generation alone. A completion matches a request on all
+8 bits.
+
+A tag is freed in the cycle after the tracker hands the last beat of its
+segment to the read return, or the response of its configuration write to the
+slave. Both happen only after the request has stopped waiting, and never later
+than that R beat or that B on the AXI slave, which can wait in the slave's
+output stages. The last beat of a read segment and the response of a
+configuration write are never handed over in one cycle, because the response
+then waits a cycle.
+
+A tag is held instead when the completion checks have not judged, before the
+cycle of that hand-over, every completion that the receive screen took for it
+while its request waited. A held index is not allocated, it counts as in use in
+``TAG_STATUS``, and it is freed in the second cycle after the cycle in which
+the checks judge the last such completion. That completion finds the request
+ended and is unexpected, or is reported with its poisoned, UR, CA or CRS code
+only. A held index that is freed in the same cycle as another tag counts as
+freed first. While the receive stream stops inside such a completion its index
+stays held, until the stream goes on, or until containment (a fall of
+``link_up`` among its triggers) ends the completion with zero data and the
+checks judge it.
+
+A completion that the screen took for a request is therefore never applied to
+a later request on the index and never holds or changes its timeout. A
+completion whose first beat comes after its request stopped waiting is not
+taken. It is told apart by its generation from the next three requests on the
+index only, so it is applied to the fourth if it arrives while that one waits
+and passes its checks.
 
 The ordering guarantee to software is stated at the AXI handshakes. A read or
 configuration access observes every write to its port whose B was issued
@@ -414,11 +436,17 @@ CfgRd0                   data, byte count 4, lower address 0, length 1
 CfgWr0                   no data, byte count 4, lower address 0
 =======================  ====================================================
 
-UR, CA and CRS completions are checked for tag and requester ID only, end the
-request and fail it. A poisoned completion fails the request without ending
-it, and later completions of the request are still checked. A failed request
-is answered with the error response on every beat, and a CRS completion to a
-CfgRd0 is not retried.
+UR, CA and CRS completions are checked for tag and requester ID only, and
+they end the request and fail it in the cycle in which the checks judge them.
+A poisoned completion is checked as a successful one. If it passes, it
+advances the byte count and address that its request expects, it ends the
+request when it is the final one (and for a configuration access always), and
+the request fails. If it fails the check, it is dropped and leaves its request
+as it was. Later completions of a request that has not ended are still
+checked. A failed request is answered with the error response on every beat
+once it has stopped waiting, so a read failed by a poisoned CplD that is not
+its final one is answered only after its final CplD, its timeout or
+containment. A CRS completion to a CfgRd0 is not retried.
 
 The completion timeout counts from the end beat of the request on the transmit
 stream, so a request that is never sent never times out. It is measured in
@@ -857,17 +885,22 @@ data and ``tx_nullify``. Host writes whose AW handshake is within 2 cycles of
 the trigger can still be answered OKAY, because a bufferable write is answered
 once it is in the buffer. Completions received in containment are dropped
 without a report, and every other TLP received in containment is dropped
-after its errors are reported. A further trigger while contained sets its
+after its errors are reported. A completion received in containment is never
+taken for a tag, so it neither holds an index nor keeps the port from
+draining. A further trigger while contained sets its
 status bit, is counted and is logged if the log is empty, and changes nothing
 else.
 
 A completion received before containment, with its first beat in the trigger
 cycle or earlier, is reported for every error it has, including one that the
 completion checks find after the trigger. The checks judge such a completion
-against the requests as they stood at the end of the trigger cycle. A tag that
-was still waiting then goes on waiting for them, with its generation of that
+against the requests as they stood at the end of the trigger cycle. For them,
+a tag that was still waiting then goes on waiting, with its generation of that
 cycle, until a completion that they judge ends its request, and no request
-outstanding at the trigger times out after the trigger cycle. Every such
+outstanding at the trigger times out after the trigger cycle. The request
+itself fails at once. It stops waiting, and its generation advances, in the
+second cycle after the trigger cycle, so a completion of it received after the
+release does not match the next request on the index. Every such
 completion that passes the check of its request type advances the byte count
 and address that its request still expects, as it would before the trigger.
 For example, a 128-byte MRd answered by two CplDs at the RCB passes both
@@ -923,8 +956,7 @@ completion checks and has left the receive path and the checks, and it never
 reports drained in the first cycle of containment. Such a completion needs no
 further receive beats to get there, because containment ends it with zero
 data, so it delays drained by a few cycles only. A held tag index (see the
-reads above) keeps the port from draining until it is freed, one cycle after
-its last completion is judged. Containment discards the NP
+reads above) keeps the port from draining until it is freed. Containment discards the NP
 queue one request per cycle, and the port reports drained only once the queue
 is empty, so every request that was queued gets its ``rx_np_release`` pulse
 before a release clears the queue. Beats received in containment do not keep
@@ -1081,9 +1113,20 @@ which its request's timeout is taken            and is unexpected (or reported
 completion judged in the cycle in which its     the completion is applied
 request's held timeout is taken                 first, and a final one
                                                 completes the request
-completion taken while its request waited and   unexpected, and its index is
-judged after the request ended                  held until then, so no later
+completion taken while its request waited and   unexpected (or reported with
+judged after the request ended                  its poisoned, UR, CA or CRS
+                                                code only), and its index is
+                                                held until then, so no later
                                                 request on the index meets it
+copy of the completion that ends a request,     order free between taken and
+with its first beat 6 or more cycles after      held as above, or unexpected
+that completion's first beat                    by header and not held, and it
+                                                is counted once either way
+completion whose first beat comes after its     not applied to the next three
+request stopped waiting                         requests on the index, and
+                                                applied to the fourth if it
+                                                arrives while that one waits
+                                                and passes its checks
 inbound posted write and a later MSI-X or       the MSI-X or read data waits for
 MMIO read completion                            the write's BRESP
 MSI-X write and a later MMIO read completion    the read data and the DMA read
