@@ -1239,7 +1239,8 @@ same task, never assumed:
 - FIFO read pointers below their depth and counts matching the pointers;
 - for the line store, the tracked line held in the bank that its flag names;
 - for the tracker, the per-tag free list, tag state, list positions,
-  read-out stages and fence ends.
+  read-out stages and fence ends, and for its fence queue the marks of each
+  scan between the head and the scan pointer.
 
 The prove tasks cut a few nets to free inputs, which can only make a pass
 harder: the deadline scan outputs, the reached flags of the line table and
