@@ -1190,8 +1190,9 @@ Task                     Unit                        Result               Proper
                                                                           containment matches only a tag
                                                                           still waiting at the end of the
                                                                           trigger cycle
-``odr_cpl_cover``        ``odr_cpl``, 8 tags         every cover reached  includes a full turn of a tag's
-                                                     within 32 cycles     2-bit generation (step 31)
+``odr_cpl_cover``        ``odr_cpl``, 8 tags         every cover reached  includes a reissue after every
+                                                     within 32 cycles     fresh index is used and a held
+                                                                          index outside containment
 =======================  ==========================  ===================  ==================================
 
 The buffer proof checks the rules of the "Doorbell supersede" and "Outcome at
@@ -1275,9 +1276,14 @@ every tag in each simulation.
 Reach tasks
 ~~~~~~~~~~~
 
-The file ``dv/formal/odr_reach.sby`` holds three more tasks on the same
+The file ``dv/formal/odr_reach.sby`` holds four more tasks on the same
 harnesses, which settle cover properties that simulation reaches rarely or
-never. They run in ``make formal`` with the others.
+never. They run in ``make formal`` with the others. The ``cpl_turn`` task
+narrows the tracker harness with ``odr_cpl_turn_env`` to clean configuration
+writes on tag 0, without sends, ticks, screen marks or containment, because
+the free harness did not get through the steps below the turn in reasonable
+time. A trace of the narrowed harness is also a trace of the free one, and no
+assertion is proved in this task.
 
 ==============  ============  ==============================  ========================================
 Task            Mode          Result                          What it shows
@@ -1288,6 +1294,9 @@ Task            Mode          Result                          What it shows
                                                               ``odr_cpl_prove``
 ``cpl_return``  cover, 32     every cover reached             a configuration write's end and a read's
                               (step 3 and 7)                  tag return, each on its own
+``cpl_turn``    cover, 32     reached at step 28              a full turn of a tag's 2-bit generation,
+                                                              then a completion that ends the fifth
+                                                              request on the index (``c_cpl_turn``)
 ``wcb_reuse``   cover, 24     every cover reached             a line opened with 1, 2 or 3 lines of the
                               (steps 4 to 6)                  4-line ring not yet described, the last
                                                               only with one write's beats placed in

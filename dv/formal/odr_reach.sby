@@ -1,11 +1,14 @@
 [tasks]
 cpl_return
+cpl_turn
 cpl_apart
 wcb_reuse
 
 [options]
 cpl_return: mode cover
 cpl_return: depth 32
+cpl_turn: mode cover
+cpl_turn: depth 32
 cpl_apart: mode prove
 cpl_apart: depth 2
 wcb_reuse: mode cover
@@ -13,6 +16,7 @@ wcb_reuse: depth 24
 
 [engines]
 cpl_return: smtbmc yices
+cpl_turn: smtbmc yices
 cpl_apart: smtbmc bitwuzla
 wcb_reuse: smtbmc yices
 
@@ -21,6 +25,10 @@ cpl_return: read_slang --top odr_cpl_formal -G INVARIANTS=0 rtl/pkg/odr_pkg.sv r
 cpl_return: prep -top odr_cpl_formal
 cpl_return: select -assert-count 2 c:*c_read_return c:*c_write_end %u
 cpl_return: chformal -cover -remove t:$check c:*c_read_return c:*c_write_end %u %d
+cpl_turn: read_slang --top odr_cpl_formal -G INVARIANTS=0 rtl/pkg/odr_pkg.sv rtl/if/odr_np_if.sv rtl/if/odr_npreq_if.sv rtl/if/odr_seq_if.sv rtl/if/odr_cplin_if.sv rtl/if/odr_rd_if.sv rtl/if/odr_ctl_if.sv rtl/if/odr_err_if.sv rtl/if/odr_rdord_if.sv rtl/lib/odr_fifo.sv rtl/lib/odr_spram.sv -F rtl/cpl/cpl.f odr_fifo_inv.sv odr_cpl_inv.sv odr_cpl_fence_inv.sv odr_cpl_own.sv odr_cpl_formal.sv odr_cpl_turn_env.sv
+cpl_turn: prep -top odr_cpl_formal
+cpl_turn: select -assert-count 1 c:*c_cpl_turn
+cpl_turn: chformal -cover -remove t:$check c:*c_cpl_turn %d
 cpl_apart: read_slang --top odr_cpl_formal rtl/pkg/odr_pkg.sv rtl/if/odr_np_if.sv rtl/if/odr_npreq_if.sv rtl/if/odr_seq_if.sv rtl/if/odr_cplin_if.sv rtl/if/odr_rd_if.sv rtl/if/odr_ctl_if.sv rtl/if/odr_err_if.sv rtl/if/odr_rdord_if.sv rtl/lib/odr_fifo.sv rtl/lib/odr_spram.sv -F rtl/cpl/cpl.f odr_fifo_inv.sv odr_cpl_inv.sv odr_cpl_fence_inv.sv odr_cpl_own.sv odr_cpl_formal.sv odr_cpl_return_cover.sv
 cpl_apart: prep -top odr_cpl_formal
 cpl_apart: select -assert-count 1 c:*a_return_apart
@@ -32,6 +40,7 @@ wcb_reuse: select -assert-count 3 c:*c_open_three_free c:*c_open_two_free c:*c_o
 wcb_reuse: chformal -cover -remove t:$check c:*c_open_three_free c:*c_open_two_free c:*c_open_last_free %u %u %d
 opt_clean
 cpl_return: memory_map c:*u_ram* %n
+cpl_turn: memory_map c:*u_ram* %n
 cpl_apart: memory_map c:*u_ram* %n
 opt -fast
 splitcells
@@ -47,6 +56,7 @@ odr_cpl_fence_inv.sv
 odr_cpl_own.sv
 odr_cpl_formal.sv
 odr_cpl_return_cover.sv
+odr_cpl_turn_env.sv
 odr_wcb_track.sv
 odr_wcb_order.sv
 odr_wcb_inv.sv

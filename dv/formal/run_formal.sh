@@ -13,6 +13,7 @@ tasks=(
   "odr_reach.sby cpl_apart"
   "odr_cpl.sby prove"
   "odr_cpl.sby cover"
+  "odr_reach.sby cpl_turn"
   "odr_wcb.sby prove"
   "odr_wcb.sby cover"
   "odr_wcb.sby lag"
