@@ -649,11 +649,14 @@ faults, and R27 to R35 record cases that came out right.
        and hold nothing. A poisoned copy of a good final CplD meets the same
        conflict.
      - wrong error answer
-     - End the hold sentence with "which finds the request ended and is
-       unexpected, or is reported with its poisoned, UR, CA or CRS code only"
-       and change the meeting-table row the same way. State that a UR, CA or
-       CRS completion ends its request in the cycle in which the checks judge
-       it.
+     - The specification now says that the last completion of a held index
+       finds the request ended and is unexpected, or is reported with its
+       poisoned, UR, CA or CRS code only, and the meeting-table row says the
+       same. This is what the RTL does: the screen reports the copy's code
+       and the checks' unexpected finding is marked as a repeat, so
+       ``ERR_COUNT9`` reads 2 and ``ERR_COUNT7`` 0. A UR, CA or CRS
+       completion ends and fails its request in the cycle in which the checks
+       judge it, as the text now states.
      - Not covered.
    * - R17
      - A CfgWr0 on index 5 (tag 0x45) gets a Cpl with EP set while the other
@@ -669,11 +672,21 @@ faults, and R27 to R35 record cases that came out right.
        failed by a poisoned non-final CplD meets the same case, because the
        text does not say when a failed read is answered.
      - tag owned twice, wrong error answer or stale data
-     - Free a tag only after its request has stopped waiting: "A tag is freed
-       in the cycle after the later of the last R beat of its segment (or
-       the B of its configuration write) and the cycle in which its request
-       stops waiting, unless ...". State when a failed request is answered.
-     - Not covered.
+     - No RTL change. A read is answered and a configuration write gets its
+       B only from the ready state, which a request reaches only after it
+       has stopped waiting, so its tag cannot be freed while it waits. A
+       poisoned Cpl to a CfgWr0 is final, so it ends the write, and a
+       poisoned non-final CplD fails a read that goes on waiting. The text
+       now says that a tag is freed only after its request has stopped
+       waiting and that a failed request is answered once it has stopped
+       waiting.
+     - ``dv/unit/cpl``: ``test_poisoned_write_ends`` poisons a CfgWr0's Cpl
+       with every other tag in use and checks the SLVERR B and that the
+       waiting read takes the index with the next generation.
+       ``test_poisoned_read_waits`` poisons the second of three CplDs and
+       checks that for 300 cycles no R beat is given and the index is not
+       given again, then that the final CplD frees it with the next
+       generation. Both pass on the unchanged RTL.
    * - R18
      - A 64-byte MRd gets a poisoned CplD with byte count 64 in c and a clean
        copy in c + 2. Outside containment the text does not say whether a
@@ -690,11 +703,18 @@ faults, and R27 to R35 record cases that came out right.
        the third CplD, and the cycle in which the generation advances
        differs with each.
      - ambiguous error answer and answer time
-     - State that a poisoned completion is checked as a successful one,
-       advances the expected byte count and address when it passes, and
-       ends the request when it is the final one, and that the request then
-       fails.
-     - Not covered.
+     - The text now says what the RTL does: a poisoned completion is
+       checked as a successful one, and when it passes it advances the
+       expected byte count and address, ends the request when it is the
+       final one (a configuration access always), and fails the request. A
+       poisoned completion that fails the check is dropped and leaves its
+       request alone. With poison on the second of three split completions,
+       the third is checked against the advanced count and, when it passes,
+       ends the request, which is answered with the error response.
+     - ``test_corner``: ``test_poison_second_checked`` (poison on the second
+       of three, the third clean or with a wrong byte count). ``dv/unit/cpl``:
+       ``test_poisoned_read_waits`` and ``test_poisoned_write_ends``. A
+       poisoned final CplD of an MRd is not covered on its own.
    * - R19
      - A 128-byte MRd on index 7 (tag 0x47) gets its first 64-byte CplD with
        its first beat in the trigger cycle X of a software trigger. The
@@ -708,11 +728,16 @@ faults, and R27 to R35 record cases that came out right.
        passes the checks of a 64-byte read whose address ends in 0x40, which
        then returns the old data. This is row 7 again.
      - stale data on one reading
-     - "A request that containment fails stops waiting, and its generation
-       advances, in the cycle after the trigger cycle. The completions
-       received before containment are still judged against the requests and
-       generations of the trigger cycle."
-     - Not covered.
+     - No RTL change. The table fails a request that waits at the end of
+       the trigger cycle in the first contained cycle, so it stops waiting,
+       and its generation advances, in the second cycle after the trigger.
+       The checks keep their own view of the trigger cycle for completions
+       received before containment. The containment text now separates the
+       two.
+     - ``test_release``: ``test_tag_order_after_release`` checks that three
+       reads failed by containment advance their generations once.
+       ``dv/unit/cpl``: ``test_contain_release``. A completion judged after
+       the trigger for such a request is not covered.
    * - R20
      - A one-beat MRd on index 12 (tag 0x8C) leaves without ``tx_nullify`` in
        X + 2, which the 4-cycle bound allows. Containment failed it in X,
@@ -727,11 +752,16 @@ faults, and R27 to R35 record cases that came out right.
        index. It also does not say whether a TLP carries the generation
        that its index had when the tag was given or when the TLP is sent.
      - stale data on one reading, ambiguous tag
-     - "Every request that is given a tag advances the generation of its
-       index exactly once, when it stops waiting or, if it never waits, when
-       containment fails it. The tag sent carries the generation that the
-       index had when the tag was given."
-     - Not covered.
+     - No RTL change. A request waits from the cycle after it is given its
+       tag, whether or not it has left, and advances the generation once as
+       it stops waiting, also when containment fails it before it leaves or
+       it leaves after the trigger. A request given a tag in containment
+       never waits. The forward queue takes the generation with the index,
+       so a TLP carries the generation of its allocation. The text now says
+       all of this and answers when a tag starts waiting.
+     - ``dv/unit/cpl``: ``test_unsent_request_advances`` contains the
+       tracker with one request never sent and checks the next generation
+       after the release. An MRd leaving after the trigger is not covered.
    * - R21
      - A 128-byte MRd on index 5 gets its first CplD with the first beat in X
        and its second in X + 2, in containment. The tag goes on waiting for
@@ -744,8 +774,10 @@ faults, and R27 to R35 record cases that came out right.
        contained until reset. Only "Beats received in containment do not keep
        the port from draining" points to the other reading.
      - hang on one reading
-     - "A completion received in containment is never taken for a tag, so it
-       neither holds an index nor keeps the port from draining."
+     - No RTL change. The screen takes a completion for a tag only outside
+       containment (``look_start`` is gated with ``contained``), so a
+       completion received in containment never counts for a held index.
+       The containment text now says so.
      - Not covered.
    * - R22
      - Index 5 is held by a copy whose first beat was taken, and
@@ -759,9 +791,12 @@ faults, and R27 to R35 record cases that came out right.
        come first, because a release needs ``DRAINED``, and that needs every
        held index freed.
      - ambiguous drain, hang on one reading
-     - Replace the clause with "until the stream goes on, or until
-       containment, including the fall of ``link_up``, ends the completion
-       with zero data and the checks judge it".
+     - No RTL change. Containment closes the open completion in the DMA
+       engine, whose remaining beats go to the tracker as a tail with zero
+       data, so the checks judge it and free the index whatever the trigger.
+       The hold paragraph now says that the index stays held until the
+       stream goes on, or until containment (a fall of ``link_up`` among its
+       triggers) ends the completion with zero data and the checks judge it.
      - Not covered.
    * - R23
      - A CfgRd0 on index 5 gets two one-beat CplDs with 8 idle cycles
@@ -777,12 +812,16 @@ faults, and R27 to R35 record cases that came out right.
        trigger cycle, all differ. With 0 to 4 idle cycles (first beats 1 to
        5 apart) the copy is always taken.
      - ambiguous cycle and log order
-     - Give the judgement cycle exactly when nothing is ahead in the receive
-       path (for example 5 cycles after the first beat when that beat holds
-       the first payload byte), or add a meeting-table row that makes the
-       outcome free for a copy whose first beat comes from c + 6 on and
-       keeps ``ERR_COUNT7`` exact.
-     - Not covered.
+     - The judgement cycle stays a lower bound, because it depends on what
+       is ahead in the receive path. A meeting-table row now makes the
+       outcome free for a copy whose first beat comes 6 or more cycles after
+       that of the completion that ends the request: taken and held until
+       it is judged, or unexpected by header and not held. It is counted
+       once either way.
+     - ``test_leftover_completion`` sends the copy with 0 to 8 idle cycles
+       behind the final CplD and checks the answers, ``TAG_STATUS`` and the
+       error counts against the error model. The cycle of the error of a
+       copy 6 or more cycles behind is not checked.
    * - R24
      - A 512-byte read is two segments on tags 0 and 1, and "the last R beat
        of its read" frees tag 0 after R beat 8 or after beat 16. A read on tag
@@ -794,11 +833,16 @@ faults, and R27 to R35 record cases that came out right.
        can count as judged "by then", which frees the index in n + 1, or not,
        which frees it in n + 2.
      - ambiguous tag
-     - "A tag is freed in the cycle after the last R beat of its segment or
-       the B handshake of its configuration write. A completion judged in
-       that cycle holds it one more cycle. Of tags freed in one cycle, a held
-       index counts as freed first and the others in index order."
-     - Not covered.
+     - The text now places the free after the tracker hands the last beat
+       of a segment to the read return or a configuration write's response
+       to the slave, which is never later than that R beat or B on the AXI
+       slave, because both can wait in the slave's output stages. The two
+       are never passed in one cycle (the response waits a cycle, which
+       ``cpl_apart`` proves), a held index counts as freed first, and a
+       completion judged in the cycle of the hand-over still holds the index,
+       which is then freed in the second cycle after that judgement.
+     - ``odr_reach.sby`` task ``cpl_apart``. The cycle of the free against
+       the AXI handshakes is not covered.
    * - R25
      - 63 tags wait on reads that the device does not answer, so every new
        read takes index 5. Software polls one register with 4-byte reads. A
@@ -810,18 +854,22 @@ faults, and R27 to R35 record cases that came out right.
        request on an index is therefore never applied to a later request on
        it", which holds only for completions that the screen took.
      - stale data at the generation wrap, stated as impossible
-     - Limit the sentence to completions that the screen took for their
-       request. State that a completion whose first beat comes after its
-       request stopped waiting is told apart only from the next three
-       requests on the index and can be applied to the fourth, and add that
-       case to the meeting table.
+     - No RTL change, because a completion that arrives after its request
+       stopped waiting can only be told apart by the 2-bit generation. The
+       sentence is now limited to completions that the screen took, the text
+       states that a later one is told apart from the next three requests on
+       the index only, and the meeting table has the case.
      - Not covered.
    * - R26
      - The text does not give the value of the generations after reset, so
        the first MRd after reset can carry tag 0x00 or another generation.
      - ambiguous tag
-     - "Every generation is 0 after reset."
-     - Not covered.
+     - The text now says that every generation is 0 after reset and that a
+       release keeps them, which is the reset of the tag table.
+     - ``dv/unit/cpl``: ``test_poisoned_write_ends`` and
+       ``test_poisoned_read_waits`` check that the first 64 tags after reset
+       are 0x00 to 0x3F, and ``test_contain_release`` checks the generation
+       kept across a release.
    * - R27
      - The only CplD of a 4-byte read on index 5 (tag 0x45) has its first
        beat in c, and a copy follows with 0, 1, 2 or 4 idle cycles between
