@@ -657,7 +657,12 @@ faults, and R27 to R35 record cases that came out right.
        ``ERR_COUNT9`` reads 2 and ``ERR_COUNT7`` 0. A UR, CA or CRS
        completion ends and fails its request in the cycle in which the checks
        judge it, as the text now states.
-     - Not covered.
+     - ``dv/unit/cpl``: ``test_status_copy_held`` takes a UR Cpl and its copy
+       while a CfgRd0 waits, keeps the copy in the receive path for 80
+       cycles, and checks that the index is given again with the next
+       generation only after the copy is judged and that both findings are
+       marked as repeats of the screen's reports. The port's counters are
+       not covered.
    * - R17
      - A CfgWr0 on index 5 (tag 0x45) gets a Cpl with EP set while the other
        63 tags are in use. "A poisoned completion fails the request without

@@ -1522,3 +1522,41 @@ async def test_unsent_request_advances(dut):
     assert new["tag"] == (old["tag"] + 0x40) & 0xFF, \
         f"request after the release sent as {new['tag']:#x}, expected {(old['tag'] + 0x40) & 0xFF:#x}"
     assert env.errors == [], f"errors {env.errors}"
+
+
+@cocotb.test()
+async def test_status_copy_held(dut):
+    """A copy of a UR completion taken while its read waited holds the index and is only a repeated report."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    read = CfgRead(1, 0x10, 2)
+    env.read(read)
+    fillers, queued = await fill_tags(env, 0xB0000)
+    tag = env.forwarded[0]["tag"]
+
+    # Take both copies at the port while the read waits, and keep the second in the receive path
+    linger = 80
+    when = env.cycle + 4
+    env.receive_at(when, Completion(tag, UR, byte_count=4, lower_addr=0))
+    env.receive_at(when + 2, Completion(tag, UR, byte_count=4, lower_addr=0), hold=linger)
+    await env.wait_for(lambda: len(env.r_beats) == 1, 200, "the read's answer")
+    answered = env.cycle
+    await env.wait_for(lambda: len(env.errors) == 2, linger + 40, "the copy's judgement")
+    judged = env.errors[1][0]
+    await env.wait_for(lambda: len(env.forwarded) == 65, 40, "the waiting read to take the index")
+    given = env.cycle
+    new_tag = env.forwarded[64]["tag"]
+    dut._log.info("cpl: read answered in cycle %d, copy judged in cycle %d, index given as %#x by cycle %d",
+                  answered, judged, new_tag, given)
+    assert judged > answered + linger // 2, "the copy was judged before it left the receive path"
+    assert given > judged, "index given again before the copy was judged"
+    assert new_tag == (tag + 0x40) & 0xFF, f"index of {tag:#x} given again as {new_tag:#x}"
+
+    # The read fails, and both findings repeat what the screen reported from the headers
+    codes = [code for _, code in env.errors]
+    assert codes == [ERR_CPL_UR, ERR_CPL_UNEXP], f"errors {env.errors}"
+    assert [cycle for cycle, _ in env.repeats] == [cycle for cycle, _ in env.errors], \
+        f"repeats {env.repeats} against errors {env.errors}"
+    complete_forwarded(env, 1)
+    await finish(env, [read] + fillers + [queued])
+    check_reads(env, [read] + fillers + [queued], failed=[read])

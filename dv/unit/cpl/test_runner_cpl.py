@@ -33,6 +33,7 @@ TESTS = [
     "test_poisoned_write_ends",
     "test_poisoned_read_waits",
     "test_unsent_request_advances",
+    "test_status_copy_held",
 ]
 RANDOM_TESTS = ["test_random_reads"]
 
