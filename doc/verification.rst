@@ -683,23 +683,23 @@ sources. The transmit tests therefore expect the 136 later lines ahead of the
 waiting MRd or CplD and its two earlier lines before it. The host read's
 lines had their B before its AR, so the read must return their bytes.
 
-The module was run on the design with the fence and drain fixes and, for the
-four tests added with those fixes, on the design before them (3a94dba). The
-cycles are those that the runner printed.
+Every test was run on the design before the fence, drain and deadline fixes
+(3a94dba) and on the design with them. The cycles are those that the runner
+printed.
 
 ==========================================  ==================  ==================
 Test                                        With the fixes      Before the fixes
 ==========================================  ==================  ==================
-``test_msix_after_fence_wrap``              passed, 37,508
-``test_read_data_after_fence_wrap``         passed, 37,557
-``test_dma_read_after_fence_wrap``          passed, 38,121
+``test_msix_after_fence_wrap``              passed, 37,508      passed, 37,508
+``test_read_data_after_fence_wrap``         passed, 37,557      failed, 37,916
+``test_dma_read_after_fence_wrap``          passed, 38,121      failed, 39,729
 ``test_msix_queue_after_fence_wrap``        passed, 37,519      failed, 37,818
 ``test_queued_reads_after_fence_wrap``      passed, 37,618      failed, 39,671
 ``test_np_request_after_posted_wrap``       passed, 1,018       failed, 1,341
 ``test_completion_after_posted_wrap``       passed, 1,158       failed, 3,101
-``test_line_held_past_deadline``            failed, 70,560
-``test_config_write_beside_read_stream``    passed, 2,154
-``test_config_writes_in_completion_order``  passed, 433
+``test_line_held_past_deadline``            passed, 70,621      failed, 70,560
+``test_config_write_beside_read_stream``    passed, 2,154       passed, 2,154
+``test_config_writes_in_completion_order``  passed, 433         passed, 433
 ==========================================  ==================  ==================
 
 With the fixes the three queued MSI-X writes were accepted 2, 3 and 3 cycles
@@ -984,16 +984,16 @@ Results
 ~~~~~~~
 
 These figures come from the ``make test`` and ``make coverage`` steps of one
-run of ``.ci/run``, with 397 tests passed and 3 known issues.
+run of ``.ci/run``, with 427 tests passed and 3 known issues.
 
 =========  ==================  ==================
 Unit       Lines               Branches
 =========  ==================  ==================
 mmio       518 of 520, 99.6%   118 of 118, 100%
-wcb        341 of 341, 100%    92 of 92, 100%
-tx         537 of 537, 100%    198 of 198, 100%
-cpl        502 of 502, 100%    196 of 196, 100%
-rx         705 of 706, 99.9%   274 of 274, 100%
+wcb        353 of 353, 100%    96 of 96, 100%
+tx         547 of 547, 100%    202 of 202, 100%
+cpl        570 of 570, 100%    218 of 218, 100%
+rx         738 of 739, 99.9%   280 of 280, 100%
 contain    88 of 88, 100%      22 of 22, 100%
 regs       199 of 199, 100%    38 of 38, 100%
 lib        97 of 97, 100%      56 of 56, 100%
@@ -1051,7 +1051,7 @@ Group                              Bins  Sampled in
 The checkers' cover properties are read from the same coverage data, and
 ``make coverage`` lists every one that never fired, because its assertion may
 then have passed without ever being tested. In the last full run of
-``make test`` and ``make coverage`` 258 of 263 were reached. Eleven had never
+``make test`` and ``make coverage`` 267 of 272 were reached. Eleven had never
 fired in earlier runs. The directed tests in ``dv/tests/test_covers.py`` and
 ``test_cfg_write_meets_read_return`` in the tracker testbench reach three of
 them, three were corrected in the checkers and now fire, and the table gives

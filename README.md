@@ -58,27 +58,29 @@ parameters of `odr_top`.
   last beat, a tail kept within twice the ring of the oldest unsent line, a
   queue of closed lines in flops ahead of the large build's line store,
   whose two single-port banks each hold every line, so that a closing line is
-  written into the bank that the read leaves free, and doorbell supersede with its table, floor and deadline
-  inheritance.
+  written into the bank that the read leaves free, a reached deadline kept
+  until its line opens again, and doorbell supersede with its table, floor
+  and deadline inheritance.
 - Transmit unit: posted, non-posted and completion sources under PCIe
   ordering with line-sequence stamps, round-robin arbitration at TLP
   boundaries, header and data credit checks of all three types with refunds
   for nullified TLPs, MWr runs across lines with the byte-enable, Max
   Payload Size and 4 KB rules, and a stall timer per source.
 - Completion tracker: 64 tags per port with a 2-bit generation that advances
-  at the end of every request, an ended tag held off the free list until
-  every completion taken for it is judged, completion checks by request type, poisoned, UR, CA and CRS handling, a 16 KiB
+  once for every request, an ended tag held off the free list until every
+  completion that the receive screen took for it is judged, completion
+  checks by request type, poisoned, UR, CA and CRS handling, a 16 KiB
   reassembly buffer in one 256 x 512 RAM, completion timeout in microsecond
   ticks with a completion received by its timeout cycle applied first, and
-  release of read data behind earlier inbound writes and MSI-X
-  writes.
+  release of read data behind earlier inbound writes and MSI-X writes.
 - Inbound path: parsing at one beat per cycle with TLPs starting at DW0 or
   DW4, malformed-TLP checks, DMA writes (one AXI write per MWr, 16
-  outstanding, BRESP count as the upstream fence), DMA reads (a 32-entry NP
-  queue, AXI reads of at most 256 bytes with 64 outstanding, a 16 KiB
-  completion buffer, CplD formation at the completion boundary), UR
-  completions, MSI-X detection with its fence, and `rx_np_release` for every
-  accepted non-posted TLP.
+  outstanding, BRESP count as the upstream fence, kept once passed by every
+  waiting entry), DMA reads (a 32-entry NP queue, AXI reads of at most 256
+  bytes with 64 outstanding, a 16 KiB completion buffer, CplD formation at
+  the completion boundary), UR completions, MSI-X detection with its fence,
+  and `rx_np_release` for every non-posted TLP accepted while `link_up` is
+  high.
 - Errors and containment: 16 error types with class, trigger mask, status,
   counters that take several errors of one code in a cycle, and a
   first-error header log, the error interrupt, containment from the cycle
@@ -137,14 +139,13 @@ for the same tests before these changes:
 | `make mutants` | 3,563 (28 killed, 2 waived) | 1,131 (28 killed, 2 waived, 1,824 s of processor time) |
 
 Both runs were made on the design before the timeout hold, the parser's
-hand-over register and the inbound order tests, which add 29 tests, and the
-2-core time has not been measured since. On the current design a run on 8
-cores, shared with layout runs, took 27 minutes (1,647 s): `make lint` 70 s
-and `make elab` 403 s beside `make test` 1,238 s (397 passed, 3 listed known
-issues), `make coverage` 10 s, and `make formal` 383 s beside `make mutants`
-391 s. That `make mutants` failed on one row, m20, whose line the read
-planner's last change had moved, and with the row corrected `make mutants`
-passed alone in 187 s (28 killed, 2 waived) from the same compiler cache.
+hand-over register and the inbound order tests, and the 2-core time has not
+been measured since. On the current design, held to 4 cores with `taskset -c
+0-3` while layout runs and two syntheses used the other four, a run of
+`.ci/run` in a fresh clone with an empty HOME passed in 42 minutes (2,515 s):
+`make lint` 72 s and `make elab` 265 s beside `make test` 1,589 s (427
+passed, 3 listed known issues), `make coverage` 11 s, and `make formal` 911 s
+beside `make mutants` 744 s (28 killed, 2 waived, 2,342 s of processor time).
 
 Random and reset tests can be run at other seeds outside CI with
 `ODR_SEEDS`, for example `ODR_SEEDS=1-20 python3 -m pytest -n 2 -k
@@ -169,10 +170,10 @@ test_random_reads_mix`.
 | RTL lines covered, per unit | 90% | 99.6% (`mmio`) to 100%, 99.9% over all units, `top` has no points | `make coverage` |
 | RTL branches covered, per unit | 90% | 100% in every unit | `make coverage` |
 | Testbench cover point bins hit | every bin | every bin of 29 groups | `make coverage` |
-| Checker cover properties reached | every cover | 258 of 263 (5 never fire, each with its reason in `doc/verification.rst`) | `make coverage` |
+| Checker cover properties reached | every cover | 267 of 272 (5 never fire, each with its reason in `doc/verification.rst`) | `make coverage` |
 | Supersede never reorders surviving writes, 4-line buffer | proof | proved by k-induction of length 8 | `make formal` |
 | A committed live line with both readies high, 4-line buffer | bounded wait | sent within 5 cycles, proved in the same task | `make formal` |
-| Each tag owned once, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
+| Each tag owned once, and given out only when no completion taken for it waits to be judged, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
 | Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +45.0 ps (from `rx_sop_pos` through the receive screen into the containment trigger of port 0), no failing endpoint (679,669 cells, 114,244 um2) | `make synth` (`SYNTH_BUILDS=small`) |
@@ -319,8 +320,10 @@ with the same reason, so that CI passes while they remain visible.
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The synthesis figures above were made on the design before the timeout hold (`odr_cpl_hold`), the parser's hand-over register and the NP release changes of the receive path, and `make synth` has not been run since. The timeout decision now reaches the containment unit from the hold's registers through its tag-state and count lookups without a further register. |
 | Layout | `make pnr` passes on 27 of its 43 units (table above), five of them (`odr_rx_cplin`, `odr_cpl_scan`, `odr_rx_rd_plan`, `odr_rx_parse` and `odr_cpl_intake`) on logic that has changed since, and `odr_cpl_hold` and `odr_cpl_tags`, which have no finished layout, have changed too. 16 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` passes with its hand-over register (c6f753f), but its later changes for a beat held or taken at a link fall were not laid out. |
+| A completion that comes after its request has stopped waiting | It is told apart by the 2-bit generation from the next three requests on its index only, so it is applied to the fourth if that one is waiting and the checks pass, as the specification states. With every tag free an index comes round again after 64 requests, so a completion that a device sends after its request has timed out, while reads go on, can be taken as the data of a later read on that index. Keeping a timed-out index off the free list for a further timeout period would close the case, and it is not built. No test sends such a completion. |
+| Configuration write responses of different IDs | The response stage takes the lowest ready tag index. When it has to wait a cycle for a read's tag return while two more configuration writes become ready, those two leave lowest index first rather than in completion order. Writes of one ID keep AW order at the slave, so only the order between IDs, which AXI leaves free, can differ from the specification. No test reaches it. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
-| Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 5 of the 263 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
+| Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 5 of the 272 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
 | Mutants m09 and m18 are waived | Both are argued equivalent at the outputs and not proved. eqy did not finish partitioning the flattened small build in 11 minutes. The reasons are in `dv/mutants/mutants.tsv`. |
