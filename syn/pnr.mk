@@ -66,3 +66,8 @@ odr_pin_units := cpl_tags
 ifneq ($(filter $(ODR_UNIT),$(odr_pin_units)),)
 export CORE_UTILIZATION = 25
 endif
+
+# Spread the table lookups further, whose 2,108 ports need a die edge of about 200 um
+ifeq ($(ODR_UNIT),cpl_lookup)
+export CORE_UTILIZATION = 15
+endif
