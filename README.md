@@ -176,29 +176,30 @@ test_random_reads_mix`.
 | Each tag owned once, and given out only when no completion taken for it waits to be judged, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
-| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +45.0 ps (from `rx_sop_pos` through the receive screen into the containment trigger of port 0), no failing endpoint (679,669 cells, 114,244 um2) | `make synth` (`SYNTH_BUILDS=small`) |
-| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +66.6 ps (from `rx.sop_pos` through the receive screen into containment), no failing endpoint, +100.8 ps in `odr_tx` and +227.7 ps in `odr_wcb`, 317,655 cells, 59,631 um2 | `make synth` (`SYNTH_BUILDS=large`) |
-| Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +63.5 ps (from the read list heads of port 4 through the read return back into that port), no failing endpoint at the top, 2,764,792 cells and 507,024 um2, of which 8 × 317,655 cells and 8 × 59,631 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
+| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +49.0 ps (from the tag states of port 1 through the read return into that port's list heads), no failing endpoint (696,299 cells, 116,582 um2) | `make synth` (`SYNTH_BUILDS=small`) |
+| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +116.2 ps (from `rx.sop_pos` through the receive screen into containment), no failing endpoint, +167.8 ps in `odr_tx` and +226.2 ps in `odr_wcb`, 327,831 cells, 60,929 um2 | `make synth` (`SYNTH_BUILDS=large`) |
+| Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +62.8 ps (from port 4 through the read return back into that port), no failing endpoint at the top, 2,846,200 cells and 517,412 um2, of which 8 × 327,831 cells and 8 × 60,929 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
 | Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 
 Cells, area and worst setup slack per unit of the small build, from `make
-synth` (`SYNTH_BUILDS=small`), with both ports' units added together:
+synth` (`SYNTH_BUILDS=small`) on 959766a, whose RTL is that of this README,
+with both ports' units added together:
 
 | Unit | Cells | Area (um2) | Worst slack (ps) |
 |---|---|---|---|
-| `odr_rx` | 254,179 | 45,374.7 | 316.9 |
-| `odr_cpl` | 172,937 | 34,028.9 | 139.3 |
-| `odr_wcb` | 101,539 | 14,206.4 | 487.3 |
-| `odr_tx` | 67,476 | 9,059.6 | 127.0 |
-| `odr_mmio` | 46,916 | 6,404.3 | 657.3 |
-| `odr_rdret` | 17,805 | 2,316.5 | 743.0 |
+| `odr_rx` | 258,957 | 46,078.4 | 385.0 |
+| `odr_cpl` | 185,579 | 35,662.5 | 49.0 |
+| `odr_wcb` | 100,975 | 14,238.0 | 484.4 |
+| `odr_tx` | 67,270 | 9,026.8 | 203.1 |
+| `odr_mmio` | 47,025 | 6,414.8 | 694.1 |
+| `odr_rdret` | 17,676 | 2,308.0 | 746.9 |
 | `odr_regs` | 16,045 | 2,261.8 | 873.7 |
-| `odr_contain` | 2,264 | 501.4 | 45.0 |
+| `odr_contain` | 2,264 | 501.4 | 132.0 |
 | `odr_irq` | 280 | 61.9 | 1,030.4 |
 | `odr_tick` | 203 | 26.8 | 1,200.5 |
-| top level | 25 | 1.8 | 809.7 |
+| top level | 25 | 1.8 | 857.5 |
 
 Layouts from `make pnr`, each unit or sub-module on its own at the small
 build's sizes, with 30% of the period as delay on every port and one config
@@ -318,7 +319,7 @@ with the same reason, so that CI passes while they remain visible.
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
-| Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The synthesis figures above were made on the design before the timeout hold (`odr_cpl_hold`), the parser's hand-over register and the NP release changes of the receive path, and `make synth` has not been run since. The timeout decision now reaches the containment unit from the hold's registers through its tag-state and count lookups without a further register. |
+| Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The thinnest margin of the small build, +49.0 ps, is on the path from a port's tag states through the read return and back into its list heads, which was +122.5 ps on the design before the held tag index and the kept fences (3a94dba). |
 | Layout | `make pnr` passes on 27 of its 43 units (table above), five of them (`odr_rx_cplin`, `odr_cpl_scan`, `odr_rx_rd_plan`, `odr_rx_parse` and `odr_cpl_intake`) on logic that has changed since, and `odr_cpl_hold` and `odr_cpl_tags`, which have no finished layout, have changed too. 16 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` passes with its hand-over register (c6f753f), but its later changes for a beat held or taken at a link fall were not laid out. |
 | A completion that comes after its request has stopped waiting | It is told apart by the 2-bit generation from the next three requests on its index only, so it is applied to the fourth if that one is waiting and the checks pass, as the specification states. With every tag free an index comes round again after 64 requests, so a completion that a device sends after its request has timed out, while reads go on, can be taken as the data of a later read on that index. Keeping a timed-out index off the free list for a further timeout period would close the case, and it is not built. No test sends such a completion. |
 | Configuration write responses of different IDs | The response stage takes the lowest ready tag index. When it has to wait a cycle for a read's tag return while two more configuration writes become ready, those two leave lowest index first rather than in completion order. Writes of one ID keep AW order at the slave, so only the order between IDs, which AXI leaves free, can differ from the specification. No test reaches it. |
