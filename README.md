@@ -206,7 +206,7 @@ build's sizes, with 30% of the period as delay on every port and one config
 (`syn/pnr.mk`) and SDC (`syn/pnr.sdc`). Units with RAM macros take a 10 um
 halo and 25% utilization, the transmit unit 25% utilization and a placement
 density of 0.45, and `odr_cpl_tags`, whose 4,020 ports need a longer die edge
-than 40% gives, 25% utilization. The receive, completion, write-combining and
+than 40% gives, 25% utilization, and `odr_cpl_lookup` 15%. The receive, completion, write-combining and
 MMIO units are past 40,000 cells, so they are laid out as their sub-modules,
 and apart from a few gates no parent keeps logic of its own. A sub-module's
 ports carry the same 30% delays as a unit's, which is stricter than its place
@@ -216,41 +216,41 @@ was laid out.
 
 | Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets | Result | RTL commit |
 |---|---|---|---|---|---|---|---|---|
-| `odr_tx` | 32,996 | 4,699.0 | 142.3 / 512.9 | 96.5 / 45.1 | 0 | 0 | pass | e7dc7c4 |
+| `odr_tx` | 32,996 | 4,699.0 | 142.3 / 512.9 | 96.5 / 45.1 | 0 | 0 | pass on e7dc7c4, logic changed since by the kept line drains (acef846), and its new layout was stopped in clock tree synthesis to free memory | e7dc7c4 |
 | `odr_wcb_data_large` | 23,938 | 9,688.0 | 117.1 / 432.1 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
-| `odr_cpl_rdout` | 10,230 | – | – | – | – | – | global route with no overflow, detailed route stopped at 9.4 GB to free memory | e7dc7c4 |
-| `odr_rx_rd_place` | 14,952 | – | – | – | – | – | global route with no overflow, detailed route not run | e7dc7c4 |
+| `odr_cpl_rdout` | 10,684 | 7,128.0 | 248.6 / 494.6 | 52.6 / 4.0 | 0 | 0 | pass | 3a94dba |
+| `odr_rx_rd_place` | 14,952 | – | – | – | – | – | detailed route stopped in its first iteration to free memory | 3a94dba |
 | `odr_rx_screen` | 1,037 | 109.0 | 48.1 / 427.4 | 104.5 / 50.8 | 0 | 0 | pass | 3be6267 |
 | `odr_rx_parse` | 7,504 | 1,026.0 | 278.2 / 580.2 | 97.3 / 49.5 | 0 | 0 | pass on the hand-over register, before its two link-fall changes | c6f753f |
 | `odr_rx_dma` | 11,898 | 1,683.0 | 35.7 / 390.6 | 97.9 / 46.2 | 0 | 0 | pass | e7dc7c4 |
-| `odr_rx_cplin` | 10,834 | 1,563.0 | 348.4 / 750.4 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
-| `odr_rx_msi` | 2,966 | 453.0 | 671.4 / 1,031.8 | 103.6 / 51.4 | 0 | 0 | pass | e7dc7c4 |
-| `odr_rx_rd_queue` | 26,966 | – | – | – | – | – | not laid out, stopped in placement to free memory | e7dc7c4 |
-| `odr_rx_rd_plan` | 7,533 | 1,080.0 | 217.7 / 503.8 | 100.1 / 47.8 | 0 | 0 | pass | e7dc7c4 |
+| `odr_rx_cplin` | 10,834 | 1,563.0 | 348.4 / 750.4 | 103.9 / 51.5 | 0 | 0 | pass on e7dc7c4, logic changed since by the timeout hold, not laid out this round | e7dc7c4 |
+| `odr_rx_msi` | 3,094 | 462.0 | 707.2 / 1,025.3 | 104.2 / 51.4 | 0 | 0 | pass | 959766a |
+| `odr_rx_rd_queue` | 26,966 | – | – | – | – | – | not laid out, logic changed since by the kept fences (acef846) | e7dc7c4 |
+| `odr_rx_rd_plan` | 7,534 | 1,078.0 | 155.8 / 474.0 | 103.9 / 51.6 | 0 | 0 | pass | 959766a |
 | `odr_rx_cpld_walk` | 26,791 | – | – | – | – | – | global route with no overflow, detailed route not run | e7dc7c4 |
 | `odr_rx_cpld_fetch` | 10,878 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
-| `odr_rx_cpld_form` | 7,371 | – | – | – | – | – | global route with no overflow (WC setup +242.7 ps), detailed route stopped to keep memory for the route of `odr_wcb_data_large` | e7dc7c4 |
-| `odr_cpl_check` | 17,616 | – | – | – | – | – | global route with no overflow, detailed route stopped to free memory | e7dc7c4 |
-| `odr_cpl_scan` | 8,597 | 1,192.0 | 47.5 / 425.0 | 75.8 / 38.2 | 0 | 0 | pass | e7dc7c4 |
-| `odr_cpl_tags` | 17,136 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
+| `odr_rx_cpld_form` | 7,465 | 991.0 | 259.3 / 525.0 | 102.5 / 50.6 | 0 | 0 | pass | 3a94dba |
+| `odr_cpl_check` | 17,616 | – | – | – | – | – | in synthesis when the round ended | 959766a |
+| `odr_cpl_scan` | 8,597 | – | – | – | – | – | pass on e7dc7c4 (WC setup +47.5 ps), logic changed since by the timeout hold, and its new detailed route was running in its second iteration when the round ended | 959766a |
+| `odr_cpl_tags` | 17,136 | – | – | – | – | – | detailed route running in its first iteration when the round ended | 959766a |
 | `odr_cpl_lists` | 3,698 | 554.0 | 215.7 / 822.6 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
-| `odr_cpl_intake` | 4,267 | 595.0 | 63.2 / 436.6 | 103.8 / 51.4 | 0 | 0 | pass | e7dc7c4 |
-| `odr_cpl_lookup` | 5,153 | – | – | – | – | – | not laid out, stopped in placement to free memory | e7dc7c4 |
-| `odr_cpl_fence` | 13,824 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
-| `odr_cpl_select` | 6,976 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
+| `odr_cpl_intake` | 4,960 | 689.0 | 97.8 / 448.7 | 104.0 / 51.4 | 0 | 0 | pass | 959766a |
+| `odr_cpl_lookup` | 5,153 | – | – | – | – | – | placement of the pins failed at 40% utilization (2,108 ports need a die edge of 202 um against 139 um), and the run at 15% was in synthesis when the round ended | 959766a |
+| `odr_cpl_fence` | 13,824 | – | – | – | – | – | in synthesis when the round ended (logic changed by the kept fences) | 959766a |
+| `odr_cpl_select` | 7,958 | 725.0 | 141.4 / 417.0 | 1,169.4 / 1,147.4 | 0 | 0 | pass | 959766a |
 | `odr_cpl_wdone` | 2,241 | 193.0 | 547.5 / 660.5 | 101.4 / 49.8 | 0 | 0 | pass | e7dc7c4 |
 | `odr_cpl_report` | 501 | 84.0 | 750.4 / 750.4 | 443.2 / 508.6 | 0 | 0 | pass | 3be6267 |
-| `odr_cpl_hold` | 3,553 | – | – | – | – | – | global route with no overflow (WC setup +276.3 ps), detailed route stopped unfinished with 62 violations after its second iteration | 3be6267 |
+| `odr_cpl_hold` | 6,449 | 851.0 | 378.4 / 575.9 | 103.6 / 50.8 | 0 | 0 | pass | 959766a |
 | `odr_wcb_beat` | 3,606 | 547.0 | 141.9 / 472.0 | 102.5 / 50.7 | 0 | 0 | pass | e7dc7c4 |
 | `odr_wcb_doorbell` | 3,702 | 500.0 | 141.3 / 429.6 | 103.8 / 51.0 | 0 | 0 | pass | e7dc7c4 |
 | `odr_wcb_supersede` | 2,422 | 219.0 | 51.6 / 433.0 | 104.7 / 50.9 | 0 | 0 | pass | e7dc7c4 |
-| `odr_wcb_commit` | 1,678 | 193.0 | 113.8 / 457.0 | 104.9 / 47.3 | 0 | 0 | pass | e7dc7c4 |
+| `odr_wcb_commit` | 1,696 | 200.0 | 81.7 / 440.0 | 102.5 / 49.0 | 0 | 0 | pass | 959766a |
 | `odr_wcb_data` | 30,690 | – | – | – | – | – | not laid out | e7dc7c4 |
 | `odr_wcb_barrier` | 616 | 90.0 | 856.0 / 1,111.4 | 105.7 / 51.4 | 0 | 0 | pass | e7dc7c4 |
-| `odr_wcb_lines` | 7,869 | 1,215.0 | 559.9 / 957.4 | 102.8 / 50.7 | 0 | 0 | pass | e7dc7c4 |
+| `odr_wcb_lines` | 7,869 | – | – | – | – | – | pass on e7dc7c4 (WC setup +559.9 ps), logic changed since by the reached flag, and its new detailed route was running in its second iteration when the round ended | 959766a |
 | `odr_wcb_desc` | 4,006 | 422.0 | 396.7 / 593.1 | 103.9 / 50.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_decode` | 6,801 | 1,006.0 | 534.2 / 648.3 | 100.0 / 47.4 | 0 | 0 | pass | e7dc7c4 |
-| `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not laid out | e7dc7c4 |
+| `odr_mmio_wpath` | 20,358 | – | – | – | – | – | detailed route stopped half way through its first iteration after 48 minutes to free memory | 3a94dba |
 | `odr_mmio_bresp` | 8,275 | 1,116.0 | 336.5 / 562.5 | 104.2 / 51.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_rdec` | 5,838 | 822.0 | 450.3 / 645.2 | 103.3 / 50.8 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_rseg` | 7,862 | 1,099.0 | 158.5 / 493.7 | 104.0 / 51.4 | 0 | 0 | pass | e7dc7c4 |
@@ -260,32 +260,30 @@ was laid out.
 | `odr_regs` | 15,926 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
 | `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass | e7dc7c4 |
 
-`make pnr` passes on 27 of these 43 units. Seven of the passing units
-(`odr_rx_dma`, `odr_rx_msi`, `odr_wcb_beat`, `odr_wcb_supersede`,
-`odr_wcb_barrier`, `odr_cpl_lists` and `odr_tick`) were laid out on an earlier
-commit whose logic for that unit is the same as at e7dc7c4. The logic of
-`odr_rx_cplin` and `odr_cpl_scan` changed with the timeout hold (c03188a)
-after their layout, and that of `odr_rx_rd_plan` with the withheld DMA AR
-(3e237c0), so their rows are of e7dc7c4 and not of the current design. The
-logic of `odr_cpl_intake`, `odr_cpl_hold` and `odr_cpl_tags` changed with the
-held tag index and the generation rule (eca0eb3), so their rows are not of the
-current design either.
+`make pnr` passes on 26 of these 43 units on logic that is the current
+design's. Rows of commit 959766a were laid out on the RTL of this README,
+and rows of 3a94dba on a commit whose logic for that unit is the same. The
+rows of e7dc7c4 and 3be6267 are of units whose logic has not changed since,
+apart from comments and named widths. Five units passed on logic that has
+changed since (`odr_tx`, `odr_rx_parse`, `odr_rx_cplin`, `odr_cpl_scan` and
+`odr_wcb_lines`), and 12 have no finished layout of any design, as the table
+says for each. The transmit unit
+changed only in its non-posted and completion queues, which now keep a line
+drain once it is reached.
 
-`odr_rx_parse` failed setup at WC by 90.5 ps on e7dc7c4, on a path from
-`in_data` through the header decode into `np_push`. With the hand-over
-register of c6f753f, which pushes the NP, MSI-X and completion entries from
-flops, it passes at +278.2 ps WC. A second run on ab87b37, the same logic,
-reached global route at +262.3 ps WC before its detailed route was stopped
-for memory. Its later changes at 358bfe4 and 9d51085, which give no release
-for a beat held or taken at a link fall, were not laid out.
+`odr_cpl_lookup` failed in pin placement at 40% utilization, because its
+2,108 ports need a die edge of about 202 um, so `syn/pnr.mk` now lays it out
+at 15%. That run had not finished placement when the round ended.
 
-The detailed router needs about 1 to 4 GB for the smaller units and about
+The detailed router needs 1 to 5 GB for the smaller units (5.5 GB for
+`odr_mmio_wpath` in its first iteration), 10 GB for `odr_cpl_rdout` and about
 13 GB for the transmit unit. The route of the large build's line data path
 (`wcb_data_large`) peaked at 17.4 GB with 4 threads and took 1 hour 54
-minutes. On this 24 GB machine, shared with simulation builds, no other route
-fits beside it, so the small routes started next to it were stopped to keep it
-from running out of memory, and the units marked in the table did not reach or
-did not finish their detailed route.
+minutes. On this 24 GB machine, shared with simulation builds and with two
+syntheses of the whole design, a unit of 3,000 to 8,000 cells took 47 minutes
+to 2 hours 20 minutes from synthesis to the checked route, and `odr_cpl_rdout`
+2 hours 30 minutes. The routes that were stopped to free memory or had not
+finished are marked in the table.
 
 The sub-modules that the splits added hold the following.
 
@@ -320,7 +318,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The thinnest margin of the small build, +49.0 ps, is on the path from a port's tag states through the read return and back into its list heads, which was +122.5 ps on the design before the held tag index and the kept fences (3a94dba). |
-| Layout | `make pnr` passes on 27 of its 43 units (table above), five of them (`odr_rx_cplin`, `odr_cpl_scan`, `odr_rx_rd_plan`, `odr_rx_parse` and `odr_cpl_intake`) on logic that has changed since, and `odr_cpl_hold` and `odr_cpl_tags`, which have no finished layout, have changed too. 16 units have no finished layout, because no other detailed route fits in the memory of this machine beside the 17.4 GB route of `wcb_data_large`, and the table gives each one's furthest step. `odr_rx_parse` passes with its hand-over register (c6f753f), but its later changes for a beat held or taken at a link fall were not laid out. |
+| Layout | `make pnr` passes on 26 of its 43 units on the current logic (table above). `odr_tx`, `odr_rx_parse`, `odr_rx_cplin`, `odr_cpl_scan` and `odr_wcb_lines` passed on logic that has changed since, and 12 units have no finished layout: their detailed routes need more memory or time than this machine gave beside the other runs, and the table gives each one's furthest step. |
 | A completion that comes after its request has stopped waiting | It is told apart by the 2-bit generation from the next three requests on its index only, so it is applied to the fourth if that one is waiting and the checks pass, as the specification states. With every tag free an index comes round again after 64 requests, so a completion that a device sends after its request has timed out, while reads go on, can be taken as the data of a later read on that index. Keeping a timed-out index off the free list for a further timeout period would close the case, and it is not built. No test sends such a completion. |
 | Configuration write responses of different IDs | The response stage takes the lowest ready tag index. When it has to wait a cycle for a read's tag return while two more configuration writes become ready, those two leave lowest index first rather than in completion order. Writes of one ID keep AW order at the slave, so only the order between IDs, which AXI leaves free, can differ from the specification. No test reaches it. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
