@@ -231,7 +231,7 @@ was laid out.
 | `odr_rx_cpld_fetch` | 10,878 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
 | `odr_rx_cpld_form` | 7,465 | 991.0 | 259.3 / 525.0 | 102.5 / 50.6 | 0 | 0 | pass | 3a94dba |
 | `odr_cpl_check` | 17,616 | – | – | – | – | – | in synthesis when the round ended | 959766a |
-| `odr_cpl_scan` | 8,597 | – | – | – | – | – | pass on e7dc7c4 (WC setup +47.5 ps), logic changed since by the timeout hold, and its new detailed route was running in its second iteration when the round ended | 959766a |
+| `odr_cpl_scan` | 8,304 | 1,172.0 | 24.6 / 410.7 | 99.9 / 47.2 | 0 | 0 | pass | 959766a |
 | `odr_cpl_tags` | 17,136 | – | – | – | – | – | detailed route running in its first iteration when the round ended | 959766a |
 | `odr_cpl_lists` | 3,698 | 554.0 | 215.7 / 822.6 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
 | `odr_cpl_intake` | 4,960 | 689.0 | 97.8 / 448.7 | 104.0 / 51.4 | 0 | 0 | pass | 959766a |
@@ -260,14 +260,13 @@ was laid out.
 | `odr_regs` | 15,926 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
 | `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass | e7dc7c4 |
 
-`make pnr` passes on 26 of these 43 units on logic that is the current
+`make pnr` passes on 27 of these 43 units on logic that is the current
 design's. Rows of commit 959766a were laid out on the RTL of this README,
 and rows of 3a94dba on a commit whose logic for that unit is the same. The
 rows of e7dc7c4 and 3be6267 are of units whose logic has not changed since,
-apart from comments and named widths. Five units passed on logic that has
-changed since (`odr_tx`, `odr_rx_parse`, `odr_rx_cplin`, `odr_cpl_scan` and
-`odr_wcb_lines`), and 12 have no finished layout of any design, as the table
-says for each. The transmit unit
+apart from comments and named widths. Four units passed on logic that has
+changed since (`odr_tx`, `odr_rx_parse`, `odr_rx_cplin` and `odr_wcb_lines`),
+and 12 have no finished layout of any design, as the table says for each. The transmit unit
 changed only in its non-posted and completion queues, which now keep a line
 drain once it is reached.
 
@@ -318,7 +317,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The thinnest margin of the small build, +49.0 ps, is on the path from a port's tag states through the read return and back into its list heads, which was +122.5 ps on the design before the held tag index and the kept fences (3a94dba). |
-| Layout | `make pnr` passes on 26 of its 43 units on the current logic (table above). `odr_tx`, `odr_rx_parse`, `odr_rx_cplin`, `odr_cpl_scan` and `odr_wcb_lines` passed on logic that has changed since, and 12 units have no finished layout: their detailed routes need more memory or time than this machine gave beside the other runs, and the table gives each one's furthest step. |
+| Layout | `make pnr` passes on 27 of its 43 units on the current logic (table above). `odr_tx`, `odr_rx_parse`, `odr_rx_cplin` and `odr_wcb_lines` passed on logic that has changed since, and 12 units have no finished layout: their detailed routes need more memory or time than this machine gave beside the other runs, and the table gives each one's furthest step. |
 | A completion that comes after its request has stopped waiting | It is told apart by the 2-bit generation from the next three requests on its index only, so it is applied to the fourth if that one is waiting and the checks pass, as the specification states. With every tag free an index comes round again after 64 requests, so a completion that a device sends after its request has timed out, while reads go on, can be taken as the data of a later read on that index. Keeping a timed-out index off the free list for a further timeout period would close the case, and it is not built. No test sends such a completion. |
 | Configuration write responses of different IDs | The response stage takes the lowest ready tag index. When it has to wait a cycle for a read's tag return while two more configuration writes become ready, those two leave lowest index first rather than in completion order. Writes of one ID keep AW order at the slave, so only the order between IDs, which AXI leaves free, can differ from the specification. No test reaches it. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
