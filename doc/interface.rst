@@ -347,7 +347,7 @@ reads per ID, from AR to last R beat   8, local answers included
 tags per port                          64
 =====================================  ======================================
 
-A port that has all 64 tags in use or held (below) holds further requests in
+A port that has all 64 tags in use, held or resting (below) holds further requests in
 its queue in the slave, and while the queue of the port that the AR pipeline serves next
 is full, AR is not accepted for any port. While an ID has 8 reads
 outstanding, AR is not accepted for any ID.
@@ -393,9 +393,29 @@ checks judge it.
 A completion that the screen took for a request is therefore never applied to
 a later request on the index and never holds or changes its timeout. A
 completion whose first beat comes after its request stopped waiting is not
-taken. It is told apart by its generation from the next three requests on the
-index only, so it is applied to the fourth if it arrives while that one waits
-and passes its checks.
+taken.
+
+A request that fails by completion timeout, or that containment fails while
+it waits, may still be answered by its completer. Its index rests for one
+timeout period, counted as the completion timeout is counted (below) from the
+cycle in which the request stopped waiting: the rest ends at the first
+examination of the index that comes after the cycle of the (``CPL_TIMEOUT`` +
+1)th tick following that cycle. A resting index is not allocated. It is not
+counted in ``TAG_STATUS`` and does not keep the port from draining, because no
+request and no completion of the design waits on it. An index whose rest has
+not ended when the tracker frees it (or when the checks judge the last
+completion that held it) stays off the free list and joins it in the second
+cycle after the examination that ends the rest; a resting index that joins the
+list in the same cycle as another tag counts as freed first, and one that is
+freed by the rest and by the checks in one cycle joins once. A rest that ends
+before the index is freed leaves nothing to wait for. A rest is kept through a
+release (below). A completion whose first beat comes while its index rests
+finds no request waiting and is unexpected, and a completion that comes after
+the rest is told apart by its generation from the next three requests on the
+index. So a late completion is applied to a later request only if it comes
+more than one timeout period after its own request stopped waiting and, beyond
+that, while the fourth request after it on the index waits, and it passes that
+request's checks.
 
 The ordering guarantee to software is stated at the AXI handshakes. A read or
 configuration access observes every write to its port whose B was issued
@@ -971,8 +991,10 @@ write. Release takes effect in the second cycle after the access phase of the
 RELEASE write, and a trigger in the cycle of the RELEASE write or the cycle
 after it keeps the port contained. Release returns the port's queues,
 buffers and tags to their reset state, restarts tag allocation at index 0,
-and keeps logs, error status, configuration, credit state and tag
-generations. MSI-X writes that containment discarded before they were offered
+and keeps logs, error status, configuration, credit state, tag
+generations and the rests of tag indices. After a release, allocation in index
+order passes over an index that rests, one index a cycle, giving no tag in
+that cycle, and the passed index joins the free list when its rest ends. MSI-X writes that containment discarded before they were offered
 are never sent, and no read received after the release waits for them. An
 MSI-X write that was already offered stays on the interrupt output until
 ``msi_ready``, and reads received after it wait for it as usual.
@@ -1051,7 +1073,7 @@ Offset  Name              Type  Reset       Fields
 0x0AC   CREDIT_NP_USED    RO    0           as CREDIT_P_USED
 0x0B0   CREDIT_CPL_LIMIT  RO    0           as CREDIT_P_LIMIT
 0x0B4   CREDIT_CPL_USED   RO    0           as CREDIT_P_USED
-0x0B8   TAG_STATUS        RO    0           6:0 tags in use or held
+0x0B8   TAG_STATUS        RO    0           6:0 tags in use or held, not resting
 0x100   ERR_COUNT0..15    WC    0           one 32-bit counter per error code,
                                             at 0x100 + 4 * code
 0x140   CNT_DB_WRITE      WC    0           write beats that touch a doorbell
@@ -1122,11 +1144,13 @@ copy of the completion that ends a request,     order free between taken and
 with its first beat 6 or more cycles after      held as above, or unexpected
 that completion's first beat                    by header and not held, and it
                                                 is counted once either way
-completion whose first beat comes after its     not applied to the next three
-request stopped waiting                         requests on the index, and
-                                                applied to the fourth if it
-                                                arrives while that one waits
-                                                and passes its checks
+completion whose first beat comes after its     unexpected while the index
+request stopped waiting                         rests (after a timeout or
+                                                containment), then not applied
+                                                to the next three requests on
+                                                the index, and applied to the
+                                                fourth if it arrives while that
+                                                one waits and passes its checks
 inbound posted write and a later MSI-X or       the MSI-X or read data waits for
 MMIO read completion                            the write's BRESP
 MSI-X write and a later MMIO read completion    the read data and the DMA read
