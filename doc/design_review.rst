@@ -982,3 +982,310 @@ faults, and R27 to R35 record cases that came out right.
        it, so the count can exceed the reads that software has outstanding,
        as the field name says.
      - Not covered.
+
+Rests of tag indices
+--------------------
+
+The rule that rests a tag index for one timeout period after its request fails
+by completion timeout or by containment was reviewed in the same way, from the
+requirements and the specification alone. The cases were worked against
+allocation order, generations, held indices, the tick and examination rules,
+drain, containment and release, ``TAG_STATUS`` and the AR rule when tags run
+out. In the rows, S is the cycle in which the failed request stops waiting, E
+the examination that ends the rest of its index and R the cycle in which a
+release takes effect. X and T are used as in the section above, and a tag is
+written as the byte sent. R36 to R49 are faults, and R50 to R53 record cases
+that came out right. A fix that begins with "Open" needs a decision in the RTL,
+and the specification is left as it was until it is made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R36
+     - Every other tag waits on a device that does not answer, so each new read
+       takes index 5. A 4-byte read sent as 0x05 is ended by its CplD, and the
+       device sends a copy after the tag has stopped waiting. Reads 0x45, 0x85
+       and 0xC5 are answered within a few microseconds, and the copy arrives
+       while the next 0x05 waits, passes its checks and returns the old value
+       (row R25). The new text says that "a late completion is applied to a
+       later request only if it comes more than one timeout period after its
+       own request stopped waiting", but a request that a completion ends does
+       not rest, so the copy is held to no such bound. The meeting table puts
+       both cases in one row, and the bound counts from a cycle that the text
+       names only as the one in which the request stopped waiting.
+     - stale data stated as impossible
+     - The text now limits the bound to requests that failed by timeout or
+       containment, names the cycle it counts from (the cycle after the error
+       cycle of the timeout, or X + 2), and states it as a guarantee in
+       microseconds while ``CPL_TIMEOUT`` is not changed. A new paragraph says
+       that a request ended by a completion does not rest and that a later
+       completion for it is told apart from the next three requests on the
+       index only. The meeting table has a row for each case.
+     - Not covered.
+   * - R37
+     - A read is given index 12 in X, the cycle of a software trigger, or in X
+       + 1, and its MRd starts in X + 2 without ``tx_nullify``, which the
+       4-cycle bound allows. The text says how a request given a tag "outside
+       containment" and one given a tag "in containment" behave, but not on
+       which side X lies, and it does not say that a request given a tag in
+       containment is never sent. A request that never waits neither rests nor
+       advances its generation, so after the release the next request on index
+       12 carries the same byte, and the device's answer to the earlier MRd is
+       applied to it however soon it comes.
+     - stale data on one reading
+     - Open. The RTL must say whether a tag given in X counts as given outside
+       containment (it waits in X + 1, stops waiting in X + 2 with the others,
+       rests and advances), and whether a request given a tag from X + 1 on can
+       start on the transmit stream. A request that can start must rest and
+       advance as one that waited. The text then states both.
+     - Not covered.
+   * - R38
+     - 64 reads wait on a slow device and 4 segments wait in the port's queue
+       in the slave (tag exhaustion, a required corner case). A software
+       trigger comes in X. All 64 requests fail while they wait and rest from X
+       + 2, and the tracker frees them, but they stay off the free list. The
+       text still gives tags in containment ("A request given a tag in
+       containment fails at once") and holds further requests while all 64 tags
+       are in use, held or resting, so the 4 queued segments are answered only
+       when the first rest ends, about ``CPL_TIMEOUT`` + 1 microseconds after X
+       + 2 (50 ms at the reset value). That is far past the 64 cycles of the
+       containment target in the requirements. ``DRAINED`` stays low until
+       then, so the release waits a timeout period although a resting index
+       "does not keep the port from draining", and while the queue is full AR
+       is not accepted for any port.
+     - answers and release delayed by a timeout period, AR stall across ports
+     - Open. The RTL must answer a request that reaches tag allocation in
+       containment without a tag, or give it a resting index, which is safe
+       provided such a request never waits and is never sent (R37). The text
+       then says which, and that no request waits for a tag while its port is
+       contained.
+     - Not covered.
+   * - R39
+     - 64 reads wait when ``link_up`` falls in X, the port drains and is
+       released. Every index rests until about ``CPL_TIMEOUT`` + 1 microseconds
+       after X + 2. After the release, allocation passes over all 64 indices in
+       64 cycles without giving a tag, and no tag is given until the first rest
+       ends. Reads to the port wait in its queue in the slave, the queue is
+       full after 4 segments, and AR stops for every port whenever the AR
+       pipeline serves this port next, for up to 50 ms at the reset value of
+       ``CPL_TIMEOUT`` and about 1.05 s at its largest. Under a device that
+       keeps timing out, each index is now out of service for about twice
+       ``CPL_TIMEOUT`` per read, so the stall across ports that row 8 accepted
+       doubles. ``TAG_STATUS`` leaves rests out and no other field counts them,
+       so software cannot tell when the port can take reads again. The held
+       reads wait in the slave, not in the non-posted transmit source, so the
+       stall timer does not run and the port is not contained again.
+     - stall across ports after release, not stated
+     - Open. The RTL must decide whether rests are shown to software (for
+       example a count of resting indices in ``TAG_STATUS`` bits 14:8) and
+       whether a request that never started, or that left only with
+       ``tx_nullify``, rests at all, since no completer can answer it. The text
+       must then state the stall after a release and under a device that keeps
+       timing out.
+     - Not covered.
+   * - R40
+     - A read on index 5 has its timeout taken in T + 1, and ``link_up`` is
+       first sampled low in the same cycle, so X is T + 1. The timeout rule
+       stops the tag waiting in X + 1, the cycle after the timeout is taken,
+       and the containment rule stops every tag still waiting at the end of X
+       in X + 2. The text says only that the request "fails once and advances
+       its generation once". The rest counts the ticks that follow S, so with a
+       tick in X + 2 the two readings end the rest one tick apart
+       (``TICK_PRESCALE`` cycles), at different examinations, and the index
+       joins the free list in a different cycle. A final CplD judged in X gives
+       the same two values of S, and in one reading the request rests although
+       its completer has answered.
+     - undefined rest and tag order
+     - Open. The RTL must give S for a request whose timeout is taken, or that
+       a completion ends, in the trigger cycle, and whether such a request
+       rests. The text then states it beside the rule for a timeout taken in
+       the trigger cycle.
+     - Not covered.
+   * - R41
+     - Index 5 rests from S with ``CPL_TIMEOUT`` at 50000. After the release,
+       software sets ``CPL_TIMEOUT`` to 100 before it restarts traffic. If the
+       tracker compares the tick count of each index with the register as it
+       stands, the rest ends at the first examination after 101 ticks, about
+       100 µs after S. If it keeps the value of S, the rest lasts about 50 ms.
+       A raised value lengthens the rest or leaves it in the same way. The text
+       gives no rule, and none for the timeout of a waiting request either. A
+       condition of use cannot cover it, because rests outlast a release and
+       software cannot see them. The guarantee of R36 is given in
+       ``CPL_TIMEOUT`` microseconds and needs the value.
+     - undefined rest length and guarantee
+     - Open. The RTL must decide whether a count takes ``CPL_TIMEOUT`` when it
+       starts or at each examination, for the timeout and for the rest. The
+       text then states it in the timeout paragraph. A write of
+       ``TICK_PRESCALE`` is already settled (R50).
+     - Not covered.
+   * - R42
+     - Every tag but 5 and 9 is in use. Index 5 is held by a copy that the
+       checks judge in n - 2, and the examination that ends the rest of index 9
+       is in n - 2, so both join the free list in n. "A held index that is
+       freed in the same cycle as another tag counts as freed first" and "a
+       resting index that joins the list in the same cycle as another tag
+       counts as freed first" both apply, and the next two reads take 5 and
+       then 9, or 9 and then 5. A tag that the tracker frees in n comes last
+       under both sentences.
+     - contradiction, ambiguous tag
+     - Open. The RTL must give the order in which a held index and a resting
+       index that join in one cycle are used. The two sentences then give that
+       one order.
+     - Not covered.
+   * - R43
+     - A read on index 5 times out and its error answer waits while
+       ``s_axi_rready`` is low, so the index is in use and rests from S. Or a
+       CplD with its first beat in T + 1 is taken and holds index 5 while it
+       rests. The other 63 tags are in use. The register table counts "tags in
+       use or held, not resting", and the held paragraph says that a held index
+       "counts as in use in ``TAG_STATUS``", so the field reads 63 or 64. The
+       reason given for leaving rests out, that "no request and no completion
+       of the design waits on it", holds only for an index that is neither in
+       use nor held. Drain is settled, because a held index is freed in the
+       second cycle after the checks judge its last completion, whether or not
+       it then stays off the free list, and a rest alone does not keep the port
+       from draining.
+     - ambiguous register value
+     - Open. The RTL must give the count for an index that rests while it is in
+       use or held. The proposal is to count such an index as in use or held
+       until it is freed, and to leave an index out only while it rests and is
+       neither.
+     - Not covered.
+   * - R44
+     - Index 5 rests, E is the examination that ends its rest, and the tracker
+       frees the index in E. "An index whose rest has not ended when the
+       tracker frees it ... joins it in the second cycle after the
+       examination", so the index joins in E + 2 if the rest still runs in E,
+       and is free in E otherwise. The clause that an index "freed by the rest
+       and by the checks in one cycle joins once" implies that the rest still
+       runs in E, but the text does not say so. In E + 1 an index freed earlier
+       is neither resting, in use, held nor free, a state that the rule for
+       "all 64 tags in use, held or resting" does not name. The release
+       paragraph has a passed index join "when its rest ends", which can be
+       read as E, E + 1 or E + 2.
+     - ambiguous tag and cycle
+     - Open. The RTL must give the last cycle in which an index counts as
+       resting (E or E + 1). The free rule, the release paragraph and the AR
+       rule then use that one cycle.
+     - Not covered.
+   * - R45
+     - Index 5 rests and a release takes effect in R. Index ``i`` is examined
+       in 64 k + ``i`` + 1 from cycle 0 and in 64 k + ``i`` + 2 from R, and the
+       text does not say whether an examination under the old count can fall in
+       R or R + 1 and end a rest there. After the release, allocation passes
+       over a resting index "one index a cycle", but the text does not say
+       whether the pass moves only when a request is given a tag or also while
+       none waits. If the rest of index 5 ends after R and before the first
+       read, one reading has already passed index 5 and puts it on the free
+       list, and the other gives it in index order. Nor does the text say that
+       a passed index is used only after every index not yet given since the
+       release, which "Tags are used in index order after reset or release, and
+       afterwards the tag freed longest ago" implies.
+     - ambiguous tag after release
+     - Open. The RTL must give the examinations in R and R + 1 and when the
+       pass moves. The text then states both, and that a passed index is used
+       after every index not yet given since the release.
+     - Not covered.
+   * - R46
+     - ``CPL_TIMEOUT`` is 0 and ``TICK_PRESCALE`` is 1, so a tick comes in
+       every cycle. Index 5 stops waiting in S and is examined in S + 2. The
+       rest is "counted as the completion timeout is counted", and a timeout
+       needs its examination "3 or more cycles after the end beat", but the
+       definition after the colon has no minimum. One reading ends the rest in
+       S + 2, the other in S + 66.
+     - undefined cycle at extreme settings
+     - Open. The RTL must say whether the rest keeps a minimum distance from S.
+       The text then gives it, or drops "counted as the completion timeout is
+       counted".
+     - Not covered.
+   * - R47
+     - The text says that every generation is 0 after reset and that a rest is
+       kept through a release, but not whether any index rests after reset, so
+       a model cannot give the first tags after ``rst_n`` without assuming it.
+     - unstated reset state
+     - The text now says that no index rests after reset.
+     - Not covered as a rest. ``test_tag_order_after_release`` checks index
+       order after reset.
+   * - R48
+     - A CfgWr0 has its AW handshake in X - 3 and its W beat in X + 1, and a
+       read segment is decoded in X - 2 while tags are free. Whether either was
+       given a tag before X decides whether it waited, and so whether its index
+       rests and its generation advances after the release. "A configuration
+       write whose W beat arrives while its port is contained is answered with
+       the error response and is not sent" leaves open whether the write took a
+       tag before its W beat, and the text nowhere gives the cycle in which a
+       request is given its tag against its AR, AW or W handshake. With a
+       trigger near those handshakes the tags after the release cannot be
+       computed.
+     - ambiguous tag after release
+     - Open. The RTL must give the cycle in which a read segment and a
+       configuration access are given a tag, for a configuration write before
+       or after its W beat. Failing a fixed cycle, the meeting table must make
+       the outcome free within a stated number of cycles of the handshake.
+     - Not covered.
+   * - R49
+     - The verification document says that ``test_tag_order_after_release``
+       checks that tags run in index order from index 0 after a release and
+       that only the indices that containment failed have a new generation.
+       Under the rule those indices rest and are passed over, so the expected
+       order holds only if every rest ended before the release. The tracker
+       proof requires every tag to be exactly once among the never-used
+       indices, the free list and the outstanding tags, which has no place for
+       an index that rests after it is freed.
+     - checks out of step with the specification
+     - Open. The test must expect the passed indices after their rests, or set
+       ``CPL_TIMEOUT`` so that every rest ends before the release and say so.
+       The proof needs resting indices as a fourth set and a property that a
+       resting index is never given.
+     - ``test_tag_order_after_release`` and ``odr_cpl_prove``, both still
+       written for the rule before rests.
+   * - R50
+     - Index 5 rests, and software writes ``TICK_PRESCALE`` from 533 to 100
+       part-way through the rest.
+     - none
+     - None needed. The rest counts ticks, and the tick rule places the next
+       tick in the first cycle in which the cycles since the last tick reach or
+       pass the new value, so E follows from the tick cycles. The rest keeps
+       its length in ticks, not in cycles.
+     - Not covered.
+   * - R51
+     - A read on index 5 times out, and ``s_axi_rready`` stays low for longer
+       than the rest, so the error answer is still waiting when the rest ends.
+       The device answers the read once during the rest and once after it.
+     - none
+     - None needed. The index is in use while the answer waits and rests beside
+       it. Both CplDs find no request waiting, are unexpected by header and
+       hold nothing. The rest ends before the index is freed, so nothing waits
+       for it, and the index is freed in the cycle after the last beat is
+       handed over, as any tag. A free that falls in E is row R44.
+     - Not covered.
+   * - R52
+     - A CfgWr0 sent as 0x05 fails by timeout, and its Cpl arrives while the
+       fourth request after it on index 5, a CfgRd0 also sent as 0x05, waits.
+       In a second case a 4-byte MRd to an address with bits 6:0 zero fails by
+       timeout, and its CplD arrives while a CfgRd0 with the same byte waits.
+     - none
+     - None needed. The Cpl has no data, fails the check of the CfgRd0 and is
+       unexpected, and the CfgRd0 goes on waiting. The CplD has data, byte
+       count 4, lower address 0 and length 1, so it passes the check of the
+       CfgRd0 and is applied. That is the residual case of the rule, which
+       needs the completion to come more than one timeout period late, and the
+       check of the request type does not tell such a CplD apart from the
+       answer of a configuration read.
+     - Not covered.
+   * - R53
+     - A read is given index 12 long before X and never leaves because the port
+       has no non-posted credits, or it leaves in X + 2 with ``tx_nullify``. A
+       software trigger fails it.
+     - none
+     - None needed for the outcome. The request waited from the cycle after its
+       tag was given, so containment fails it while it waits, its generation
+       advances in X + 2 and index 12 rests, although no completer can answer
+       it. The cost of that rest is row R39.
+     - Not covered.

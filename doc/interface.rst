@@ -408,14 +408,25 @@ completion that held it) stays off the free list and joins it in the second
 cycle after the examination that ends the rest; a resting index that joins the
 list in the same cycle as another tag counts as freed first, and one that is
 freed by the rest and by the checks in one cycle joins once. A rest that ends
-before the index is freed leaves nothing to wait for. A rest is kept through a
-release (below). A completion whose first beat comes while its index rests
-finds no request waiting and is unexpected, and a completion that comes after
-the rest is told apart by its generation from the next three requests on the
-index. So a late completion is applied to a later request only if it comes
-more than one timeout period after its own request stopped waiting and, beyond
-that, while the fourth request after it on the index waits, and it passes that
-request's checks.
+before the index is freed leaves nothing to wait for. No index rests after
+reset, and a rest is kept through a release (below). A completion whose first
+beat comes while its index rests finds no request waiting and is unexpected,
+and a completion that comes after the rest is told apart by its generation
+from the next three requests on the index. A late completion of a request that
+failed this way is therefore applied to a later request only if it comes more
+than one timeout period after its own request stopped waiting (the cycle after
+the error cycle of its timeout, or the second cycle after the containment
+trigger), while the fourth request after it on the index waits, and if it
+passes that request's checks. While ``CPL_TIMEOUT`` is not changed, a
+completion whose first beat comes no more than ``CPL_TIMEOUT`` microseconds
+after that cycle is never applied to another request.
+
+A request that a completion ends does not rest. A further completion for it
+(a copy, or a later part of a split answer that a UR or CA completion cut
+short) whose first beat comes after the request stopped waiting is told apart
+by its generation from the next three requests on the index only. It is
+applied to the fourth if it arrives while that one waits and passes its
+checks, however soon after its own request that is.
 
 The ordering guarantee to software is stated at the AXI handshakes. A read or
 configuration access observes every write to its port whose B was issued
@@ -1145,12 +1156,16 @@ with its first beat 6 or more cycles after      held as above, or unexpected
 that completion's first beat                    by header and not held, and it
                                                 is counted once either way
 completion whose first beat comes after its     unexpected while the index
-request stopped waiting                         rests (after a timeout or
-                                                containment), then not applied
-                                                to the next three requests on
-                                                the index, and applied to the
+request stopped waiting, the request having     rests, then not applied to the
+failed by timeout or containment                next three requests on the
+                                                index, and applied to the
                                                 fourth if it arrives while that
                                                 one waits and passes its checks
+completion whose first beat comes after its     not applied to the next three
+request stopped waiting, the request having     requests on the index, and
+been ended by a completion                      applied to the fourth if it
+                                                arrives while that one waits
+                                                and passes its checks
 inbound posted write and a later MSI-X or       the MSI-X or read data waits for
 MMIO read completion                            the write's BRESP
 MSI-X write and a later MMIO read completion    the read data and the DMA read
