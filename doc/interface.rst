@@ -395,31 +395,35 @@ a later request on the index and never holds or changes its timeout. A
 completion whose first beat comes after its request stopped waiting is not
 taken.
 
-A request that fails by completion timeout, or that containment fails while
-it waits, may still be answered by its completer. Its index rests for one
-timeout period, counted as the completion timeout is counted (below) from the
-cycle in which the request stopped waiting: the rest ends at the first
-examination of the index that comes after the cycle of the (``CPL_TIMEOUT`` +
-1)th tick following that cycle. A resting index is not allocated. It is not
-counted in ``TAG_STATUS`` and does not keep the port from draining, because no
-request and no completion of the design waits on it. An index whose rest has
-not ended when the tracker frees it (or when the checks judge the last
-completion that held it) stays off the free list and joins it in the second
-cycle after the examination that ends the rest; a resting index that joins the
-list in the same cycle as another tag counts as freed first, and one that is
-freed by the rest and by the checks in one cycle joins once. A rest that ends
-before the index is freed leaves nothing to wait for. No index rests after
-reset, and a rest is kept through a release (below). A completion whose first
-beat comes while its index rests finds no request waiting and is unexpected,
-and a completion that comes after the rest is told apart by its generation
-from the next three requests on the index. A late completion of a request that
-failed this way is therefore applied to a later request only if it comes more
-than one timeout period after its own request stopped waiting (the cycle after
-the error cycle of its timeout, or the second cycle after the containment
-trigger), while the fourth request after it on the index waits, and if it
-passes that request's checks. While ``CPL_TIMEOUT`` is not changed, a
-completion whose first beat comes no more than ``CPL_TIMEOUT`` microseconds
-after that cycle is never applied to another request.
+A request that fails by completion timeout may still be answered by its
+completer. Its index rests for one timeout period, counted as the completion
+timeout is counted (below) from the cycle S in which the request stopped
+waiting, which is the cycle after the error cycle of its timeout: the rest
+ends at the first examination of the index that comes after the cycle of the
+(``CPL_TIMEOUT`` + 1)th tick following S. A resting index is not allocated. It
+counts in ``TAG_STATUS`` and keeps the port from draining only while its
+request is in use or held as above, because no request and no completion of
+the design waits on the rest itself. An index whose rest has not ended when
+the tracker frees it (or when the checks judge the last completion that held
+it) stays off the free list and joins it in the third cycle after the
+examination that ends the rest. Indices that are due to join in the same
+cycle join one per cycle, lowest index first, after any index that the
+tracker or the checks free in that cycle. No index rests after reset.
+Containment ends every rest in the cycle after the trigger, so a resting
+index then joins the list as above and serves the requests that containment
+fails, which never wait, and a release leaves no index resting.
+
+A completion whose first beat comes while its index rests finds no request
+waiting and is unexpected, and a completion that comes after the rest is told
+apart by its generation from the next three requests on the index. A late
+completion of a request that timed out is therefore applied to a later
+request only if it comes more than one timeout period after S, while the
+fourth request after it on the index waits, and if it passes that request's
+checks. While ``CPL_TIMEOUT`` is not changed, a completion whose first beat
+comes no more than ``CPL_TIMEOUT`` microseconds after S is never applied to
+another request. A request that containment fails does not rest, because
+software must see to it, before the release, that the device sends no
+completion for such a request (see the conditions of use).
 
 A request that a completion ends does not rest. A further completion for it
 (a copy, or a later part of a split answer that a UR or CA completion cut
@@ -1002,10 +1006,8 @@ write. Release takes effect in the second cycle after the access phase of the
 RELEASE write, and a trigger in the cycle of the RELEASE write or the cycle
 after it keeps the port contained. Release returns the port's queues,
 buffers and tags to their reset state, restarts tag allocation at index 0,
-and keeps logs, error status, configuration, credit state, tag
-generations and the rests of tag indices. After a release, allocation in index
-order passes over an index that rests, one index a cycle, giving no tag in
-that cycle, and the passed index joins the free list when its rest ends. MSI-X writes that containment discarded before they were offered
+and keeps logs, error status, configuration, credit state and tag
+generations. MSI-X writes that containment discarded before they were offered
 are never sent, and no read received after the release waits for them. An
 MSI-X write that was already offered stays on the interrupt output until
 ``msi_ready``, and reads received after it wait for it as usual.
@@ -1157,13 +1159,14 @@ that completion's first beat                    by header and not held, and it
                                                 is counted once either way
 completion whose first beat comes after its     unexpected while the index
 request stopped waiting, the request having     rests, then not applied to the
-failed by timeout or containment                next three requests on the
+failed by timeout                               next three requests on the
                                                 index, and applied to the
                                                 fourth if it arrives while that
                                                 one waits and passes its checks
 completion whose first beat comes after its     not applied to the next three
 request stopped waiting, the request having     requests on the index, and
-been ended by a completion                      applied to the fourth if it
+been ended by a completion or failed by         applied to the fourth if it
+containment                                     
                                                 arrives while that one waits
                                                 and passes its checks
 inbound posted write and a later MSI-X or       the MSI-X or read data waits for
@@ -1192,3 +1195,7 @@ Conditions of use
 - Registers of a window are changed only while no request to that window is
   in flight.
 - ``s_axi_awsize`` and ``s_axi_arsize`` are at most 5.
+- Before it releases a contained port, software makes sure that the device
+  below it sends no completion for the requests that containment failed,
+  for example by a hot reset or a link retrain, as downstream port
+  containment does.
