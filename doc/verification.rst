@@ -46,9 +46,11 @@ test for that run and leaves the CI list unchanged. A seed that fails in a
 sweep is listed as a known issue of that seed in the test list, which also puts
 it in the CI list of that test.
 
-The 18 top-level random and reset tests were run once at seeds 1 to 20 with
-``ODR_SEEDS=1-20`` (the unit testbenches keep their own three seeds), so each
-has now run at 21 seeds counting 20240607. Of the 360 runs, 333 passed. The
+The 18 top-level random and reset tests of that time were run once at seeds
+1 to 20 with ``ODR_SEEDS=1-20`` (the unit testbenches keep their own three
+seeds), so each has run at 21 seeds counting 20240607. The nineteenth,
+``test_order_random_mix``, was added later and was swept at seeds 1 to 10, as
+its section says. Of the 360 runs, 333 passed. The
 8-line coalescing benchmark missed its target at every seed, as it does at the
 CI seeds. ``test_long_random`` failed at seeds 1, 5 and 17, where a held line
 started 17 to 22 idle cycles after its commit bound or credit return against
@@ -139,13 +141,13 @@ Checker                    Assertions  Main clauses
                                        every type at every TLP start, no NP or
                                        completion grant before its stamp, no start
                                        while blocked
-``odr_cpl_checker``        17          each tag owned once, generation advance on
+``odr_cpl_checker``        22          each tag owned once, generation advance on
                                        failure, reassembly address inside its slot,
                                        a timeout held until the completions of its
                                        timeout cycle are judged or for one scan, no
                                        completion applied after its timeout cycle
 ``odr_rdret_checker``      7           R handshakes and per-ID return order
-``odr_rx_checker``         39          receive and DMA handshakes, W beats per AW,
+``odr_rx_checker``         46          receive and DMA handshakes, W beats per AW,
                                        outstanding writes and reads, NP queue, completion
                                        buffer within 16 KiB, AR after its fence, one
                                        release per NP request, zero strobes in
@@ -164,7 +166,7 @@ Checker                    Assertions  Main clauses
 ``odr_wcb_order_checker``  10          the buffer's supersede, order, line progress and
                                        sent lag properties of the formal proofs, on every
                                        write
-``odr_cpl_tag_checker``    9           the tracker's tag ownership properties of the
+``odr_cpl_tag_checker``    13          the tracker's tag ownership properties of the
                                        formal proof, on every tag
 =========================  ==========  ==================================================
 
@@ -362,6 +364,17 @@ Test                                               Stimulus and checks
                                                    256-byte MWrs, with no W beat strobed
                                                    after the check cycle that ``err_irq``
                                                    implies
+``test_split_completion_at_software_trigger``      a read answered by two 64-byte CplDs,
+                                                   with a TRIGGER write 4 cycles before to
+                                                   4 cycles after the second one's first
+                                                   beat, counted against the model
+``test_release_after_trigger_on_long_completion``  a 9-beat CplD with ARM and RELEASE
+                                                   written right after a TRIGGER 0 to 4
+                                                   cycles after its first beat, never
+                                                   judged against the released tags
+``test_drained_after_long_completion_judged``      the same CplD and TRIGGER with DRAINED
+                                                   polled, never set before the checks can
+                                                   have judged the CplD
 ``test_link_down_mid_completion``                  a CplD and an MWr cut by a link down, then
                                                    one MWr after a release and one while
                                                    contained, with no error for either
@@ -711,9 +724,11 @@ cycles of AR ready returning, and neither the MRd nor any CplD was sent after
 the credit returned, so the host read was still waiting 400 cycles later and
 no CplD arrived within 2,000 cycles.
 
-``test_line_held_past_deadline`` is a listed known issue. Its line started
-430 cycles after the second beat against a bound of 32, and the ring after
-the deadline superseded the due value (``CNT_SUPERSEDE`` 1).
+``test_line_held_past_deadline`` was a listed known issue until the reached
+flag was made to hold until its line opens again. Before that change its line
+started 430 cycles after the second beat against a bound of 32, and the ring
+after the deadline superseded the due value (``CNT_SUPERSEDE`` 1). It passes
+on the current design.
 
 Coalescing bound
 ----------------
@@ -1265,7 +1280,7 @@ SymbiYosys proofs cover what simulation reaches least easily. They run
 with ``make formal``, which is part of CI, and the target fails when a proof
 fails, errors or ends undecided, when a bounded task does not pass to its
 stated depth, or when a cover property is not reached. The tasks run in
-parallel (``FORMAL_JOBS``, 4 by default). Each harness under ``dv/formal``
+parallel (``FORMAL_JOBS``, one per core by default). Each harness under ``dv/formal``
 instantiates the unit with its interfaces, drives every input from a free
 value and states the interface protocol as assumptions. Two writes, one tag
 or one line slot are chosen freely and followed through the unit, so that a
@@ -1404,7 +1419,7 @@ assertion is proved in this task.
 Task            Mode          Result                          What it shows
 ==============  ============  ==============================  ========================================
 ``cpl_apart``   prove         proved, k-induction of length   ``rd_free_valid`` and ``wd_go`` of
-                              2, 289 s                        ``odr_cpl`` are never high together, with
+                              2, 898 s                        ``odr_cpl`` are never high together, with
                                                               the invariants and cut nets of
                                                               ``odr_cpl_prove``
 ``cpl_return``  cover, 32     every cover reached             a configuration write's end and a read's
@@ -1528,6 +1543,10 @@ time on a shared 8-core machine, most of it in building the 30 copies. A
 stale. Rows m01 and m20 were run again, and killed, after the read engine and
 CplD formation were split into sub-modules, which moved them into
 ``odr_rx_cpld_form`` and ``odr_rx_rd_plan``.
+
+In the ``make mutants`` step of the ``.ci/run`` check run on the current
+design, held to 4 cores, the rows ran 4 at a time and took 743 s of wall time
+and 2,342 s of processor time, with 28 killed and 2 waived.
 
 ==========================  ====
 Result                      Rows
