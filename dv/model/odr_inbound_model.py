@@ -292,3 +292,13 @@ def axi_reads(tlp):
         ranges.append((start, stop))
         start = stop
     return ranges
+
+
+def axi_read_beats(tlps):
+    """The AXI reads of a list of MRds in order, as (address, beats)."""
+    reads = []
+    for tlp in tlps:
+        for start, stop in axi_reads(tlp):
+            first = start & ~(BEAT_BYTES - 1)
+            reads.append((first, (stop - first + BEAT_BYTES - 1) // BEAT_BYTES))
+    return reads

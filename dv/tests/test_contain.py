@@ -1440,24 +1440,35 @@ async def test_completion_error_start_bound(dut):
 
 
 class WBeats:
-    """Every W handshake on one DMA master, with the cycle in which the beat was first offered and its strobes."""
+    """Every W handshake on one DMA master, with the cycle in which the beat was first offered and its strobes, and
+    the cycle of the first BRESP error since error_b was last cleared."""
 
     def __init__(self, env, port):
         self.env = env
         prefix = f"p{port}_m_axi_"
-        self.signals = {name: getattr(env.dut, prefix + name) for name in ("wvalid", "wready", "wstrb")}
+        self.signals = {name: getattr(env.dut, prefix + name) for name in
+                        ("wvalid", "wready", "wstrb", "bvalid", "bready", "bresp")}
         self.offered = None
         self.beats = []
+        self.error_b = None
         env.cycle_listeners.append(self.sample)
 
+    def value(self, name):
+        return int(self.signals[name].value)
+
     def sample(self, cycle):
-        if self.env.in_reset or not int(self.signals["wvalid"].value):
+        if self.env.in_reset:
+            self.offered = None
+            return
+        if self.error_b is None and self.value("bvalid") and self.value("bready") and self.value("bresp"):
+            self.error_b = cycle
+        if not self.value("wvalid"):
             self.offered = None
             return
         if self.offered is None:
             self.offered = cycle
-        if int(self.signals["wready"].value):
-            self.beats.append((self.offered, cycle, int(self.signals["wstrb"].value)))
+        if self.value("wready"):
+            self.beats.append((self.offered, cycle, self.value("wstrb")))
             self.offered = None
 
 

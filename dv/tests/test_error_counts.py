@@ -21,8 +21,8 @@ from odr_error_model import (CHECK_LAG, CLASS_RESET, ERR_AXI, ERR_CA_CPL, ERR_CO
                              ERR_SW_TRIGGER, ERR_UNEXPECTED_CPL, ERR_UNSUPPORTED, ERR_UR_CPL, ERROR_CODES, REPORT_LAG,
                              TRIGGER_RESET, ErrorModel, ReadShape, Undecided)
 from odr_rx_driver import Message, tlp_to_dws  # noqa: E402
-from test_contain import (ALL_CODES, LOG_VALID, SLVERR, TIMEOUT_US, answer_data, axi_base, dma_base,  # noqa: E402
-                          make_completion, make_mrd, make_mwr)
+from test_contain import (ALL_CODES, LOG_VALID, SLVERR, TIMEOUT_US, WBeats, answer_data, axi_base,  # noqa: E402
+                          dma_base, make_completion, make_mrd, make_mwr)
 from test_errors import MSG_ERR_COR, MSG_ERR_FATAL, STALL_TIMEOUT_US, TICK_CYCLES, ErrorBench  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.counts")
@@ -1084,27 +1084,6 @@ async def test_check_error_log_order(dut):
     bench.finish()
 
 
-class WBeats:
-    """The cycle in which every W beat of a port's DMA master was first offered, and its strobes."""
-
-    def __init__(self, env, port):
-        self.env = env
-        prefix = f"p{port}_m_axi_"
-        self.signals = {name: getattr(env.dut, prefix + name) for name in ("wvalid", "wready", "wstrb")}
-        self.offered = None
-        self.beats = []
-        env.cycle_listeners.append(self.sample)
-
-    def sample(self, cycle):
-        if self.env.in_reset or not int(self.signals["wvalid"].value):
-            return
-        if self.offered is None:
-            self.offered = cycle
-        if int(self.signals["wready"].value):
-            self.beats.append((self.offered, int(self.signals["wstrb"].value)))
-            self.offered = None
-
-
 # A CplD that fails its MRd check contains the port amid a stream of DMA writes
 DELAY_WRITES_BEFORE = (1, 2, 3, 4)
 DELAY_WRITES_AFTER = 3
@@ -1170,7 +1149,8 @@ async def test_check_error_report_delay(dut):
                                                    completion.length))
 
             # Containment starts in the cycle after the check cycle, so later W beats carry no strobes
-            late = [(offered - judged, strobes) for offered, strobes in w_beats.beats[first_w:] if offered > judged]
+            late = [(offered - judged, strobes) for offered, _, strobes in w_beats.beats[first_w:]
+                    if offered > judged]
             window = [offset for offset, _ in late if offset <= DELAY_WINDOW]
             strobed = [beat for beat in late if beat[1]]
             log.info("round %d: CplD first beat in cycle %d after %d MWrs, err_irq rises in cycle %d, check cycle %d, "

@@ -23,7 +23,7 @@ from odr_env import OdrEnv, pause_pattern, seed_from_env  # noqa: E402
 from odr_inbound_model import InboundModel, axi_reads, completion_boundary, dma_completions  # noqa: E402
 from odr_model import CONTAIN_DECODE_CYCLES, ReadModel  # noqa: E402
 from odr_rx_driver import Message  # noqa: E402
-from test_contain import START_BOUND, ApbWatch, TxWatch  # noqa: E402
+from test_contain import START_BOUND, ApbWatch, TxWatch, WBeats  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.system")
 
@@ -1578,34 +1578,6 @@ async def test_contain_during_merge(dut):
 
 # DMA W strobes in the cycles after a containment trigger
 STROBE_ROUNDS = 8
-
-
-class WBeats:
-    """W handshakes of one DMA master with the cycle each beat was first offered, and the trigger cycles."""
-
-    def __init__(self, env, port):
-        self.env = env
-        prefix = f"p{port}_m_axi_"
-        self.signals = {name: getattr(env.dut, prefix + name) for name in
-                        ("wvalid", "wready", "wstrb", "bvalid", "bready", "bresp")}
-        self.offered = None
-        self.beats = []
-        self.error_b = None
-        env.cycle_listeners.append(self.sample)
-
-    def value(self, name):
-        return int(self.signals[name].value)
-
-    def sample(self, cycle):
-        if self.value("bvalid") and self.value("bready") and self.value("bresp") and self.error_b is None:
-            self.error_b = cycle
-        if not self.value("wvalid"):
-            return
-        if self.offered is None:
-            self.offered = cycle
-        if self.value("wready"):
-            self.beats.append((self.offered, cycle, self.value("wstrb")))
-            self.offered = None
 
 
 async def strobes_after_trigger(dut, how):

@@ -9,7 +9,7 @@ from cocotb.triggers import RisingEdge
 from cocotbext.pcie.core.tlp import Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
-from odr_inbound_model import InboundModel, axi_reads
+from odr_inbound_model import InboundModel, axi_read_beats
 from odr_rx_driver import RxPacker, stream_nonposted, tlp_to_dws
 
 ERR_MALFORMED = 0
@@ -463,18 +463,24 @@ async def test_cut_completion_judged_with_zero_data(dut):
     assert ok
 
 
-def expected_ars(tlps):
-    """The AXI reads of a list of MRds in order, as (address, beats) from the model."""
-    reads = []
-    for tlp in tlps:
-        for start, stop in axi_reads(tlp):
-            first = start & ~(BEAT_BYTES - 1)
-            reads.append((first, (stop - first + BEAT_BYTES - 1) // BEAT_BYTES))
-    return reads
-
-
 def np_count(dut):
     return int(dut.u_rx.u_rd.u_queue.np_count.value)
+
+
+async def check_fresh_request(bench, released, model=None):
+    """Send one MRd after a release, and check that it gets one release more than released and its AXI read."""
+    dut = bench.dut
+    fresh = make_mrd(0x61000, tag=61)
+    if model:
+        model.expect(fresh)
+    ars = len(bench.ars)
+    bench.send(pack(bench.rng, [fresh]))
+    ok = await bench.wait_for(lambda: bench.releases > released, 200, "the new request's release")
+    await bench.wait(20)
+    ok = check(dut, bench.releases == released + 1,
+               f"{bench.releases - released} releases for one request") and ok
+    reads = [(address, count) for _, address, count in bench.ars[ars:]]
+    return check(dut, reads == axi_read_beats([fresh]), f"the new request is read, {reads}") and ok
 
 
 async def fill_queue(bench, model, queued):
@@ -559,7 +565,7 @@ async def np_behind_write(dut, write_start, request_start, same_beat):
 
     # Let the reads go, and hold the reads behind the MWr until its BRESP
     bench.arready = 1
-    reads = expected_ars(fill + [request, extra])
+    reads = axi_read_beats(fill + [request, extra])
     ok = await bench.wait_for(lambda: len(bench.ars) >= len(fill), 400, "the reads ahead") and ok
     await bench.wait(40)
     early = [(address, count) for _, address, count in bench.ars]
@@ -646,15 +652,7 @@ async def test_np_held_over_link_blip(dut):
     await bench.wait(4)
 
     # A request after the release gets its one release
-    fresh = make_mrd(0x61000, tag=61)
-    ars = len(bench.ars)
-    bench.send(pack(bench.rng, [fresh]))
-    ok = await bench.wait_for(lambda: bench.releases > before, 200, "the new request's release") and ok
-    await bench.wait(20)
-    ok = check(dut, bench.releases == before + 1,
-               f"{bench.releases - before} releases for one request") and ok
-    reads = [(address, count) for _, address, count in bench.ars[ars:]]
-    ok = check(dut, reads == expected_ars([fresh]), f"the new request is read, {reads}") and ok
+    ok = await check_fresh_request(bench, before) and ok
     assert ok
 
 
@@ -687,17 +685,7 @@ async def test_np_release_waits_for_discard(dut):
                f"{bench.releases} releases for {model.np_requests} NP requests") and ok
 
     # A request after the release gets its one release and its read
-    fresh = make_mrd(0x61000, tag=61)
-    model.expect(fresh)
-    ars = len(bench.ars)
-    bench.send(pack(bench.rng, [fresh]))
-    ok = await bench.wait_for(lambda: bench.releases >= model.np_requests, 200,
-                              "the new request's release") and ok
-    await bench.wait(20)
-    ok = check(dut, bench.releases == model.np_requests,
-               f"{bench.releases} releases for {model.np_requests} NP requests") and ok
-    reads = [(address, count) for _, address, count in bench.ars[ars:]]
-    ok = check(dut, reads == expected_ars([fresh]), f"the new request is read, {reads}") and ok
+    ok = await check_fresh_request(bench, model.np_requests, model) and ok
     ok = check(dut, not bench.detects and not bench.reports,
                f"no error detected or reported, {bench.detects} {bench.reports}") and ok
     assert ok
@@ -755,15 +743,7 @@ async def np_in_receive_register(dut, down_cycles, malformed_last=False):
     await bench.wait(4)
 
     # A request after the release gets its one release
-    fresh = make_mrd(0x61000, tag=61)
-    ars = len(bench.ars)
-    bench.send(pack(bench.rng, [fresh]))
-    ok = await bench.wait_for(lambda: bench.releases > before, 200, "the new request's release") and ok
-    await bench.wait(20)
-    ok = check(dut, bench.releases == before + 1,
-               f"{bench.releases - before} releases for one request") and ok
-    reads = [(address, count) for _, address, count in bench.ars[ars:]]
-    ok = check(dut, reads == expected_ars([fresh]), f"the new request is read, {reads}") and ok
+    ok = await check_fresh_request(bench, before) and ok
     assert ok
 
 

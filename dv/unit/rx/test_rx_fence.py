@@ -5,9 +5,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.pcie.core.tlp import Tlp, TlpType
 
-from odr_inbound_model import axi_reads
+from odr_inbound_model import axi_read_beats
 
-BEAT_BYTES = 32
 FENCE_MASK = 0xFFFF
 
 # The counters run on by more than half their range while an item waits, in steps small enough
@@ -114,16 +113,6 @@ def make_mrd(address, length, tag):
     return tlp
 
 
-def expected_ars(tlps):
-    """The AXI reads of a list of MRds in order, as (address, beats) from the model."""
-    reads = []
-    for tlp in tlps:
-        for start, stop in axi_reads(tlp):
-            first = start & ~(BEAT_BYTES - 1)
-            reads.append((first, (stop - first + BEAT_BYTES - 1) // BEAT_BYTES))
-    return reads
-
-
 @cocotb.test()
 async def test_msi_fence_stays_passed(dut):
     """MSI-X writes through their fence stay through while the interrupt output holds them."""
@@ -191,7 +180,7 @@ async def read_held_by_ar(dut, counter):
     # Hold AR while the count runs on, then take every read
     await bench.run_on(counter)
     bench.ar_ready = 1
-    expect = expected_ars([first, second])
+    expect = axi_read_beats([first, second])
     await bench.wait_for(lambda: len(bench.ars) == len(expect), 60)
     dut._log.info("cycle %d: %d of %d reads issued", bench.cycle, len(bench.ars), len(expect))
     assert bench.ars == expect, f"reads {bench.ars}, expected {expect}"
@@ -235,6 +224,6 @@ async def test_read_fence_after_flush(dut):
     await bench.wait(30)
     assert bench.ars == offered, f"reads {bench.ars} before the MSI-X fence, expected {offered}"
     bench.msi_count = 0x0008
-    expect = offered + expected_ars([tlp])
+    expect = offered + axi_read_beats([tlp])
     await bench.wait_for(lambda: len(bench.ars) == len(expect), 30)
     assert bench.ars == expect, f"reads {bench.ars}, expected {expect}"
