@@ -1456,8 +1456,8 @@ number, the kind, the old and the new text of the line, the test that must
 catch the fault (a pytest ``-k`` selection), the build it runs on and, for a
 waived row, the reason.
 
-CI runs ``make mutants`` after its other targets. You can start it yourself
-with::
+CI runs ``make mutants`` beside ``make formal``, after its other targets. You
+can start it yourself with::
 
     ODR_BUILD_JOBS=1 make mutants MUTANTS_ARGS="--jobs 6"
 
