@@ -108,7 +108,7 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 | `make elab` | Yosys elaboration of both builds, with and without hierarchy, failing on a latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level cocotb tests under pytest, one worker per core, with assertions on, each run also counting RTL lines, branches and cover properties for `make coverage` |
 | `make coverage` | merges the counts of the last `make test` with `verilator_coverage` and reports lines and branches per unit against 90%, the testbench cover points and the checker cover properties never reached, failing on a unit below target or on missing or stale data |
-| `make formal` | SymbiYosys proofs by k-induction of supersede order and line progress on a 4-line buffer and of tag ownership on an 8-tag tracker, their cover runs, and a bounded check of the sent-pointer lag (`FORMAL_JOBS` tasks at a time, one per core by default) |
+| `make formal` | SymbiYosys proofs by k-induction of supersede order and line progress on a 4-line buffer, of the large build's line store and of tag ownership on an 8-tag tracker, their cover runs, a bounded check of the sent-pointer lag and the four reach tasks of `dv/formal/odr_reach.sby` (`FORMAL_JOBS` tasks at a time, one per core by default) |
 | `make mutants` | the 30 deliberate faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its test, in parallel workers |
 | `make model` | the Murphi models of the ordering protocol (outside CI, needs `rumur`) |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and pre-placement timing at the slow corner of the `small` or `large` build (`SYNTH_BUILDS`), with cells, area and worst slack per unit. The large build is timed by port: `odr_port` is synthesized on its own with the large build's parameters and the same port delays, and its OpenSTA timing model stands for each of the eight ports when the top is timed (outside CI, needs `FLOW_HOME`) |
@@ -272,7 +272,7 @@ drain once it is reached.
 
 `odr_cpl_lookup` failed in pin placement at 40% utilization, because its
 2,108 ports need a die edge of about 202 um, so `syn/pnr.mk` now lays it out
-at 15%. That run had not finished placement when the round ended.
+at 15%. That run was in synthesis when the round ended.
 
 The detailed router needs 1 to 5 GB for the smaller units (5.5 GB for
 `odr_mmio_wpath` in its first iteration), 10 GB for `odr_cpl_rdout` and about
