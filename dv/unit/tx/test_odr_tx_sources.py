@@ -749,3 +749,96 @@ async def test_np_after_posted(dut):
     kinds = [t["kind"] for t in bench.tlps]
     assert kinds[:2] == ["p", "p"] and sorted(kinds[2:]) == ["cpl", "np"], f"order {kinds}"
     dut._log.info("TLP order after the credit update: %s", kinds)
+
+
+@cocotb.test()
+async def test_np_stamp_held(dut):
+    """A request held at the input while the queue is full keeps a stamp that sent has passed."""
+    bench = Bench(dut, 32)
+    await bench.start()
+    rng = bench.rng
+
+    # Spend the one NP header credit, so that the queue fills and the last requests wait at the input
+    bench.credit("np", 1, 1)
+    reqs = [random_np(rng, tag) for tag in range(8)]
+    for req in reqs:
+        req.update(kind=NP_MRD, len=1, last_be=0)
+    bench.np_queue += reqs
+    await bench.wait_for(lambda: len(bench.kinds("np")) == 1, what="first NP TLP")
+    await bench.wait(20)
+    assert bench.np_on is not None and len(bench.np_accepted) < len(reqs), "no request held at the input"
+    held = len(reqs) - len(bench.np_accepted)
+    dut._log.info("cycle %d: %d requests accepted, %d held at the input with stamp 0",
+                  bench.cycle, len(bench.np_accepted), held)
+
+    # Send posted lines past the stamp by more than half the sequence range
+    passing = SEQ_RANGE // 2 + 16
+
+    def advance(b):
+        if b.sent < passing:
+            b.tail += 1
+            b.sent += 1
+
+    bench.hooks.append(advance)
+    await bench.wait_for(lambda: bench.sent == passing, what="lines passing")
+    dut._log.info("cycle %d: %d lines sent after the stamp, NP credits returned", bench.cycle, passing)
+
+    # Every line below stamp 0 left long ago, so each request needs only its credit
+    bench.credit("np", len(reqs), len(reqs))
+    await bench.wait(400)
+    got = len(bench.kinds("np"))
+    dut._log.info("cycle %d: %d of %d NP TLPs sent", bench.cycle, got, len(reqs))
+    assert got == len(reqs), (
+        f"{got} of {len(reqs)} NP TLPs sent 400 cycles after the credit returned, the requests held at "
+        f"the input wait for sent to wrap past their stamp")
+    check_np(bench, reqs)
+
+
+@cocotb.test()
+async def test_nullify_across_link_down(dut):
+    """A TLP nullified after link_up has fallen and risen again returns no credit to the new period."""
+    bench = Bench(dut, 33)
+    await bench.start()
+    rng = bench.rng
+    limit = 4
+    bench.credit("np", limit, limit)
+
+    # One-beat NP request granted and held by tx_ready
+    bench.ready_rate = 0.0
+    bench.np_queue.append(random_np(rng, 3))
+    await bench.wait(20)
+    assert int(dut.tx_valid.value) and int(dut.tx_sop.value), "NP TLP not waiting on the stream"
+    assert bench.stat("np")["hdr_used"] == 1
+
+    # Take the link down with the beat still waiting, as a link down contains the port
+    dut.link_up.value = 0
+    trigger = await contain(bench, release_after=30)
+    assert bench.stat("np")["hdr_used"] == 0, "consumed count not cleared by the link down"
+
+    # Bring the link up and initialize the credits again while tx_ready is still low
+    dut.link_up.value = 1
+    await bench.wait(10)
+    bench.credit("np", limit, limit)
+    await bench.wait(10)
+    stat = bench.stat("np")
+    assert stat["init"] and stat["hdr_used"] == 0, f"credits after the link came up: {stat}"
+    dut._log.info("cycle %d: link up again, NP limit %d, nothing consumed", bench.cycle, limit)
+
+    # The data link layer takes the waiting beat, which leaves nullified
+    bench.ready_rate = 1.0
+    await bench.wait(10)
+    check_block(bench, trigger)
+    assert [t["nullify"] for t in bench.tlps] == [True]
+    stat = bench.stat("np")
+    dut._log.info("cycle %d: nullified TLP taken, NP used %d/%d", bench.cycle, stat["hdr_used"],
+                  stat["data_used"])
+    await release(bench)
+
+    # Only as many TLPs as the limit allows may leave after the release
+    bench.np_queue += [random_np(rng, 16 + k) for k in range(limit + 2)]
+    await bench.wait(200)
+    sent = len(bench.kinds("np"))
+    dut._log.info("cycle %d: %d NP TLPs sent after the release under header limit %d", bench.cycle, sent, limit)
+    assert stat["hdr_used"] == 0 and stat["data_used"] == 0 and sent <= limit, (
+        f"NP consumed count {stat['hdr_used']}/{stat['data_used']} after a TLP of the previous link period "
+        f"was nullified, then {sent} NP TLPs sent under header limit {limit}")

@@ -30,11 +30,24 @@ TESTS = [
     ("test_odr_tx_sources", "test_stall_timer", 0),
     ("test_odr_tx_sources", "test_nullify_waiting", 0),
     ("test_odr_tx_sources", "test_np_after_posted", 0),
+    ("test_odr_tx_sources", "test_np_stamp_held", 0),
+    ("test_odr_tx_sources", "test_nullify_across_link_down", 0),
 ]
 TESTS += [("test_odr_tx_sources", name, seed)
           for name in ("test_np_encode", "test_np_stamp", "test_np_credit", "test_cpl_stamp",
                        "test_cpl_pass_np", "test_cpl_credit", "test_contain_in_progress")
           for seed in RANDOM_SEEDS]
+
+
+# Known design faults, kept in the suite as expected failures
+ISSUES = {
+    "test_np_stamp_held": "a request that waits at the NP input while the queue is full is stamped once at its "
+                          "push, so after more than half the sequence range of posted lines it waits for sent "
+                          "to wrap past its stamp and is never sent if no more lines follow",
+    "test_nullify_across_link_down": "a TLP granted before a fall of link_up and nullified after link_up rose again "
+                                     "returns its credits to the cleared counter, which then over-grants the new "
+                                     "limit by that TLP",
+}
 
 
 def case_id(entry):
@@ -73,7 +86,14 @@ def build():
     return runner
 
 
-@pytest.mark.parametrize("module,testcase,stimulus", TESTS, ids=[case_id(entry) for entry in TESTS])
+def cases():
+    for entry in TESTS:
+        reason = ISSUES.get(entry[1])
+        marks = [pytest.mark.xfail(strict=False, reason=reason)] if reason else []
+        yield pytest.param(*entry, marks=marks, id=case_id(entry))
+
+
+@pytest.mark.parametrize("module,testcase,stimulus", list(cases()))
 def test_unit_tx(module, testcase, stimulus):
     runner = build()
     print(f"running {module}.{testcase}, stimulus seed {stimulus}, simulator seed {SEED}", flush=True)
