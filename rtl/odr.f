@@ -15,6 +15,7 @@ if/odr_msi_if.sv
 if/odr_ctl_if.sv
 if/odr_err_if.sv
 lib/odr_fifo.sv
+lib/odr_stamp_fifo.sv
 lib/odr_skid.sv
 lib/odr_rr_arb.sv
 lib/odr_dw_rotate.sv

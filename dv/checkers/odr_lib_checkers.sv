@@ -53,6 +53,83 @@ module odr_fifo_checker #(
 
 endmodule
 
+module odr_stamp_fifo_checker #(
+    parameter int DEPTH = 2,
+    parameter int SEQ_W = 5
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             flush,
+    input logic [SEQ_W-1:0] sent,
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic [SEQ_W-1:0] in_stamp,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [SEQ_W-1:0] out_stamp,
+    input logic             out_reached
+);
+
+  localparam int SLOT_W = $clog2(DEPTH) + 1;
+  localparam int SLOTS = 1 << SLOT_W;
+
+  logic              push;
+  logic              pop;
+  logic [SLOT_W-1:0] in_slot;
+  logic [SLOT_W-1:0] out_slot;
+  logic [ SEQ_W-1:0] slot_stamp  [SLOTS];
+  logic [ SLOTS-1:0] slot_seen;
+  logic              head_behind;
+
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
+
+  function automatic logic at_stamp(input logic [SEQ_W-1:0] stamp, input logic [SEQ_W-1:0] now);
+    logic [SEQ_W-1:0] ahead;
+    ahead = now - stamp;
+    return !ahead[SEQ_W-1];
+  endfunction
+
+  // Follow every entry from its push, and note a cycle in which sent was at or past its stamp
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      in_slot   <= '0;
+      out_slot  <= '0;
+      slot_seen <= '0;
+    end else begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (push && (in_slot == SLOT_W'(i))) begin
+          slot_stamp[i] <= in_stamp;
+          slot_seen[i]  <= at_stamp(in_stamp, sent);
+        end else if (at_stamp(slot_stamp[i], sent)) begin
+          slot_seen[i] <= 1'b1;
+        end
+      end
+      in_slot  <= in_slot + SLOT_W'(push);
+      out_slot <= out_slot + SLOT_W'(pop);
+    end
+  end
+
+  // Head whose stamp the compare alone reads as not reached
+  assign head_behind = out_valid && !at_stamp(out_stamp, sent);
+
+  // The head carries its own stamp, and its flag tells whether sent has reached that stamp in
+  // any cycle from the push to the last one
+  a_stamp_fifo_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_stamp == slot_stamp[out_slot])
+  else $error("odr_stamp_fifo: head stamp %0d, pushed as %0d", out_stamp, slot_stamp[out_slot]);
+  c_stamp_fifo_stamp :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready && (out_stamp != sent));
+
+  a_stamp_fifo_reached :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_reached == slot_seen[out_slot])
+  else $error("odr_stamp_fifo: reached flag %0b for stamp %0d", out_reached, out_stamp);
+  c_stamp_fifo_reached :
+  cover property (@(posedge clk) disable iff (!rst_n) head_behind && out_reached);
+
+endmodule
+
 module odr_skid_checker #(
     parameter int WIDTH = 8
 ) (
@@ -278,6 +355,37 @@ bind odr_fifo odr_fifo_checker #(
     .out_valid(out_valid),
     .out_ready(out_ready),
     .count    (count)
+);
+
+bind odr_stamp_fifo odr_fifo_checker #(
+    .DEPTH(DEPTH),
+    .CNT_W(CNT_W)
+) u_fifo_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .count    (count)
+);
+
+bind odr_stamp_fifo odr_stamp_fifo_checker #(
+    .DEPTH(DEPTH),
+    .SEQ_W(SEQ_W)
+) u_stamp_fifo_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .sent       (sent),
+    .in_valid   (in_valid),
+    .in_ready   (in_ready),
+    .in_stamp   (in_stamp),
+    .out_valid  (out_valid),
+    .out_ready  (out_ready),
+    .out_stamp  (out_stamp),
+    .out_reached(out_reached)
 );
 
 bind odr_skid odr_skid_checker #(

@@ -23,6 +23,7 @@ module odr_cpl_intake
     input  logic     [          3:0] np_last_be,
     input  logic     [         31:0] np_wdata,
     input  logic     [    SEQ_W-1:0] seq_tail,
+    input  logic     [    SEQ_W-1:0] seq_sent,
     // Generation of every tag
     input  logic     [TAG_GEN_W-1:0] gen             [TAGS],
     // New tag
@@ -44,6 +45,7 @@ module odr_cpl_intake
     output logic     [         31:0] npreq_wdata,
     output logic     [          7:0] npreq_tag,
     output logic     [    SEQ_W-1:0] npreq_stamp,
+    output logic                     npreq_reached,
     // Tags returned by the read-out and by a write response
     input  logic                     read_free_valid,
     input  logic     [    TAG_W-1:0] read_free_slot,
@@ -61,7 +63,7 @@ module odr_cpl_intake
   // verilator lint_off PINCONNECTEMPTY
 
   localparam int FWD_DEPTH = 2;
-  localparam int FWD_W = 2 + (ADDR_W - 2) + 16 + NP_LEN_W + 4 + 4 + 32 + 8 + SEQ_W;
+  localparam int FWD_W = 2 + (ADDR_W - 2) + 16 + NP_LEN_W + 4 + 4 + 32 + 8;
 
   // Allocation
   logic [      TAG_W:0] fresh_q;
@@ -182,36 +184,32 @@ module odr_cpl_intake
 
   // Queue tagged requests for the transmit unit
   assign fwd_in_data = {
-    np_kind,
-    np_addr,
-    np_bdf,
-    np_len,
-    np_first_be,
-    np_last_be,
-    np_wdata,
-    gen[alloc_idx],
-    alloc_tag,
-    seq_tail
+    np_kind, np_addr, np_bdf, np_len, np_first_be, np_last_be, np_wdata, gen[alloc_idx], alloc_tag
   };
 
-  odr_fifo #(
+  odr_stamp_fifo #(
       .WIDTH(FWD_W),
-      .DEPTH(FWD_DEPTH)
+      .DEPTH(FWD_DEPTH),
+      .SEQ_W(SEQ_W)
   ) u_fwd (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (contained || release_q),
-      .in_valid (alloc && !contained),
-      .in_ready (fwd_in_ready),
-      .in_data  (fwd_in_data),
-      .out_valid(npreq_valid),
-      .out_ready(npreq_ready),
-      .out_data (fwd_out_data),
-      .count    ()
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (contained || release_q),
+      .sent       (seq_sent),
+      .in_valid   (alloc && !contained),
+      .in_ready   (fwd_in_ready),
+      .in_data    (fwd_in_data),
+      .in_stamp   (seq_tail),
+      .out_valid  (npreq_valid),
+      .out_ready  (npreq_ready),
+      .out_data   (fwd_out_data),
+      .out_stamp  (npreq_stamp),
+      .out_reached(npreq_reached),
+      .count      ()
   );
 
   assign {npreq_kind, npreq_addr, npreq_bdf, npreq_len, npreq_first_be, npreq_last_be,
-          npreq_wdata, npreq_tag, npreq_stamp} = fwd_out_data;
+          npreq_wdata, npreq_tag} = fwd_out_data;
 
   // Count tags in use, a held tag among them
   always_ff @(posedge clk) begin

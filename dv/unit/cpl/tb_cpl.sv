@@ -33,6 +33,7 @@ module tb_cpl
     output logic [HOST_B_SLOT_W-1:0] wdone_slot,
     output logic [              1:0] wdone_resp,
     input  logic [              4:0] seq_tail,
+    input  logic [              4:0] seq_sent,
     output logic                     flush_np,
     // Transmit side
     output logic                     npreq_valid,
@@ -44,6 +45,7 @@ module tb_cpl
     output logic [              3:0] npreq_last_be,
     output logic [              7:0] npreq_tag,
     output logic [              4:0] npreq_stamp,
+    output logic                     npreq_reached,
     input  logic                     sent_valid,
     input  logic [              7:0] sent_tag,
     // Completions
@@ -143,7 +145,7 @@ module tb_cpl
   assign wdone_resp = np_if.wdone_resp;
   assign seq_if.tail = seq_tail;
   assign seq_if.commit = seq_tail;
-  assign seq_if.sent = seq_tail;
+  assign seq_if.sent = seq_sent;
   assign seq_if.flush_cpl = 1'b0;
   assign flush_np = seq_if.flush_np;
 
@@ -157,6 +159,7 @@ module tb_cpl
   assign npreq_last_be = npreq_if.last_be;
   assign npreq_tag = npreq_if.tag;
   assign npreq_stamp = npreq_if.stamp;
+  assign npreq_reached = npreq_if.reached;
   assign npreq_if.sent_valid = sent_valid;
   assign npreq_if.sent_tag = sent_tag;
 

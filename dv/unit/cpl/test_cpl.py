@@ -20,6 +20,9 @@ ERR_CPL_CA = 10
 ERR_CPL_CRS = 11
 US_CYCLES = 16
 
+# Sequence range of the buffer's line counters in this bench (SEQ_W 5)
+SEQ_RANGE = 32
+
 # A completion reaches the tracker 3 cycles after the screen takes its first beat at the port, and the
 # receive path holds at most 2 completions ahead of the tracker
 RX_DELAY = 3
@@ -73,6 +76,12 @@ class Tracker:
         self.rready = 1
         self.np_cur = None
         self.ord_cur = None
+        # Line counters of the buffer, and their values as driven in each cycle
+        self.tail = 0
+        self.sent = 0
+        self.driven_tail = 0
+        self.sent_history = []
+        self.stamps = []
 
     async def start(self):
         dut = self.dut
@@ -83,7 +92,7 @@ class Tracker:
             "np_valid": 0, "np_kind": 0, "np_addr": 0, "np_bdf": 0, "np_len": 0,
             "np_first_be": 0, "np_last_be": 0, "np_wdata": 0, "np_id": 0, "np_b_slot": 0,
             "np_shape_addr": 0, "np_shape_size": 0, "np_shape_beats_m1": 0,
-            "np_shape_rlast": 0, "seq_tail": 0, "npreq_ready": 0, "sent_valid": 0,
+            "np_shape_rlast": 0, "seq_tail": 0, "seq_sent": 0, "npreq_ready": 0, "sent_valid": 0,
             "sent_tag": 0, "cpl_valid": 0, "cpl_sop": 0, "cpl_eop": 0, "cpl_status": 0,
             "cpl_byte_count": 0, "cpl_requester_id": 0, "cpl_tag": 0, "cpl_lower_addr": 0,
             "cpl_length": 0, "cpl_has_data": 0, "cpl_poisoned": 0, "cpl_data": 0,
@@ -168,12 +177,15 @@ class Tracker:
         self.cpl_fire = int(dut.cpl_valid.value) and int(dut.cpl_ready.value)
         if self.np_fire and int(dut.flush_np.value):
             self.flushes += 1
+        if self.np_fire:
+            self.stamps.append((self.cycle, self.driven_tail))
         if self.npreq_fire:
             tag = int(dut.npreq_tag.value)
             req = dict(tag=tag, kind=int(dut.npreq_kind.value),
                        addr=int(dut.npreq_addr.value), len=int(dut.npreq_len.value),
                        first_be=int(dut.npreq_first_be.value),
-                       last_be=int(dut.npreq_last_be.value))
+                       last_be=int(dut.npreq_last_be.value), cycle=self.cycle,
+                       stamp=int(dut.npreq_stamp.value), reached=int(dut.npreq_reached.value))
             self.forwarded.append(req)
             self.requests[tag] = req
             if self.send_mask and not self.send_mask.pop(0):
@@ -242,6 +254,10 @@ class Tracker:
         else:
             dut.ord_valid.value = 0
         # Transmit unit
+        self.driven_tail = self.tail % SEQ_RANGE
+        self.sent_history.append(self.sent % SEQ_RANGE)
+        dut.seq_tail.value = self.driven_tail
+        dut.seq_sent.value = self.sent % SEQ_RANGE
         dut.npreq_ready.value = int(rng.random() < self.npreq_rate)
         dut.sent_valid.value = 0
         due = [item for item in self.sent_queue if item[0] <= self.cycle]
@@ -1560,3 +1576,73 @@ async def test_status_copy_held(dut):
     complete_forwarded(env, 1)
     await finish(env, [read] + fillers + [queued])
     check_reads(env, [read] + fillers + [queued], failed=[read])
+
+
+def stamp_reached(sent, stamp):
+    """Sent at or past the stamp, within half the sequence range."""
+    return (sent - stamp) % SEQ_RANGE < SEQ_RANGE // 2
+
+
+@cocotb.test()
+async def test_forward_reached(dut):
+    """Requests waiting in the forwarding queue keep whether sent reached their stamp, across wraps."""
+    env = Tracker(dut, seed=seed(), npreq_rate=0.0)
+    await env.start()
+    rng = env.rng
+
+    async def hand_over(count):
+        """Hold sent, let the waiting requests go and check their stamp and reached flag."""
+        await env.cycles(4)
+        start = len(env.forwarded)
+        env.npreq_rate = 1.0
+        await env.wait_for(lambda: len(env.forwarded) == start + count, 50, "the requests")
+        env.npreq_rate = 0.0
+        for req, (alloc, stamp) in zip(env.forwarded[start:], env.stamps[start:]):
+            want = any(stamp_reached(sent, stamp) for sent in env.sent_history[alloc:req["cycle"]])
+            assert req["stamp"] == stamp, f"tag {req['tag']:02x} stamp {req['stamp']}, tagged at tail {stamp}"
+            assert req["reached"] == int(want), (
+                f"tag {req['tag']:02x} stamp {stamp}: reached {req['reached']}, sent reached it: {want}")
+        return env.forwarded[start:]
+
+    async def move_sent(lines):
+        for _ in range(lines):
+            env.sent += 1
+            env.tail = max(env.tail, env.sent)
+            await env.cycles(1)
+
+    # Two requests stamped ahead of sent fill the queue, and sent then passes them by three
+    # wraps and a half, so that the compare alone reads their stamps as not reached
+    env.tail, env.sent = 20, 6
+    for reg in range(3):
+        env.cfg_write(1 + reg, reg, 4 * reg, rng.getrandbits(32))
+    await env.wait_for(lambda: len(env.stamps) == 2, 50, "two requests tagged")
+    await env.cycles(10)
+    assert len(env.stamps) == 2, "a third request entered the full forwarding queue"
+    await move_sent(3 * SEQ_RANGE + SEQ_RANGE // 2 + 14)
+    assert not stamp_reached(env.sent % SEQ_RANGE, 20)
+    first = await hand_over(2)
+    assert all(req["reached"] for req in first), "request lost its reached stamp across the wraps"
+    dut._log.info("cycle %d: two requests handed over reached after sent ran %d lines past the stamp",
+                  env.cycle, env.sent - 20)
+
+    # The third request and one more wait with a stamp that sent does not reach
+    await env.wait_for(lambda: len(env.stamps) == 3, 50, "the third request tagged")
+    env.tail = env.sent + 12
+    env.cfg_write(4, 3, 0x20, rng.getrandbits(32))
+    await env.wait_for(lambda: len(env.stamps) == 4, 50, "the fourth request tagged")
+    await env.cycles(40)
+    waiting = await hand_over(2)
+    assert waiting[1]["reached"] == 0, "request reached before sent came to its stamp"
+
+    # Two requests whose stamp sent reaches while they wait, without a wrap
+    env.tail = env.sent + 5
+    env.cfg_write(5, 0, 0x24, rng.getrandbits(32))
+    env.cfg_write(6, 1, 0x28, rng.getrandbits(32))
+    await env.wait_for(lambda: len(env.stamps) == 6, 50, "two more requests tagged")
+    await env.cycles(10)
+    await move_sent(rng.randrange(5, 16))
+    last = await hand_over(2)
+    assert all(req["reached"] for req in last), "stamp reached while waiting not kept"
+    await env.wait_for(lambda: len(env.wdones) == 6, 500, "configuration write responses")
+    assert env.errors == [], f"unexpected errors {env.errors}"
+    dut._log.info("%d requests forwarded with the reached flags the stamps give", len(env.forwarded))

@@ -34,6 +34,7 @@ TESTS = [
     "test_poisoned_read_waits",
     "test_unsent_request_advances",
     "test_status_copy_held",
+    "test_forward_reached",
 ]
 RANDOM_TESTS = ["test_random_reads"]
 
@@ -49,6 +50,7 @@ SOURCES = [
     "rtl/if/odr_ctl_if.sv",
     "rtl/if/odr_err_if.sv",
     "rtl/lib/odr_fifo.sv",
+    "rtl/lib/odr_stamp_fifo.sv",
     "rtl/lib/odr_skid.sv",
     "rtl/lib/odr_rr_arb.sv",
     "rtl/lib/odr_spram.sv",
