@@ -16,6 +16,7 @@ module odr_tx_checker
     input logic         [  DW_IDX_W-1:0] tx_eop_dw,
     input logic                          tx_nullify,
     input logic                          contained,
+    input logic                          link_up,
     input logic                          tx_block,
     input credit_stat_t                  credit_p,
     input credit_stat_t                  credit_np,
@@ -30,6 +31,7 @@ module odr_tx_checker
     input logic         [          31:0] np_dw0,
     input logic                          np_push,
     input logic         [     SEQ_W-1:0] np_stamp,
+    input logic                          np_reached,
     input logic                          cpl_take,
     input logic         [ FC_DATA_W-1:0] cpl_need,
     input logic         [          31:0] cpl_dw0,
@@ -49,6 +51,8 @@ module odr_tx_checker
   localparam int COUNT_W = 16;
   localparam int NP_SLOTS = 8;
   localparam int SLOT_W = $clog2(NP_SLOTS);
+  localparam int PERIOD_W = 16;
+  localparam int TYPES = 3;
 
   logic                 beat_taken;
   logic                 in_tlp;
@@ -78,6 +82,13 @@ module odr_tx_checker
   logic [  COUNT_W-1:0] used_count_q;
   logic [  COUNT_W-1:0] done_count_q;
   logic [  COUNT_W-1:0] tlp_count_q;
+  logic [    TYPES-1:0] period_take;
+  logic [FC_DATA_W-1:0] period_need    [   TYPES];
+  logic [ FC_HDR_W-1:0] used_hdr       [   TYPES];
+  logic [FC_DATA_W-1:0] used_data      [   TYPES];
+  logic [ PERIOD_W-1:0] taken_hdr_q    [   TYPES];
+  logic [ PERIOD_W-1:0] taken_data_q   [   TYPES];
+  logic [    TYPES-1:0] period_over;
 
   // PCIe modular credit test on the reported limit and used counts
   function automatic logic fits(input credit_stat_t stat, input logic [FC_DATA_W-1:0] need);
@@ -165,7 +176,7 @@ module odr_tx_checker
       for (int i = 0; i < NP_SLOTS; i++) begin
         if (np_push && (np_in_slot == SLOT_W'(i))) begin
           np_slot_stamp[i] <= np_stamp;
-          np_slot_seen[i]  <= at_stamp(np_stamp, sent);
+          np_slot_seen[i]  <= np_reached || at_stamp(np_stamp, sent);
         end else if (at_stamp(np_slot_stamp[i], sent)) begin
           np_slot_seen[i] <= 1'b1;
         end
@@ -201,6 +212,41 @@ module odr_tx_checker
       used_count_q <= used_count_q + COUNT_W'(desc_valid && desc_ready && (desc_be != '0));
       done_count_q <= done_count_q + COUNT_W'(done);
       tlp_count_q  <= tlp_count_q + COUNT_W'(beat_taken && tx_eop);
+    end
+  end
+
+  // Credits taken in this link period, saturated, since the counters clear while link_up is low
+  assign period_take = {cpl_take, np_take, p_take};
+  assign period_need = '{p_need, np_need, cpl_need};
+  assign used_hdr    = '{credit_p.hdr_used, credit_np.hdr_used, credit_cpl.hdr_used};
+  assign used_data   = '{credit_p.data_used, credit_np.data_used, credit_cpl.data_used};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_up) begin
+      taken_hdr_q  <= '{default: '0};
+      taken_data_q <= '{default: '0};
+    end else begin
+      for (int k = 0; k < TYPES; k++) begin
+        if (period_take[k] && (taken_hdr_q[k] != '1)) begin
+          taken_hdr_q[k] <= taken_hdr_q[k] + 1'b1;
+        end
+        if (period_take[k]) begin
+          taken_data_q[k] <= (taken_data_q[k] > ~PERIOD_W'(period_need[k])) ? '1 :
+              taken_data_q[k] + PERIOD_W'(period_need[k]);
+        end
+      end
+    end
+  end
+
+  // A consumed count below zero reads as more returned than taken in the period
+  always_comb begin
+    for (int k = 0; k < TYPES; k++) begin
+      logic [ FC_HDR_W-1:0] hdr_back;
+      logic [FC_DATA_W-1:0] data_back;
+      hdr_back = FC_HDR_W'(taken_hdr_q[k]) - used_hdr[k];
+      data_back = FC_DATA_W'(taken_data_q[k]) - used_data[k];
+      period_over[k] = (PERIOD_W'(hdr_back) > taken_hdr_q[k]) ||
+          (PERIOD_W'(data_back) > taken_data_q[k]);
     end
   end
 
@@ -336,6 +382,14 @@ module odr_tx_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       cpl_take && !credit_cpl.data_inf && (cpl_need_check > FC_DATA_W'(1)));
 
+  // Returned credits of each type stay within the credits taken since link_up last rose
+  a_tx_credit_period :
+  assert property (@(posedge clk) disable iff (!rst_n) period_over == '0)
+  else
+    $error("odr_tx: consumed credits of type mask %b below zero for the link period", period_over);
+  c_tx_credit_period :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(link_up) && tx_valid && tx_nullify);
+
   // Stamps of non-posted requests and completions
   a_tx_np_stamp :
   assert property (@(posedge clk) disable iff (!rst_n) np_take |-> np_ok_stamp)
@@ -398,6 +452,7 @@ bind odr_tx odr_tx_checker #(
     .tx_eop_dw    (tx.eop_dw),
     .tx_nullify   (tx.nullify),
     .contained    (ctl.contained),
+    .link_up      (link_up),
     .tx_block     (ctl.tx_block),
     .credit_p     (credit_p),
     .credit_np    (credit_np),
@@ -412,6 +467,7 @@ bind odr_tx odr_tx_checker #(
     .np_dw0       (np_beat.data[31:0]),
     .np_push      (np.valid && np.ready && !ctl.contained && !ctl.release_pulse),
     .np_stamp     (np.stamp),
+    .np_reached   (np.reached),
     .cpl_take     (cpl_take),
     .cpl_need     (cpl_need),
     .cpl_dw0      (cpl.data[31:0]),

@@ -25,6 +25,7 @@ module odr_tx_npq
     input  logic     [         31:0] in_wdata,
     input  logic     [          7:0] in_tag,
     input  logic     [    SEQ_W-1:0] in_stamp,
+    input  logic                     in_reached,
     output logic     [FC_DATA_W-1:0] credit_need,
     input  logic                     credit_ok,
     output logic                     waiting,
@@ -127,14 +128,15 @@ module odr_tx_npq
   end
 
   // Track the stamp of every queued request, because sent can run far past an old stamp
-  // while the request waits and the compare only holds within half the range
+  // while the request waits and the compare only holds within half the range. A request
+  // arrives with the flag its forwarding queue kept for the same reason.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       reached <= '0;
     end else begin
       for (int i = 0; i < DEPTH; i++) begin
         if (push && (wr_ptr == PTR_W'(i))) begin
-          reached[i] <= at_stamp(in_stamp, sent);
+          reached[i] <= in_reached || at_stamp(in_stamp, sent);
         end else if (!reached[i]) begin
           reached[i] <= at_stamp(mem[i].stamp, sent);
         end

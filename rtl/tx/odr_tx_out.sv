@@ -7,6 +7,7 @@ module odr_tx_out
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  logic                                   contained,
+    input  logic                                   link_up,
     input  logic                                   p_valid,
     output logic                                   p_ready,
     input  tx_beat_t                               p_beat,
@@ -74,7 +75,11 @@ module odr_tx_out
   logic     [  FC_DATA_W-1:0]                end_need;
   logic                                      end_ok;
   logic                                      end_null;
+  logic                                      end_old;
   logic                                      keep;
+  logic                                      out_old;
+  logic                                      skid_old;
+  logic                                      tlp_old;
 
   logic     [    SOURCES-1:0][ FC_HDR_W-1:0] held_hdr;
   logic     [    SOURCES-1:0][FC_DATA_W-1:0] held_data;
@@ -223,16 +228,41 @@ module odr_tx_out
   assign end_need = out.sop ? out.need : tlp_need;
   assign end_ok   = taken && out.eop && !out_nullify;
   assign end_null = taken && out.eop && out_nullify;
+  assign end_old  = out.sop ? out_old : tlp_old;
+
+  // Mark the TLPs granted up to a cycle with link_up low. The counters clear their consumed
+  // counts in every such cycle, so these TLPs must never return credits to the next link period.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_old  <= 1'b0;
+      skid_old <= 1'b0;
+      tlp_old  <= 1'b0;
+    end else if (!link_up) begin
+      out_old  <= 1'b1;
+      skid_old <= 1'b1;
+      tlp_old  <= 1'b1;
+    end else begin
+      if (!contained && (!out_valid || tx_ready)) begin
+        out_old <= skid_valid && skid_old;
+      end
+      if (!contained && accept && out_valid && !tx_ready) begin
+        skid_old <= 1'b0;
+      end
+      if (taken && out.sop) begin
+        tlp_old <= out_old;
+      end
+    end
+  end
 
   // Credits of granted TLPs that have not started on the stream. A beat that waits with sop is
   // kept, because it still starts and then returns its credits as a nullified TLP.
-  assign keep     = out_valid && out.sop && !tx_ready;
+  assign keep = out_valid && out.sop && !tx_ready && !out_old;
 
   always_comb begin
     for (int t = 0; t < SOURCES; t++) begin
       logic started;
       logic kept;
-      started = taken && out.sop && (out.src == tx_src_e'(t));
+      started = taken && out.sop && !out_old && (out.src == tx_src_e'(t));
       kept = keep && (out.src == tx_src_e'(t));
       held_hdr_next[t] = held_hdr[t] + FC_HDR_W'(consume[t]) - FC_HDR_W'(started);
       held_data_next[t] = held_data[t] + (consume[t] ? consume_data[t] : '0) -
@@ -245,9 +275,17 @@ module odr_tx_out
         held_hdr_next[t]  = FC_HDR_W'(kept);
         held_data_next[t] = kept ? out.need : '0;
       end
-      if (end_null && (end_src == tx_src_e'(t))) begin
+      if (end_null && !end_old && (end_src == tx_src_e'(t))) begin
         return_hdr[t]  = return_hdr[t] + 1'b1;
         return_data[t] = return_data[t] + end_need;
+      end
+
+      // Drop the held and returned credits of the period that link_up ends
+      if (!link_up) begin
+        return_hdr[t]     = '0;
+        return_data[t]    = '0;
+        held_hdr_next[t]  = '0;
+        held_data_next[t] = '0;
       end
     end
   end

@@ -26,6 +26,7 @@ module odr_tx_tb
     input  logic         [           31:0] np_wdata,
     input  logic         [            7:0] np_tag,
     input  logic         [      SEQ_W-1:0] np_stamp,
+    input  logic                           np_reached,
     output logic                           np_sent_valid,
     output logic         [            7:0] np_sent_tag,
     input  logic                           cpl_valid,
@@ -110,6 +111,7 @@ module odr_tx_tb
   assign np_if.wdata          = np_wdata;
   assign np_if.tag            = np_tag;
   assign np_if.stamp          = np_stamp;
+  assign np_if.reached        = np_reached;
   assign np_sent_valid        = np_if.sent_valid;
   assign np_sent_tag          = np_if.sent_tag;
 

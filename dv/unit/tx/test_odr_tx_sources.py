@@ -147,6 +147,9 @@ class Bench:
         self.done_pulses = 0
         self.hooks = []
         self.fc_pending = []
+        # Model the forwarding queue ahead of the unit, which keeps a reached flag for each request
+        # from the cycle it is stamped
+        self.carry_reached = False
 
     async def start(self, mps=1, stall_us=0):
         dut = self.dut
@@ -156,8 +159,8 @@ class Bench:
                     "fc_p_hdr", "fc_p_data", "fc_np_hdr", "fc_np_data", "fc_cpl_hdr",
                     "fc_cpl_data", "tick_us", "seq_tail", "seq_sent", "np_valid", "np_kind",
                     "np_addr", "np_bdf", "np_len", "np_first_be", "np_last_be", "np_wdata",
-                    "np_tag", "np_stamp", "cpl_valid", "cpl_data", "cpl_sop", "cpl_eop",
-                    "cpl_eop_dw", "contained", "tx_block", "release_pulse"):
+                    "np_tag", "np_stamp", "np_reached", "cpl_valid", "cpl_data", "cpl_sop",
+                    "cpl_eop", "cpl_eop_dw", "contained", "tx_block", "release_pulse"):
             getattr(dut, sig).value = 0
         dut.requester_id.value = REQUESTER_ID
         dut.mps.value = mps
@@ -200,7 +203,11 @@ class Bench:
             getattr(dut, f"fc_{kind}_data").value = data
         self.fc_pending = []
 
-        # Non-posted requests
+        # Non-posted requests, with the flag that the forwarding queue keeps for each
+        if self.carry_reached:
+            for req in self.np_queue + ([self.np_on] if self.np_on is not None else []):
+                req["reached"] = req.get("reached", False) or reached(self.sent % SEQ_RANGE,
+                                                                      req["stamp"] % SEQ_RANGE)
         if self.np_on is None and self.np_queue:
             req = self.np_queue.pop(0)
             dut.np_kind.value = req["kind"]
@@ -214,6 +221,8 @@ class Bench:
             dut.np_stamp.value = req["stamp"] % SEQ_RANGE
             dut.np_valid.value = 1
             self.np_on = req
+        if self.np_on is not None:
+            dut.np_reached.value = int(self.np_on.get("reached", False))
 
         # Completion beats
         if not self.cpl_on and not self.cpl_beats and self.cpl_queue:
@@ -756,6 +765,7 @@ async def test_np_stamp_held(dut):
     """A request held at the input while the queue is full keeps a stamp that sent has passed."""
     bench = Bench(dut, 32)
     await bench.start()
+    bench.carry_reached = True
     rng = bench.rng
 
     # Spend the one NP header credit, so that the queue fills and the last requests wait at the input
@@ -842,3 +852,170 @@ async def test_nullify_across_link_down(dut):
     assert stat["hdr_used"] == 0 and stat["data_used"] == 0 and sent <= limit, (
         f"NP consumed count {stat['hdr_used']}/{stat['data_used']} after a TLP of the previous link period "
         f"was nullified, then {sent} NP TLPs sent under header limit {limit}")
+
+
+@cocotb.test()
+async def test_np_reached_in_wait(dut):
+    """Requests whose stamp sent reaches while they wait at the input, then passes by several wraps."""
+    bench = Bench(dut, 34)
+    await bench.start()
+    bench.carry_reached = True
+    rng = bench.rng
+
+    # Stamp every request ahead of sent, with one NP header credit, so that the queue fills
+    stamp = 10
+    bench.tail = stamp
+    bench.credit("np", 1, 1)
+    reqs = [random_np(rng, tag, stamp=stamp) for tag in range(8)]
+    for req in reqs:
+        req.update(kind=NP_MRD, len=1, last_be=0)
+    bench.np_queue += reqs
+    await bench.wait(60)
+    assert not bench.kinds("np"), "NP TLP sent before sent reached its stamp"
+    assert bench.np_on is not None, "no request held at the input"
+    dut._log.info("cycle %d: %d requests accepted, the rest held at the input with stamp %d",
+                  bench.cycle, len(bench.np_accepted), stamp)
+
+    # Move sent past the stamp and on by three wraps and a half
+    passing = 3 * SEQ_RANGE + SEQ_RANGE // 2 + stamp
+
+    def advance(b):
+        if b.sent < passing:
+            b.sent += 1
+            b.tail = max(b.tail, b.sent)
+
+    bench.hooks.append(advance)
+    await bench.wait_for(lambda: bench.sent == passing, what="lines passing")
+    assert len(bench.kinds("np")) == 1, "more NP TLPs than the one credit allows"
+    dut._log.info("cycle %d: sent moved %d lines past the stamp", bench.cycle, passing - stamp)
+
+    # Each request now needs only its credit
+    bench.credit("np", len(reqs), len(reqs))
+    await bench.wait(400)
+    got = len(bench.kinds("np"))
+    dut._log.info("cycle %d: %d of %d NP TLPs sent", bench.cycle, got, len(reqs))
+    assert got == len(reqs), f"{got} of {len(reqs)} NP TLPs sent 400 cycles after the credit returned"
+    check_np(bench, reqs)
+    first = bench.first_reached(stamp)
+    for tlp in bench.kinds("np"):
+        assert tlp["start"] > first, f"NP TLP started at {tlp['start']}, sent reached the stamp at {first}"
+
+
+async def link_drop(bench, cycles):
+    """Drop link_up for the given cycles, which contains the port, and return the trigger cycle."""
+    dut = bench.dut
+    dut.link_up.value = 0
+    trigger = bench.cycle
+    await RisingEdge(dut.clk)
+    dut.contained.value = 1
+    for _ in range(cycles - 1):
+        await RisingEdge(dut.clk)
+    dut.link_up.value = 1
+    await bench.wait(3)
+    dut.tx_block.value = 1
+    return trigger
+
+
+def drop_inputs(bench):
+    """Take back the lines that the contained unit will not send."""
+    bench.lines.clear()
+    bench.data_queue.clear()
+    bench.desc_on = bench.data_on = False
+    bench.dut.desc_valid.value = 0
+    bench.dut.data_valid.value = 0
+
+
+def used_credits(tlps):
+    """Header and data credits of TLPs, from their length fields."""
+    data = sum(((t["dws"][0] & 0x3FF or 1024) + 3) // 4 for t in tlps if t["dws"][0] >> 30 & 1)
+    return len(tlps), data
+
+
+async def check_new_period(bench, limits, count):
+    """After the release, exactly the limits of the new link period pass for each type."""
+    for kind in ("p", "np"):
+        stat = bench.stat(kind)
+        assert stat["hdr_used"] == 0 and stat["data_used"] == 0, (
+            f"{kind} consumed {stat['hdr_used']}/{stat['data_used']} in the new link period before any grant")
+    await release(bench)
+
+    # NP requests first, because an NP request never passes posted lines held in the unit
+    for kind, limit in zip(("np", "p"), reversed(limits)):
+        before = len(bench.kinds(kind))
+        if kind == "np":
+            bench.np_queue += [random_np(bench.rng, 100 + k) for k in range(limit + 2)]
+        else:
+            for addr, be, data in full_lines(bench.rng, count, 0x9000):
+                bench.add_line(addr, be, data)
+        await bench.wait(300)
+        whole = bench.kinds(kind)[before:]
+        hdr, data = used_credits(whole)
+        stat = bench.stat(kind)
+        bench.dut._log.info("%s: %d TLPs after the release under header limit %d, consumed %d/%d", kind,
+                            len(whole), limit, stat["hdr_used"], stat["data_used"])
+        assert len(whole) == limit, f"{len(whole)} {kind} TLPs under header limit {limit}"
+        assert (stat["hdr_used"], stat["data_used"]) == (hdr, data), f"{kind} consumed {stat} for {hdr}/{data}"
+
+
+@cocotb.test()
+async def test_link_down_mid_stream(dut):
+    """A TLP on the stream as link_up falls is ended nullified and returns nothing to the next period."""
+    bench = Bench(dut, 35)
+    await bench.start(mps=0)
+    bench.credit("p", 20, 400)
+    bench.credit("np", 20, 20)
+    for addr, be, data in full_lines(bench.rng, 6, 0x800):
+        bench.add_line(addr, be, data)
+    await bench.wait_for(lambda: bench.current is not None and len(bench.beats) >= 2, what="MWr start")
+    bench.ready_rate = 0.0
+    await bench.wait(2)
+    assert bench.stat("p")["hdr_used"] >= 1
+
+    # Hold the link down past the containment bound, then bring it up with new limits
+    trigger = await link_drop(bench, 12)
+    drop_inputs(bench)
+    limits = (2, 3)
+    bench.credit("p", limits[0], 400)
+    bench.credit("np", limits[1], 20)
+    await bench.wait(20)
+    assert bench.current is not None, "MWr closed while tx_ready was low"
+
+    # The data link layer takes the nullified end beat
+    bench.ready_rate = 1.0
+    await bench.wait(10)
+    check_block(bench, trigger)
+    assert bench.current is None and bench.tlps[-1]["nullify"], "MWr not ended by a nullified beat"
+    await check_new_period(bench, limits, 8)
+
+
+@cocotb.test()
+async def test_link_blip_held(dut):
+    """A one-cycle link_up drop with credits held by a waiting beat and the overflow slot."""
+    bench = Bench(dut, 36)
+    await bench.start(mps=0)
+    bench.credit("p", 20, 400)
+    bench.credit("np", 20, 20)
+
+    # An NP request waits on the stream and the first beat of an MWr behind it in the slot
+    bench.ready_rate = 0.0
+    bench.np_queue.append(random_np(bench.rng, 4))
+    await bench.wait(20)
+    for addr, be, data in full_lines(bench.rng, 2, 0x400):
+        bench.add_line(addr, be, data)
+    await bench.wait(30)
+    assert int(dut.tx_valid.value) and int(dut.tx_sop.value), "NP TLP not waiting on the stream"
+    held = (bench.stat("p")["hdr_used"], bench.stat("np")["hdr_used"])
+    assert held == (1, 1), f"posted and NP credits held {held}"
+
+    # One cycle of link down, with the new limits given as the link comes back
+    trigger = await link_drop(bench, 1)
+    limits = (3, 2)
+    bench.credit("p", limits[0], 400)
+    bench.credit("np", limits[1], 20)
+    drop_inputs(bench)
+    await bench.wait(20)
+    bench.ready_rate = 1.0
+    await bench.wait(10)
+    check_block(bench, trigger)
+    assert [t["nullify"] for t in bench.tlps] == [True], "waiting NP TLP not nullified"
+    await check_new_period(bench, limits, 8)

@@ -32,6 +32,9 @@ TESTS = [
     ("test_odr_tx_sources", "test_np_after_posted", 0),
     ("test_odr_tx_sources", "test_np_stamp_held", 0),
     ("test_odr_tx_sources", "test_nullify_across_link_down", 0),
+    ("test_odr_tx_sources", "test_np_reached_in_wait", 0),
+    ("test_odr_tx_sources", "test_link_down_mid_stream", 0),
+    ("test_odr_tx_sources", "test_link_blip_held", 0),
 ]
 TESTS += [("test_odr_tx_sources", name, seed)
           for name in ("test_np_encode", "test_np_stamp", "test_np_credit", "test_cpl_stamp",
@@ -40,14 +43,7 @@ TESTS += [("test_odr_tx_sources", name, seed)
 
 
 # Known design faults, kept in the suite as expected failures
-ISSUES = {
-    "test_np_stamp_held": "a request that waits at the NP input while the queue is full is stamped once at its "
-                          "push, so after more than half the sequence range of posted lines it waits for sent "
-                          "to wrap past its stamp and is never sent if no more lines follow",
-    "test_nullify_across_link_down": "a TLP granted before a fall of link_up and nullified after link_up rose again "
-                                     "returns its credits to the cleared counter, which then over-grants the new "
-                                     "limit by that TLP",
-}
+ISSUES = {}
 
 
 def case_id(entry):
