@@ -214,7 +214,11 @@ consumed count plus the TLP's need, taken modulo the field's range, is at
 most half that range (the PCIe test). Consumed counts are cleared when
 ``link_up`` falls, and never by containment or its release, because the link
 partner keeps its counters while the link stays up. A TLP that is sent with
-``tx_nullify`` has its credits subtracted from the consumed count again.
+``tx_nullify`` has its credits subtracted from the consumed count again. The
+counts are held at zero in every cycle in which ``link_up`` is sampled low,
+even for a drop of one cycle. A TLP granted in or before such a cycle
+therefore returns no credits to the next link period, whether it is later
+nullified or dropped before it starts.
 
 The credits that the block advertises as a receiver are outside this block.
 As conditions of use, the data link layer must advertise ``RX_NP_DEPTH``
@@ -330,8 +334,10 @@ otherwise.
 
 Every read and configuration access first commits every line of the port's
 buffer, and it is sent only after every line older than that point has been
-sent. R data of one read is returned in address order, and the R beats of
-one segment are consecutive. Reads of different IDs can interleave at
+sent. Once those lines have been sent and it has credit, it takes its turn on
+the stream however many later lines have been sent while it waited. R data of
+one read is returned in address order, and the R beats of one segment are
+consecutive. Reads of different IDs can interleave at
 segment boundaries, shared evenly among IDs whose next segment is
 ready, and reads of one ID return in AR order across all ports. With
 ``s_axi_rready`` high, segments whose data has been released return one R

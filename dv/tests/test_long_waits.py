@@ -67,6 +67,8 @@ BURST_BYTES = 256
 EARLIER_OFFSET = 0x400
 PASSING_OFFSET = 0x1000
 CREDIT_RELEASE_CYCLES = 64
+QUEUED_READS = 8
+QUEUED_READ_CYCLES = 3000
 LINES_SENT_CYCLES = 8000
 CPL_QUEUE_CYCLES = 200
 
@@ -531,6 +533,52 @@ async def test_np_request_after_posted_wrap(dut):
     mrd = first_record(device, MEMORY_READS, last_write_to(device, start, start + earlier_bytes))
     assert mrd is not None and device.received[mrd].tlp.address == start, \
         "the MRd reached the device ahead of its earlier lines"
+    await bench.finish(host.model)
+
+
+# Reads queued for NP credits, the last of them in the tracker's forwarding queue, while posted lines pass them
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_np_queue_full_after_posted_wrap(dut):
+    bench = DmaReadBench(dut, gap=0.0, start=0)
+    env = bench.env
+    env.set_credits(PORT, NON_POSTED, 1, 0)
+    await bench.start()
+    host = HostReads(bench)
+    await host.setup(PORT)
+    device = env.devices[PORT]
+    device.withhold_types.add(NON_POSTED)
+    base = axi_base(PORT)
+
+    # Spend the one NP header credit on a first read
+    first = await with_timeout(env.host_read(base, 32, arid=1), 20, "us")
+    assert first.resp == OKAY, f"first read answered {first.resp}"
+
+    # Queue more reads than the transmit NP queue holds, so that the last ones wait in the tracker
+    earlier = await write_lines(env, base + EARLIER_OFFSET, QUEUED_READS // 2)
+    requests = len(device.requests)
+    reads = [cocotb.start_soon(env.host_read(base + EARLIER_OFFSET + 32 * index, 32, arid=2 + index))
+             for index in range(QUEUED_READS)]
+    await ClockCycles(dut.clk, 200)
+    assert len(device.requests) == requests, "an MRd was sent with no NP credit"
+    log.info("cycle %d: %d reads wait for NP credits", env.cycle, QUEUED_READS)
+
+    # Pass the waiting reads with posted lines, then let the credits flow again
+    await pass_lines(bench, "reads")
+    assert len(device.requests) == requests and not any(read.done() for read in reads), \
+        "an MRd was sent with no NP credit"
+    device.withhold_types.discard(NON_POSTED)
+    device.release_credits([NON_POSTED])
+    released = env.cycle
+    await wait_until(env, lambda: all(read.done() for read in reads), QUEUED_READ_CYCLES)
+    done = sum(read.done() for read in reads)
+    log.info("cycle %d: NP credits returned at cycle %d, %d of %d reads returned, %d MRds sent", env.cycle,
+             released, done, QUEUED_READS, len(device.requests) - requests)
+    assert done == QUEUED_READS, \
+        f"{done} of {QUEUED_READS} reads returned {QUEUED_READ_CYCLES} cycles after the NP credits returned"
+    for index, read in enumerate(reads):
+        response = read.result()
+        assert response.resp == OKAY, f"read {index} answered {response.resp}"
+        assert bytes(response.data) == earlier[32 * index:32 * index + 32], f"read {index} returned wrong data"
     await bench.finish(host.model)
 
 

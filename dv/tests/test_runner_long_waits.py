@@ -17,6 +17,7 @@ LONG_WAIT_TESTS = [
     "test_msix_queue_after_fence_wrap",
     "test_queued_reads_after_fence_wrap",
     "test_np_request_after_posted_wrap",
+    "test_np_queue_full_after_posted_wrap",
     "test_completion_after_posted_wrap",
     "test_line_held_past_deadline",
     "test_config_write_beside_read_stream",
