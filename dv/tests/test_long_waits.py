@@ -215,10 +215,10 @@ async def release_msi(bench, offer):
     return released, bench.msi.accepted[PORT][accepted] - released
 
 
-async def write_lines(env, address, count):
+async def write_lines(env, address, count, ids=16):
     """Write count 64-byte lines from address in 256-byte bursts, wait for every B and return the bytes."""
     data = env.rng.randbytes(count * LINE_BYTES)
-    tasks = [env.host_write_nowait(address + offset, data[offset:offset + BURST_BYTES], awid=index % 16)
+    tasks = [env.host_write_nowait(address + offset, data[offset:offset + BURST_BYTES], awid=index % ids)
              for index, offset in enumerate(range(0, len(data), BURST_BYTES))]
     responses = [await with_timeout(task, 200, "us") for task in tasks]
     assert all(response.resp == OKAY for response in responses), \
