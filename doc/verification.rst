@@ -715,6 +715,139 @@ no CplD arrived within 2,000 cycles.
 430 cycles after the second beat against a bound of 32, and the ring after
 the deadline superseded the due value (``CNT_SUPERSEDE`` 1).
 
+Transmit credits
+----------------
+
+The tests in ``dv/tests/test_tx_credits.py`` keep port 0 at two points where
+its credit state is easy to get wrong: non-posted requests held for NP
+credits while many posted lines pass them, and a fall of ``link_up`` while a
+TLP is on the transmit stream. You run them with
+``python3 -m pytest -n 2 dv/tests/test_runner_tx_credits.py``. The request
+tests run on both builds, because the number of lines that pass them is a
+multiple of ``2 * WCB_LINES``. The link tests run on the small build.
+
+In the request tests a first read spends the NP header credits, and the
+device withholds their return. The host then writes a line and issues a
+request behind it twelve times (eight MRds of that line, three CfgRd0 and one
+CfgWr0), so that twelve requests wait, eleven of them past their AR
+handshake. The CfgWr0 is the second request, because its W beat could
+otherwise wait for room in the slave's request queue and hold every later
+write behind it. The host then writes the passing lines, which must all reach
+the device while the requests wait, and the credits return. Every request
+must reach the device within 6,000 cycles of the return and in the order in
+which it was issued, every MRd must return the bytes of its line, and the
+read model of ``dv/model/odr_model.py`` checks that no request arrives ahead
+of a write whose B preceded its AR and that every read is answered once.
+ERR_STATUS must stay zero, no port may be contained, and a credit ledger
+(below) checks the NP credits on the stream.
+
+============================  =================================================
+Credit pattern                Return of the NP credits
+============================  =================================================
+chain (``_lines_x1`` to       one credit withheld, returned after the passing
+``_lines_x8``)                lines, and every later one returned as its
+                              request ends
+burst                         eight credits spent first, all eight returned at
+                              once
+trickle                       one credit returned for every ``2 * WCB_LINES``
+                              passing lines while the lines flow
+overlap                       one credit for every ``WCB_LINES`` passing lines,
+                              eight more requests issued between the passing
+                              lines, and posted data credits limited to 64 and
+                              returned 48 cycles late, so that requests become
+                              eligible while their earlier lines still wait
+============================  =================================================
+
+The chain tests pass 1, 2, 3, 4, 5 and 8 times ``2 * WCB_LINES`` lines, and
+the other patterns pass 5 times. Odd multiples are included because a sweep
+of the small build with 8 to 48 passing lines failed at 12 to 24 and at 48
+lines and passed at 8, 28 and 32, so that the counts of 32, 64 and 128 lines
+hide the fault.
+
+In the link tests four 256-byte MWrs first consume posted credits, and a TLP
+is then held at ``tx_ready`` by a gate on the stream. The partner drops
+``link_up`` for 32 cycles or for one sampled cycle, keeps ``tx_ready`` low
+until ``link_up`` is high again, and advertises new limits after the rise.
+The data link layer then takes the nullified end, the port is released, and
+more TLPs are offered than the new limits allow while the partner withholds
+every return.
+
+====================================  ===============================================
+Test                                  Held TLP and drop
+====================================  ===============================================
+``test_link_down_posted_mid_tlp``     256-byte MWr after 3 of its 9 beats, 32 cycles
+``test_link_down_posted_waiting``     256-byte MWr at its first beat, 32 cycles
+``test_link_down_nonposted_waiting``  MRd, 32 cycles
+``test_link_blip_posted_mid_tlp``     256-byte MWr after 3 of its 9 beats, one cycle
+``test_link_blip_nonposted_waiting``  MRd, one cycle
+====================================  ===============================================
+
+=============  ===============================  ===============================
+Credit type    Before the fall                  After the rise
+=============  ===============================  ===============================
+posted         16 headers, 256 data             3 headers, 40 data
+non-posted     4 headers, infinite data         2 headers, infinite data
+completion     infinite                         6 headers, 64 data
+=============  ===============================  ===============================
+
+Each link test expects the waiting beat to carry ``tx_eop`` and
+``tx_nullify`` after the fall, exactly one nullified end after the rise,
+CREDIT_*_USED at zero for every type while the link is down, after the rise
+and after the nullified end, CREDIT_*_LIMIT at the new limits with INIT set,
+at least one TLP of the held type within the new limits, and every write or
+read after the release delivered once the credits return. The credit ledger
+in the test counts credits as the partner does, from the ``fc_*`` inputs,
+``link_up`` and the transmit stream, and fails the test on every TLP that
+starts beyond the limits. It clears its counts when ``link_up`` falls and
+takes back the credits of a nullified TLP only in the up period in which that
+TLP started, because the partner never counted a TLP of an earlier period.
+CREDIT_*_USED must equal the ledger's counts after the release. The
+specification does not say what happens to the credits of a TLP that was
+counted before the fall and nullified after it, and the tests take the
+clearing at the fall to cover it. The device model returns such credits into
+its own new count, so ``check_credit_state`` of ``test_contain.py`` would
+accept the faulty count, and the link tests compare with the ledger instead.
+
+The tests were run with ``python3 -m pytest -n 2
+dv/tests/test_runner_tx_credits.py`` on the design before and after the
+transmit fixes (6736eab).
+====================================  =====  ==============  ================
+Test                                  Build  With the fixes  Before the fixes
+====================================  =====  ==============  ================
+``test_np_wait_lines_x1``             small  passed, 1,099   failed, 6,952
+``test_np_wait_lines_x1``             large  passed, 1,231   failed, 7,060
+``test_np_wait_lines_x2``             small  passed, 1,139   passed, 1,139
+``test_np_wait_lines_x2``             large  passed, 1,391   passed, 1,391
+``test_np_wait_lines_x3``             small  passed, 1,179   failed, 7,032
+``test_np_wait_lines_x3``             large  passed, 1,551   failed, 7,380
+``test_np_wait_lines_x4``             small  passed, 1,219   passed, 1,219
+``test_np_wait_lines_x4``             large  passed, 1,711   passed, 1,711
+``test_np_wait_lines_x5``             small  passed, 1,259   failed, 7,112
+``test_np_wait_lines_x5``             large  passed, 1,871   failed, 7,700
+``test_np_wait_lines_x8``             small  passed, 1,379   passed, 1,379
+``test_np_wait_lines_x8``             large  passed, 2,351   passed, 2,351
+``test_np_wait_burst_return``         small  passed, 1,277   failed, 7,142
+``test_np_wait_burst_return``         large  passed, 1,889   failed, 7,730
+``test_np_wait_trickle_return``       small  passed, 1,006   passed, 1,006
+``test_np_wait_trickle_return``       large  passed, 1,855   failed, 7,704
+``test_np_wait_overlap``              small  passed, 1,801   passed, 1,801
+``test_np_wait_overlap``              large  passed, 2,480   passed, 2,480
+``test_link_down_posted_mid_tlp``     small  passed, 1,381   failed, 1,372
+``test_link_down_posted_waiting``     small  passed, 1,374   failed, 1,366
+``test_link_down_nonposted_waiting``  small  passed, 1,344   failed, 1,340
+``test_link_blip_posted_mid_tlp``     small  passed, 1,347   failed, 1,338
+``test_link_blip_nonposted_waiting``  small  passed, 1,310   failed, 1,307
+====================================  =====  ==============  ================
+
+Before the fixes the failing request tests sent five requests within 21
+cycles of the credit return and never sent the sixth, a CfgRd0, although
+CREDIT_NP_LIMIT was 7 headers against 6 used. The large trickle test left
+three requests unsent in the same way. In every link test CREDIT_P_USED read
+255 headers and 4,080 data after the nullified MWr end, or CREDIT_NP_USED 255
+headers after the nullified MRd, so that the port sent three MWrs or three
+MRds after the release where the new limits allowed two, and the ledger
+reported the overrun.
+
 Coalescing bound
 ----------------
 
