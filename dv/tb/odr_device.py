@@ -210,6 +210,8 @@ class OdrDevice:
         self.tlps = 0
         self.nullified = 0
         self.link = False
+        self.credit_period = 0
+        self.current_period = 0
         self.payload_runs = []
         self._run = None
         self.reset_stream()
@@ -239,6 +241,7 @@ class OdrDevice:
     def bring_link_up(self):
         self.link_up.value = 1
         self.link = True
+        self.credit_period += 1
         for kind in CREDIT_TYPES:
             hdr, data = self.initial[kind]
             state = CreditState(hdr_limit=hdr, data_limit=data, hdr_infinite=hdr == 0, data_infinite=data == 0)
@@ -249,6 +252,7 @@ class OdrDevice:
 
     def restart_credits(self):
         """Forget the credit state while link_up stays high, as a reset of the block alone does."""
+        self.credit_period += 1
         for kind in CREDIT_TYPES:
             self.credit[kind] = CreditState(hdr_infinite=False, data_infinite=False)
             self.pending_updates[kind].clear()
@@ -257,6 +261,7 @@ class OdrDevice:
     def take_link_down(self):
         self.link_up.value = 0
         self.link = False
+        self.credit_period += 1
         for kind in CREDIT_TYPES:
             self.credit[kind] = CreditState(hdr_infinite=False, data_infinite=False)
             self.pending_updates[kind].clear()
@@ -420,6 +425,7 @@ class OdrDevice:
         kind = credit_type(tlp)
         hdr, data = credit_need(tlp)
         state = self.credit[kind]
+        self.current_period = self.credit_period
         if not state.initialized:
             self.error(f"{kind} TLP sent before any credit update: {tlp!r}")
         if not state.hdr_infinite and not fits(state.hdr_limit, state.hdr_consumed, hdr, HDR_RANGE):
@@ -431,7 +437,10 @@ class OdrDevice:
         state.hdr_consumed = (state.hdr_consumed + hdr) % HDR_RANGE
         state.data_consumed = (state.data_consumed + data) % DATA_RANGE
 
+    # Give back the credits of a nullified TLP only within the link period that counted them
     def _refund(self, tlp):
+        if self.current_period != self.credit_period:
+            return
         kind = credit_type(tlp)
         hdr, data = credit_need(tlp)
         state = self.credit[kind]
