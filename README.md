@@ -221,7 +221,7 @@ was laid out.
 | `odr_cpl_rdout` | 10,684 | 7,128.0 | 248.6 / 494.6 | 52.6 / 4.0 | 0 | 0 | pass | 3a94dba |
 | `odr_rx_rd_place` | 14,952 | – | – | – | – | – | detailed route stopped in its first iteration to free memory | 3a94dba |
 | `odr_rx_screen` | 1,037 | 109.0 | 48.1 / 427.4 | 104.5 / 50.8 | 0 | 0 | pass | 3be6267 |
-| `odr_rx_parse` | 7,504 | 1,026.0 | 278.2 / 580.2 | 97.3 / 49.5 | 0 | 0 | pass on the hand-over register, before its two link-fall changes | c6f753f |
+| `odr_rx_parse` | 7,231 | 998.0 | 286.4 / 603.6 | 94.4 / 46.6 | 0 | 0 | pass | 0acaa6d |
 | `odr_rx_dma` | 11,898 | 1,683.0 | 35.7 / 390.6 | 97.9 / 46.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_rx_cplin` | 10,834 | 1,563.0 | 348.4 / 750.4 | 103.9 / 51.5 | 0 | 0 | pass on e7dc7c4, logic changed since by the timeout hold, not laid out this round | e7dc7c4 |
 | `odr_rx_msi` | 3,094 | 462.0 | 707.2 / 1,025.3 | 104.2 / 51.4 | 0 | 0 | pass | 959766a |
