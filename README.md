@@ -223,7 +223,7 @@ was laid out.
 | `odr_rx_screen` | 1,037 | 109.0 | 48.1 / 427.4 | 104.5 / 50.8 | 0 | 0 | pass | 3be6267 |
 | `odr_rx_parse` | 7,231 | 998.0 | 286.4 / 603.6 | 94.4 / 46.6 | 0 | 0 | pass | 0acaa6d |
 | `odr_rx_dma` | 11,898 | 1,683.0 | 35.7 / 390.6 | 97.9 / 46.2 | 0 | 0 | pass | e7dc7c4 |
-| `odr_rx_cplin` | 10,834 | 1,563.0 | 348.4 / 750.4 | 103.9 / 51.5 | 0 | 0 | pass on e7dc7c4, logic changed since by the timeout hold, not laid out this round | e7dc7c4 |
+| `odr_rx_cplin` | 10,823 | 1,560.0 | 363.6 / 750.4 | 103.9 / 51.5 | 0 | 0 | pass | 0acaa6d |
 | `odr_rx_msi` | 3,094 | 462.0 | 707.2 / 1,025.3 | 104.2 / 51.4 | 0 | 0 | pass | 959766a |
 | `odr_rx_rd_queue` | 26,966 | – | – | – | – | – | not laid out, logic changed since by the kept fences (acef846) | e7dc7c4 |
 | `odr_rx_rd_plan` | 7,534 | 1,078.0 | 155.8 / 474.0 | 103.9 / 51.6 | 0 | 0 | pass | 959766a |
@@ -247,7 +247,7 @@ was laid out.
 | `odr_wcb_commit` | 1,696 | 200.0 | 81.7 / 440.0 | 102.5 / 49.0 | 0 | 0 | pass | 959766a |
 | `odr_wcb_data` | 30,690 | – | – | – | – | – | not laid out | e7dc7c4 |
 | `odr_wcb_barrier` | 616 | 90.0 | 856.0 / 1,111.4 | 105.7 / 51.4 | 0 | 0 | pass | e7dc7c4 |
-| `odr_wcb_lines` | 7,869 | – | – | – | – | – | pass on e7dc7c4 (WC setup +559.9 ps), logic changed since by the reached flag, and its new detailed route was running in its second iteration when the round ended | 959766a |
+| `odr_wcb_lines` | 7,962 | 1,228.0 | 548.3 / 947.1 | 102.8 / 50.6 | 0 | 0 | pass | 0acaa6d |
 | `odr_wcb_desc` | 4,006 | 422.0 | 396.7 / 593.1 | 103.9 / 50.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_decode` | 6,801 | 1,006.0 | 534.2 / 648.3 | 100.0 / 47.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_wpath` | 20,358 | – | – | – | – | – | detailed route stopped half way through its first iteration after 48 minutes to free memory | 3a94dba |
