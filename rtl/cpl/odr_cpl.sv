@@ -108,6 +108,9 @@ module odr_cpl
   logic       [         TAGS-1:0]                unjudged;
   logic                                          settled;
   logic       [        TAG_W-1:0]                settled_slot;
+  logic       [         TAGS-1:0]                resting;
+  logic                                          rest_valid;
+  logic       [        TAG_W-1:0]                rest_idx;
 
   // Read-out
   logic                                          sel_fire;
@@ -177,6 +180,9 @@ module odr_cpl
       .unjudged        (unjudged),
       .settled         (settled),
       .settled_slot    (settled_slot),
+      .resting         (resting),
+      .rest_valid      (rest_valid),
+      .rest_idx        (rest_idx),
       .tags_used       (tags_used)
   );
 
@@ -269,7 +275,7 @@ module odr_cpl
       .pop_idx       (fence_idx)
   );
 
-  // Watch the waiting tags for their timeout
+  // Watch the waiting tags for their timeout, and the resting ones for the end of their rest
   odr_cpl_scan #(
       .TAGS(TAGS)
   ) u_scan (
@@ -287,7 +293,12 @@ module odr_cpl
       .sent_hit     (sent_hit),
       .sent_idx     (sent_idx),
       .timeout_valid(timeout_valid),
-      .timeout_idx  (scan2_idx_q)
+      .timeout_idx  (scan2_idx_q),
+      .timeout_fire (timeout_fire),
+      .timeout_slot (timeout_slot),
+      .resting      (resting),
+      .rest_valid   (rest_valid),
+      .rest_idx     (rest_idx)
   );
 
   // Hold a timeout behind the completions that the screen took by its timeout cycle

@@ -1,19 +1,19 @@
-// Free tag list with two write ports
+// Free tag list with three write ports
 
 module odr_cpl_free #(
     parameter  int TAGS  = 64,
     localparam int TAG_W = $clog2(TAGS)
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      flush,
-    // Port 0 takes the older tag, a held one, and port 1 moves down when port 0 is idle
-    input  logic [      1:0]          in_valid,
-    input  logic [      1:0][TAG_W-1:0] in_data,
-    output logic                      out_valid,
-    input  logic                      out_ready,
-    output logic [TAG_W-1:0]          out_data,
-    output logic [  TAG_W:0]          count
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        flush,
+    // Tags of one cycle are listed in port order, and an idle port lets the later ones move down
+    input  logic [      2:0]            in_valid,
+    input  logic [      2:0][TAG_W-1:0] in_data,
+    output logic                        out_valid,
+    input  logic                        out_ready,
+    output logic [TAG_W-1:0]            out_data,
+    output logic [  TAG_W:0]            count
 );
 
   // The list holds each tag at most once, so it never overflows, and the pointers wrap at the
@@ -22,14 +22,16 @@ module odr_cpl_free #(
   logic [TAG_W-1:0] wr_ptr;
   logic [TAG_W-1:0] rd_ptr;
   logic [TAG_W-1:0] second_ptr;
+  logic [TAG_W-1:0] third_ptr;
   logic [  TAG_W:0] pushes;
   logic             pop;
 
   assign out_valid = (count != '0);
   assign out_data = mem[rd_ptr];
   assign pop = out_valid && out_ready;
-  assign pushes = (TAG_W + 1)'(in_valid[0]) + (TAG_W + 1)'(in_valid[1]);
+  assign pushes = (TAG_W + 1)'(in_valid[0]) + (TAG_W + 1)'(in_valid[1]) + (TAG_W + 1)'(in_valid[2]);
   assign second_ptr = wr_ptr + TAG_W'(in_valid[0]);
+  assign third_ptr = second_ptr + TAG_W'(in_valid[1]);
 
   // Pointers and occupancy
   always_ff @(posedge clk) begin
@@ -51,6 +53,9 @@ module odr_cpl_free #(
     end
     if (in_valid[1]) begin
       mem[second_ptr] <= in_data[1];
+    end
+    if (in_valid[2]) begin
+      mem[third_ptr] <= in_data[2];
     end
   end
 

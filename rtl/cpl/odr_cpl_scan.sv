@@ -24,7 +24,14 @@ module odr_cpl_scan
     output logic       [    TAG_W-1:0] sent_idx,
     // Timeout
     output logic                       timeout_valid,
-    output logic       [    TAG_W-1:0] timeout_idx
+    output logic       [    TAG_W-1:0] timeout_idx,
+    // Request failed by its timeout
+    input  logic                       timeout_fire,
+    input  logic       [    TAG_W-1:0] timeout_slot,
+    // Rests
+    output logic       [     TAGS-1:0] resting,
+    output logic                       rest_valid,
+    output logic       [    TAG_W-1:0] rest_idx
 );
 
   localparam int US_W = 21;
@@ -34,8 +41,18 @@ module odr_cpl_scan
   logic [ US_W-1:0] sent_us_q       [TAGS];
   logic [TAG_W-1:0] scan_q;
   logic             scan2_valid_q;
+  logic             rest2_valid_q;
   logic [TAG_W-1:0] scan2_idx_q;
   logic [ US_W-1:0] scan2_elapsed_q;
+  logic             aged;
+  logic             rest_over;
+
+  // Rest starts
+  logic             fire_q;
+  logic [TAG_W-1:0] fire_slot_q;
+  logic [ TAGS-1:0] contain_q;
+  logic [ TAGS-1:0] rest_begin;
+  logic [ TAGS-1:0] resting_q;
 
   // Count microseconds
   assign now_us_next = tick_us ? now_us_q + 1'b1 : now_us_q;
@@ -55,9 +72,41 @@ module odr_cpl_scan
       (state[sent_idx] == TAG_WAIT) &&
       (gen[sent_idx] == sent_tag[7:6]);
 
+  // Register the end of a wait by timeout or containment, and start the rest from it
+  // The timeout decision is already a long path, so the rest starts in the cycle after it, which
+  // is the first cycle in which the tag no longer waits. The start time counts the tick of that
+  // cycle, so the rest is aged over the ticks that follow it.
   always_ff @(posedge clk) begin
-    if (sent_hit) begin
-      sent_us_q[sent_idx] <= now_us_q;
+    if (!rst_n) begin
+      fire_q    <= 1'b0;
+      contain_q <= '0;
+    end else begin
+      fire_q <= timeout_fire;
+      for (int t = 0; t < TAGS; t++) begin
+        contain_q[t] <= contained && (state[t] == TAG_WAIT);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fire_slot_q <= timeout_slot;
+  end
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      rest_begin[t] = (fire_q && (fire_slot_q == TAG_W'(t))) || contain_q[t];
+    end
+  end
+
+  // Keep one start time per tag, of its send or of its rest
+  // A rest begins only after the tag stopped waiting, so it never meets a send of its own tag.
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < TAGS; t++) begin
+      if (rest_begin[t]) begin
+        sent_us_q[t] <= now_us_next;
+      end else if (sent_hit && (sent_idx == TAG_W'(t))) begin
+        sent_us_q[t] <= now_us_q;
+      end
     end
   end
 
@@ -67,10 +116,12 @@ module odr_cpl_scan
     if (!rst_n || flush) begin
       scan_q        <= '0;
       scan2_valid_q <= 1'b0;
+      rest2_valid_q <= 1'b0;
     end else begin
       scan_q <= scan_q + 1'b1;
       scan2_valid_q <= (state[scan_q] == TAG_WAIT) && armed[scan_q] &&
           !(sent_hit && (sent_idx == scan_q));
+      rest2_valid_q <= resting_q[scan_q];
     end
   end
 
@@ -82,8 +133,36 @@ module odr_cpl_scan
     scan2_elapsed_q <= now_us_next - sent_us_q[scan_q];
   end
 
+  assign aged = scan2_elapsed_q > US_W'(timeout_us);
   assign timeout_idx = scan2_idx_q;
-  assign timeout_valid = scan2_valid_q && (scan2_elapsed_q > US_W'(timeout_us)) &&
-      !(sent_hit && (sent_idx == scan2_idx_q)) && !contained;
+  assign timeout_valid = scan2_valid_q && aged && !(sent_hit && (sent_idx == scan2_idx_q)) &&
+      !contained;
+
+  // End a rest at the examination that finds it aged as a timeout would be
+  // Neither the release nor containment touches a rest, and the report is registered, so the
+  // intake sees the flag cleared in the cycle of the report.
+  assign rest_over = rest2_valid_q && aged;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resting_q  <= '0;
+      rest_valid <= 1'b0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (rest_begin[t]) begin
+          resting_q[t] <= 1'b1;
+        end else if (rest_over && (scan2_idx_q == TAG_W'(t))) begin
+          resting_q[t] <= 1'b0;
+        end
+      end
+      rest_valid <= rest_over;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rest_idx <= scan2_idx_q;
+  end
+
+  assign resting = resting_q;
 
 endmodule
