@@ -4,74 +4,86 @@ module odr_cpl_checker
   import odr_pkg::*;
   import odr_cpl_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            contained,
-    input logic                            release_pulse,
-    input logic                            cpl_idle,
-    input logic       [  TAG_IDX_W:0]      tags_used,
-    input tag_state_e                      tag_state        [NP_TAGS],
-    input logic       [TAG_GEN_W-1:0]      tag_gen          [NP_TAGS],
-    input logic                            alloc,
-    input logic       [TAG_IDX_W-1:0]      alloc_idx,
-    input logic                            rd_free_valid,
-    input logic       [TAG_IDX_W-1:0]      rd_free_idx,
-    input logic                            wd_go,
-    input logic       [TAG_IDX_W-1:0]      wd_idx,
-    input logic                            timeout_fire,
-    input logic       [TAG_IDX_W-1:0]      timeout_idx,
-    input logic                            timeout_race,
-    input logic                            scan_valid,
-    input logic       [TAG_IDX_W-1:0]      scan_idx,
-    input logic       [          1:0]      look_start,
-    input logic       [          1:0]      look_waiting,
-    input logic       [          1:0][7:0] look_tag,
-    input logic                            judge_waiting,
-    input logic                            fence_waiting,
-    input logic                            fence_wr_reached,
-    input logic                            fence_msi_reached,
-    input logic                            fence_pop,
-    input logic       [          7:0]      judge_tag,
-    input logic                            apply_valid,
-    input logic                            apply_end,
-    input logic                            late_valid,
-    input logic       [  NP_TAGS-1:0]      held,
-    input logic                            wq_push,
-    input logic       [          7:0]      wq_push_addr,
-    input logic                            sel_valid,
-    input logic                            sel_ready,
-    input logic       [ AXI_ID_W-1:0]      sel_id,
-    input logic       [  AXI_IDS-1:0]      head_ready,
-    input logic                            err_all_ones,
-    input logic                            beat_valid,
-    input logic                            beat_ready,
-    input logic                            beat_last,
-    input logic       [   DATA_W-1:0]      beat_data,
-    input logic       [          1:0]      beat_resp,
-    input logic       [          1:0]      queue_resp,
-    input logic                            npreq_valid,
-    input logic                            npreq_ready,
-    input logic       [          7:0]      npreq_tag,
-    input logic       [          8:0]      end_byte         [NP_TAGS]
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      contained,
+    input logic                                      release_pulse,
+    input logic                                      cpl_idle,
+    input logic       [  TAG_IDX_W:0]                tags_used,
+    input tag_state_e                                tag_state        [NP_TAGS],
+    input logic       [TAG_GEN_W-1:0]                tag_gen          [NP_TAGS],
+    input logic                                      alloc,
+    input logic       [TAG_IDX_W-1:0]                alloc_idx,
+    input logic                                      rd_free_valid,
+    input logic       [TAG_IDX_W-1:0]                rd_free_idx,
+    input logic                                      wd_go,
+    input logic       [TAG_IDX_W-1:0]                wd_idx,
+    input logic                                      timeout_fire,
+    input logic       [TAG_IDX_W-1:0]                timeout_idx,
+    input logic                                      timeout_race,
+    input logic                                      scan_valid,
+    input logic       [TAG_IDX_W-1:0]                scan_idx,
+    input logic       [          1:0]                look_start,
+    input logic       [          1:0]                look_waiting,
+    input logic       [          1:0][          7:0] look_tag,
+    input logic                                      judge_waiting,
+    input logic                                      fence_waiting,
+    input logic                                      fence_wr_reached,
+    input logic                                      fence_msi_reached,
+    input logic                                      fence_pop,
+    input logic       [          7:0]                judge_tag,
+    input logic                                      apply_valid,
+    input logic                                      apply_end,
+    input logic                                      late_valid,
+    input logic       [  NP_TAGS-1:0]                held,
+    input logic                                      wq_push,
+    input logic       [          7:0]                wq_push_addr,
+    input logic                                      sel_valid,
+    input logic                                      sel_ready,
+    input logic       [ AXI_ID_W-1:0]                sel_id,
+    input logic       [  AXI_IDS-1:0]                head_ready,
+    input logic                                      err_all_ones,
+    input logic                                      beat_valid,
+    input logic                                      beat_ready,
+    input logic                                      beat_last,
+    input logic       [   DATA_W-1:0]                beat_data,
+    input logic       [          1:0]                beat_resp,
+    input logic       [          1:0]                queue_resp,
+    input logic                                      npreq_valid,
+    input logic                                      npreq_ready,
+    input logic       [          7:0]                npreq_tag,
+    input logic       [          8:0]                end_byte         [NP_TAGS],
+    input logic                                      tick_us,
+    input logic       [         19:0]                timeout_us,
+    input logic       [  NP_TAGS-1:0]                resting,
+    input logic                                      rest_valid,
+    input logic       [TAG_IDX_W-1:0]                rest_idx,
+    input logic       [  NP_TAGS-1:0]                unjudged,
+    input logic                                      settled,
+    input logic       [TAG_IDX_W-1:0]                settled_slot,
+    input logic       [  TAG_IDX_W:0]                fresh,
+    input logic                                      fresh_pass,
+    input logic       [          2:0]                free_push,
+    input logic       [          2:0][TAG_IDX_W-1:0] free_push_idx
 );
 
   logic [  TAG_IDX_W:0] busy_count;
   logic [  NP_TAGS-1:0] gen_step;
   logic [  NP_TAGS-1:0] fail_now;
-  logic [TAG_GEN_W-1:0] gen_q      [NP_TAGS];
+  logic [TAG_GEN_W-1:0] gen_q            [NP_TAGS];
   logic [  NP_TAGS-1:0] gen_ok;
   logic                 settled_q;
   logic [TAG_IDX_W-1:0] wq_tag;
   logic [          1:0] wq_word;
   logic [   DATA_W-1:0] fail_data;
   logic [          1:0] fail_resp;
-  logic [          4:0] early_q    [NP_TAGS];
+  logic [          4:0] early_q          [NP_TAGS];
   logic [  NP_TAGS-1:0] late_q;
   logic [  NP_TAGS-1:0] again_q;
   logic [TAG_IDX_W-1:0] judge_slot;
   logic                 judge_late;
   logic [          4:0] early_max;
-  logic [          4:0] taken_q    [NP_TAGS];
+  logic [          4:0] taken_q          [NP_TAGS];
   logic [  NP_TAGS-1:0] taken_now;
   logic [  NP_TAGS-1:0] taken_was;
   logic [  NP_TAGS-1:0] held_was;
@@ -80,15 +92,43 @@ module odr_cpl_checker
   logic [  TAG_IDX_W:0] held_count;
   logic [          4:0] taken_max;
 
+  // Rests
+  logic [  NP_TAGS-1:0] judge_held;
+  logic [  NP_TAGS-1:0] fail_q;
+  logic [  NP_TAGS-1:0] begin_q;
+  logic [  NP_TAGS-1:0] rest_model_q;
+  logic [  NP_TAGS-1:0] rest_kept_q;
+  logic [         31:0] ticks_q;
+  logic [         31:0] rest_stamp_q     [NP_TAGS];
+  logic                 exam_on_q;
+  logic [TAG_IDX_W-1:0] exam_idx_q;
+  logic                 exam_end;
+  logic                 exam_end_q;
+  logic [TAG_IDX_W-1:0] exam_end_idx_q;
+  logic [  NP_TAGS-1:0] rest_ending;
+  logic [  NP_TAGS-1:0] pushed;
+  logic [  NP_TAGS-1:0] pushed_twice;
+  logic                 rest_join;
+  logic                 rest_settle;
+  logic                 fresh_left;
+  logic [TAG_IDX_W-1:0] fresh_idx;
+  logic                 given_after_rest;
+  logic                 rest_was_q;
+  logic [TAG_IDX_W-1:0] rest_was_idx_q;
+  logic [  NP_TAGS-1:0] fail_now_rest;
+
   // Unpack the tag table
   // A request stops waiting by containment, by its timeout or by a completion that ends it, and
   // its generation then advances once.
+  // A held tag is counted in use only while a completion taken for it is on its way, up to the
+  // cycle of its settle report, and not for its rest
   always_comb begin
     busy_count = '0;
     held_count = '0;
     for (int t = 0; t < NP_TAGS; t++) begin
+      judge_held[t] = held[t] && (unjudged[t] || (settled && (settled_slot == TAG_IDX_W'(t))));
       busy_count += (TAG_IDX_W + 1)'(tag_state[t] != TAG_FREE);
-      held_count += (TAG_IDX_W + 1)'(held[t]);
+      held_count += (TAG_IDX_W + 1)'(judge_held[t]);
       fail_now[t] = (tag_state[t] == TAG_WAIT) && (contained ||
           (timeout_fire && (timeout_idx == TAG_IDX_W'(t))) ||
           (apply_valid && apply_end && (judge_tag[TAG_IDX_W-1:0] == TAG_IDX_W'(t))));
@@ -159,6 +199,8 @@ module odr_cpl_checker
     );
   c_cpl_tags_used :
   cover property (@(posedge clk) disable iff (!rst_n) tags_used == (TAG_IDX_W + 1)'(NP_TAGS));
+  c_cpl_tags_rest :
+  cover property (@(posedge clk) disable iff (!rst_n) (held & resting & ~judge_held) != '0);
 
   // Advance a generation exactly when its request stops waiting
   a_cpl_gen_advance :
@@ -315,9 +357,15 @@ module odr_cpl_checker
   c_cpl_issue_judged :
   cover property (@(posedge clk) disable iff (!rst_n) alloc && held_was[alloc_idx]);
 
-  // Hold an ended tag only while such a completion is on its way, and free it in the cycle after
-  // the last one is judged
-  assign held_early = held & ~taken_now & ~taken_was;
+  // Hold an ended tag only while such a completion is on its way or while it rests, and free it in
+  // the cycle after the last one is judged or in the cycle of its rest end report
+  always_comb begin
+    for (int t = 0; t < NP_TAGS; t++) begin
+      rest_ending[t] = rest_valid && (rest_idx == TAG_IDX_W'(t));
+    end
+  end
+
+  assign held_early = held & ~taken_now & ~taken_was & ~resting & ~rest_ending;
 
   a_cpl_held_taken :
   assert property (@(posedge clk) disable iff (!rst_n || release_pulse) held_early == '0)
@@ -338,6 +386,147 @@ module odr_cpl_checker
   else $error("odr_cpl: %0d completions of one tag taken and not judged", taken_max);
   c_cpl_taken_room :
   cover property (@(posedge clk) disable iff (!rst_n) taken_max >= 5'd2);
+
+  // Follow every rest by the rules of the specification
+  // A request that fails by its timeout or by containment stops waiting in the next cycle, its rest
+  // counts the ticks after that cycle, and the rest ends at the first examination of its index after
+  // the tick that makes the count pass CPL_TIMEOUT. Index i is examined in cycle 64 k + i + 1 after
+  // reset, and in cycle 64 k + i + 2 after the cycle of a release.
+  always_comb begin
+    for (int t = 0; t < NP_TAGS; t++) begin
+      fail_now_rest[t] = (tag_state[t] == TAG_WAIT) &&
+          (contained || (timeout_fire && (timeout_idx == TAG_IDX_W'(t))));
+    end
+  end
+
+  assign exam_end = exam_on_q && rest_model_q[exam_idx_q] &&
+      ((ticks_q - rest_stamp_q[exam_idx_q]) > 32'(timeout_us));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_q         <= '0;
+      begin_q        <= '0;
+      rest_model_q   <= '0;
+      rest_kept_q    <= '0;
+      ticks_q        <= '0;
+      exam_on_q      <= 1'b0;
+      exam_idx_q     <= '1;
+      exam_end_q     <= 1'b0;
+      exam_end_idx_q <= '0;
+    end else begin
+      fail_q  <= fail_now_rest;
+      begin_q <= fail_q;
+      ticks_q <= ticks_q + 32'(tick_us);
+      for (int t = 0; t < NP_TAGS; t++) begin
+        if (fail_q[t]) begin
+          rest_model_q[t] <= 1'b1;
+          rest_kept_q[t]  <= 1'b0;
+          rest_stamp_q[t] <= ticks_q + 32'(tick_us);
+        end else if (exam_end && (exam_idx_q == TAG_IDX_W'(t))) begin
+          rest_model_q[t] <= 1'b0;
+        end else if (release_pulse && rest_model_q[t]) begin
+          rest_kept_q[t] <= 1'b1;
+        end
+      end
+      if (release_pulse) begin
+        exam_on_q  <= 1'b0;
+        exam_idx_q <= '1;
+      end else begin
+        exam_on_q  <= 1'b1;
+        exam_idx_q <= exam_idx_q + 1'b1;
+      end
+      exam_end_q     <= exam_end;
+      exam_end_idx_q <= exam_idx_q;
+    end
+  end
+
+  // Start a rest as the request stops waiting, and end it by the rule
+  a_cpl_rest_start :
+  assert property (@(posedge clk) disable iff (!rst_n) resting == rest_model_q)
+  else $error("odr_cpl: tags %b resting against %b by the rule", resting, rest_model_q);
+  c_cpl_rest_start :
+  cover property (@(posedge clk) disable iff (!rst_n) (begin_q != '0) && $past(contained, 2));
+  c_cpl_rest_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) (begin_q != '0) && !$past(contained, 2));
+
+  a_cpl_rest_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rest_valid == exam_end_q) && (!rest_valid || (rest_idx == exam_end_idx_q)))
+  else
+    $error(
+        "odr_cpl: rest end of tag %0d reported %0d, expected %0d for tag %0d",
+        rest_idx,
+        rest_valid,
+        exam_end_q,
+        exam_end_idx_q
+    );
+  c_cpl_rest_end :
+  cover property (@(posedge clk) disable iff (!rst_n) rest_valid && rest_kept_q[rest_idx]);
+
+  // Give no resting index to a request
+  always_ff @(posedge clk) begin
+    rest_was_q     <= rst_n && rest_valid;
+    rest_was_idx_q <= rest_idx;
+  end
+
+  assign given_after_rest = rest_was_q && (rest_was_idx_q == alloc_idx);
+
+  a_cpl_rest_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !resting[alloc_idx])
+  else $error("odr_cpl: tag %0d given out while its index rests", alloc_idx);
+  c_cpl_rest_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc && given_after_rest);
+
+  // List a held index once, when its last reason to stay off the list goes away
+  always_comb begin
+    pushed = '0;
+    pushed_twice = '0;
+    for (int port = 0; port < 3; port++) begin
+      for (int t = 0; t < NP_TAGS; t++) begin
+        if (free_push[port] && (free_push_idx[port] == TAG_IDX_W'(t))) begin
+          pushed_twice[t] = pushed[t];
+          pushed[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rest_join   = rest_valid && held[rest_idx] && !unjudged[rest_idx];
+  assign rest_settle = rest_valid && settled && (rest_idx == settled_slot) && held[rest_idx];
+
+  a_cpl_rest_join :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!rest_join || pushed[rest_idx]) && (pushed_twice == '0))
+  else $error("odr_cpl: tag %0d listed twice or not at its rest end", rest_idx);
+  c_cpl_rest_join :
+  cover property (@(posedge clk) disable iff (!rst_n) rest_settle);
+
+  a_cpl_join_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (pushed & (resting | unjudged)) == '0)
+  else
+    $error(
+        "odr_cpl: tags %b listed while resting or awaiting a judgement",
+        pushed & (resting | unjudged)
+    );
+  c_cpl_join_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) free_push[0] && (free_push[2:1] != '0));
+
+  // Pass over a resting fresh index, one a cycle
+  assign fresh_left = !fresh[TAG_IDX_W];
+  assign fresh_idx  = fresh[TAG_IDX_W-1:0];
+
+  a_cpl_rest_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fresh_pass == (fresh_left && resting[fresh_idx] && !release_pulse))
+  else
+    $error(
+        "odr_cpl: fresh index %0d passed %0d while resting %0d",
+        fresh_idx,
+        fresh_pass,
+        resting[fresh_idx]
+    );
+  c_cpl_rest_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) fresh_pass && $past(fresh_pass));
 
   // Write completion data only inside the slot of a request in flight
   assign wq_tag  = wq_push_addr[7:2];
@@ -468,5 +657,17 @@ bind odr_cpl odr_cpl_checker u_cpl_checker (
     .npreq_valid      (npreq.valid),
     .npreq_ready      (npreq.ready),
     .npreq_tag        (npreq.tag),
-    .end_byte         (end_q)
+    .end_byte         (end_q),
+    .tick_us          (tick_us),
+    .timeout_us       (glb_cfg.cpl_timeout_us),
+    .resting          (resting),
+    .rest_valid       (rest_valid),
+    .rest_idx         (rest_idx),
+    .unjudged         (unjudged),
+    .settled          (settled),
+    .settled_slot     (settled_slot),
+    .fresh            (u_intake.fresh_q),
+    .fresh_pass       (u_intake.fresh_pass),
+    .free_push        (u_intake.free_push),
+    .free_push_idx    ({u_intake.free_end_idx, settled_slot, rest_idx})
 );

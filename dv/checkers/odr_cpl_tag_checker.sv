@@ -13,28 +13,31 @@ module odr_cpl_tag_checker
     input logic release_q,
 
     // Issue and the free list
-    input logic                 alloc,
-    input logic [    TAG_W-1:0] alloc_idx,
-    input logic [      TAG_W:0] fresh,
-    input logic [      TAG_W:0] free_count,
-    input logic [    TAG_W-1:0] free_rd_ptr,
-    input logic [    TAG_W-1:0] free_mem    [TAGS],
-    input logic [  TAG_IDX_W:0] tags_used,
-    input logic [     TAGS-1:0] held,
+    input logic               alloc,
+    input logic [  TAG_W-1:0] alloc_idx,
+    input logic [    TAG_W:0] fresh,
+    input logic [    TAG_W:0] free_count,
+    input logic [  TAG_W-1:0] free_rd_ptr,
+    input logic [  TAG_W-1:0] free_mem    [TAGS],
+    input logic [TAG_IDX_W:0] tags_used,
+    input logic [   TAGS-1:0] held,
+    input logic [   TAGS-1:0] unjudged,
+    input logic               settled,
+    input logic [  TAG_W-1:0] settled_slot,
 
     // Completions, timeouts and fences
-    input logic                 judge,
-    input logic [          7:0] judge_tag,
-    input logic                 apply_valid,
-    input logic                 apply_end,
-    input logic                 unexpected,
-    input logic                 late,
-    input logic                 late_valid,
-    input logic [     TAGS-1:0] trigger_wait,
-    input logic                 timeout_fire,
-    input logic [    TAG_W-1:0] timeout_idx,
-    input logic                 fence_pop,
-    input logic [    TAG_W-1:0] fence_idx,
+    input logic             judge,
+    input logic [      7:0] judge_tag,
+    input logic             apply_valid,
+    input logic             apply_end,
+    input logic             unexpected,
+    input logic             late,
+    input logic             late_valid,
+    input logic [ TAGS-1:0] trigger_wait,
+    input logic             timeout_fire,
+    input logic [TAG_W-1:0] timeout_idx,
+    input logic             fence_pop,
+    input logic [TAG_W-1:0] fence_idx,
 
     // Returns to the free list
     input logic                 rd_free_valid,
@@ -43,16 +46,16 @@ module odr_cpl_tag_checker
     input logic [    TAG_W-1:0] wd_idx,
 
     // Tag table
-    input tag_state_e           tag_state[TAGS],
-    input logic [TAG_GEN_W-1:0] tag_gen  [TAGS]
+    input tag_state_e                 tag_state[TAGS],
+    input logic       [TAG_GEN_W-1:0] tag_gen  [TAGS]
 );
 
   logic [     TAGS-1:0] out_q;
   logic [     TAGS-1:0] wait_q;
   logic [     TAGS-1:0] fence_q;
-  logic [TAG_GEN_W-1:0] gen_q       [TAGS];
+  logic [TAG_GEN_W-1:0] gen_q           [TAGS];
   logic [     TAGS-1:0] held_q;
-  logic [TAG_GEN_W-1:0] held_gen_q  [TAGS];
+  logic [TAG_GEN_W-1:0] held_gen_q      [TAGS];
 
   logic                 judge_known;
   logic [    TAG_W-1:0] judge_slot;
@@ -63,11 +66,13 @@ module odr_cpl_tag_checker
   logic [     TAGS-1:0] returned;
   logic [     TAGS-1:0] misplaced;
   logic [     TAGS-1:0] table_skew;
+  logic [     TAGS-1:0] rest_held;
+  logic [      TAG_W:0] rest_held_count;
 
   // Name the events
-  assign judge_known  = {2'b00, judge_tag[TAG_IDX_W-1:0]} < 8'(TAGS);
-  assign judge_slot   = judge_tag[TAG_W-1:0];
-  assign expected     = judge_known && wait_q[judge_slot] && (judge_tag[7:6] == gen_q[judge_slot]);
+  assign judge_known = {2'b00, judge_tag[TAG_IDX_W-1:0]} < 8'(TAGS);
+  assign judge_slot = judge_tag[TAG_W-1:0];
+  assign expected = judge_known && wait_q[judge_slot] && (judge_tag[7:6] == gen_q[judge_slot]);
   assign rd_free_slot = rd_free_idx[TAG_W-1:0];
 
   // A completion judged in containment matches a tag still waiting in the first contained cycle,
@@ -132,6 +137,15 @@ module odr_cpl_tag_checker
           out_q[tag] <= 1'b0;
         end
       end
+    end
+  end
+
+  // Count the held tags that wait only for their rest, which are not in use
+  always_comb begin
+    rest_held_count = '0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      rest_held[tag] = held[tag] && !unjudged[tag] && !(settled && (settled_slot == TAG_W'(tag)));
+      rest_held_count += (TAG_W + 1)'(rest_held[tag]);
     end
   end
 
@@ -230,7 +244,8 @@ module odr_cpl_tag_checker
   a_cpl_return_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       (returned & ~(out_q & ~wait_q & ~fence_q)) == '0)
-  else $error("odr_cpl: tags %b returned while not ended", returned & ~(out_q & ~wait_q & ~fence_q));
+  else
+    $error("odr_cpl: tags %b returned while not ended", returned & ~(out_q & ~wait_q & ~fence_q));
   c_cpl_return_once :
   cover property (@(posedge clk) disable iff (!rst_n) returned != '0);
 
@@ -239,14 +254,24 @@ module odr_cpl_tag_checker
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_free_valid && wd_go))
   else $error("odr_cpl: a read's tag return and a configuration write's end in one cycle");
   c_cpl_return_apart :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      (wd_go && $past(rd_free_valid)) || (rd_free_valid && $past(wd_go)));
+  cover property (@(posedge clk) disable iff (!rst_n) (wd_go && $past(
+      rd_free_valid
+  )) || (rd_free_valid && $past(
+      wd_go
+  )));
 
   // Keep every tag in exactly one place
   a_cpl_tag_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(free_count) + 32'(tags_used) == 32'(fresh))
-  else $error("odr_cpl: %0d free and %0d used with %0d tags issued", free_count, tags_used, fresh);
+      32'(free_count) + 32'(tags_used) + 32'(rest_held_count) == 32'(fresh))
+  else
+    $error(
+        "odr_cpl: %0d free, %0d used and %0d held for a rest with %0d tags issued",
+        free_count,
+        tags_used,
+        rest_held_count,
+        fresh
+    );
   c_cpl_tag_count :
   cover property (@(posedge clk) disable iff (!rst_n) (free_count != '0) && (tags_used != '0));
 
@@ -280,6 +305,9 @@ bind odr_cpl odr_cpl_tag_checker #(
     .free_mem     (u_intake.u_free.mem),
     .tags_used    (tags_used),
     .held         (u_intake.held_q),
+    .unjudged     (unjudged),
+    .settled      (settled),
+    .settled_slot (settled_slot),
     .judge        (u_check.live),
     .judge_tag    (u_check.h.tag),
     .apply_valid  (apply_valid),
