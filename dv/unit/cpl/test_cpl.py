@@ -25,6 +25,10 @@ US_CYCLES = 16
 RX_DELAY = 3
 RX_ROOM = 2
 
+# A rest of CPL_TIMEOUT 5 or less is over this many cycles after its request stopped waiting: six
+# ticks and a scan
+REST_WAIT = 6 * US_CYCLES + 64 + 4
+
 
 class Tracker:
     """Drives every input of tb_cpl once per cycle and records what comes out."""
@@ -73,6 +77,8 @@ class Tracker:
         self.rready = 1
         self.np_cur = None
         self.ord_cur = None
+        self.np_cycles = []
+        self.contain_cycles = []
 
     async def start(self):
         dut = self.dut
@@ -166,6 +172,8 @@ class Tracker:
         self.ord_fire = self.ord_cur is not None and int(dut.ord_ready.value)
         self.npreq_fire = int(dut.npreq_valid.value) and int(dut.npreq_ready.value)
         self.cpl_fire = int(dut.cpl_valid.value) and int(dut.cpl_ready.value)
+        if self.np_fire:
+            self.np_cycles.append(self.cycle)
         if self.np_fire and int(dut.flush_np.value):
             self.flushes += 1
         if self.npreq_fire:
@@ -290,6 +298,8 @@ class Tracker:
         dut.bresp_count.value = self.bresp_count
         dut.msi_count.value = self.msi_count
         dut.tick_us.value = int(self.cycle % US_CYCLES == 0)
+        if self.contained and not int(dut.contained.value):
+            self.contain_cycles.append(self.cycle)
         dut.contained.value = self.contained
         dut.release_pulse.value = self.release
         if self.release:
@@ -694,7 +704,8 @@ async def test_timeout(dut):
     await env.cycles(20)
     assert [code for _, code in env.errors] == [ERR_CPL_TIMEOUT, ERR_CPL_UNEXP], \
         f"errors {env.errors}"
-    # Reach the same index again; it must carry the next generation
+    # Reach the same index again once its rest is over; it must carry the next generation
+    await env.cycles(REST_WAIT)
     env.auto_complete = True
     dut.cpl_timeout_us.value = 1000
     reads = [Read(n % 16, 0x71000 + 0x100 * n, 5, 0) for n in range(64)]
@@ -737,12 +748,15 @@ async def test_contain_latency(dut):
     await env.cycles(20)
     trigger = env.cycle
     env.contained = 1
+    dut.cpl_timeout_us.value = 0
     await env.wait_for(lambda: len(env.r_beats) == 16, 200, "the answers")
     last = max(b["cycle"] for b in env.r_beats) - trigger
     dut._log.info("cpl: 16 reads answered %d cycles after containment", last)
     assert last <= 64, f"last answer {last} cycles after containment"
     check_reads(env, reads, failed=reads)
-    # All 64 tags with single-beat reads
+    # All 64 tags with single-beat reads, once the 16 contained indices have rested
+    await env.cycles(REST_WAIT)
+    dut.cpl_timeout_us.value = 1000
     env.contained = 0
     env.release = 1
     await env.cycles(4)
@@ -773,6 +787,7 @@ async def test_contain_release(dut):
     old = env.forwarded[0]
     await env.cycles(10)
     env.contained = 1
+    dut.cpl_timeout_us.value = 0
     await env.cycles(3)
     during = Read(1, 0xA0100, 5, 1)
     env.read(during)
@@ -787,6 +802,9 @@ async def test_contain_release(dut):
     assert sorted(env.wdones) == [(2, 3, SLVERR), (3, 0, SLVERR)], f"responses {env.wdones}"
     assert len(env.forwarded) == 2, "a request was forwarded during containment"
     assert env.errors == [], f"errors in containment {env.errors}"
+    # Release once the rests of the two contained indices are over
+    await env.cycles(REST_WAIT)
+    dut.cpl_timeout_us.value = 1000
     env.contained = 0
     env.release = 1
     await env.cycles(4)
@@ -1501,11 +1519,14 @@ async def test_unsent_request_advances(dut):
     old = env.forwarded[0]
     assert env.unsent == [old["tag"]], f"request {old['tag']:#x} was sent"
 
-    # Contain and release with the request never sent
+    # Contain and release with the request never sent, once the rest of its index is over
     await env.cycles(10)
     env.contained = 1
+    dut.cpl_timeout_us.value = 0
     await finish(env, [held])
     check_reads(env, [held], failed=[held])
+    await env.cycles(REST_WAIT)
+    dut.cpl_timeout_us.value = 1000
     env.contained = 0
     env.release = 1
     await env.cycles(4)
@@ -1560,3 +1581,365 @@ async def test_status_copy_held(dut):
     complete_forwarded(env, 1)
     await finish(env, [read] + fillers + [queued])
     check_reads(env, [read] + fillers + [queued], failed=[read])
+
+
+# A tag index rests for one timeout period after its request fails by timeout or containment. The
+# request stops waiting in the cycle after its timeout is taken (T + 2) or after the first contained
+# cycle, and the index joins the free list in the second cycle after the examination that ends the
+# rest, so a request waiting for it is given it in that cycle. The tracker reports the error of a
+# completion that the checks judge in cycle J in cycle J + 1.
+REST_JOIN = 2
+JUDGE_REPORT = 1
+
+# After a release the first tag can be given 2 cycles after the pulse, and every resting index that
+# allocation passes over delays it by a cycle
+RELEASE_ALLOC = 2
+
+
+def next_exam(cycle, index, start):
+    """The first examination of index in or after cycle, with the scan restarted by a release in start."""
+    first = start + SCAN_START + 1 + index
+    if cycle <= first:
+        return first
+    return cycle + (first - cycle) % SCAN_PERIOD
+
+
+def rest_aged(stop, timeout_us):
+    """The cycle after the (timeout_us + 1)th tick that follows cycle stop."""
+    ticks = 0
+    cycle = stop + 1
+    while ticks < timeout_us + 1:
+        ticks += int(cycle % US_CYCLES == 0)
+        cycle += 1
+    return cycle
+
+
+def rest_end_at(stop, index, start, timeout_us):
+    """The examination that ends the rest of index, whose request stopped waiting in cycle stop."""
+    return next_exam(rest_aged(stop, timeout_us), index, start)
+
+
+async def release_now(env):
+    """Release the tracker once it is idle, and return the cycle of the release pulse."""
+    await env.wait_for(lambda: int(env.dut.tags_used.value) == 0 and not env.received and
+                       env.cpl_stream is None and not env.rx_plan, 2000, "an idle tracker")
+    releases = len(env.release_cycles)
+    env.release = 1
+    await env.wait_for(lambda: len(env.release_cycles) > releases, 4, "the release")
+    return env.release_cycles[-1]
+
+
+def answer_all(env, reqs):
+    """Send and answer the given requests with clean completions."""
+    for req in reqs:
+        env.sent_queue.append((env.cycle + 1, req["tag"]))
+        for cpl in mrd_completions(env.rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                                   req["last_be"], 64, 0):
+            env.send_completion(cpl)
+
+
+@cocotb.test()
+async def test_rest_after_timeout(dut):
+    """A timed-out index is given again exactly at its rest end, whatever completions meet the rest.
+
+    Index 0 is the only index not in use, so every read queued behind the 63 unsent fillers waits for
+    it. Each trial lets the read on index 0 time out and checks the cycle in which the next read is
+    given the index. A completion taken in the cycle after the timeout cycle holds the index until
+    the checks judge it, and the trials place that judgement before, at and after the rest end.
+    """
+    env = Tracker(dut, seed=seed(), auto_complete=False, sent_delay=(3, 3))
+    await env.start()
+    timeout_us = 2
+    dut.cpl_timeout_us.value = timeout_us
+    start = await release_now(env)
+
+    # Plans of the trials: the completion of the timed-out read and where its judgement goes
+    plans = ["plain", "during rest", "settle first", "rest first", "same cycle", "settle one before",
+             "settle one after"]
+    offsets = {"rest first": 12, "same cycle": 0, "settle one before": -1, "settle one after": 1}
+    victim = Read(0, 0x60000, 5, 0)
+    fillers = [Read(1 + n % 15, 0x61000 + 0x40 * n, 5, 0) for n in range(63)]
+    queued = [Read(0, 0x62000 + 0x100 * n, 5, 0) for n in range(len(plans))]
+    env.send_mask = [True] + [False] * 63 + [True] * len(plans)
+    for read in [victim, *fillers, *queued]:
+        env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) == 64, 400, "64 requests")
+    assert [req["tag"] & 0x3F for req in env.forwarded] == list(range(64)), "fresh indices out of order"
+
+    problems = []
+    latency = None
+    for number, plan in enumerate(plans):
+        holder = env.forwarded[0 if number == 0 else 63 + number]
+        tag = holder["tag"]
+        assert tag == (number << 6) & 0xFF, f"trial {number}: index 0 given as {tag:#x}"
+        await env.wait_for(lambda: tag in env.sent_cycles, 20, "the send")
+        sent = env.sent_cycles.pop(tag)
+        timeout = timeout_cycle_at(sent, 0, start, timeout_us)
+        stop = timeout + 2
+        rest_end = rest_end_at(stop, 0, start, timeout_us)
+        errors = len(env.errors)
+        env.r_beats.clear()
+        late = None
+        if plan == "during rest":
+            env.receive_at(stop + 20, mrd_completions(env.rng, tag, holder["addr"], 1, 0xF, 0, 64, 0)[0])
+        elif plan != "plain":
+            late = mrd_completions(env.rng, tag, holder["addr"], 1, 0xF, 0, 64, 0)[0]
+            env.receive_at(timeout + 1, late, hold=10 ** 6)
+
+        # Check the timeout, then let the taken completion reach the checks in its planned cycle
+        await env.wait_for(lambda: env.cycle > timeout + 1, 4000, "the timeout cycle")
+        found = [cycle for cycle, code in env.errors[errors:] if code == ERR_CPL_TIMEOUT]
+        if found != [timeout + TIMEOUT_REPORT]:
+            problems.append(f"{plan}: timeouts {found}, expected {timeout + TIMEOUT_REPORT}")
+        if late is not None:
+            entry = env.rx_entries[id(late)]
+            if plan == "settle first":
+                entry[1] = env.cycle + 1
+            else:
+                entry[1] = rest_end + offsets[plan] - latency
+        await env.wait_for(lambda: len(env.r_beats) == 1, 200, "the failed read's answer")
+        await env.cycles(8)
+        in_use = int(dut.tags_used.value)
+        held_for_judge = late is not None and not [
+            cycle for cycle, code in env.errors[errors:] if code == ERR_CPL_UNEXP and cycle < env.cycle - 1]
+        if in_use != 63 + int(held_for_judge):
+            problems.append(f"{plan}: {in_use} tags in use with 63 fillers while index 0 rests")
+        if env.r_beats[0]["resp"] != SLVERR:
+            problems.append(f"{plan}: timed-out read answered with {env.r_beats[0]['resp']}")
+
+        # The next read takes index 0 when the rest and the judgement are both over
+        await env.wait_for(lambda: len(env.np_cycles) > 64 + number, 4000, "the next read")
+        given = env.np_cycles[64 + number]
+        expect = rest_end + REST_JOIN
+        unexpected = [cycle for cycle, code in env.errors[errors:] if code == ERR_CPL_UNEXP]
+        if plan != "plain" and len(unexpected) != 1:
+            problems.append(f"{plan}: unexpected completions {unexpected}")
+        if late is not None and unexpected:
+            judged = unexpected[0] - JUDGE_REPORT
+            if plan == "settle first":
+                latency = judged - entry[1]
+                if judged + REST_JOIN >= expect:
+                    problems.append(f"{plan}: judged in cycle {judged - rest_end:+d} from the rest end")
+            elif judged != rest_end + offsets[plan]:
+                problems.append(f"{plan}: judged {judged - rest_end:+d} from the rest end, planned "
+                                f"{offsets[plan]:+d}")
+            expect = max(expect, judged + REST_JOIN)
+        dut._log.info("cpl: %s: timeout cycle %d, rest end %d, index given again in cycle %d, "
+                      "expected %d (cycles from the release)", plan, timeout - start,
+                      rest_end - start, given - start, expect - start)
+        if given != expect:
+            problems.append(f"{plan}: index given in cycle {given - rest_end:+d} from the rest end, "
+                            f"expected {expect - rest_end:+d}")
+        await env.wait_for(lambda: len(env.forwarded) > 64 + number, 40, "the next read to leave")
+        if env.forwarded[64 + number]["tag"] != ((number + 1) << 6) & 0xFF:
+            problems.append(f"{plan}: next read on tag {env.forwarded[64 + number]['tag']:#x}")
+
+    # The last read is answered, and so are the fillers
+    last = env.forwarded[63 + len(plans)]
+    answer_all(env, [last, *env.forwarded[1:64]])
+    env.send_mask = []
+    env.unsent.clear()
+    await env.wait_for(lambda: int(dut.tags_used.value) == 0, 4000, "tags to return")
+    beats = [b for b in env.r_beats if b["id"] != 0]
+    check_reads(type("Beats", (), {"r_beats": beats}), fillers)
+    for problem in problems:
+        dut._log.error("cpl: %s", problem)
+    assert not problems, f"{len(problems)} differences from the rest rule in {len(plans)} trials"
+
+
+@cocotb.test()
+async def test_rest_ends_first(dut):
+    """A rest that ends before its read is answered leaves the index free at once.
+
+    The timed-out read waits behind an unsent read of its ID, so it is answered only once that read
+    is answered, long after its rest has ended. The read queued behind the fillers then takes the
+    index in the cycle after the answer's last beat leaves the tracker.
+    """
+    env = Tracker(dut, seed=seed(), auto_complete=False, sent_delay=(3, 3))
+    await env.start()
+    timeout_us = 1
+    dut.cpl_timeout_us.value = timeout_us
+    start = await release_now(env)
+    blocker = Read(0, 0x50000, 5, 0)
+    victim = Read(0, 0x50100, 5, 0)
+    fillers = [Read(1 + n % 15, 0x51000 + 0x40 * n, 5, 0) for n in range(62)]
+    queued = [Read(2, 0x52000, 5, 0), Read(3, 0x52100, 5, 0)]
+    env.send_mask = [False, True] + [False] * 62 + [True, True]
+    for read in [blocker, victim, *fillers, *queued]:
+        env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) == 64 and env.sent_cycles, 400, "64 requests")
+    tag = env.forwarded[1]["tag"]
+    timeout = timeout_cycle_at(env.sent_cycles[tag], 1, start, timeout_us)
+    rest_end = rest_end_at(timeout + 2, 1, start, timeout_us)
+    await env.wait_for(lambda: env.cycle > rest_end + 40, 2000, "the rest end")
+    assert len(env.np_cycles) == 64, "a read was given a tag while every index was in use or resting"
+    assert int(dut.tags_used.value) == 64, f"{int(dut.tags_used.value)} tags in use"
+
+    # Answer the blocker, and the victim's failure follows it. The blocker's index is freed first.
+    answer_all(env, [env.forwarded[0]])
+    await env.wait_for(lambda: len(env.r_beats) == 2, 400, "both answers of ID 0")
+    answered = env.r_beats[1]["cycle"]
+    await env.wait_for(lambda: len(env.np_cycles) == 66, 400, "the queued reads")
+    given = env.np_cycles[65]
+    dut._log.info("cpl: rest ended %d cycles before the failed read's last beat, index given %+d "
+                  "cycles from that beat", answered - rest_end, given - answered)
+    assert env.r_beats[1]["resp"] == SLVERR, "the timed-out read was not failed"
+    assert abs(given - answered) <= 4, "the index was not given at the answer of its read after its rest"
+    await env.wait_for(lambda: len(env.forwarded) == 66, 40, "the queued reads to leave")
+    tags = [req["tag"] for req in env.forwarded[64:]]
+    assert tags == [0x40, 0x41], f"queued reads on tags {tags}"
+    answer_all(env, [*env.forwarded[64:], *env.forwarded[2:64]])
+    env.send_mask = []
+    await env.wait_for(lambda: int(dut.tags_used.value) == 0, 4000, "tags to return")
+    assert [code for _, code in env.errors] == [ERR_CPL_TIMEOUT], f"errors {env.errors}"
+
+
+@cocotb.test()
+async def test_rest_contain_release(dut):
+    """Containment rests the waiting indices, the tracker drains without them, and a release passes over them.
+
+    A first release with no index resting gives index 0 first. Four reads then wait on indices 0 to 3
+    at containment, so those indices rest from the next cycle. The tracker reports idle and is released
+    while they rest, the new reads take index 4 on, one cycle later per resting index, and a read
+    queued behind the other 60 takes index 0 at the end of its rest.
+    """
+    env = Tracker(dut, seed=seed(), auto_complete=False, sent_delay=(3, 3))
+    await env.start()
+    timeout_us = 4
+    dut.cpl_timeout_us.value = timeout_us
+    first = await release_now(env)
+    probe = Read(0, 0x40000, 5, 0)
+    env.read(probe)
+    await env.wait_for(lambda: len(env.forwarded) == 1, 100, "the first read")
+    assert env.np_cycles[0] >= first + RELEASE_ALLOC, "a tag given in the cycle of the release"
+    assert env.forwarded[0]["tag"] == 0, f"first read after a release on tag {env.forwarded[0]['tag']:#x}"
+    answer_all(env, env.forwarded[:1])
+    await finish(env, [probe])
+
+    # Contain four waiting reads
+    start = await release_now(env)
+    base = len(env.np_cycles)
+    waiting = [Read(n, 0x41000 + 0x100 * n, 5, 0) for n in range(4)]
+    for read in waiting:
+        env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) == 5 and len(env.sent_cycles) == 5, 200, "the requests")
+    await env.cycles(4)
+    env.contained = 1
+    await env.wait_for(lambda: env.contain_cycles, 4, "containment")
+    contain = env.contain_cycles[-1]
+    env.r_beats.clear()
+    await env.wait_for(lambda: len(env.r_beats) == 4, 200, "the failed reads")
+    await env.wait_for(lambda: int(dut.cpl_idle.value) == 1, 100, "the drain")
+    drained = env.cycle
+    aged = rest_aged(contain + 1, timeout_us)
+    assert drained < aged, "the drain waited for the rests"
+    assert int(dut.tags_used.value) == 0, f"{int(dut.tags_used.value)} tags in use while drained"
+    releases = len(env.release_cycles)
+    env.contained = 0
+    env.release = 1
+    await env.wait_for(lambda: len(env.release_cycles) > releases, 4, "the release")
+    release = env.release_cycles[-1]
+    assert aged > release + RELEASE_ALLOC + 8, "the rests ended too close to the release for the test"
+    rest_ends = [next_exam(aged, index, release) for index in range(4)]
+    first = min(range(4), key=lambda index: rest_ends[index])
+
+    # The first new read takes index 4, one cycle later per passed index, and a rested index ends the list
+    after = [Read(4 + n % 12, 0x42000 + 0x40 * n, 5, 0) for n in range(60)]
+    queued = Read(3, 0x43000, 5, 0)
+    env.send_mask = [False] * 60 + [True]
+    for read in [*after, queued]:
+        env.read(read)
+    await env.wait_for(lambda: len(env.np_cycles) == base + 64 and len(env.forwarded) == 65, 400,
+                       "60 reads after the release")
+    given = env.np_cycles[base + 4] - release
+    tags = [req["tag"] for req in env.forwarded[5:65]]
+    dut._log.info("cpl: first read after the release given %d cycles after it, past four resting indices",
+                  given)
+    assert tags == list(range(4, 64)), f"tags {tags} after passing indices 0 to 3"
+    assert given == RELEASE_ALLOC + 4, f"first read given {given} cycles after the release"
+    await env.wait_for(lambda: len(env.np_cycles) == base + 65, 2000, "the read queued behind them")
+    joined = env.np_cycles[base + 64]
+    dut._log.info("cpl: index %d given %+d cycles from the end of its rest", first, joined - rest_ends[first])
+    assert joined == rest_ends[first] + REST_JOIN, \
+        f"index {first} given {joined - rest_ends[first]:+d} cycles from its rest end, expected {REST_JOIN:+d}"
+    await env.wait_for(lambda: len(env.forwarded) == 66, 40, "the queued read to leave")
+    expect = 0x80 if first == 0 else 0x40 | first
+    assert env.forwarded[65]["tag"] == expect, f"queued read on tag {env.forwarded[65]['tag']:#x}"
+    env.send_mask = []
+    answer_all(env, env.forwarded[5:66])
+    await env.wait_for(lambda: int(dut.tags_used.value) == 0, 4000, "tags to return")
+    assert [code for _, code in env.errors] == [], f"errors {env.errors}"
+
+
+async def join_trial(env, number, timeout_us, answer_at):
+    """Let index 0 time out and rest, answer the read on index 1 in a cycle placed by answer_at, and return what the two waiting reads are given.
+
+    answer_at maps the examination that ends the rest of index 0 to the cycle in which the completion for
+    index 1 is taken. Return the rest end, the completion's cycle and the two reads' cycles and tags.
+    """
+    start = await release_now(env)
+    base = len(env.forwarded)
+    given = len(env.np_cycles)
+    env.sent_cycles.clear()
+    victim = Read(0, 0x30000 + 0x1000 * number, 5, 0)
+    fillers = [Read(1 + n % 15, 0x30100 + 0x1000 * number + 0x20 * n, 5, 0) for n in range(63)]
+    queued = [Read(0, 0x30e00 + 0x1000 * number, 5, 0), Read(0, 0x30f00 + 0x1000 * number, 5, 0)]
+    env.send_mask = [True] + [False] * 63 + [False, False]
+    for read in [victim, *fillers, *queued]:
+        env.read(read)
+    await env.wait_for(lambda: len(env.forwarded) == base + 64 and env.sent_cycles, 400, "64 requests")
+    (tag, sent), = env.sent_cycles.items()
+    assert tag & 0x3F == 0, f"victim on tag {tag:#x}"
+    rest_end = rest_end_at(timeout_cycle_at(sent, 0, start, timeout_us) + 2, 0, start, timeout_us)
+    other = env.forwarded[base + 1]
+    taken = answer_at(rest_end)
+    assert taken > env.cycle, "the completion for index 1 is planned too early"
+    env.receive_at(taken, mrd_completions(env.rng, other["tag"], other["addr"], other["len"], other["first_be"],
+                                          other["last_be"], 64, 0)[0])
+    await env.wait_for(lambda: len(env.np_cycles) == given + 66 and len(env.forwarded) == base + 66, 2000,
+                       "the two waiting reads")
+    cycles = env.np_cycles[given + 64:]
+    tags = [req["tag"] & 0x3F for req in env.forwarded[base + 64:]]
+
+    # Answer the rest, so that the next trial can release the tracker
+    env.send_mask = []
+    env.unsent.clear()
+    answer_all(env, [*env.forwarded[base + 2:base + 64], *env.forwarded[base + 64:]])
+    await env.wait_for(lambda: int(env.dut.tags_used.value) == 0 and not env.cpl_queue, 6000, "tags to return")
+    return rest_end, taken, cycles, tags
+
+
+@cocotb.test()
+async def test_rest_join_order(dut):
+    """A rested index and a returned tag that join the list in one cycle are listed rested index first.
+
+    A first trial answers the read on index 1 long before the rest of index 0 ends, and gives the cycle in
+    which index 1 joins the list after its completion is taken. The sweep then places that join from two
+    cycles before to two cycles after the rest end's join, and the two reads waiting for a tag must be given
+    the indices in the order of the rule.
+    """
+    env = Tracker(dut, seed=seed(), auto_complete=False, sent_delay=(3, 3))
+    await env.start()
+    timeout_us = 2
+    dut.cpl_timeout_us.value = timeout_us
+    rest_end, taken, cycles, tags = await join_trial(env, 0, timeout_us, lambda end: end - 60)
+    assert tags == [1, 0], f"indices {tags} with index 1 answered long before the rest end"
+    assert cycles[1] == rest_end + REST_JOIN, f"index 0 given {cycles[1] - rest_end:+d} from its rest end"
+    latency = cycles[0] - taken
+    dut._log.info("cpl: index 1 given %d cycles after its completion is taken", latency)
+
+    problems = []
+    for number, offset in enumerate(range(-2, 3), start=1):
+        rest_end, taken, cycles, tags = await join_trial(
+            env, number, timeout_us, lambda end, offset=offset: end + REST_JOIN + offset - latency)
+        joins = {0: rest_end + REST_JOIN, 1: taken + latency}
+        order = sorted(joins, key=lambda index: (joins[index], index))
+        expect_cycles = [joins[order[0]], max(joins[order[1]], joins[order[0]] + 1)]
+        dut._log.info("cpl: index 1 joining %+d cycles from index 0: indices %s given in cycles %s from the rest "
+                      "end", offset, tags, [cycle - rest_end for cycle in cycles])
+        if tags != order or cycles != expect_cycles:
+            problems.append(f"offset {offset:+d}: indices {tags} in cycles {[c - rest_end for c in cycles]}, "
+                            f"expected {order} in {[c - rest_end for c in expect_cycles]}")
+    for problem in problems:
+        dut._log.error("cpl: %s", problem)
+    assert not problems, f"{len(problems)} differences from the list order in 5 trials"

@@ -34,6 +34,10 @@ TESTS = [
     "test_poisoned_read_waits",
     "test_unsent_request_advances",
     "test_status_copy_held",
+    "test_rest_after_timeout",
+    "test_rest_ends_first",
+    "test_rest_contain_release",
+    "test_rest_join_order",
 ]
 RANDOM_TESTS = ["test_random_reads"]
 
