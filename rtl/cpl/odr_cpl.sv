@@ -109,8 +109,6 @@ module odr_cpl
   logic                                          settled;
   logic       [        TAG_W-1:0]                settled_slot;
   logic       [         TAGS-1:0]                resting;
-  logic                                          rest_valid;
-  logic       [        TAG_W-1:0]                rest_idx;
 
   // Read-out
   logic                                          sel_fire;
@@ -181,8 +179,6 @@ module odr_cpl
       .settled         (settled),
       .settled_slot    (settled_slot),
       .resting         (resting),
-      .rest_valid      (rest_valid),
-      .rest_idx        (rest_idx),
       .tags_used       (tags_used)
   );
 
@@ -296,9 +292,7 @@ module odr_cpl
       .timeout_idx  (scan2_idx_q),
       .timeout_fire (timeout_fire),
       .timeout_slot (timeout_slot),
-      .resting      (resting),
-      .rest_valid   (rest_valid),
-      .rest_idx     (rest_idx)
+      .resting      (resting)
   );
 
   // Hold a timeout behind the completions that the screen took by its timeout cycle

@@ -54,10 +54,8 @@ module odr_cpl_intake
     input  logic     [     TAGS-1:0] unjudged,
     input  logic                     settled,
     input  logic     [    TAG_W-1:0] settled_slot,
-    // Resting tags, and the tag whose rest ended in the last cycle
+    // Resting tags
     input  logic     [     TAGS-1:0] resting,
-    input  logic                     rest_valid,
-    input  logic     [    TAG_W-1:0] rest_idx,
     output logic     [  TAG_IDX_W:0] tags_used
 );
 
@@ -70,10 +68,6 @@ module odr_cpl_intake
   // Allocation
   logic [      TAG_W:0] fresh_q;
   logic                 fresh_left;
-  logic [    TAG_W-1:0] fresh_idx;
-  logic                 fresh_step;
-  logic                 fresh_rest_q;
-  logic                 fresh_pass;
   logic                 free_valid;
   logic [    TAG_W-1:0] free_head;
   logic                 free_end;
@@ -81,8 +75,13 @@ module odr_cpl_intake
   logic                 free_end_judged;
   logic                 free_hold;
   logic                 free_settle;
-  logic                 free_rest;
   logic                 settle_join;
+  logic [     TAGS-1:0] due;
+  logic                 due_any;
+  logic [    TAG_W-1:0] due_pick;
+  logic                 sweep_q;
+  logic [    TAG_W-1:0] sweep_idx_q;
+  logic                 sweep_join;
   logic [          2:0] free_push;
   logic [     TAGS-1:0] held_q;
   logic                 tag_avail;
@@ -104,72 +103,79 @@ module odr_cpl_intake
 
   // Pick a tag, never-used indices first, then the one freed longest ago
   assign fresh_left = !fresh_q[TAG_W];
-  assign fresh_idx = fresh_q[TAG_W-1:0];
   assign tag_avail = fresh_left || free_valid;
-  assign alloc_idx = fresh_left ? fresh_idx : free_head;
+  assign alloc_idx = fresh_left ? fresh_q[TAG_W-1:0] : free_head;
 
-  assign np_ready = tag_avail && !fresh_pass && (contained || fwd_in_ready) && !release_q;
+  assign np_ready = tag_avail && (contained || fwd_in_ready) && !release_q;
   assign alloc = np_valid && np_ready;
   assign alloc_listed = (np_kind != NP_CFGWR);
-
-  // Pass over a resting index in index order, giving no tag in that cycle
-  // Only an index given since the last release can start a rest, and the fresh ones are not, so
-  // the flag of the next fresh index is read a cycle ahead to keep the resting vector off the
-  // allocation path. The flag can only clear in the meantime, and its rest end report shows that.
-  assign fresh_pass = fresh_left && fresh_rest_q && !(rest_valid && (rest_idx == fresh_idx)) &&
-      !release_q;
-  assign fresh_step = (alloc && fresh_left) || fresh_pass;
 
   always_ff @(posedge clk) begin
     if (!rst_n || release_q) begin
       fresh_q <= '0;
-    end else if (fresh_step) begin
+    end else if (alloc && fresh_left) begin
       fresh_q <= fresh_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fresh_rest_q <= 1'b0;
-    end else if (release_q) begin
-      fresh_rest_q <= resting[0];
-    end else begin
-      fresh_rest_q <= fresh_step ? resting[fresh_idx+1'b1] : resting[fresh_idx];
     end
   end
 
   // Return freed tags. A write response waits a cycle when the read-out frees one.
   // A tag whose completions taken by the receive screen are not all judged, or whose index rests,
-  // is held off the list until the last of these reasons goes away, so that no late completion
-  // meets a later request on the index. Such a completion is judged at most once per cycle, and
-  // one rest ends per cycle, so at most one held tag joins by each. A tag that both let go in one
-  // cycle joins once, by its rest end. The list takes a rest end first, then a settle, then a
-  // return.
+  // is held off the list, so that no late completion meets a later request on the index. Such a
+  // completion is judged at most once per cycle, so at most one held tag settles in a cycle, and
+  // it joins the list ahead of a tag that ends in that cycle.
   assign free_end = read_free_valid || write_free_valid;
   assign free_end_idx = read_free_valid ? read_free_slot : write_free_slot;
   assign free_end_judged = !unjudged[free_end_idx];
   assign free_hold = free_end && (!free_end_judged || resting[free_end_idx]);
   assign free_settle = settled && held_q[settled_slot];
-  assign free_rest = rest_valid && held_q[rest_idx] && !unjudged[rest_idx];
-  assign settle_join = free_settle && !resting[settled_slot] &&
-      !(free_rest && (rest_idx == settled_slot));
-  assign free_push = {free_end && !free_hold, settle_join, free_rest};
+  assign settle_join = free_settle && !resting[settled_slot];
+
+  // Sweep the held tags whose rest is over and whose completions are all judged
+  // Containment ends many rests at once, so the lowest such tag is picked into a register and
+  // joins in the next cycle, behind the tags of the other two ports. A tag that settled in the
+  // meantime has left the held set, and the pick then goes unused.
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      due[t] = held_q[t] && !resting[t] && !unjudged[t] &&
+          !(sweep_join && (sweep_idx_q == TAG_W'(t))) &&
+          !(settle_join && (settled_slot == TAG_W'(t)));
+    end
+    due_any  = |due;
+    due_pick = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      if (due[t]) begin
+        due_pick = TAG_W'(t);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_q) begin
+      sweep_q <= 1'b0;
+    end else begin
+      sweep_q <= due_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sweep_idx_q <= due_pick;
+  end
+
+  assign sweep_join = sweep_q && held_q[sweep_idx_q];
+  assign free_push  = {sweep_join, free_end && !free_hold, settle_join};
 
   always_ff @(posedge clk) begin
     if (!rst_n || release_q) begin
       held_q <= '0;
     end else begin
-      if (free_rest) begin
-        held_q[rest_idx] <= 1'b0;
-      end
       if (settle_join) begin
         held_q[settled_slot] <= 1'b0;
       end
+      if (sweep_join) begin
+        held_q[sweep_idx_q] <= 1'b0;
+      end
       if (free_hold) begin
         held_q[free_end_idx] <= 1'b1;
-      end
-      if (fresh_pass) begin
-        held_q[fresh_idx] <= 1'b1;
       end
     end
   end
@@ -181,7 +187,7 @@ module odr_cpl_intake
       .rst_n    (rst_n),
       .flush    (release_q),
       .in_valid (free_push),
-      .in_data  ({free_end_idx, settled_slot, rest_idx}),
+      .in_data  ({sweep_idx_q, free_end_idx, settled_slot}),
       .out_valid(free_valid),
       .out_ready(alloc && !fresh_left),
       .out_data (free_head),

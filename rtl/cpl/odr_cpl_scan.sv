@@ -28,10 +28,8 @@ module odr_cpl_scan
     // Request failed by its timeout
     input  logic                       timeout_fire,
     input  logic       [    TAG_W-1:0] timeout_slot,
-    // Rests
-    output logic       [     TAGS-1:0] resting,
-    output logic                       rest_valid,
-    output logic       [    TAG_W-1:0] rest_idx
+    // Resting tags
+    output logic       [     TAGS-1:0] resting
 );
 
   localparam int US_W = 21;
@@ -50,7 +48,6 @@ module odr_cpl_scan
   // Rest starts
   logic             fire_q;
   logic [TAG_W-1:0] fire_slot_q;
-  logic [ TAGS-1:0] contain_q;
   logic [ TAGS-1:0] rest_begin;
   logic [ TAGS-1:0] resting_q;
 
@@ -72,19 +69,15 @@ module odr_cpl_scan
       (state[sent_idx] == TAG_WAIT) &&
       (gen[sent_idx] == sent_tag[7:6]);
 
-  // Register the end of a wait by timeout or containment, and start the rest from it
+  // Register the timeout, and start the rest from it
   // The timeout decision is already a long path, so the rest starts in the cycle after it, which
   // is the first cycle in which the tag no longer waits. The start time counts the tick of that
   // cycle, so the rest is aged over the ticks that follow it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fire_q    <= 1'b0;
-      contain_q <= '0;
+      fire_q <= 1'b0;
     end else begin
       fire_q <= timeout_fire;
-      for (int t = 0; t < TAGS; t++) begin
-        contain_q[t] <= contained && (state[t] == TAG_WAIT);
-      end
     end
   end
 
@@ -94,7 +87,7 @@ module odr_cpl_scan
 
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
-      rest_begin[t] = (fire_q && (fire_slot_q == TAG_W'(t))) || contain_q[t];
+      rest_begin[t] = fire_q && (fire_slot_q == TAG_W'(t));
     end
   end
 
@@ -138,15 +131,15 @@ module odr_cpl_scan
   assign timeout_valid = scan2_valid_q && aged && !(sent_hit && (sent_idx == scan2_idx_q)) &&
       !contained;
 
-  // End a rest at the examination that finds it aged as a timeout would be
-  // Neither the release nor containment touches a rest, and the report is registered, so the
-  // intake sees the flag cleared in the cycle of the report.
+  // End a rest at the examination that finds it aged as a timeout would be, and end every rest
+  // in containment
+  // A timeout taken in the trigger cycle starts its rest in the first contained cycle, so
+  // containment also wins over a start.
   assign rest_over = rest2_valid_q && aged;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      resting_q  <= '0;
-      rest_valid <= 1'b0;
+    if (!rst_n || contained) begin
+      resting_q <= '0;
     end else begin
       for (int t = 0; t < TAGS; t++) begin
         if (rest_begin[t]) begin
@@ -155,12 +148,7 @@ module odr_cpl_scan
           resting_q[t] <= 1'b0;
         end
       end
-      rest_valid <= rest_over;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    rest_idx <= scan2_idx_q;
   end
 
   assign resting = resting_q;
