@@ -56,13 +56,9 @@ module odr_cpl_checker
     input logic                                      tick_us,
     input logic       [         19:0]                timeout_us,
     input logic       [  NP_TAGS-1:0]                resting,
-    input logic                                      rest_valid,
-    input logic       [TAG_IDX_W-1:0]                rest_idx,
     input logic       [  NP_TAGS-1:0]                unjudged,
     input logic                                      settled,
     input logic       [TAG_IDX_W-1:0]                settled_slot,
-    input logic       [  TAG_IDX_W:0]                fresh,
-    input logic                                      fresh_pass,
     input logic       [          2:0]                free_push,
     input logic       [          2:0][TAG_IDX_W-1:0] free_push_idx
 );
@@ -94,28 +90,27 @@ module odr_cpl_checker
 
   // Rests
   logic [  NP_TAGS-1:0] judge_held;
+  logic [  NP_TAGS-1:0] fail_now_rest;
   logic [  NP_TAGS-1:0] fail_q;
   logic [  NP_TAGS-1:0] begin_q;
   logic [  NP_TAGS-1:0] rest_model_q;
-  logic [  NP_TAGS-1:0] rest_kept_q;
+  logic [  NP_TAGS-1:0] rested_q;
+  logic                 rest_contained_q;
   logic [         31:0] ticks_q;
   logic [         31:0] rest_stamp_q     [NP_TAGS];
   logic                 exam_on_q;
   logic [TAG_IDX_W-1:0] exam_idx_q;
   logic                 exam_end;
-  logic                 exam_end_q;
-  logic [TAG_IDX_W-1:0] exam_end_idx_q;
-  logic [  NP_TAGS-1:0] rest_ending;
   logic [  NP_TAGS-1:0] pushed;
   logic [  NP_TAGS-1:0] pushed_twice;
-  logic                 rest_join;
-  logic                 rest_settle;
-  logic                 fresh_left;
-  logic [TAG_IDX_W-1:0] fresh_idx;
-  logic                 given_after_rest;
-  logic                 rest_was_q;
-  logic [TAG_IDX_W-1:0] rest_was_idx_q;
-  logic [  NP_TAGS-1:0] fail_now_rest;
+  logic [  NP_TAGS-1:0] due;
+  logic                 due_any;
+  logic [TAG_IDX_W-1:0] due_low;
+  logic                 due_any_q;
+  logic [TAG_IDX_W-1:0] due_low_q;
+  logic                 release_was_q;
+  logic                 sweep_was_q;
+  logic [TAG_IDX_W-1:0] sweep_was_idx_q;
 
   // Unpack the tag table
   // A request stops waiting by containment, by its timeout or by a completion that ends it, and
@@ -357,15 +352,9 @@ module odr_cpl_checker
   c_cpl_issue_judged :
   cover property (@(posedge clk) disable iff (!rst_n) alloc && held_was[alloc_idx]);
 
-  // Hold an ended tag only while such a completion is on its way or while it rests, and free it in
-  // the cycle after the last one is judged or in the cycle of its rest end report
-  always_comb begin
-    for (int t = 0; t < NP_TAGS; t++) begin
-      rest_ending[t] = rest_valid && (rest_idx == TAG_IDX_W'(t));
-    end
-  end
-
-  assign held_early = held & ~taken_now & ~taken_was & ~resting & ~rest_ending;
+  // Hold an ended tag only while such a completion is on its way, or while it rests or waits for
+  // the sweep after its rest
+  assign held_early = held & ~taken_now & ~taken_was & ~resting & ~rested_q;
 
   a_cpl_held_taken :
   assert property (@(posedge clk) disable iff (!rst_n || release_pulse) held_early == '0)
@@ -388,14 +377,15 @@ module odr_cpl_checker
   cover property (@(posedge clk) disable iff (!rst_n) taken_max >= 5'd2);
 
   // Follow every rest by the rules of the specification
-  // A request that fails by its timeout or by containment stops waiting in the next cycle, its rest
-  // counts the ticks after that cycle, and the rest ends at the first examination of its index after
-  // the tick that makes the count pass CPL_TIMEOUT. Index i is examined in cycle 64 k + i + 1 after
-  // reset, and in cycle 64 k + i + 2 after the cycle of a release.
+  // A request that fails by its timeout stops waiting in the cycle after the error cycle, and its
+  // rest counts the ticks after that cycle. The rest ends at the first examination of its index
+  // after the tick that makes the count pass CPL_TIMEOUT, or in the first contained cycle. Index i
+  // is examined in cycle 64 k + i + 1 after reset, and in cycle 64 k + i + 2 after the cycle of a
+  // release.
   always_comb begin
     for (int t = 0; t < NP_TAGS; t++) begin
-      fail_now_rest[t] = (tag_state[t] == TAG_WAIT) &&
-          (contained || (timeout_fire && (timeout_idx == TAG_IDX_W'(t))));
+      fail_now_rest[t] = (tag_state[t] == TAG_WAIT) && timeout_fire &&
+          (timeout_idx == TAG_IDX_W'(t));
     end
   end
 
@@ -404,29 +394,33 @@ module odr_cpl_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fail_q         <= '0;
-      begin_q        <= '0;
-      rest_model_q   <= '0;
-      rest_kept_q    <= '0;
-      ticks_q        <= '0;
-      exam_on_q      <= 1'b0;
-      exam_idx_q     <= '1;
-      exam_end_q     <= 1'b0;
-      exam_end_idx_q <= '0;
+      fail_q           <= '0;
+      begin_q          <= '0;
+      rest_model_q     <= '0;
+      rested_q         <= '0;
+      rest_contained_q <= 1'b0;
+      ticks_q          <= '0;
+      exam_on_q        <= 1'b0;
+      exam_idx_q       <= '1;
     end else begin
-      fail_q  <= fail_now_rest;
-      begin_q <= fail_q;
-      ticks_q <= ticks_q + 32'(tick_us);
+      fail_q   <= fail_now_rest;
+      begin_q  <= fail_q;
+      ticks_q  <= ticks_q + 32'(tick_us);
+      rested_q <= resting | (rested_q & held);
       for (int t = 0; t < NP_TAGS; t++) begin
-        if (fail_q[t]) begin
+        if (contained) begin
+          rest_model_q[t] <= 1'b0;
+        end else if (fail_q[t]) begin
           rest_model_q[t] <= 1'b1;
-          rest_kept_q[t]  <= 1'b0;
           rest_stamp_q[t] <= ticks_q + 32'(tick_us);
         end else if (exam_end && (exam_idx_q == TAG_IDX_W'(t))) begin
           rest_model_q[t] <= 1'b0;
-        end else if (release_pulse && rest_model_q[t]) begin
-          rest_kept_q[t] <= 1'b1;
         end
+      end
+      if (contained && (resting != '0)) begin
+        rest_contained_q <= 1'b1;
+      end else if (release_pulse) begin
+        rest_contained_q <= 1'b0;
       end
       if (release_pulse) begin
         exam_on_q  <= 1'b0;
@@ -435,8 +429,6 @@ module odr_cpl_checker
         exam_on_q  <= 1'b1;
         exam_idx_q <= exam_idx_q + 1'b1;
       end
-      exam_end_q     <= exam_end;
-      exam_end_idx_q <= exam_idx_q;
     end
   end
 
@@ -445,39 +437,31 @@ module odr_cpl_checker
   assert property (@(posedge clk) disable iff (!rst_n) resting == rest_model_q)
   else $error("odr_cpl: tags %b resting against %b by the rule", resting, rest_model_q);
   c_cpl_rest_start :
-  cover property (@(posedge clk) disable iff (!rst_n) (begin_q != '0) && $past(contained, 2));
-  c_cpl_rest_timeout :
-  cover property (@(posedge clk) disable iff (!rst_n) (begin_q != '0) && !$past(contained, 2));
+  cover property (@(posedge clk) disable iff (!rst_n) begin_q != '0);
+  c_cpl_rest_contain :
+  cover property (@(posedge clk) disable iff (!rst_n) contained && (resting != '0));
 
-  a_cpl_rest_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rest_valid == exam_end_q) && (!rest_valid || (rest_idx == exam_end_idx_q)))
-  else
-    $error(
-        "odr_cpl: rest end of tag %0d reported %0d, expected %0d for tag %0d",
-        rest_idx,
-        rest_valid,
-        exam_end_q,
-        exam_end_idx_q
-    );
-  c_cpl_rest_end :
-  cover property (@(posedge clk) disable iff (!rst_n) rest_valid && rest_kept_q[rest_idx]);
+  // Leave no rest to a release
+  a_cpl_rest_release :
+  assert property (@(posedge clk) disable iff (!rst_n) release_pulse |-> (resting == '0))
+  else $error("odr_cpl: release with tags %b resting", resting);
+  c_cpl_rest_release :
+  cover property (@(posedge clk) disable iff (!rst_n) release_pulse && rest_contained_q);
 
   // Give no resting index to a request
   always_ff @(posedge clk) begin
-    rest_was_q     <= rst_n && rest_valid;
-    rest_was_idx_q <= rest_idx;
+    sweep_was_q     <= rst_n && free_push[2];
+    sweep_was_idx_q <= free_push_idx[2];
   end
-
-  assign given_after_rest = rest_was_q && (rest_was_idx_q == alloc_idx);
 
   a_cpl_rest_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !resting[alloc_idx])
   else $error("odr_cpl: tag %0d given out while its index rests", alloc_idx);
   c_cpl_rest_alloc :
-  cover property (@(posedge clk) disable iff (!rst_n) alloc && given_after_rest);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      alloc && sweep_was_q && (sweep_was_idx_q == alloc_idx));
 
-  // List a held index once, when its last reason to stay off the list goes away
+  // List a tag once a cycle, and never while it rests or awaits a judgement
   always_comb begin
     pushed = '0;
     pushed_twice = '0;
@@ -491,15 +475,12 @@ module odr_cpl_checker
     end
   end
 
-  assign rest_join   = rest_valid && held[rest_idx] && !unjudged[rest_idx];
-  assign rest_settle = rest_valid && settled && (rest_idx == settled_slot) && held[rest_idx];
-
   a_cpl_rest_join :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!rest_join || pushed[rest_idx]) && (pushed_twice == '0))
-  else $error("odr_cpl: tag %0d listed twice or not at its rest end", rest_idx);
+  assert property (@(posedge clk) disable iff (!rst_n) pushed_twice == '0)
+  else $error("odr_cpl: tags %b listed twice in one cycle", pushed_twice);
   c_cpl_rest_join :
-  cover property (@(posedge clk) disable iff (!rst_n) rest_settle);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      settled && held[settled_slot] && resting[settled_slot]);
 
   a_cpl_join_clear :
   assert property (@(posedge clk) disable iff (!rst_n) (pushed & (resting | unjudged)) == '0)
@@ -509,24 +490,46 @@ module odr_cpl_checker
         pushed & (resting | unjudged)
     );
   c_cpl_join_clear :
-  cover property (@(posedge clk) disable iff (!rst_n) free_push[0] && (free_push[2:1] != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) free_push[2] && (free_push[1:0] != '0));
 
-  // Pass over a resting fresh index, one a cycle
-  assign fresh_left = !fresh[TAG_IDX_W];
-  assign fresh_idx  = fresh[TAG_IDX_W-1:0];
+  // List the lowest held tag that nothing keeps off the list in the next cycle, one a cycle and
+  // behind the other ports
+  always_comb begin
+    due = held & ~resting & ~unjudged & ~pushed;
+    due_any = |due;
+    due_low = '0;
+    for (int t = NP_TAGS - 1; t >= 0; t--) begin
+      if (due[t]) begin
+        due_low = TAG_IDX_W'(t);
+      end
+    end
+  end
 
-  a_cpl_rest_pass :
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due_any_q     <= 1'b0;
+      release_was_q <= 1'b0;
+    end else begin
+      due_any_q     <= due_any;
+      release_was_q <= release_pulse;
+    end
+    due_low_q <= due_low;
+  end
+
+  a_cpl_rest_sweep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fresh_pass == (fresh_left && resting[fresh_idx] && !release_pulse))
+      !release_was_q |-> (free_push[2] == due_any_q) &&
+      (!free_push[2] || (free_push_idx[2] == due_low_q)))
   else
     $error(
-        "odr_cpl: fresh index %0d passed %0d while resting %0d",
-        fresh_idx,
-        fresh_pass,
-        resting[fresh_idx]
+        "odr_cpl: rested tag %0d listed %0d, expected %0d for tag %0d",
+        free_push_idx[2],
+        free_push[2],
+        due_any_q,
+        due_low_q
     );
-  c_cpl_rest_pass :
-  cover property (@(posedge clk) disable iff (!rst_n) fresh_pass && $past(fresh_pass));
+  c_cpl_rest_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) free_push[2] && sweep_was_q);
 
   // Write completion data only inside the slot of a request in flight
   assign wq_tag  = wq_push_addr[7:2];
@@ -661,13 +664,9 @@ bind odr_cpl odr_cpl_checker u_cpl_checker (
     .tick_us          (tick_us),
     .timeout_us       (glb_cfg.cpl_timeout_us),
     .resting          (resting),
-    .rest_valid       (rest_valid),
-    .rest_idx         (rest_idx),
     .unjudged         (unjudged),
     .settled          (settled),
     .settled_slot     (settled_slot),
-    .fresh            (u_intake.fresh_q),
-    .fresh_pass       (u_intake.fresh_pass),
     .free_push        (u_intake.free_push),
-    .free_push_idx    ({u_intake.free_end_idx, settled_slot, rest_idx})
+    .free_push_idx    ({u_intake.sweep_idx_q, u_intake.free_end_idx, settled_slot})
 );
