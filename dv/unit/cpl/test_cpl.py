@@ -25,7 +25,7 @@ US_CYCLES = 16
 RX_DELAY = 3
 RX_ROOM = 2
 
-# A rest of CPL_TIMEOUT 5 or less is over this many cycles after its request stopped waiting: six
+# A rest of CPL_TIMEOUT 5 or less is over this many cycles after its request stopped waiting, six
 # ticks and a scan
 REST_WAIT = 6 * US_CYCLES + 64 + 4
 
@@ -748,15 +748,12 @@ async def test_contain_latency(dut):
     await env.cycles(20)
     trigger = env.cycle
     env.contained = 1
-    dut.cpl_timeout_us.value = 0
     await env.wait_for(lambda: len(env.r_beats) == 16, 200, "the answers")
     last = max(b["cycle"] for b in env.r_beats) - trigger
     dut._log.info("cpl: 16 reads answered %d cycles after containment", last)
     assert last <= 64, f"last answer {last} cycles after containment"
     check_reads(env, reads, failed=reads)
-    # All 64 tags with single-beat reads, once the 16 contained indices have rested
-    await env.cycles(REST_WAIT)
-    dut.cpl_timeout_us.value = 1000
+    # All 64 tags with single-beat reads
     env.contained = 0
     env.release = 1
     await env.cycles(4)
@@ -787,7 +784,6 @@ async def test_contain_release(dut):
     old = env.forwarded[0]
     await env.cycles(10)
     env.contained = 1
-    dut.cpl_timeout_us.value = 0
     await env.cycles(3)
     during = Read(1, 0xA0100, 5, 1)
     env.read(during)
@@ -802,9 +798,6 @@ async def test_contain_release(dut):
     assert sorted(env.wdones) == [(2, 3, SLVERR), (3, 0, SLVERR)], f"responses {env.wdones}"
     assert len(env.forwarded) == 2, "a request was forwarded during containment"
     assert env.errors == [], f"errors in containment {env.errors}"
-    # Release once the rests of the two contained indices are over
-    await env.cycles(REST_WAIT)
-    dut.cpl_timeout_us.value = 1000
     env.contained = 0
     env.release = 1
     await env.cycles(4)
@@ -1519,14 +1512,11 @@ async def test_unsent_request_advances(dut):
     old = env.forwarded[0]
     assert env.unsent == [old["tag"]], f"request {old['tag']:#x} was sent"
 
-    # Contain and release with the request never sent, once the rest of its index is over
+    # Contain and release with the request never sent
     await env.cycles(10)
     env.contained = 1
-    dut.cpl_timeout_us.value = 0
     await finish(env, [held])
     check_reads(env, [held], failed=[held])
-    await env.cycles(REST_WAIT)
-    dut.cpl_timeout_us.value = 1000
     env.contained = 0
     env.release = 1
     await env.cycles(4)
@@ -1583,17 +1573,15 @@ async def test_status_copy_held(dut):
     check_reads(env, [read] + fillers + [queued], failed=[read])
 
 
-# A tag index rests for one timeout period after its request fails by timeout or containment. The
-# request stops waiting in the cycle after its timeout is taken (T + 2) or after the first contained
-# cycle, and the index joins the free list in the second cycle after the examination that ends the
-# rest, so a request waiting for it is given it in that cycle. The tracker reports the error of a
+# A tag index rests for one timeout period after its request fails by timeout. The request stops
+# waiting in the cycle after its timeout is taken (T + 2), and a freed index joins the free list in
+# the third cycle after the examination that ends its rest, or in the second cycle after the checks
+# judge its last completion if the rest has ended by then, so a request waiting for it is given it in
+# that cycle. Containment ends every rest in its first cycle. The tracker reports the error of a
 # completion that the checks judge in cycle J in cycle J + 1.
-REST_JOIN = 2
+REST_JOIN = 3
+SETTLE_JOIN = 2
 JUDGE_REPORT = 1
-
-# After a release the first tag can be given 2 cycles after the pulse, and every resting index that
-# allocation passes over delays it by a cycle
-RELEASE_ALLOC = 2
 
 
 def next_exam(cycle, index, start):
@@ -1718,12 +1706,13 @@ async def test_rest_after_timeout(dut):
             judged = unexpected[0] - JUDGE_REPORT
             if plan == "settle first":
                 latency = judged - entry[1]
-                if judged + REST_JOIN >= expect:
+                if judged >= rest_end:
                     problems.append(f"{plan}: judged in cycle {judged - rest_end:+d} from the rest end")
             elif judged != rest_end + offsets[plan]:
                 problems.append(f"{plan}: judged {judged - rest_end:+d} from the rest end, planned "
                                 f"{offsets[plan]:+d}")
-            expect = max(expect, judged + REST_JOIN)
+            if judged >= rest_end:
+                expect = judged + SETTLE_JOIN
         dut._log.info("cpl: %s: timeout cycle %d, rest end %d, index given again in cycle %d, "
                       "expected %d (cycles from the release)", plan, timeout - start,
                       rest_end - start, given - start, expect - start)
@@ -1795,81 +1784,64 @@ async def test_rest_ends_first(dut):
 
 
 @cocotb.test()
-async def test_rest_contain_release(dut):
-    """Containment rests the waiting indices, the tracker drains without them, and a release passes over them.
+async def test_rest_contain(dut):
+    """Containment ends the rests, the rested indices serve the contained requests, and a release finds none.
 
-    A first release with no index resting gives index 0 first. Four reads then wait on indices 0 to 3
-    at containment, so those indices rest from the next cycle. The tracker reports idle and is released
-    while they rest, the new reads take index 4 on, one cycle later per resting index, and a read
-    queued behind the other 60 takes index 0 at the end of its rest.
+    Four reads on indices 0 to 3 time out while the 60 unsent fillers hold the other indices, so the four
+    indices rest and are held off the list, and they do not count as in use. Containment then ends the
+    rests, the four indices join the list lowest first, one a cycle, and four requests waiting for a tag
+    are given them at once and failed. After the release the tags are given in index order again.
     """
     env = Tracker(dut, seed=seed(), auto_complete=False, sent_delay=(3, 3))
     await env.start()
     timeout_us = 4
     dut.cpl_timeout_us.value = timeout_us
-    first = await release_now(env)
-    probe = Read(0, 0x40000, 5, 0)
-    env.read(probe)
-    await env.wait_for(lambda: len(env.forwarded) == 1, 100, "the first read")
-    assert env.np_cycles[0] >= first + RELEASE_ALLOC, "a tag given in the cycle of the release"
-    assert env.forwarded[0]["tag"] == 0, f"first read after a release on tag {env.forwarded[0]['tag']:#x}"
-    answer_all(env, env.forwarded[:1])
-    await finish(env, [probe])
-
-    # Contain four waiting reads
     start = await release_now(env)
-    base = len(env.np_cycles)
-    waiting = [Read(n, 0x41000 + 0x100 * n, 5, 0) for n in range(4)]
-    for read in waiting:
+    lost = [Read(n, 0x41000 + 0x100 * n, 5, 0) for n in range(4)]
+    fillers = [Read(4 + n % 12, 0x42000 + 0x40 * n, 5, 0) for n in range(60)]
+    queued = [Read(n, 0x43000 + 0x100 * n, 5, 0) for n in range(4)]
+    env.send_mask = [True] * 4 + [False] * 60
+    for read in [*lost, *fillers, *queued]:
         env.read(read)
-    await env.wait_for(lambda: len(env.forwarded) == 5 and len(env.sent_cycles) == 5, 200, "the requests")
-    await env.cycles(4)
+    await env.wait_for(lambda: len(env.forwarded) == 64 and len(env.sent_cycles) == 4, 400, "64 requests")
+    rest_ends = {tag: rest_end_at(timeout_cycle_at(sent, tag, start, timeout_us) + 2, tag, start, timeout_us)
+                 for tag, sent in env.sent_cycles.items()}
+    await env.wait_for(lambda: len(env.r_beats) == 4, 2000, "the four timeouts")
+    await env.cycles(8)
+    assert env.cycle < min(rest_ends.values()) - 8, "the rests end too early for the test"
+    assert int(dut.tags_used.value) == 60, f"{int(dut.tags_used.value)} tags in use with four indices resting"
+    assert len(env.np_cycles) == 64, "a request was given a resting index"
+
+    # Contain while the four indices rest
     env.contained = 1
     await env.wait_for(lambda: env.contain_cycles, 4, "containment")
     contain = env.contain_cycles[-1]
-    env.r_beats.clear()
-    await env.wait_for(lambda: len(env.r_beats) == 4, 200, "the failed reads")
+    await env.wait_for(lambda: len(env.np_cycles) == 68, 40, "the requests waiting for a tag")
+    given = [cycle - contain for cycle in env.np_cycles[64:]]
+    dut._log.info("cpl: rests ended by containment, waiting requests given tags %s cycles after it", given)
+    expect = [REST_JOIN + n for n in range(4)]
+    assert given == expect, f"requests given tags {given} cycles after containment, expected {expect}"
+    await env.wait_for(lambda: len(env.r_beats) == 68, 400, "the failed reads")
     await env.wait_for(lambda: int(dut.cpl_idle.value) == 1, 100, "the drain")
-    drained = env.cycle
-    aged = rest_aged(contain + 1, timeout_us)
-    assert drained < aged, "the drain waited for the rests"
-    assert int(dut.tags_used.value) == 0, f"{int(dut.tags_used.value)} tags in use while drained"
+    check_reads(env, [*lost, *fillers, *queued], failed=[*lost, *fillers, *queued])
+
+    # Release, and the tags are given in index order with the generations that the timeouts and
+    # containment left
     releases = len(env.release_cycles)
     env.contained = 0
     env.release = 1
     await env.wait_for(lambda: len(env.release_cycles) > releases, 4, "the release")
-    release = env.release_cycles[-1]
-    assert aged > release + RELEASE_ALLOC + 8, "the rests ended too close to the release for the test"
-    rest_ends = [next_exam(aged, index, release) for index in range(4)]
-    first = min(range(4), key=lambda index: rest_ends[index])
-
-    # The first new read takes index 4, one cycle later per passed index, and a rested index ends the list
-    after = [Read(4 + n % 12, 0x42000 + 0x40 * n, 5, 0) for n in range(60)]
-    queued = Read(3, 0x43000, 5, 0)
-    env.send_mask = [False] * 60 + [True]
-    for read in [*after, queued]:
-        env.read(read)
-    await env.wait_for(lambda: len(env.np_cycles) == base + 64 and len(env.forwarded) == 65, 400,
-                       "60 reads after the release")
-    given = env.np_cycles[base + 4] - release
-    tags = [req["tag"] for req in env.forwarded[5:65]]
-    dut._log.info("cpl: first read after the release given %d cycles after it, past four resting indices",
-                  given)
-    assert tags == list(range(4, 64)), f"tags {tags} after passing indices 0 to 3"
-    assert given == RELEASE_ALLOC + 4, f"first read given {given} cycles after the release"
-    await env.wait_for(lambda: len(env.np_cycles) == base + 65, 2000, "the read queued behind them")
-    joined = env.np_cycles[base + 64]
-    dut._log.info("cpl: index %d given %+d cycles from the end of its rest", first, joined - rest_ends[first])
-    assert joined == rest_ends[first] + REST_JOIN, \
-        f"index {first} given {joined - rest_ends[first]:+d} cycles from its rest end, expected {REST_JOIN:+d}"
-    await env.wait_for(lambda: len(env.forwarded) == 66, 40, "the queued read to leave")
-    expect = 0x80 if first == 0 else 0x40 | first
-    assert env.forwarded[65]["tag"] == expect, f"queued read on tag {env.forwarded[65]['tag']:#x}"
+    env.auto_complete = True
     env.send_mask = []
-    answer_all(env, env.forwarded[5:66])
-    await env.wait_for(lambda: int(dut.tags_used.value) == 0, 4000, "tags to return")
-    assert [code for _, code in env.errors] == [], f"errors {env.errors}"
-
+    after = [Read(n % 16, 0x44000 + 0x100 * n, 5, 0) for n in range(8)]
+    for read in after:
+        env.read(read)
+    env.r_beats.clear()
+    await finish(env, after)
+    check_reads(env, after)
+    tags = [req["tag"] for req in env.forwarded[64:]]
+    assert tags == [0x40 + n for n in range(8)], f"tags {[hex(tag) for tag in tags]} after the release"
+    assert [code for _, code in env.errors] == [ERR_CPL_TIMEOUT] * 4, f"errors {env.errors}"
 
 async def join_trial(env, number, timeout_us, answer_at):
     """Let index 0 time out and rest, answer the read on index 1 in a cycle placed by answer_at, and return what the two waiting reads are given.
@@ -1911,7 +1883,7 @@ async def join_trial(env, number, timeout_us, answer_at):
 
 @cocotb.test()
 async def test_rest_join_order(dut):
-    """A rested index and a returned tag that join the list in one cycle are listed rested index first.
+    """A rested index and a returned tag that join the list in one cycle are listed returned tag first.
 
     A first trial answers the read on index 1 long before the rest of index 0 ends, and gives the cycle in
     which index 1 joins the list after its completion is taken. The sweep then places that join from two
@@ -1933,7 +1905,7 @@ async def test_rest_join_order(dut):
         rest_end, taken, cycles, tags = await join_trial(
             env, number, timeout_us, lambda end, offset=offset: end + REST_JOIN + offset - latency)
         joins = {0: rest_end + REST_JOIN, 1: taken + latency}
-        order = sorted(joins, key=lambda index: (joins[index], index))
+        order = sorted(joins, key=lambda index: (joins[index], -index))
         expect_cycles = [joins[order[0]], max(joins[order[1]], joins[order[0]] + 1)]
         dut._log.info("cpl: index 1 joining %+d cycles from index 0: indices %s given in cycles %s from the rest "
                       "end", offset, tags, [cycle - rest_end for cycle in cycles])

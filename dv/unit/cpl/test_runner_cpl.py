@@ -36,7 +36,7 @@ TESTS = [
     "test_status_copy_held",
     "test_rest_after_timeout",
     "test_rest_ends_first",
-    "test_rest_contain_release",
+    "test_rest_contain",
     "test_rest_join_order",
 ]
 RANDOM_TESTS = ["test_random_reads"]
