@@ -406,9 +406,11 @@ request is in use or held as above, because no request and no completion of
 the design waits on the rest itself. An index whose rest has not ended when
 the tracker frees it (or when the checks judge the last completion that held
 it) stays off the free list and joins it in the third cycle after the
-examination that ends the rest. Indices that are due to join in the same
-cycle join one per cycle, lowest index first, after any index that the
-tracker or the checks free in that cycle. No index rests after reset.
+examination that ends the rest. The rest ends in the cycle of that
+examination, so the checks that judge the last such completion in that cycle
+or later free the index as they free any held index. Indices that are due to
+join in the same cycle join one per cycle, lowest index first, after any index
+that the tracker or the checks free in that cycle. No index rests after reset.
 Containment ends every rest in the cycle after the trigger, so a resting
 index then joins the list as above and serves the requests that containment
 fails, which never wait, and a release leaves no index resting.
