@@ -4,74 +4,82 @@ module odr_cpl_checker
   import odr_pkg::*;
   import odr_cpl_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            contained,
-    input logic                            release_pulse,
-    input logic                            cpl_idle,
-    input logic       [  TAG_IDX_W:0]      tags_used,
-    input tag_state_e                      tag_state        [NP_TAGS],
-    input logic       [TAG_GEN_W-1:0]      tag_gen          [NP_TAGS],
-    input logic                            alloc,
-    input logic       [TAG_IDX_W-1:0]      alloc_idx,
-    input logic                            rd_free_valid,
-    input logic       [TAG_IDX_W-1:0]      rd_free_idx,
-    input logic                            wd_go,
-    input logic       [TAG_IDX_W-1:0]      wd_idx,
-    input logic                            timeout_fire,
-    input logic       [TAG_IDX_W-1:0]      timeout_idx,
-    input logic                            timeout_race,
-    input logic                            scan_valid,
-    input logic       [TAG_IDX_W-1:0]      scan_idx,
-    input logic       [          1:0]      look_start,
-    input logic       [          1:0]      look_waiting,
-    input logic       [          1:0][7:0] look_tag,
-    input logic                            judge_waiting,
-    input logic                            fence_waiting,
-    input logic                            fence_wr_reached,
-    input logic                            fence_msi_reached,
-    input logic                            fence_pop,
-    input logic       [          7:0]      judge_tag,
-    input logic                            apply_valid,
-    input logic                            apply_end,
-    input logic                            late_valid,
-    input logic       [  NP_TAGS-1:0]      held,
-    input logic                            wq_push,
-    input logic       [          7:0]      wq_push_addr,
-    input logic                            sel_valid,
-    input logic                            sel_ready,
-    input logic       [ AXI_ID_W-1:0]      sel_id,
-    input logic       [  AXI_IDS-1:0]      head_ready,
-    input logic                            err_all_ones,
-    input logic                            beat_valid,
-    input logic                            beat_ready,
-    input logic                            beat_last,
-    input logic       [   DATA_W-1:0]      beat_data,
-    input logic       [          1:0]      beat_resp,
-    input logic       [          1:0]      queue_resp,
-    input logic                            npreq_valid,
-    input logic                            npreq_ready,
-    input logic       [          7:0]      npreq_tag,
-    input logic       [          8:0]      end_byte         [NP_TAGS]
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      contained,
+    input logic                                      release_pulse,
+    input logic                                      cpl_idle,
+    input logic       [  TAG_IDX_W:0]                tags_used,
+    input tag_state_e                                tag_state        [NP_TAGS],
+    input logic       [TAG_GEN_W-1:0]                tag_gen          [NP_TAGS],
+    input logic                                      alloc,
+    input logic       [TAG_IDX_W-1:0]                alloc_idx,
+    input logic                                      rd_free_valid,
+    input logic       [TAG_IDX_W-1:0]                rd_free_idx,
+    input logic                                      wd_go,
+    input logic       [TAG_IDX_W-1:0]                wd_idx,
+    input logic                                      timeout_fire,
+    input logic       [TAG_IDX_W-1:0]                timeout_idx,
+    input logic                                      timeout_race,
+    input logic                                      scan_valid,
+    input logic       [TAG_IDX_W-1:0]                scan_idx,
+    input logic       [          1:0]                look_start,
+    input logic       [          1:0]                look_waiting,
+    input logic       [          1:0][          7:0] look_tag,
+    input logic                                      judge_waiting,
+    input logic                                      fence_waiting,
+    input logic                                      fence_wr_reached,
+    input logic                                      fence_msi_reached,
+    input logic                                      fence_pop,
+    input logic       [          7:0]                judge_tag,
+    input logic                                      apply_valid,
+    input logic                                      apply_end,
+    input logic                                      late_valid,
+    input logic       [  NP_TAGS-1:0]                held,
+    input logic                                      wq_push,
+    input logic       [          7:0]                wq_push_addr,
+    input logic                                      sel_valid,
+    input logic                                      sel_ready,
+    input logic       [ AXI_ID_W-1:0]                sel_id,
+    input logic       [  AXI_IDS-1:0]                head_ready,
+    input logic                                      err_all_ones,
+    input logic                                      beat_valid,
+    input logic                                      beat_ready,
+    input logic                                      beat_last,
+    input logic       [   DATA_W-1:0]                beat_data,
+    input logic       [          1:0]                beat_resp,
+    input logic       [          1:0]                queue_resp,
+    input logic                                      npreq_valid,
+    input logic                                      npreq_ready,
+    input logic       [          7:0]                npreq_tag,
+    input logic       [          8:0]                end_byte         [NP_TAGS],
+    input logic                                      tick_us,
+    input logic       [         19:0]                timeout_us,
+    input logic       [  NP_TAGS-1:0]                resting,
+    input logic       [  NP_TAGS-1:0]                unjudged,
+    input logic                                      settled,
+    input logic       [TAG_IDX_W-1:0]                settled_slot,
+    input logic       [          2:0]                free_push,
+    input logic       [          2:0][TAG_IDX_W-1:0] free_push_idx
 );
 
   logic [  TAG_IDX_W:0] busy_count;
   logic [  NP_TAGS-1:0] gen_step;
   logic [  NP_TAGS-1:0] fail_now;
-  logic [TAG_GEN_W-1:0] gen_q      [NP_TAGS];
+  logic [TAG_GEN_W-1:0] gen_q            [NP_TAGS];
   logic [  NP_TAGS-1:0] gen_ok;
   logic                 settled_q;
   logic [TAG_IDX_W-1:0] wq_tag;
   logic [          1:0] wq_word;
   logic [   DATA_W-1:0] fail_data;
   logic [          1:0] fail_resp;
-  logic [          4:0] early_q    [NP_TAGS];
+  logic [          4:0] early_q          [NP_TAGS];
   logic [  NP_TAGS-1:0] late_q;
   logic [  NP_TAGS-1:0] again_q;
   logic [TAG_IDX_W-1:0] judge_slot;
   logic                 judge_late;
   logic [          4:0] early_max;
-  logic [          4:0] taken_q    [NP_TAGS];
+  logic [          4:0] taken_q          [NP_TAGS];
   logic [  NP_TAGS-1:0] taken_now;
   logic [  NP_TAGS-1:0] taken_was;
   logic [  NP_TAGS-1:0] held_was;
@@ -80,15 +88,42 @@ module odr_cpl_checker
   logic [  TAG_IDX_W:0] held_count;
   logic [          4:0] taken_max;
 
+  // Rests
+  logic [  NP_TAGS-1:0] judge_held;
+  logic [  NP_TAGS-1:0] fail_now_rest;
+  logic [  NP_TAGS-1:0] fail_q;
+  logic [  NP_TAGS-1:0] begin_q;
+  logic [  NP_TAGS-1:0] rest_model_q;
+  logic [  NP_TAGS-1:0] rested_q;
+  logic                 rest_contained_q;
+  logic [         31:0] ticks_q;
+  logic [         31:0] rest_stamp_q     [NP_TAGS];
+  logic                 exam_on_q;
+  logic [TAG_IDX_W-1:0] exam_idx_q;
+  logic                 exam_end;
+  logic [  NP_TAGS-1:0] pushed;
+  logic [  NP_TAGS-1:0] pushed_twice;
+  logic [  NP_TAGS-1:0] due;
+  logic                 due_any;
+  logic [TAG_IDX_W-1:0] due_low;
+  logic                 due_any_q;
+  logic [TAG_IDX_W-1:0] due_low_q;
+  logic                 release_was_q;
+  logic                 sweep_was_q;
+  logic [TAG_IDX_W-1:0] sweep_was_idx_q;
+
   // Unpack the tag table
   // A request stops waiting by containment, by its timeout or by a completion that ends it, and
   // its generation then advances once.
+  // A held tag is counted in use only while a completion taken for it is on its way, up to the
+  // cycle of its settle report, and not for its rest
   always_comb begin
     busy_count = '0;
     held_count = '0;
     for (int t = 0; t < NP_TAGS; t++) begin
+      judge_held[t] = held[t] && (unjudged[t] || (settled && (settled_slot == TAG_IDX_W'(t))));
       busy_count += (TAG_IDX_W + 1)'(tag_state[t] != TAG_FREE);
-      held_count += (TAG_IDX_W + 1)'(held[t]);
+      held_count += (TAG_IDX_W + 1)'(judge_held[t]);
       fail_now[t] = (tag_state[t] == TAG_WAIT) && (contained ||
           (timeout_fire && (timeout_idx == TAG_IDX_W'(t))) ||
           (apply_valid && apply_end && (judge_tag[TAG_IDX_W-1:0] == TAG_IDX_W'(t))));
@@ -159,6 +194,8 @@ module odr_cpl_checker
     );
   c_cpl_tags_used :
   cover property (@(posedge clk) disable iff (!rst_n) tags_used == (TAG_IDX_W + 1)'(NP_TAGS));
+  c_cpl_tags_rest :
+  cover property (@(posedge clk) disable iff (!rst_n) (held & resting & ~judge_held) != '0);
 
   // Advance a generation exactly when its request stops waiting
   a_cpl_gen_advance :
@@ -315,9 +352,9 @@ module odr_cpl_checker
   c_cpl_issue_judged :
   cover property (@(posedge clk) disable iff (!rst_n) alloc && held_was[alloc_idx]);
 
-  // Hold an ended tag only while such a completion is on its way, and free it in the cycle after
-  // the last one is judged
-  assign held_early = held & ~taken_now & ~taken_was;
+  // Hold an ended tag only while such a completion is on its way, or while it rests or waits for
+  // the sweep after its rest
+  assign held_early = held & ~taken_now & ~taken_was & ~resting & ~rested_q;
 
   a_cpl_held_taken :
   assert property (@(posedge clk) disable iff (!rst_n || release_pulse) held_early == '0)
@@ -338,6 +375,161 @@ module odr_cpl_checker
   else $error("odr_cpl: %0d completions of one tag taken and not judged", taken_max);
   c_cpl_taken_room :
   cover property (@(posedge clk) disable iff (!rst_n) taken_max >= 5'd2);
+
+  // Follow every rest by the rules of the specification
+  // A request that fails by its timeout stops waiting in the cycle after the error cycle, and its
+  // rest counts the ticks after that cycle. The rest ends at the first examination of its index
+  // after the tick that makes the count pass CPL_TIMEOUT, or in the first contained cycle. Index i
+  // is examined in cycle 64 k + i + 1 after reset, and in cycle 64 k + i + 2 after the cycle of a
+  // release.
+  always_comb begin
+    for (int t = 0; t < NP_TAGS; t++) begin
+      fail_now_rest[t] = (tag_state[t] == TAG_WAIT) && timeout_fire &&
+          (timeout_idx == TAG_IDX_W'(t));
+    end
+  end
+
+  assign exam_end = exam_on_q && rest_model_q[exam_idx_q] &&
+      ((ticks_q - rest_stamp_q[exam_idx_q]) > 32'(timeout_us));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_q           <= '0;
+      begin_q          <= '0;
+      rest_model_q     <= '0;
+      rested_q         <= '0;
+      rest_contained_q <= 1'b0;
+      ticks_q          <= '0;
+      exam_on_q        <= 1'b0;
+      exam_idx_q       <= '1;
+    end else begin
+      fail_q   <= fail_now_rest;
+      begin_q  <= fail_q;
+      ticks_q  <= ticks_q + 32'(tick_us);
+      rested_q <= resting | (rested_q & held);
+      for (int t = 0; t < NP_TAGS; t++) begin
+        if (contained) begin
+          rest_model_q[t] <= 1'b0;
+        end else if (fail_q[t]) begin
+          rest_model_q[t] <= 1'b1;
+          rest_stamp_q[t] <= ticks_q + 32'(tick_us);
+        end else if (exam_end && (exam_idx_q == TAG_IDX_W'(t))) begin
+          rest_model_q[t] <= 1'b0;
+        end
+      end
+      if (contained && (resting != '0)) begin
+        rest_contained_q <= 1'b1;
+      end else if (release_pulse) begin
+        rest_contained_q <= 1'b0;
+      end
+      if (release_pulse) begin
+        exam_on_q  <= 1'b0;
+        exam_idx_q <= '1;
+      end else begin
+        exam_on_q  <= 1'b1;
+        exam_idx_q <= exam_idx_q + 1'b1;
+      end
+    end
+  end
+
+  // Start a rest as the request stops waiting, and end it by the rule
+  a_cpl_rest_start :
+  assert property (@(posedge clk) disable iff (!rst_n) resting == rest_model_q)
+  else $error("odr_cpl: tags %b resting against %b by the rule", resting, rest_model_q);
+  c_cpl_rest_start :
+  cover property (@(posedge clk) disable iff (!rst_n) begin_q != '0);
+  c_cpl_rest_contain :
+  cover property (@(posedge clk) disable iff (!rst_n) contained && (resting != '0));
+
+  // Leave no rest to a release
+  a_cpl_rest_release :
+  assert property (@(posedge clk) disable iff (!rst_n) release_pulse |-> (resting == '0))
+  else $error("odr_cpl: release with tags %b resting", resting);
+  c_cpl_rest_release :
+  cover property (@(posedge clk) disable iff (!rst_n) release_pulse && rest_contained_q);
+
+  // Give no resting index to a request
+  always_ff @(posedge clk) begin
+    sweep_was_q     <= rst_n && free_push[2];
+    sweep_was_idx_q <= free_push_idx[2];
+  end
+
+  a_cpl_rest_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !resting[alloc_idx])
+  else $error("odr_cpl: tag %0d given out while its index rests", alloc_idx);
+  c_cpl_rest_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      alloc && sweep_was_q && (sweep_was_idx_q == alloc_idx));
+
+  // List a tag once a cycle, and never while it rests or awaits a judgement
+  always_comb begin
+    pushed = '0;
+    pushed_twice = '0;
+    for (int port = 0; port < 3; port++) begin
+      for (int t = 0; t < NP_TAGS; t++) begin
+        if (free_push[port] && (free_push_idx[port] == TAG_IDX_W'(t))) begin
+          pushed_twice[t] = pushed[t];
+          pushed[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_cpl_rest_join :
+  assert property (@(posedge clk) disable iff (!rst_n) pushed_twice == '0)
+  else $error("odr_cpl: tags %b listed twice in one cycle", pushed_twice);
+  c_cpl_rest_join :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      settled && held[settled_slot] && resting[settled_slot]);
+
+  a_cpl_join_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (pushed & (resting | unjudged)) == '0)
+  else
+    $error(
+        "odr_cpl: tags %b listed while resting or awaiting a judgement",
+        pushed & (resting | unjudged)
+    );
+  c_cpl_join_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) free_push[2] && (free_push[1:0] != '0));
+
+  // List the lowest held tag that nothing keeps off the list in the next cycle, one a cycle and
+  // behind the other ports
+  always_comb begin
+    due = held & ~resting & ~unjudged & ~pushed;
+    due_any = |due;
+    due_low = '0;
+    for (int t = NP_TAGS - 1; t >= 0; t--) begin
+      if (due[t]) begin
+        due_low = TAG_IDX_W'(t);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due_any_q     <= 1'b0;
+      release_was_q <= 1'b0;
+    end else begin
+      due_any_q     <= due_any;
+      release_was_q <= release_pulse;
+    end
+    due_low_q <= due_low;
+  end
+
+  a_cpl_rest_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !release_was_q |-> (free_push[2] == due_any_q) &&
+      (!free_push[2] || (free_push_idx[2] == due_low_q)))
+  else
+    $error(
+        "odr_cpl: rested tag %0d listed %0d, expected %0d for tag %0d",
+        free_push_idx[2],
+        free_push[2],
+        due_any_q,
+        due_low_q
+    );
+  c_cpl_rest_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) free_push[2] && sweep_was_q);
 
   // Write completion data only inside the slot of a request in flight
   assign wq_tag  = wq_push_addr[7:2];
@@ -468,5 +660,13 @@ bind odr_cpl odr_cpl_checker u_cpl_checker (
     .npreq_valid      (npreq.valid),
     .npreq_ready      (npreq.ready),
     .npreq_tag        (npreq.tag),
-    .end_byte         (end_q)
+    .end_byte         (end_q),
+    .tick_us          (tick_us),
+    .timeout_us       (glb_cfg.cpl_timeout_us),
+    .resting          (resting),
+    .unjudged         (unjudged),
+    .settled          (settled),
+    .settled_slot     (settled_slot),
+    .free_push        (u_intake.free_push),
+    .free_push_idx    ({u_intake.sweep_idx_q, u_intake.free_end_idx, settled_slot})
 );

@@ -56,6 +56,8 @@ module odr_cpl_intake
     input  logic     [     TAGS-1:0] unjudged,
     input  logic                     settled,
     input  logic     [    TAG_W-1:0] settled_slot,
+    // Resting tags
+    input  logic     [     TAGS-1:0] resting,
     output logic     [  TAG_IDX_W:0] tags_used
 );
 
@@ -72,9 +74,17 @@ module odr_cpl_intake
   logic [    TAG_W-1:0] free_head;
   logic                 free_end;
   logic [    TAG_W-1:0] free_end_idx;
+  logic                 free_end_judged;
   logic                 free_hold;
   logic                 free_settle;
-  logic [         1:0]  free_push;
+  logic                 settle_join;
+  logic [     TAGS-1:0] due;
+  logic                 due_any;
+  logic [    TAG_W-1:0] due_pick;
+  logic                 sweep_q;
+  logic [    TAG_W-1:0] sweep_idx_q;
+  logic                 sweep_join;
+  logic [          2:0] free_push;
   logic [     TAGS-1:0] held_q;
   logic                 tag_avail;
   logic [TAG_IDX_W-1:0] alloc_tag;
@@ -111,22 +121,60 @@ module odr_cpl_intake
   end
 
   // Return freed tags. A write response waits a cycle when the read-out frees one.
-  // A tag whose completions taken by the receive screen are not all judged is held off the list
-  // until the checks judge the last of them, so that none of them meets a later request on the
-  // index. Such a completion is judged at most once per cycle, so at most one held tag settles
-  // in a cycle, and it joins the list ahead of a tag that ends in that cycle.
+  // A tag whose completions taken by the receive screen are not all judged, or whose index rests,
+  // is held off the list, so that no late completion meets a later request on the index. Such a
+  // completion is judged at most once per cycle, so at most one held tag settles in a cycle, and
+  // it joins the list ahead of a tag that ends in that cycle.
   assign free_end = read_free_valid || write_free_valid;
   assign free_end_idx = read_free_valid ? read_free_slot : write_free_slot;
-  assign free_hold = free_end && unjudged[free_end_idx];
+  assign free_end_judged = !unjudged[free_end_idx];
+  assign free_hold = free_end && (!free_end_judged || resting[free_end_idx]);
   assign free_settle = settled && held_q[settled_slot];
-  assign free_push = {free_end && !free_hold, free_settle};
+  assign settle_join = free_settle && !resting[settled_slot];
+
+  // Sweep the held tags whose rest is over and whose completions are all judged
+  // Containment ends many rests at once, so the lowest such tag is picked into a register and
+  // joins in the next cycle, behind the tags of the other two ports. A tag that settled in the
+  // meantime has left the held set, and the pick then goes unused.
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      due[t] = held_q[t] && !resting[t] && !unjudged[t] &&
+          !(sweep_join && (sweep_idx_q == TAG_W'(t))) &&
+          !(settle_join && (settled_slot == TAG_W'(t)));
+    end
+    due_any  = |due;
+    due_pick = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      if (due[t]) begin
+        due_pick = TAG_W'(t);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_q) begin
+      sweep_q <= 1'b0;
+    end else begin
+      sweep_q <= due_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sweep_idx_q <= due_pick;
+  end
+
+  assign sweep_join = sweep_q && held_q[sweep_idx_q];
+  assign free_push  = {sweep_join, free_end && !free_hold, settle_join};
 
   always_ff @(posedge clk) begin
     if (!rst_n || release_q) begin
       held_q <= '0;
     end else begin
-      if (free_settle) begin
+      if (settle_join) begin
         held_q[settled_slot] <= 1'b0;
+      end
+      if (sweep_join) begin
+        held_q[sweep_idx_q] <= 1'b0;
       end
       if (free_hold) begin
         held_q[free_end_idx] <= 1'b1;
@@ -141,7 +189,7 @@ module odr_cpl_intake
       .rst_n    (rst_n),
       .flush    (release_q),
       .in_valid (free_push),
-      .in_data  ({free_end_idx, settled_slot}),
+      .in_data  ({sweep_idx_q, free_end_idx, settled_slot}),
       .out_valid(free_valid),
       .out_ready(alloc && !fresh_left),
       .out_data (free_head),
@@ -211,13 +259,15 @@ module odr_cpl_intake
   assign {npreq_kind, npreq_addr, npreq_bdf, npreq_len, npreq_first_be, npreq_last_be,
           npreq_wdata, npreq_tag} = fwd_out_data;
 
-  // Count tags in use, a held tag among them
+  // Count requests and the tags held for their completions, but no rest
+  // A tag held for its completions leaves the count when they are judged, even while it still
+  // rests, because nothing of the design then waits on it.
   always_ff @(posedge clk) begin
     if (!rst_n || release_q) begin
       tags_used <= '0;
     end else begin
-      tags_used <= tags_used + (TAG_IDX_W + 1)'(alloc) - (TAG_IDX_W + 1)'(free_push[0]) -
-          (TAG_IDX_W + 1)'(free_push[1]);
+      tags_used <= tags_used + (TAG_IDX_W + 1)'(alloc) -
+          (TAG_IDX_W + 1)'(free_end && free_end_judged) - (TAG_IDX_W + 1)'(free_settle);
     end
   end
 

@@ -35,6 +35,10 @@ TESTS = [
     "test_unsent_request_advances",
     "test_status_copy_held",
     "test_forward_reached",
+    "test_rest_after_timeout",
+    "test_rest_ends_first",
+    "test_rest_contain",
+    "test_rest_join_order",
 ]
 RANDOM_TESTS = ["test_random_reads"]
 
