@@ -323,6 +323,55 @@ read of these cases is sent the same way, so the prediction has a margin of
 three times, until the copy has the idle cycles asked for and the CplD has its
 first beat in the timeout cycle.
 
+Tag rests
+---------
+
+The tests in ``dv/tests/test_tag_rest.py`` time out a read whose CplD the
+device holds back and follow its tag index through the rest that the
+specification gives it. They reuse the leftover bench with ``TICK_PRESCALE``
+1 and ``CPL_TIMEOUT`` 1248, so the examination phase and the ``err_irq`` lag
+come from the same calibration, and the rest ends at the examination 1280
+cycles after the timeout cycle. Every read is 32 bytes at the same bits 6:0,
+so a CplD of one read passes the checks of any other, and the expected data
+is what the device returned for the read's own MRd. You run them on the small
+build with ``-k tag_rest``.
+
+========================================  ==============================================
+Test                                      Stimulus and checks
+========================================  ==============================================
+``test_late_completion_after_timeout``    264 reads at the host's full rate after the
+                                          timeout, the 256th held back 96 cycles while
+                                          the timed-out read's CplD is sent, every read
+                                          OKAY with its own data in one R beat, one
+                                          unexpected completion logged with the late
+                                          CplD's header, no MRd on the index before the
+                                          third cycle after the rest ends, and a read
+                                          waiting behind 63 held reads sent on it within
+                                          16 cycles of that
+``test_rest_keeps_tag_status_and_drain``  TAG_STATUS 0 with the resting index freed and
+                                          63 with every other index held, a read waiting
+                                          instead of taking the index, DRAINED within 64
+                                          cycles of a trigger with only the resting index
+                                          left, and index order from 0 after the release
+``test_rest_ends_in_containment``         four reads queued behind 63 held ones, given
+                                          every tag in containment with RREADY low
+                                          (TAG_STATUS 64), all answered with the error
+                                          response
+``test_no_rest_after_containment``        four reads failed by containment, index order
+                                          from 0 after the release with the next
+                                          generation on each failed index, and a CplD of
+                                          a failed read sent after the release counted
+                                          unexpected with no read taking its data
+``test_rest_ends_before_free``            a 256-byte read timed out with RREADY low
+                                          until after its rest, TAG_STATUS 1 in the rest
+                                          and after it, and the index given 64th in a
+                                          burst of 64 reads once its error beats are taken
+========================================  ==============================================
+
+The 16-cycle allowance from the join to the MRd is the testbench's, because
+the specification does not give the latency from a tag to its request on the
+transmit stream.
+
 Error counting and logging
 --------------------------
 

@@ -101,7 +101,8 @@ class Case:
 class LeftoverBench:
     """Host reads on port 0 with every other tag held, answered by a device that repeats a final CplD."""
 
-    def __init__(self, dut):
+    def __init__(self, dut, timeout_ticks=CPL_TIMEOUT_TICKS):
+        self.timeout_ticks = timeout_ticks
         self.reads = reads.ReadBench(dut)
         self.env = self.reads.env
         self.rng = self.reads.rng
@@ -129,10 +130,10 @@ class LeftoverBench:
         self.gate = TxGate(env, PORT)
         env.cycle_listeners.append(self.repeat)
         await env.reg_write("TICK_PRESCALE", 1)
-        await env.reg_write("CPL_TIMEOUT", CPL_TIMEOUT_TICKS)
+        await env.reg_write("CPL_TIMEOUT", self.timeout_ticks)
         await env.reg_write("STALL_TIMEOUT", STALL_TIMEOUT_TICKS)
         await clear_errors(env, PORT)
-        log.info("completion timeout of %d ticks of one cycle, %d tags held in every case", CPL_TIMEOUT_TICKS, HELD)
+        log.info("completion timeout of %d ticks of one cycle", self.timeout_ticks)
 
     async def finish(self):
         env = self.env
@@ -206,12 +207,12 @@ class LeftoverBench:
     # Timeout cycle from the tick and examination rules
     def timeout_cycle(self, index, sent):
         """Give the first examination of the index after the (CPL_TIMEOUT + 1)th tick that follows the send."""
-        earliest = max(sent + CPL_TIMEOUT_TICKS + 2, sent + 3)
+        earliest = max(sent + self.timeout_ticks + 2, sent + 3)
         return earliest + (self.phase + index + 1 - earliest) % TAGS
 
     def placed_send(self, index, earliest):
         """Give the first send cycle from earliest whose timeout cycle is WINDOW_MIDDLE cycles after the tick."""
-        return earliest + (self.phase + index - CPL_TIMEOUT_TICKS - WINDOW_MIDDLE - earliest) % TAGS
+        return earliest + (self.phase + index - self.timeout_ticks - WINDOW_MIDDLE - earliest) % TAGS
 
     def offered_tag(self):
         data = int(self.gate.data.value)
@@ -227,14 +228,14 @@ class LeftoverBench:
 
         self.gate.hooks.append(release)
 
-    async def lone_read(self, answer, address, arid, placed=False):
+    async def lone_read(self, answer, address, arid, placed=False, length=READ_BYTES):
         """Start a read on its own, and return it with its MRd, the MRd placed in its examination window if asked."""
         env = self.env
         count = len(self.device.requests)
         self.plan.append(lambda request: answer)
         if placed:
             self.gate.close()
-        read = self.reads.read(address, READ_BYTES, arid=arid)
+        read = self.reads.read(address, length, arid=arid)
         if placed:
             if not await wait_until(env, self.gate.waiting, WAIT_CYCLES):
                 self.fail(f"read at {address:#x}: no MRd offered")
@@ -254,7 +255,7 @@ class LeftoverBench:
     async def measured_timeout(self, read, request, where):
         """Wait out a read without completion, and return the timeout cycle that err_irq gives."""
         env = self.env
-        await wait_until(env, read.done, CPL_TIMEOUT_TICKS + 4 * TAGS, step=4)
+        await wait_until(env, read.done, self.timeout_ticks + 4 * TAGS, step=4)
         await ClockCycles(env.dut.clk, SETTLE_CYCLES)
         if not self.check(read.done(), f"{where}: no answer to a read without completion"):
             return None
@@ -405,7 +406,7 @@ class LeftoverBench:
 
         # Wait for every answer
         tasks = [old_read, new_read, *held]
-        limit = WAIT_CYCLES + (CPL_TIMEOUT_TICKS + 2 * TAGS if case.at_timeout else 0)
+        limit = WAIT_CYCLES + (self.timeout_ticks + 2 * TAGS if case.at_timeout else 0)
         done = await wait_until(env, lambda: all(task.done() for task in tasks), limit, step=4)
         if not self.check(done, f"{case.label}: {sum(not task.done() for task in tasks)} reads unanswered"):
             return None
