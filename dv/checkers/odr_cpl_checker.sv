@@ -3,7 +3,9 @@
 module odr_cpl_checker
   import odr_pkg::*;
   import odr_cpl_pkg::*;
-(
+#(
+    parameter int SEQ_W = 5
+) (
     input logic                                      clk,
     input logic                                      rst_n,
     input logic                                      contained,
@@ -52,6 +54,8 @@ module odr_cpl_checker
     input logic                                      npreq_valid,
     input logic                                      npreq_ready,
     input logic       [          7:0]                npreq_tag,
+    input logic       [    SEQ_W-1:0]                npreq_stamp,
+    input logic                                      npreq_reached,
     input logic       [          8:0]                end_byte         [NP_TAGS],
     input logic                                      tick_us,
     input logic       [         19:0]                timeout_us,
@@ -576,8 +580,12 @@ module odr_cpl_checker
       (npreq_valid && !npreq_ready && !contained) |=>
       (npreq_valid && $stable(
       npreq_tag
-  )) || contained)
-  else $error("odr_cpl: request with tag %02x withdrawn", $past(npreq_tag));
+  ) && $stable(
+      npreq_stamp
+  ) && (npreq_reached || !$past(
+      npreq_reached
+  ))) || contained)
+  else $error("odr_cpl: request with tag %02x withdrawn, restamped or unreached", $past(npreq_tag));
   c_cpl_npreq_hold :
   cover property (@(posedge clk) disable iff (!rst_n) npreq_valid && !npreq_ready);
 
@@ -611,7 +619,9 @@ module odr_cpl_checker
 
 endmodule
 
-bind odr_cpl odr_cpl_checker u_cpl_checker (
+bind odr_cpl odr_cpl_checker #(
+    .SEQ_W(SEQ_W)
+) u_cpl_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .contained        (ctl.contained),
@@ -660,6 +670,8 @@ bind odr_cpl odr_cpl_checker u_cpl_checker (
     .npreq_valid      (npreq.valid),
     .npreq_ready      (npreq.ready),
     .npreq_tag        (npreq.tag),
+    .npreq_stamp      (npreq.stamp),
+    .npreq_reached    (npreq.reached),
     .end_byte         (end_q),
     .tick_us          (tick_us),
     .timeout_us       (glb_cfg.cpl_timeout_us),
