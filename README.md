@@ -231,7 +231,7 @@ was laid out.
 | `odr_rx_cpld_fetch` | 11,451 | 1,611.0 | 315.7 / 555.8 | 98.3 / 47.9 | 0 | 0 | pass | 0acaa6d |
 | `odr_rx_cpld_form` | 7,465 | 991.0 | 259.3 / 525.0 | 102.5 / 50.6 | 0 | 0 | pass | 3a94dba |
 | `odr_cpl_check` | 17,616 | – | – | – | – | – | in synthesis when the round ended | 959766a |
-| `odr_cpl_scan` | 8,304 | 1,172.0 | 24.6 / 410.7 | 99.9 / 47.2 | 0 | 0 | pass | c8ef4a4 |
+| `odr_cpl_scan` | 8,304 | 1,172.0 | 24.6 / 410.7 | 99.9 / 47.2 | 0 | 0 | pass on 959766a, logic changed since by the rest of a tag index | 959766a |
 | `odr_cpl_tags` | 17,136 | – | – | – | – | – | detailed route running in its first iteration when the round ended | 959766a |
 | `odr_cpl_lists` | 3,698 | 554.0 | 215.7 / 822.6 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
 | `odr_cpl_intake` | 4,960 | 689.0 | 97.8 / 448.7 | 104.0 / 51.4 | 0 | 0 | pass | 959766a |
