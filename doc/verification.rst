@@ -331,12 +331,14 @@ Tag rests
 The tests in ``dv/tests/test_tag_rest.py`` time out a read whose CplD the
 device holds back and follow its tag index through the rest that the
 specification gives it. They reuse the leftover bench with ``TICK_PRESCALE``
-1 and ``CPL_TIMEOUT`` 1248, so the examination phase and the ``err_irq`` lag
-come from the same calibration, and the rest ends at the examination 1280
-cycles after the timeout cycle. Every read is 32 bytes at the same bits 6:0,
-so a CplD of one read passes the checks of any other, and the expected data
-is what the device returned for the read's own MRd. You run them on the small
-build with ``-k tag_rest``.
+1 and ``CPL_TIMEOUT`` 1504, so the examination phase and the ``err_irq`` lag
+come from the same calibration, and the rest ends at the examination 1536
+cycles after the timeout cycle. The rest is long enough for the stream of
+reads and the hold of every other index in
+``test_late_completion_after_timeout`` to fit in it. Every read is 32 bytes
+at the same bits 6:0, so a CplD of one read passes the checks of any other,
+and the expected data is what the device returned for the read's own MRd.
+You run them on the small build with ``-k tag_rest``.
 
 ========================================  ==============================================
 Test                                      Stimulus and checks
@@ -348,8 +350,8 @@ Test                                      Stimulus and checks
                                           unexpected completion logged with the late
                                           CplD's header, no MRd on the index before the
                                           third cycle after the rest ends, and a read
-                                          waiting behind 63 held reads sent on it within
-                                          16 cycles of that
+                                          waiting behind 63 reads held from within the
+                                          rest sent on it within 16 cycles of that
 ``test_rest_keeps_tag_status_and_drain``  TAG_STATUS 0 with the resting index freed and
                                           63 with every other index held, a read waiting
                                           instead of taking the index, DRAINED within 64

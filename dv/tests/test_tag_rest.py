@@ -35,8 +35,9 @@ ERR_CPL_UNEXP = reads.ERR_CPL_UNEXP
 ERR_SW_TRIGGER = reads.REGS.const("ERR_CODE_SW_TRIGGER")
 
 # 32 cycles short of a multiple of the tag count, so that the tick that a rest waits for comes 29 cycles before the
-# examination that ends it
-REST_TICKS = 20 * TAGS - 32
+# examination that ends it. The rest must outlast the stream of reads after the timeout and the hold of every other
+# index that follows it.
+REST_TICKS = 24 * TAGS - 32
 
 # A timed-out request stops waiting in the cycle after the error cycle of its timeout, which follows the timeout cycle
 STOP_CYCLES = 2
@@ -332,11 +333,16 @@ async def test_late_completion_after_timeout(dut):
     await bench.check_errors({ERR_CPL_UNEXP: 1}, tlp_to_dws(late)[:CPL_HEADER_DWS], "after R0's CplD")
 
     # Hold every other index, so that one more read can only get the index once its rest ends
+    held_since = len(device.requests)
     held, _ = await bench.hold_every_tag(TAGS - 1, HELD_PAGE)
     waiting = bench.start_reads(WAITING_PAGE, 1, first_id=IDS - 1)
-    log.info("%d reads hold every other index from cycle %d, one more waits", len(held), env.cycle)
-    bench.check(env.cycle < rest_end, f"the held reads were sent by cycle {env.cycle}, after the rest ended in cycle "
-                                      f"{rest_end}, so the case is not run")
+    await ClockCycles(env.dut.clk, SETTLE_CYCLES)
+    held_cycles = [cycle for cycle, _ in bench.sends(held_since)]
+    log.info("%d held MRds sent in cycles %s to %s, %d MRds in all by cycle %d with one more read started",
+             len(held), min(held_cycles, default=None), max(held_cycles, default=None), len(held_cycles), env.cycle)
+    bench.check(env.cycle < rest_end and len(held_cycles) == TAGS - 1,
+                f"{len(held_cycles)} MRds sent for {TAGS - 1} held reads and one waiting read by cycle {env.cycle}, "
+                f"expected the held ones alone before the rest ends in cycle {rest_end}, so that the case is run")
     await wait_until(env, lambda: len(bench.sends(since, index)) > 0, rest_end + JOIN_CYCLES + SEND_CYCLES + 8
                      - env.cycle)
     device.answer_now([request for request in device.requests[-TAGS:]], env.cycle)
@@ -345,7 +351,7 @@ async def test_late_completion_after_timeout(dut):
     # Check that the index was not used in its rest and was used once it ended
     used = bench.sends(since, index)
     earliest = rest_end + JOIN_CYCLES
-    log.info("MRds on index %d after R0: %s, earliest allowed in cycle %d", index,
+    log.info("MRds on index %d after R0: %s, joining the free list in cycle %d", index,
              [(cycle, f"{tag:#04x}") for cycle, tag in used], earliest)
     bench.check(used and used[0][0] >= earliest, f"index {index} used in cycle {used[0][0] if used else None}, "
                                                  f"expected no earlier than cycle {earliest}")
