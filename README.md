@@ -64,11 +64,14 @@ parameters of `odr_top`.
 - Transmit unit: posted, non-posted and completion sources under PCIe
   ordering with line-sequence stamps, round-robin arbitration at TLP
   boundaries, header and data credit checks of all three types with refunds
-  for nullified TLPs, MWr runs across lines with the byte-enable, Max
+  for nullified TLPs within the link period that granted them, MWr runs across lines with the byte-enable, Max
   Payload Size and 4 KB rules, and a stall timer per source.
 - Completion tracker: 64 tags per port with a 2-bit generation that advances
   once for every request, an ended tag held off the free list until every
-  completion that the receive screen took for it is judged, completion
+  completion that the receive screen took for it is judged, a timed-out
+  tag index kept out of use for one further timeout period, a stamp whose
+  lines have left kept as reached while its request waits for the transmit
+  unit, completion
   checks by request type, poisoned, UR, CA and CRS handling, a 16 KiB
   reassembly buffer in one 256 x 512 RAM, completion timeout in microsecond
   ticks with a completion received by its timeout cycle applied first, and
@@ -234,7 +237,7 @@ was laid out.
 | `odr_cpl_scan` | 8,304 | 1,172.0 | 24.6 / 410.7 | 99.9 / 47.2 | 0 | 0 | pass on 959766a, logic changed since by the rest of a tag index | 959766a |
 | `odr_cpl_tags` | 17,136 | – | – | – | – | – | detailed route running in its first iteration when the round ended | 959766a |
 | `odr_cpl_lists` | 3,698 | 554.0 | 215.7 / 822.6 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
-| `odr_cpl_intake` | 4,960 | 689.0 | 97.8 / 448.7 | 104.0 / 51.4 | 0 | 0 | pass | 959766a |
+| `odr_cpl_intake` | 4,960 | 689.0 | 97.8 / 448.7 | 104.0 / 51.4 | 0 | 0 | pass on 959766a, logic changed since by the rest and the stamps' reached flags | 959766a |
 | `odr_cpl_lookup` | 5,153 | – | – | – | – | – | placement of the pins failed at 40% utilization (2,108 ports need a die edge of 202 um against 139 um), and the run at 15% was in synthesis when the round ended | 959766a |
 | `odr_cpl_fence` | 13,824 | – | – | – | – | – | in synthesis when the round ended (logic changed by the kept fences) | 959766a |
 | `odr_cpl_select` | 7,958 | 725.0 | 141.4 / 417.0 | 1,169.4 / 1,147.4 | 0 | 0 | pass | 959766a |
@@ -294,7 +297,7 @@ The sub-modules that the splits added hold the following.
 | `odr_rx_cpld_walk` | request queue, completion boundary and completion walk |
 | `odr_rx_cpld_fetch` | completion buffer reads and word queue |
 | `odr_rx_cpld_form` | CplD header, payload rotation and output register |
-| `odr_cpl_intake` | release register, tag allocation, free list with two write ports and held tags, request queue to the transmit unit, count of tags in use |
+| `odr_cpl_intake` | release register, tag allocation, free list with three write ports, held tags and the sweep of those whose rest has ended, forwarding queue to the transmit unit with the stamps' reached flags, count of tags in use |
 | `odr_cpl_lookup` | table lookups of the completion checks and the receive screen (no register) |
 | `odr_cpl_hold` | counts per tag of completions not yet judged, those received by the timeout cycle and all of them, timeout decision held for them for one scan at most |
 | `odr_cpl_fence` | queue of ended requests waiting for their upstream writes and MSI-X writes |
@@ -318,7 +321,7 @@ with the same reason, so that CI passes while they remain visible.
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The thinnest margin of the small build, +49.0 ps, is on the path from a port's tag states through the read return and back into its list heads, which was +122.5 ps on the design before the held tag index and the kept fences (3a94dba). |
 | Layout | `make pnr` passes on 27 of its 43 units on the current logic (table above). `odr_tx`, `odr_rx_parse`, `odr_rx_cplin` and `odr_wcb_lines` passed on logic that has changed since, and 12 units have no finished layout: their detailed routes need more memory or time than this machine gave beside the other runs, and the table gives each one's furthest step. |
-| A completion that comes after its request has stopped waiting | It is told apart by the 2-bit generation from the next three requests on its index only, so it is applied to the fourth if that one is waiting and the checks pass, as the specification states. With every tag free an index comes round again after 64 requests, so a completion that a device sends after its request has timed out, while reads go on, can be taken as the data of a later read on that index. Keeping a timed-out index off the free list for a further timeout period would close the case, and it is not built. `test_late_completion_after_timeout` sends such a completion, and it fails on this design. |
+| A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
 | Configuration write responses of different IDs | The response stage takes the lowest ready tag index. When it has to wait a cycle for a read's tag return while two more configuration writes become ready, those two leave lowest index first rather than in completion order. Writes of one ID keep AW order at the slave, so only the order between IDs, which AXI leaves free, can differ from the specification. No test reaches it. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
