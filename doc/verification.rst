@@ -1299,9 +1299,13 @@ Task                     Unit                        Result               Proper
                                                                           anything else reported as
                                                                           unexpected without a state
                                                                           change, one end and one return
-                                                                          per issue, every tag fresh, free
-                                                                          or outstanding exactly once,
-                                                                          and a completion judged in
+                                                                          per issue, every tag fresh, free,
+                                                                          held or outstanding exactly
+                                                                          once and never twice on the free
+                                                                          list, also across a release, no
+                                                                          index given out while it rests,
+                                                                          a rest after every timeout, and
+                                                                          a completion judged in
                                                                           containment matches only a tag
                                                                           still waiting at the end of the
                                                                           trigger cycle
@@ -1326,8 +1330,15 @@ containment and return, and keeps a model of it (outstanding, waiting, at its
 fence, generation). A completion must retire only the watched tag while it
 waits with the generation that the completion carries, and any other
 completion must be reported as unexpected without being applied. Every tag
-must be exactly once among the never-used indices, the free list and the
-outstanding tags. The tracker is built with ``TAGS`` set to 8, and the tag
+must be exactly once among the never-used indices, the free list, the held
+and the outstanding tags, and the free list never holds an index twice. A
+held tag is held for unjudged completions, for its rest or for both, and the
+tag count adds the held tags that wait for their rest alone, because
+``tags_used`` leaves them out. The model starts a rest in the cycle after a
+timeout of the watched tag and requires the resting flag from the next
+cycle on. The flag may fall only with the rest end report of the scan or in
+containment, and the index must never be given out while the flag is up.
+The tracker is built with ``TAGS`` set to 8, and the tag
 field keeps its 8-bit layout. Completions may arrive in any cycle around a
 release, because the proof no longer assumes the receive side's flush.
 
@@ -1355,13 +1366,18 @@ same task, never assumed:
 - FIFO read pointers below their depth and counts matching the pointers;
 - for the line store, the tracked line held in the bank that its flag names;
 - for the tracker, the per-tag free list, tag state, list positions,
-  read-out stages and fence ends, and for its fence queue the marks of each
-  scan between the head and the scan pointer.
+  read-out stages and fence ends, a rest only on a tag that has stopped
+  waiting and never on a listed tag, a rest start only on a ready tag, a rest
+  aged only while it is on and one index behind the scan, the look-ahead copy
+  of the next fresh index's rest flag, every tag free in the
+  table while the tracker reports itself drained, and for its fence queue
+  the marks of each scan between the head and the scan pointer.
 
 The prove tasks cut a few nets to free inputs, which can only make a pass
 harder: the deadline scan outputs, the reached flags of the line table and
 the barrier counts of the buffer, and the timeout age and the two fence
-distances of the tracker. The cover and lag
+distances of the tracker. The timeout age register also ages the rests, so
+the proof lets a rest end at any examination. The cover and lag
 tasks run on the uncut design, and a cut net that is not found by name fails
 its task. The lag check is bounded, because its induction did not close
 within 15 minutes. Twenty cycles reach a full wrap of the 4-bit line sequence
@@ -1391,32 +1407,49 @@ every tag in each simulation.
 Reach tasks
 ~~~~~~~~~~~
 
-The file ``dv/formal/odr_reach.sby`` holds four more tasks on the same
+The file ``dv/formal/odr_reach.sby`` holds six more tasks on the same
 harnesses, which settle cover properties that simulation reaches rarely or
 never. They run in ``make formal`` with the others. The ``cpl_turn`` task
 narrows the tracker harness with ``odr_cpl_turn_env`` to clean configuration
 writes on tag 0, without sends, ticks, screen marks or containment, because
 the free harness did not get through the steps below the turn in reasonable
 time. A trace of the narrowed harness is also a trace of the free one, and no
-assertion is proved in this task.
+assertion is proved in this task. The ``cpl_rest`` task narrows it in the same
+way with ``odr_cpl_rest_env`` to clean configuration writes on tag 0 with a
+timeout of 0 and every send naming index 0, so that a tick and one scan round
+end a rest. The ``cpl_rest_rule`` task checks the rest rule of the
+specification from reset on the free harness. It is listed as a known issue in
+``run_formal.sh``, because the tracker rests an index that containment fails
+and keeps every rest through containment and release, which the
+specification no longer allows.
 
-==============  ============  ==============================  ========================================
-Task            Mode          Result                          What it shows
-==============  ============  ==============================  ========================================
-``cpl_apart``   prove         proved, k-induction of length   ``rd_free_valid`` and ``wd_go`` of
-                              2, 289 s                        ``odr_cpl`` are never high together, with
-                                                              the invariants and cut nets of
-                                                              ``odr_cpl_prove``
-``cpl_return``  cover, 32     every cover reached             a configuration write's end and a read's
-                              (step 3 and 7)                  tag return, each on its own
-``cpl_turn``    cover, 32     reached at step 28              a full turn of a tag's 2-bit generation,
-                                                              then a completion that ends the fifth
-                                                              request on the index (``c_cpl_turn``)
-``wcb_reuse``   cover, 24     every cover reached             a line opened with 1, 2 or 3 lines of the
-                              (steps 4 to 6)                  4-line ring not yet described, the last
-                                                              only with one write's beats placed in
-                                                              alternating lines
-==============  ============  ==============================  ========================================
+=================  ============  ==============================  ========================================
+Task               Mode          Result                          What it shows
+=================  ============  ==============================  ========================================
+``cpl_apart``      prove         proved, k-induction of length   ``rd_free_valid`` and ``wd_go`` of
+                                 2, 289 s                        ``odr_cpl`` are never high together, with
+                                                                 the invariants and cut nets of
+                                                                 ``odr_cpl_prove``
+``cpl_return``     cover, 32     every cover reached             a configuration write's end and a read's
+                                 (step 3 and 7)                  tag return, each on its own
+``cpl_turn``       cover, 32     reached at step 28              a full turn of a tag's 2-bit generation,
+                                                                 then a completion that ends the fifth
+                                                                 request on the index (``c_cpl_turn``)
+``cpl_rest``       cover, 32     every cover reached             a rest that ends while its index is held
+                                 (step 19)                       for an unjudged completion
+                                                                 (``c_cpl_rest_end_held``), or in the
+                                                                 cycle in which that completion settles
+                                                                 (``c_cpl_rest_settle``), and a rest end
+                                                                 that lists a freed index
+                                                                 (``c_cpl_rest_join``)
+``cpl_rest_rule``  bmc, 12       fails at step 4 on              an index rests only after a timeout,
+                                 ``a_cpl_rest_contained``,       none rests from the second contained
+                                 listed as a known issue         cycle on, and none rests at a release
+``wcb_reuse``      cover, 24     every cover reached             a line opened with 1, 2 or 3 lines of the
+                                 (steps 4 to 6)                  4-line ring not yet described, the last
+                                                                 only with one write's beats placed in
+                                                                 alternating lines
+=================  ============  ==============================  ========================================
 
 Review cases
 ------------

@@ -33,6 +33,7 @@ module odr_cpl_inv
     input logic                     sel_fire,
     input logic      [AXI_ID_W-1:0] sel_id,
     input logic                     release_q,
+    input logic                     cpl_idle,
 
     // Free list and counts
     input logic [      TAG_W:0] fresh,
@@ -43,11 +44,24 @@ module odr_cpl_inv
 
     // Held tags and the completions taken for each tag and not yet judged
     input logic [     TAGS-1:0] held,
+    input logic [     TAGS-1:0] unjudged,
     input logic [          3:0] taken       [TAGS],
     input logic [          1:0] mark,
     input logic [1:0][TAG_W-1:0] mark_slot,
     input logic                 settled,
     input logic [    TAG_W-1:0] settled_slot,
+
+    // Rests, their starts and the look-ahead of the index-order allocation
+    input logic [     TAGS-1:0] resting,
+    input logic [     TAGS-1:0] rest_contain,
+    input logic                 rest_fire,
+    input logic [    TAG_W-1:0] rest_slot,
+    input logic                 rest_valid,
+    input logic [    TAG_W-1:0] rest_idx,
+    input logic                 fresh_rest,
+    input logic [    TAG_W-1:0] scan_idx,
+    input logic                 scan2_rest,
+    input logic [    TAG_W-1:0] scan2_idx,
 
     // Configuration write responses
     input logic             wd_valid,
@@ -96,6 +110,9 @@ module odr_cpl_inv
   logic                 mid_q;
 
   logic [     TAGS-1:0] bad_place;
+  logic [     TAGS-1:0] bad_rest;
+  logic                 bad_fresh_rest;
+  logic                 bad_idle;
   logic [     TAGS-1:0] bad_list;
   logic [     TAGS-1:0] bad_readout;
   logic [     TAGS-1:0] bad_fence;
@@ -167,25 +184,38 @@ module odr_cpl_inv
   // Judge every tag
   always_comb begin
     busy = '0;
+    bad_idle = 1'b0;
     for (int tag = 0; tag < TAGS; tag++) begin
       logic [3:0] places;
       logic [3:0] holders;
       logic [3:0] ends;
       logic ready;
 
-      busy = busy + CNT_W'(tag_state[tag] != TAG_FREE) + CNT_W'(held[tag]);
+      // A drained tracker has every tag free in the table
+      bad_idle = bad_idle || (cpl_idle && (tag_state[tag] != TAG_FREE));
+
+      busy = busy + CNT_W'(tag_state[tag] != TAG_FREE) + CNT_W'(held[tag] &&
+          (unjudged[tag] || (settled && (settled_slot == TAG_W'(tag)))));
       ready = (tag_state[tag] == TAG_READY);
 
       // Place among fresh, free and outstanding
       // A held tag is free in the table and in none of the other places
       places = 4'(tag_state[tag] != TAG_FREE) + 4'(32'(tag) >= 32'(fresh)) + 4'(held[tag]);
       bad_taken[tag] = 1'b0;
+
+      // Start a rest only on a tag that has stopped waiting, and keep a resting tag off the list
+      bad_rest[tag] = (resting[tag] &&
+          ((tag_state[tag] == TAG_WAIT) || (tag_state[tag] == TAG_FENCE))) ||
+          ((rest_contain[tag] || (rest_fire && (rest_slot == TAG_W'(tag)))) &&
+          (tag_state[tag] != TAG_READY)) ||
+          (rest_valid && (rest_idx == TAG_W'(tag)) && resting[tag]);
       for (int entry = 0; entry < TAGS; entry++) begin
         logic [TAG_W-1:0] offset;
         offset = TAG_W'(entry) - free_rd_ptr;
         if ((CNT_W'(offset) < free_count) && (free_mem[entry] == TAG_W'(tag))) begin
           places = places + 1'b1;
           bad_taken[tag] = taken[tag] != '0;
+          bad_rest[tag] = bad_rest[tag] || resting[tag];
         end
       end
       bad_place[tag] = (places != 4'd1) || (held[tag] && (tag_state[tag] != TAG_FREE)) ||
@@ -284,6 +314,14 @@ module odr_cpl_inv
       end
     end
 
+    // Read the rest flag of the next fresh index a cycle ahead
+    bad_fresh_rest = !fresh[TAG_W] && (fresh_rest != resting[fresh[TAG_W-1:0]]) &&
+        !(fresh_rest && rest_valid && (rest_idx == fresh[TAG_W-1:0]));
+
+    // Age only a resting tag, one behind the scan
+    bad_fresh_rest = bad_fresh_rest ||
+        (scan2_rest && (!resting[scan2_idx] || (scan_idx != scan2_idx + 1'b1)));
+
     for (int id = 0; id < IDS; id++) begin
       bad_head[id] = (list_valid[id] != (list_count_q[id] != '0)) ||
           (list_valid[id] && (!listed_q[list_head[id]] || (dist_q[list_head[id]] != '0) ||
@@ -298,6 +336,8 @@ module odr_cpl_inv
   always_comb begin
     if (rst_n && !init) begin
       a_cpl_inv_place : assert (bad_place == '0);
+      a_cpl_inv_rest : assert ((bad_rest == '0) && !bad_fresh_rest);
+      a_cpl_inv_idle : assert (!bad_idle);
       a_cpl_inv_taken : assert (bad_taken == '0);
       a_cpl_inv_mark : assert (!bad_mark);
       a_cpl_inv_settled : assert (!settled || (taken[settled_slot] == '0));

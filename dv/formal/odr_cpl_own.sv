@@ -37,6 +37,12 @@ module odr_cpl_own
     input logic [ TAG_IDX_W:0] tags_used,
     input logic [     TAGS-1:0] held,
     input logic [     TAGS-1:0] unjudged,
+    input logic                 settled,
+    input logic [    TAG_W-1:0] settled_slot,
+
+    input logic [     TAGS-1:0] resting,
+    input logic                 rest_valid,
+    input logic [    TAG_W-1:0] rest_idx,
 
     // Tag events inside the unit
     input logic                 release_q,
@@ -87,8 +93,13 @@ module odr_cpl_own
   logic             late_judged;
   logic             late_end;
   logic             late_expected;
+  logic             failed;
+  logic             rest_done;
+  logic             failed_q;
+  logic             rest_new_q;
   logic [TAG_W+1:0] queued;
   logic [TAG_W+1:0] places;
+  logic [  TAG_W:0] parked;
 
   logic                 out_q;
   logic                 wait_q;
@@ -98,6 +109,7 @@ module odr_cpl_own
   logic [TAG_GEN_W-1:0] gen_last_q;
   logic                 held_q;
   logic [TAG_GEN_W-1:0] held_gen_q;
+  logic                 rest_q;
 
   // Hold the first cycle in reset
   always_ff @(posedge clk) begin
@@ -191,6 +203,10 @@ module odr_cpl_own
       (wd_go && (wd_idx == watch));
   assign expected    = wait_q && (judge_tag[7:6] == gen_q);
 
+  // Name the start and the end of a rest of the watched index
+  assign failed    = !release_q && wait_q && timeout && !contained;
+  assign rest_done = rest_q && !failed_q && !resting[watch];
+
   // Name the completions judged in containment, which see the tag as it stood at the trigger
   assign late_judged   = late && judge_known && (judge_tag[TAG_W-1:0] == watch);
   assign late_end      = late_judged && late_valid && apply_end;
@@ -246,6 +262,21 @@ module odr_cpl_own
     end
   end
 
+  // Follow the rest of the watched index
+  // The rest starts in the cycle after the timeout, and the flag of the design rises a cycle
+  // later. The model follows the rest for as long as the flag then stays up.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      failed_q   <= 1'b0;
+      rest_new_q <= 1'b0;
+      rest_q     <= 1'b0;
+    end else begin
+      failed_q   <= failed;
+      rest_new_q <= failed_q;
+      rest_q     <= failed || (rest_q && (failed_q || resting[watch]));
+    end
+  end
+
   // Note a full turn of the watched tag's generation
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -256,6 +287,15 @@ module odr_cpl_own
       if ((gen_last_q == '1) && (gen_q == '0)) begin
         turned_q <= 1'b1;
       end
+    end
+  end
+
+  // Count the held indices that no completion holds, which wait for their rest alone
+  always_comb begin
+    parked = '0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      parked = parked + (TAG_W + 1)'(held[tag] && !unjudged[tag] &&
+          !(settled && (settled_slot == TAG_W'(tag))));
     end
   end
 
@@ -281,6 +321,7 @@ module odr_cpl_own
       a_cpl_issue_free : assert (!issue || !out_q);
       a_cpl_issue_judged : assert (!issue || !unjudged[watch]);
       a_cpl_held_out : assert (!held[watch] || !out_q);
+      a_cpl_issue_rest : assert (!issue || !resting[watch]);
 
       // Retire only an outstanding tag of the matching generation
       a_cpl_retire_known : assert (!(judge && apply_valid) || judge_known);
@@ -299,8 +340,14 @@ module odr_cpl_own
 
       // Keep every tag in exactly one place
       a_cpl_tag_count :
-      assert (32'(TAGS) - 32'(fresh) + 32'(free_count) + 32'(tags_used) == 32'(TAGS));
+      assert (32'(TAGS) - 32'(fresh) + 32'(free_count) + 32'(tags_used) + 32'(parked) ==
+          32'(TAGS));
       a_cpl_one_place : assert (places == (TAG_W + 2)'(1));
+      a_cpl_list_once : assert (queued <= (TAG_W + 2)'(1));
+
+      // Rest after every timeout, until an examination ends the rest
+      a_cpl_rest_start : assert (!rest_new_q || resting[watch]);
+      a_cpl_rest_end : assert (!rest_done || (rest_valid && (rest_idx == watch)) || contained_q);
 
       // Keep the table in step with the events
       a_cpl_state_out : assert (out_q == (tag_state[watch] != TAG_FREE));
@@ -332,6 +379,9 @@ module odr_cpl_own
       c_cpl_late_end : cover (late_end && held_q);
       c_cpl_late_stale : cover (late_judged && !late_expected && out_q &&
           (judge_tag[7:6] == gen_q - 1'b1));
+      c_cpl_rest_end_held : cover (rest_done && held[watch] && unjudged[watch]);
+      c_cpl_rest_settle : cover (rest_done && held[watch] && settled && (settled_slot == watch));
+      c_cpl_rest_join : cover (rest_done && held[watch] && !unjudged[watch]);
     end
   end
 

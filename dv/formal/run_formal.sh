@@ -14,6 +14,8 @@ tasks=(
   "odr_cpl.sby prove"
   "odr_cpl.sby cover"
   "odr_reach.sby cpl_turn"
+  "odr_reach.sby cpl_rest"
+  "odr_reach.sby cpl_rest_rule"
   "odr_wcb.sby prove"
   "odr_wcb.sby cover"
   "odr_wcb.sby lag"
@@ -24,7 +26,9 @@ tasks=(
 )
 
 # Known issues, each as task name, the assertion expected to fail and the reason
-known=()
+known=(
+  "odr_reach_cpl_rest_rule a_cpl_rest_ the tracker rests an index that containment fails and keeps every rest through containment and release"
+)
 
 # Read one option of a task from its file
 option() {

@@ -173,7 +173,7 @@ test_random_reads_mix`.
 | Checker cover properties reached | every cover | 267 of 272 (5 never fire, each with its reason in `doc/verification.rst`) | `make coverage` |
 | Supersede never reorders surviving writes, 4-line buffer | proof | proved by k-induction of length 8 | `make formal` |
 | A committed live line with both readies high, 4-line buffer | bounded wait | sent within 5 cycles, proved in the same task | `make formal` |
-| Each tag owned once, and given out only when no completion taken for it waits to be judged, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
+| Each tag owned once and never twice on the free list, also across a release, and given out only when no completion taken for it waits to be judged and its index does not rest, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
 | Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +49.0 ps (from the tag states of port 1 through the read return into that port's list heads), no failing endpoint (696,299 cells, 116,582 um2) | `make synth` (`SYNTH_BUILDS=small`) |
