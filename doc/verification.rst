@@ -1491,7 +1491,7 @@ Task                     Unit                        Result               Proper
 ``odr_wcb_store_cover``  ``odr_wcb_store``, RAM,     every cover reached  includes a line read back after
                          4 lines of 2 bits           within 12 cycles     its slot moved to the other bank
 ``odr_cpl_prove``        ``odr_cpl``, 8 tags         proved, k-induction  no tag issued while outstanding,
-                                                     of length 2          only a waiting tag of the
+                                                     of length 2, 296 s   only a waiting tag of the
                                                                           matching generation retired,
                                                                           anything else reported as
                                                                           unexpected without a state
@@ -1501,15 +1501,22 @@ Task                     Unit                        Result               Proper
                                                                           once and never twice on the free
                                                                           list, also across a release, no
                                                                           index given out while it rests,
-                                                                          a rest after every timeout, and
-                                                                          a completion judged in
+                                                                          a rest after every timeout that
+                                                                          only an examination of the index
+                                                                          or containment ends, and a
+                                                                          completion judged in
                                                                           containment matches only a tag
                                                                           still waiting at the end of the
                                                                           trigger cycle
 ``odr_cpl_cover``        ``odr_cpl``, 8 tags         every cover reached  includes a reissue after every
-                                                     within 32 cycles     fresh index is used and a held
-                                                                          index outside containment
+                                                     within 32 cycles,    fresh index is used and a held
+                                                     36 s                 index outside containment
 =======================  ==========================  ===================  ==================================
+
+The times of the tracker tasks, here and under Reach tasks below, are the
+wall-clock seconds of one run of each task with ``sby -f`` as ``make formal``
+runs it, with at most two solver processes at a time while place-and-route
+jobs loaded the machine.
 
 The buffer proof checks the rules of the "Doorbell supersede" and "Outcome at
 the device" sections of the specification. It tracks one byte of each of two
@@ -1533,8 +1540,9 @@ held tag is held for unjudged completions, for its rest or for both, and the
 tag count adds the held tags that wait for their rest alone, because
 ``tags_used`` leaves them out. The model starts a rest in the cycle after a
 timeout of the watched tag and requires the resting flag from the next
-cycle on. The flag may fall only with the rest end report of the scan or in
-containment, and the index must never be given out while the flag is up.
+cycle on, unless containment comes in between. The flag may fall only after
+an examination of the index by the scan or after a contained cycle, and the
+index must never be given out while the flag is up.
 The tracker is built with ``TAGS`` set to 8, and the tag
 field keeps its 8-bit layout. Completions may arrive in any cycle around a
 release, because the proof no longer assumes the receive side's flush.
@@ -1564,11 +1572,11 @@ same task, never assumed:
 - for the line store, the tracked line held in the bank that its flag names;
 - for the tracker, the per-tag free list, tag state, list positions,
   read-out stages and fence ends, a rest only on a tag that has stopped
-  waiting and never on a listed tag, a rest start only on a ready tag, a rest
-  aged only while it is on and one index behind the scan, the look-ahead copy
-  of the next fresh index's rest flag, every tag free in the
-  table while the tracker reports itself drained, and for its fence queue
-  the marks of each scan between the head and the scan pointer.
+  waiting and never on a listed or never-used index, a rest start only on a
+  ready tag, a swept tag that neither rests nor has a completion to judge or
+  settle, every tag free in the table while the tracker reports itself
+  drained, and for its fence queue the marks of each scan between the head
+  and the scan pointer.
 
 The prove tasks cut a few nets to free inputs, which can only make a pass
 harder: the deadline scan outputs, the reached flags of the line table and
@@ -1614,34 +1622,37 @@ time. A trace of the narrowed harness is also a trace of the free one, and no
 assertion is proved in this task. The ``cpl_rest`` task narrows it in the same
 way with ``odr_cpl_rest_env`` to clean configuration writes on tag 0 with a
 timeout of 0 and every send naming index 0, so that a tick and one scan round
-end a rest. The ``cpl_rest_rule`` task checks the rest rule of the
-specification from reset on the free harness. It is listed as a known issue in
-``run_formal.sh``, because the tracker rests an index that containment fails
-and keeps every rest through containment and release, which the
-specification no longer allows.
+end a rest. Containment may come in this task, but no release. The
+``cpl_rest_rule`` task proves the rest rule of the specification by induction
+on the free harness. It leaves out the tracker invariants, because each of
+its assertions follows from the registers of the scan within two cycles. A
+bounded check would not do here, because the first rest of the free harness
+comes at step 13.
 
 =================  ============  ==============================  ========================================
 Task               Mode          Result                          What it shows
 =================  ============  ==============================  ========================================
-``cpl_apart``      prove         proved, k-induction of length   ``rd_free_valid`` and ``wd_go`` of
-                                 2, 898 s                        ``odr_cpl`` are never high together, with
+``cpl_apart``      prove, 2      proved, k-induction of length   ``rd_free_valid`` and ``wd_go`` of
+                                 2, 279 s                        ``odr_cpl`` are never high together, with
                                                                  the invariants and cut nets of
                                                                  ``odr_cpl_prove``
 ``cpl_return``     cover, 32     every cover reached             a configuration write's end and a read's
-                                 (step 3 and 7)                  tag return, each on its own
-``cpl_turn``       cover, 32     reached at step 28              a full turn of a tag's 2-bit generation,
+                                 (step 3 and 7), 14 s            tag return, each on its own
+``cpl_turn``       cover, 32     reached at step 28, 55 s        a full turn of a tag's 2-bit generation,
                                                                  then a completion that ends the fifth
                                                                  request on the index (``c_cpl_turn``)
 ``cpl_rest``       cover, 32     every cover reached             a rest that ends while its index is held
-                                 (step 19)                       for an unjudged completion
+                                 (steps 14 to 19), 51 s          for an unjudged completion
                                                                  (``c_cpl_rest_end_held``), or in the
                                                                  cycle in which that completion settles
-                                                                 (``c_cpl_rest_settle``), and a rest end
-                                                                 that lists a freed index
-                                                                 (``c_cpl_rest_join``)
-``cpl_rest_rule``  bmc, 12       fails at step 4 on              an index rests only after a timeout,
-                                 ``a_cpl_rest_contained``,       none rests from the second contained
-                                 listed as a known issue         cycle on, and none rests at a release
+                                                                 (``c_cpl_rest_settle``), containment
+                                                                 that ends the rest of a held index
+                                                                 (``c_cpl_rest_contain``), and the sweep
+                                                                 that lists the index
+                                                                 (``c_cpl_rest_sweep``)
+``cpl_rest_rule``  prove, 2      proved, k-induction of length   an index rests only after its timeout,
+                                 2, 9 s                          none rests from the second contained
+                                                                 cycle on, and none rests at a release
 ``wcb_reuse``      cover, 24     every cover reached             a line opened with 1, 2 or 3 lines of the
                                  (steps 4 to 6)                  4-line ring not yet described, the last
                                                                  only with one write's beats placed in

@@ -51,17 +51,12 @@ module odr_cpl_inv
     input logic                 settled,
     input logic [    TAG_W-1:0] settled_slot,
 
-    // Rests, their starts and the look-ahead of the index-order allocation
+    // Rests, their starts and the sweep of held tags
     input logic [     TAGS-1:0] resting,
-    input logic [     TAGS-1:0] rest_contain,
     input logic                 rest_fire,
     input logic [    TAG_W-1:0] rest_slot,
-    input logic                 rest_valid,
-    input logic [    TAG_W-1:0] rest_idx,
-    input logic                 fresh_rest,
-    input logic [    TAG_W-1:0] scan_idx,
-    input logic                 scan2_rest,
-    input logic [    TAG_W-1:0] scan2_idx,
+    input logic                 sweep,
+    input logic [    TAG_W-1:0] sweep_idx,
 
     // Configuration write responses
     input logic             wd_valid,
@@ -111,7 +106,7 @@ module odr_cpl_inv
 
   logic [     TAGS-1:0] bad_place;
   logic [     TAGS-1:0] bad_rest;
-  logic                 bad_fresh_rest;
+  logic                 bad_sweep;
   logic                 bad_idle;
   logic [     TAGS-1:0] bad_list;
   logic [     TAGS-1:0] bad_readout;
@@ -204,11 +199,11 @@ module odr_cpl_inv
       bad_taken[tag] = 1'b0;
 
       // Start a rest only on a tag that has stopped waiting, and keep a resting tag off the list
+      // and out of the fresh indices
       bad_rest[tag] = (resting[tag] &&
-          ((tag_state[tag] == TAG_WAIT) || (tag_state[tag] == TAG_FENCE))) ||
-          ((rest_contain[tag] || (rest_fire && (rest_slot == TAG_W'(tag)))) &&
-          (tag_state[tag] != TAG_READY)) ||
-          (rest_valid && (rest_idx == TAG_W'(tag)) && resting[tag]);
+          ((tag_state[tag] == TAG_WAIT) || (tag_state[tag] == TAG_FENCE) ||
+           (32'(tag) >= 32'(fresh)))) ||
+          (rest_fire && (rest_slot == TAG_W'(tag)) && (tag_state[tag] != TAG_READY));
       for (int entry = 0; entry < TAGS; entry++) begin
         logic [TAG_W-1:0] offset;
         offset = TAG_W'(entry) - free_rd_ptr;
@@ -314,13 +309,9 @@ module odr_cpl_inv
       end
     end
 
-    // Read the rest flag of the next fresh index a cycle ahead
-    bad_fresh_rest = !fresh[TAG_W] && (fresh_rest != resting[fresh[TAG_W-1:0]]) &&
-        !(fresh_rest && rest_valid && (rest_idx == fresh[TAG_W-1:0]));
-
-    // Age only a resting tag, one behind the scan
-    bad_fresh_rest = bad_fresh_rest ||
-        (scan2_rest && (!resting[scan2_idx] || (scan_idx != scan2_idx + 1'b1)));
+    // Sweep only a held tag that neither rests nor waits for a judgement or a settle
+    bad_sweep = sweep && held[sweep_idx] && (resting[sweep_idx] || unjudged[sweep_idx] ||
+        (settled && (settled_slot == sweep_idx)));
 
     for (int id = 0; id < IDS; id++) begin
       bad_head[id] = (list_valid[id] != (list_count_q[id] != '0)) ||
@@ -336,7 +327,8 @@ module odr_cpl_inv
   always_comb begin
     if (rst_n && !init) begin
       a_cpl_inv_place : assert (bad_place == '0);
-      a_cpl_inv_rest : assert ((bad_rest == '0) && !bad_fresh_rest);
+      a_cpl_inv_rest : assert (bad_rest == '0);
+      a_cpl_inv_sweep : assert (!bad_sweep);
       a_cpl_inv_idle : assert (!bad_idle);
       a_cpl_inv_taken : assert (bad_taken == '0);
       a_cpl_inv_mark : assert (!bad_mark);

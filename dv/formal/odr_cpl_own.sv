@@ -41,8 +41,10 @@ module odr_cpl_own
     input logic [    TAG_W-1:0] settled_slot,
 
     input logic [     TAGS-1:0] resting,
-    input logic                 rest_valid,
+    input logic                 rest_over,
     input logic [    TAG_W-1:0] rest_idx,
+    input logic                 sweep_join,
+    input logic [    TAG_W-1:0] sweep_idx,
 
     // Tag events inside the unit
     input logic                 release_q,
@@ -97,6 +99,8 @@ module odr_cpl_own
   logic             rest_done;
   logic             failed_q;
   logic             rest_new_q;
+  logic             rest_over_q;
+  logic             swept;
   logic [TAG_W+1:0] queued;
   logic [TAG_W+1:0] places;
   logic [  TAG_W:0] parked;
@@ -203,9 +207,10 @@ module odr_cpl_own
       (wd_go && (wd_idx == watch));
   assign expected    = wait_q && (judge_tag[7:6] == gen_q);
 
-  // Name the start and the end of a rest of the watched index
+  // Name the start and the end of a rest of the watched index, and its sweep onto the list
   assign failed    = !release_q && wait_q && timeout && !contained;
   assign rest_done = rest_q && !failed_q && !resting[watch];
+  assign swept     = sweep_join && (sweep_idx == watch);
 
   // Name the completions judged in containment, which see the tag as it stood at the trigger
   assign late_judged   = late && judge_known && (judge_tag[TAG_W-1:0] == watch);
@@ -267,13 +272,15 @@ module odr_cpl_own
   // later. The model follows the rest for as long as the flag then stays up.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      failed_q   <= 1'b0;
-      rest_new_q <= 1'b0;
-      rest_q     <= 1'b0;
+      failed_q    <= 1'b0;
+      rest_new_q  <= 1'b0;
+      rest_q      <= 1'b0;
+      rest_over_q <= 1'b0;
     end else begin
-      failed_q   <= failed;
-      rest_new_q <= failed_q;
-      rest_q     <= failed || (rest_q && (failed_q || resting[watch]));
+      failed_q    <= failed;
+      rest_new_q  <= failed_q;
+      rest_q      <= failed || (rest_q && (failed_q || resting[watch]));
+      rest_over_q <= rest_over && (rest_idx == watch);
     end
   end
 
@@ -345,9 +352,11 @@ module odr_cpl_own
       a_cpl_one_place : assert (places == (TAG_W + 2)'(1));
       a_cpl_list_once : assert (queued <= (TAG_W + 2)'(1));
 
-      // Rest after every timeout, until an examination ends the rest
-      a_cpl_rest_start : assert (!rest_new_q || resting[watch]);
-      a_cpl_rest_end : assert (!rest_done || (rest_valid && (rest_idx == watch)) || contained_q);
+      // Rest after every timeout, until an examination or containment ends the rest
+      // A timeout in the trigger cycle would start its rest in the first contained cycle, which
+      // ends every rest, so the flag then never rises.
+      a_cpl_rest_start : assert (!rest_new_q || resting[watch] || contained_q);
+      a_cpl_rest_end : assert (!rest_done || rest_over_q || contained_q);
 
       // Keep the table in step with the events
       a_cpl_state_out : assert (out_q == (tag_state[watch] != TAG_FREE));
@@ -379,9 +388,11 @@ module odr_cpl_own
       c_cpl_late_end : cover (late_end && held_q);
       c_cpl_late_stale : cover (late_judged && !late_expected && out_q &&
           (judge_tag[7:6] == gen_q - 1'b1));
-      c_cpl_rest_end_held : cover (rest_done && held[watch] && unjudged[watch]);
-      c_cpl_rest_settle : cover (rest_done && held[watch] && settled && (settled_slot == watch));
-      c_cpl_rest_join : cover (rest_done && held[watch] && !unjudged[watch]);
+      c_cpl_rest_end_held : cover (rest_done && !contained_q && held[watch] && unjudged[watch]);
+      c_cpl_rest_settle :
+      cover (rest_done && !contained_q && held[watch] && settled && (settled_slot == watch));
+      c_cpl_rest_contain : cover (rest_done && contained_q && !rest_new_q && held[watch]);
+      c_cpl_rest_sweep : cover (swept);
     end
   end
 

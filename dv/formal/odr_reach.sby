@@ -13,8 +13,8 @@ cpl_turn: mode cover
 cpl_turn: depth 32
 cpl_rest: mode cover
 cpl_rest: depth 32
-cpl_rest_rule: mode bmc
-cpl_rest_rule: depth 12
+cpl_rest_rule: mode prove
+cpl_rest_rule: depth 2
 cpl_apart: mode prove
 cpl_apart: depth 2
 wcb_reuse: mode cover
@@ -39,7 +39,7 @@ cpl_turn: select -assert-count 1 c:*c_cpl_turn
 cpl_turn: chformal -cover -remove t:$check c:*c_cpl_turn %d
 cpl_rest: read_slang --top odr_cpl_formal -G INVARIANTS=0 rtl/pkg/odr_pkg.sv rtl/if/odr_np_if.sv rtl/if/odr_npreq_if.sv rtl/if/odr_seq_if.sv rtl/if/odr_cplin_if.sv rtl/if/odr_rd_if.sv rtl/if/odr_ctl_if.sv rtl/if/odr_err_if.sv rtl/if/odr_rdord_if.sv rtl/lib/odr_fifo.sv rtl/lib/odr_stamp_fifo.sv rtl/lib/odr_spram.sv -F rtl/cpl/cpl.f odr_fifo_inv.sv odr_cpl_inv.sv odr_cpl_fence_inv.sv odr_cpl_own.sv odr_cpl_formal.sv odr_cpl_rest_env.sv
 cpl_rest: prep -top odr_cpl_formal
-cpl_rest: select -assert-count 3 c:*c_cpl_rest_*
+cpl_rest: select -assert-count 4 c:*c_cpl_rest_*
 cpl_rest: chformal -cover -remove t:$check c:*c_cpl_rest_* %d
 cpl_rest_rule: read_slang --top odr_cpl_formal -G INVARIANTS=0 rtl/pkg/odr_pkg.sv rtl/if/odr_np_if.sv rtl/if/odr_npreq_if.sv rtl/if/odr_seq_if.sv rtl/if/odr_cplin_if.sv rtl/if/odr_rd_if.sv rtl/if/odr_ctl_if.sv rtl/if/odr_err_if.sv rtl/if/odr_rdord_if.sv rtl/lib/odr_fifo.sv rtl/lib/odr_stamp_fifo.sv rtl/lib/odr_spram.sv -F rtl/cpl/cpl.f odr_fifo_inv.sv odr_cpl_inv.sv odr_cpl_fence_inv.sv odr_cpl_own.sv odr_cpl_formal.sv odr_cpl_rest_rule.sv
 cpl_rest_rule: prep -top odr_cpl_formal

@@ -15,20 +15,18 @@ tasks=(
   "odr_cpl.sby cover"
   "odr_reach.sby cpl_turn"
   "odr_reach.sby cpl_rest"
-  "odr_reach.sby cpl_rest_rule"
   "odr_wcb.sby prove"
   "odr_wcb.sby cover"
   "odr_wcb.sby lag"
   "odr_wcb_store.sby prove"
   "odr_wcb_store.sby cover"
   "odr_reach.sby cpl_return"
+  "odr_reach.sby cpl_rest_rule"
   "odr_reach.sby wcb_reuse"
 )
 
 # Known issues, each as task name, the assertion expected to fail and the reason
-known=(
-  "odr_reach_cpl_rest_rule a_cpl_rest_ the tracker rests an index that containment fails and keeps every rest through containment and release"
-)
+known=()
 
 # Read one option of a task from its file
 option() {
