@@ -1493,21 +1493,32 @@ Task                     Unit                        Result               Proper
 ``odr_wcb_store_cover``  ``odr_wcb_store``, RAM,     every cover reached  includes a line read back after
                          4 lines of 2 bits           within 12 cycles     its slot moved to the other bank
 ``odr_cpl_prove``        ``odr_cpl``, 8 tags         proved, k-induction  no tag issued while outstanding,
-                                                     of length 2          only a waiting tag of the
+                                                     of length 2, 296 s   only a waiting tag of the
                                                                           matching generation retired,
                                                                           anything else reported as
                                                                           unexpected without a state
                                                                           change, one end and one return
-                                                                          per issue, every tag fresh, free
-                                                                          or outstanding exactly once,
-                                                                          and a completion judged in
+                                                                          per issue, every tag fresh, free,
+                                                                          held or outstanding exactly
+                                                                          once and never twice on the free
+                                                                          list, also across a release, no
+                                                                          index given out while it rests,
+                                                                          a rest after every timeout that
+                                                                          only an examination of the index
+                                                                          or containment ends, and a
+                                                                          completion judged in
                                                                           containment matches only a tag
                                                                           still waiting at the end of the
                                                                           trigger cycle
 ``odr_cpl_cover``        ``odr_cpl``, 8 tags         every cover reached  includes a reissue after every
-                                                     within 32 cycles     fresh index is used and a held
-                                                                          index outside containment
+                                                     within 32 cycles,    fresh index is used and a held
+                                                     36 s                 index outside containment
 =======================  ==========================  ===================  ==================================
+
+The times of the tracker tasks, here and under Reach tasks below, are the
+wall-clock seconds of one run of each task with ``sby -f`` as ``make formal``
+runs it, with at most two solver processes at a time while place-and-route
+jobs loaded the machine.
 
 The buffer proof checks the rules of the "Doorbell supersede" and "Outcome at
 the device" sections of the specification. It tracks one byte of each of two
@@ -1525,8 +1536,16 @@ containment and return, and keeps a model of it (outstanding, waiting, at its
 fence, generation). A completion must retire only the watched tag while it
 waits with the generation that the completion carries, and any other
 completion must be reported as unexpected without being applied. Every tag
-must be exactly once among the never-used indices, the free list and the
-outstanding tags. The tracker is built with ``TAGS`` set to 8, and the tag
+must be exactly once among the never-used indices, the free list, the held
+and the outstanding tags, and the free list never holds an index twice. A
+held tag is held for unjudged completions, for its rest or for both, and the
+tag count adds the held tags that wait for their rest alone, because
+``tags_used`` leaves them out. The model starts a rest in the cycle after a
+timeout of the watched tag and requires the resting flag from the next
+cycle on, unless containment comes in between. The flag may fall only after
+an examination of the index by the scan or after a contained cycle, and the
+index must never be given out while the flag is up.
+The tracker is built with ``TAGS`` set to 8, and the tag
 field keeps its 8-bit layout. Completions may arrive in any cycle around a
 release, because the proof no longer assumes the receive side's flush.
 
@@ -1554,13 +1573,18 @@ same task, never assumed:
 - FIFO read pointers below their depth and counts matching the pointers;
 - for the line store, the tracked line held in the bank that its flag names;
 - for the tracker, the per-tag free list, tag state, list positions,
-  read-out stages and fence ends, and for its fence queue the marks of each
-  scan between the head and the scan pointer.
+  read-out stages and fence ends, a rest only on a tag that has stopped
+  waiting and never on a listed or never-used index, a rest start only on a
+  ready tag, a swept tag that neither rests nor has a completion to judge or
+  settle, every tag free in the table while the tracker reports itself
+  drained, and for its fence queue the marks of each scan between the head
+  and the scan pointer.
 
 The prove tasks cut a few nets to free inputs, which can only make a pass
 harder: the deadline scan outputs, the reached flags of the line table and
 the barrier counts of the buffer, and the timeout age and the two fence
-distances of the tracker. The cover and lag
+distances of the tracker. The timeout age register also ages the rests, so
+the proof lets a rest end at any examination. The cover and lag
 tasks run on the uncut design, and a cut net that is not found by name fails
 its task. The lag check is bounded, because its induction did not close
 within 15 minutes. Twenty cycles reach a full wrap of the 4-bit line sequence
@@ -1590,32 +1614,52 @@ every tag in each simulation.
 Reach tasks
 ~~~~~~~~~~~
 
-The file ``dv/formal/odr_reach.sby`` holds four more tasks on the same
+The file ``dv/formal/odr_reach.sby`` holds six more tasks on the same
 harnesses, which settle cover properties that simulation reaches rarely or
 never. They run in ``make formal`` with the others. The ``cpl_turn`` task
 narrows the tracker harness with ``odr_cpl_turn_env`` to clean configuration
 writes on tag 0, without sends, ticks, screen marks or containment, because
 the free harness did not get through the steps below the turn in reasonable
 time. A trace of the narrowed harness is also a trace of the free one, and no
-assertion is proved in this task.
+assertion is proved in this task. The ``cpl_rest`` task narrows it in the same
+way with ``odr_cpl_rest_env`` to clean configuration writes on tag 0 with a
+timeout of 0 and every send naming index 0, so that a tick and one scan round
+end a rest. Containment may come in this task, but no release. The
+``cpl_rest_rule`` task proves the rest rule of the specification by induction
+on the free harness. It leaves out the tracker invariants, because each of
+its assertions follows from the registers of the scan within two cycles. A
+bounded check would not do here, because the first rest of the free harness
+comes at step 13.
 
-==============  ============  ==============================  ========================================
-Task            Mode          Result                          What it shows
-==============  ============  ==============================  ========================================
-``cpl_apart``   prove         proved, k-induction of length   ``rd_free_valid`` and ``wd_go`` of
-                              2, 898 s                        ``odr_cpl`` are never high together, with
-                                                              the invariants and cut nets of
-                                                              ``odr_cpl_prove``
-``cpl_return``  cover, 32     every cover reached             a configuration write's end and a read's
-                              (step 3 and 7)                  tag return, each on its own
-``cpl_turn``    cover, 32     reached at step 28              a full turn of a tag's 2-bit generation,
-                                                              then a completion that ends the fifth
-                                                              request on the index (``c_cpl_turn``)
-``wcb_reuse``   cover, 24     every cover reached             a line opened with 1, 2 or 3 lines of the
-                              (steps 4 to 6)                  4-line ring not yet described, the last
-                                                              only with one write's beats placed in
-                                                              alternating lines
-==============  ============  ==============================  ========================================
+=================  ============  ==============================  ========================================
+Task               Mode          Result                          What it shows
+=================  ============  ==============================  ========================================
+``cpl_apart``      prove, 2      proved, k-induction of length   ``rd_free_valid`` and ``wd_go`` of
+                                 2, 279 s                        ``odr_cpl`` are never high together, with
+                                                                 the invariants and cut nets of
+                                                                 ``odr_cpl_prove``
+``cpl_return``     cover, 32     every cover reached             a configuration write's end and a read's
+                                 (step 3 and 7), 14 s            tag return, each on its own
+``cpl_turn``       cover, 32     reached at step 28, 55 s        a full turn of a tag's 2-bit generation,
+                                                                 then a completion that ends the fifth
+                                                                 request on the index (``c_cpl_turn``)
+``cpl_rest``       cover, 32     every cover reached             a rest that ends while its index is held
+                                 (steps 14 to 19), 51 s          for an unjudged completion
+                                                                 (``c_cpl_rest_end_held``), or in the
+                                                                 cycle in which that completion settles
+                                                                 (``c_cpl_rest_settle``), containment
+                                                                 that ends the rest of a held index
+                                                                 (``c_cpl_rest_contain``), and the sweep
+                                                                 that lists the index
+                                                                 (``c_cpl_rest_sweep``)
+``cpl_rest_rule``  prove, 2      proved, k-induction of length   an index rests only after its timeout,
+                                 2, 9 s                          none rests from the second contained
+                                                                 cycle on, and none rests at a release
+``wcb_reuse``      cover, 24     every cover reached             a line opened with 1, 2 or 3 lines of the
+                                 (steps 4 to 6)                  4-line ring not yet described, the last
+                                                                 only with one write's beats placed in
+                                                                 alternating lines
+=================  ============  ==============================  ========================================
 
 Review cases
 ------------

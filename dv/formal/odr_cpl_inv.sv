@@ -33,6 +33,7 @@ module odr_cpl_inv
     input logic                     sel_fire,
     input logic      [AXI_ID_W-1:0] sel_id,
     input logic                     release_q,
+    input logic                     cpl_idle,
 
     // Free list and counts
     input logic [      TAG_W:0] fresh,
@@ -43,11 +44,19 @@ module odr_cpl_inv
 
     // Held tags and the completions taken for each tag and not yet judged
     input logic [     TAGS-1:0] held,
+    input logic [     TAGS-1:0] unjudged,
     input logic [          3:0] taken       [TAGS],
     input logic [          1:0] mark,
     input logic [1:0][TAG_W-1:0] mark_slot,
     input logic                 settled,
     input logic [    TAG_W-1:0] settled_slot,
+
+    // Rests, their starts and the sweep of held tags
+    input logic [     TAGS-1:0] resting,
+    input logic                 rest_fire,
+    input logic [    TAG_W-1:0] rest_slot,
+    input logic                 sweep,
+    input logic [    TAG_W-1:0] sweep_idx,
 
     // Configuration write responses
     input logic             wd_valid,
@@ -96,6 +105,9 @@ module odr_cpl_inv
   logic                 mid_q;
 
   logic [     TAGS-1:0] bad_place;
+  logic [     TAGS-1:0] bad_rest;
+  logic                 bad_sweep;
+  logic                 bad_idle;
   logic [     TAGS-1:0] bad_list;
   logic [     TAGS-1:0] bad_readout;
   logic [     TAGS-1:0] bad_fence;
@@ -167,25 +179,38 @@ module odr_cpl_inv
   // Judge every tag
   always_comb begin
     busy = '0;
+    bad_idle = 1'b0;
     for (int tag = 0; tag < TAGS; tag++) begin
       logic [3:0] places;
       logic [3:0] holders;
       logic [3:0] ends;
       logic ready;
 
-      busy = busy + CNT_W'(tag_state[tag] != TAG_FREE) + CNT_W'(held[tag]);
+      // A drained tracker has every tag free in the table
+      bad_idle = bad_idle || (cpl_idle && (tag_state[tag] != TAG_FREE));
+
+      busy = busy + CNT_W'(tag_state[tag] != TAG_FREE) + CNT_W'(held[tag] &&
+          (unjudged[tag] || (settled && (settled_slot == TAG_W'(tag)))));
       ready = (tag_state[tag] == TAG_READY);
 
       // Place among fresh, free and outstanding
       // A held tag is free in the table and in none of the other places
       places = 4'(tag_state[tag] != TAG_FREE) + 4'(32'(tag) >= 32'(fresh)) + 4'(held[tag]);
       bad_taken[tag] = 1'b0;
+
+      // Start a rest only on a tag that has stopped waiting, and keep a resting tag off the list
+      // and out of the fresh indices
+      bad_rest[tag] = (resting[tag] &&
+          ((tag_state[tag] == TAG_WAIT) || (tag_state[tag] == TAG_FENCE) ||
+           (32'(tag) >= 32'(fresh)))) ||
+          (rest_fire && (rest_slot == TAG_W'(tag)) && (tag_state[tag] != TAG_READY));
       for (int entry = 0; entry < TAGS; entry++) begin
         logic [TAG_W-1:0] offset;
         offset = TAG_W'(entry) - free_rd_ptr;
         if ((CNT_W'(offset) < free_count) && (free_mem[entry] == TAG_W'(tag))) begin
           places = places + 1'b1;
           bad_taken[tag] = taken[tag] != '0;
+          bad_rest[tag] = bad_rest[tag] || resting[tag];
         end
       end
       bad_place[tag] = (places != 4'd1) || (held[tag] && (tag_state[tag] != TAG_FREE)) ||
@@ -284,6 +309,10 @@ module odr_cpl_inv
       end
     end
 
+    // Sweep only a held tag that neither rests nor waits for a judgement or a settle
+    bad_sweep = sweep && held[sweep_idx] && (resting[sweep_idx] || unjudged[sweep_idx] ||
+        (settled && (settled_slot == sweep_idx)));
+
     for (int id = 0; id < IDS; id++) begin
       bad_head[id] = (list_valid[id] != (list_count_q[id] != '0)) ||
           (list_valid[id] && (!listed_q[list_head[id]] || (dist_q[list_head[id]] != '0) ||
@@ -298,6 +327,9 @@ module odr_cpl_inv
   always_comb begin
     if (rst_n && !init) begin
       a_cpl_inv_place : assert (bad_place == '0);
+      a_cpl_inv_rest : assert (bad_rest == '0);
+      a_cpl_inv_sweep : assert (!bad_sweep);
+      a_cpl_inv_idle : assert (!bad_idle);
       a_cpl_inv_taken : assert (bad_taken == '0);
       a_cpl_inv_mark : assert (!bad_mark);
       a_cpl_inv_settled : assert (!settled || (taken[settled_slot] == '0));

@@ -14,12 +14,14 @@ tasks=(
   "odr_cpl.sby prove"
   "odr_cpl.sby cover"
   "odr_reach.sby cpl_turn"
+  "odr_reach.sby cpl_rest"
   "odr_wcb.sby prove"
   "odr_wcb.sby cover"
   "odr_wcb.sby lag"
   "odr_wcb_store.sby prove"
   "odr_wcb_store.sby cover"
   "odr_reach.sby cpl_return"
+  "odr_reach.sby cpl_rest_rule"
   "odr_reach.sby wcb_reuse"
 )
 
