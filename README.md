@@ -111,7 +111,7 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 | `make elab` | Yosys elaboration of both builds, with and without hierarchy, failing on a latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level cocotb tests under pytest, one worker per core, with assertions on, each run also counting RTL lines, branches and cover properties for `make coverage` |
 | `make coverage` | merges the counts of the last `make test` with `verilator_coverage` and reports lines and branches per unit against 90%, the testbench cover points and the checker cover properties never reached, failing on a unit below target or on missing or stale data |
-| `make formal` | SymbiYosys proofs by k-induction of supersede order and line progress on a 4-line buffer, of the large build's line store and of tag ownership on an 8-tag tracker, their cover runs, a bounded check of the sent-pointer lag and the four reach tasks of `dv/formal/odr_reach.sby` (`FORMAL_JOBS` tasks at a time, one per core by default) |
+| `make formal` | SymbiYosys proofs by k-induction of supersede order and line progress on a 4-line buffer, of the large build's line store and of tag ownership on an 8-tag tracker, their cover runs, a bounded check of the sent-pointer lag and the six reach tasks of `dv/formal/odr_reach.sby` (`FORMAL_JOBS` tasks at a time, one per core by default) |
 | `make mutants` | the 30 deliberate faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its test, in parallel workers |
 | `make model` | the Murphi models of the ordering protocol (outside CI, needs `rumur`) |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and pre-placement timing at the slow corner of the `small` or `large` build (`SYNTH_BUILDS`), with cells, area and worst slack per unit. The large build is timed by port: `odr_port` is synthesized on its own with the large build's parameters and the same port delays, and its OpenSTA timing model stands for each of the eight ports when the top is timed (outside CI, needs `FLOW_HOME`) |
@@ -177,6 +177,7 @@ test_random_reads_mix`.
 | Supersede never reorders surviving writes, 4-line buffer | proof | proved by k-induction of length 8 | `make formal` |
 | A committed live line with both readies high, 4-line buffer | bounded wait | sent within 5 cycles, proved in the same task | `make formal` |
 | Each tag owned once and never twice on the free list, also across a release, and given out only when no completion taken for it waits to be judged and its index does not rest, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
+| A tag index rests only after its own timeout, and no index rests after a contained cycle, 8-tag tracker | proof | proved by k-induction of length 2 (`cpl_rest_rule`) | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
 | Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +49.0 ps (from the tag states of port 1 through the read return into that port's list heads), no failing endpoint (696,299 cells, 116,582 um2) | `make synth` (`SYNTH_BUILDS=small`) |
