@@ -427,11 +427,12 @@ apart by its generation from the next three requests on the index. A late
 completion of a request that timed out is therefore applied to a later
 request only if it comes more than one timeout period after S, while the
 fourth request after it on the index waits, and if it passes that request's
-checks. While ``CPL_TIMEOUT`` is not changed, a completion whose first beat
-comes no more than ``CPL_TIMEOUT`` microseconds after S is never applied to
-another request. A request that containment fails does not rest, because
+checks. While ``CPL_TIMEOUT`` is not changed and the port is not contained, a
+completion whose first beat comes no more than ``CPL_TIMEOUT`` microseconds
+after S is never applied to another request. A request that containment
+fails does not rest, and containment ends the rests of the others, because
 software must see to it, before the release, that the device sends no
-completion for such a request (see the conditions of use).
+completion for any of them (see the conditions of use).
 
 A request that a completion ends does not rest. A further completion for it
 (a copy, or a later part of a split answer that a UR or CA completion cut
@@ -1204,6 +1205,7 @@ Conditions of use
   in flight.
 - ``s_axi_awsize`` and ``s_axi_arsize`` are at most 5.
 - Before it releases a contained port, software makes sure that the device
-  below it sends no completion for the requests that containment failed,
-  for example by a hot reset or a link retrain, as downstream port
-  containment does.
+  below it sends no further completion for any request made before the
+  release, among them the requests that containment failed and those that
+  timed out before it, for example by a hot reset or a link retrain, as
+  downstream port containment does.
