@@ -323,6 +323,7 @@ with the same reason, so that CI passes while they remain visible.
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The thinnest margin of the small build, +49.0 ps, is on the path from a port's tag states through the read return and back into its list heads, which was +122.5 ps on the design before the held tag index and the kept fences (3a94dba). |
 | Layout | `make pnr` passes on 27 of its 43 units on the current logic (table above). `odr_tx`, `odr_rx_parse`, `odr_rx_cplin` and `odr_wcb_lines` passed on logic that has changed since, and 12 units have no finished layout: their detailed routes need more memory or time than this machine gave beside the other runs, and the table gives each one's furthest step. |
 | A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
+| A CplD whose end beat comes before its Length, with the malformed-TLP error masked from the trigger | Found by reading the RTL, not yet tested or fixed. The checks judge and apply a completion at its first 32-byte block, and the receive path closes a short one with tail beats that carry no data of its own, so its request can end with OKAY and bytes that came from the next TLP on the receive stream. The specification drops a malformed TLP. With the reset trigger mask the port is contained one cycle after the early end, before the request can end, so the read fails as it should. The fix is to fail the request of a completion that the receive path closes early. |
 | Configuration write responses of different IDs | The response stage takes the lowest ready tag index. When it has to wait a cycle for a read's tag return while two more configuration writes become ready, those two leave lowest index first rather than in completion order. Writes of one ID keep AW order at the slave, so only the order between IDs, which AXI leaves free, can differ from the specification. No test reaches it. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
