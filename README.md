@@ -238,7 +238,7 @@ was laid out.
 | `odr_cpl_scan` | 8,304 | 1,172.0 | 24.6 / 410.7 | 99.9 / 47.2 | 0 | 0 | pass on 959766a, logic changed since by the rest of a tag index | 959766a |
 | `odr_cpl_tags` | 17,136 | – | – | – | – | – | detailed route running in its first iteration when the round ended | 959766a |
 | `odr_cpl_lists` | 3,698 | 554.0 | 215.7 / 822.6 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
-| `odr_cpl_intake` | 4,960 | 689.0 | 97.8 / 448.7 | 104.0 / 51.4 | 0 | 0 | pass on 959766a, logic changed since by the rest and the stamps' reached flags | 959766a |
+| `odr_cpl_intake` | 6,994 | 901.0 | 61.6 / 433.6 | 103.9 / 51.4 | 0 | 0 | pass | c8ef4a4 |
 | `odr_cpl_lookup` | 6,721 | 572.0 | 65.1 / 375.7 | 1,245.1 / 1,179.3 | 0 | 0 | pass | 0acaa6d |
 | `odr_cpl_fence` | 13,824 | – | – | – | – | – | in synthesis when the round ended (logic changed by the kept fences) | 959766a |
 | `odr_cpl_select` | 7,958 | 725.0 | 141.4 / 417.0 | 1,169.4 / 1,147.4 | 0 | 0 | pass | 959766a |
