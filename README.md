@@ -181,8 +181,8 @@ test_random_reads_mix`.
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
 | Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +49.0 ps (from the tag states of port 1 through the read return into that port's list heads), no failing endpoint (696,299 cells, 116,582 um2) | `make synth` (`SYNTH_BUILDS=small`) |
-| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +116.2 ps (from `rx.sop_pos` through the receive screen into containment), no failing endpoint, +167.8 ps in `odr_tx` and +226.2 ps in `odr_wcb`, 327,831 cells, 60,929 um2 | `make synth` (`SYNTH_BUILDS=large`) |
-| Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +62.8 ps (from port 4 through the read return back into that port), no failing endpoint at the top, 2,846,200 cells and 517,412 um2, of which 8 × 327,831 cells and 8 × 60,929 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
+| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +159.0 ps (from `rx.sop_pos` through the receive screen into containment), no failing endpoint, +230.8 ps in `odr_tx` and +167.3 ps in `odr_wcb`, 331,613 cells, 61,405 um2 | `make synth` (`SYNTH_BUILDS=large`) |
+| Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +65.0 ps (from port 4 through the read return back into that port), no failing endpoint at the top, 2,876,456 cells and 521,216 um2, of which 8 × 331,613 cells and 8 × 61,405 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
 | Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (959766a) | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
