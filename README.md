@@ -183,7 +183,7 @@ test_random_reads_mix`.
 | Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +33.4 ps (from the tag states of port 0 through the read return into port 1's list heads), no failing endpoint (703,372 cells, 117,404 um2) | `make synth` (`SYNTH_BUILDS=small`) |
 | Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +159.0 ps (from `rx.sop_pos` through the receive screen into containment), no failing endpoint, +230.8 ps in `odr_tx` and +167.3 ps in `odr_wcb`, 331,613 cells, 61,405 um2 | `make synth` (`SYNTH_BUILDS=large`) |
 | Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +65.0 ps (from port 4 through the read return back into that port), no failing endpoint at the top, 2,876,456 cells and 521,216 um2, of which 8 × 331,613 cells and 8 × 61,405 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
-| Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (959766a) | `make gate` |
+| Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (931058b) | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 
@@ -235,7 +235,7 @@ was laid out.
 | `odr_rx_cpld_fetch` | 11,451 | 1,611.0 | 315.7 / 555.8 | 98.3 / 47.9 | 0 | 0 | pass | 0acaa6d |
 | `odr_rx_cpld_form` | 7,465 | 991.0 | 259.3 / 525.0 | 102.5 / 50.6 | 0 | 0 | pass | 3a94dba |
 | `odr_cpl_check` | 17,616 | – | – | – | – | – | in synthesis when the round ended | 959766a |
-| `odr_cpl_scan` | 8,304 | 1,172.0 | 24.6 / 410.7 | 99.9 / 47.2 | 0 | 0 | pass on 959766a, logic changed since by the rest of a tag index | 959766a |
+| `odr_cpl_scan` | 9,285 | 1,341.0 | 88.6 / 457.4 | 104.0 / 49.4 | 0 | 0 | pass | c8ef4a4 |
 | `odr_cpl_tags` | 17,136 | – | – | – | – | – | detailed route running in its first iteration when the round ended | 959766a |
 | `odr_cpl_lists` | 3,698 | 554.0 | 215.7 / 822.6 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
 | `odr_cpl_intake` | 6,994 | 901.0 | 61.6 / 433.6 | 103.9 / 51.4 | 0 | 0 | pass | c8ef4a4 |
