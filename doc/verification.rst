@@ -1250,7 +1250,7 @@ Group                              Bins  Sampled in
 The checkers' cover properties are read from the same coverage data, and
 ``make coverage`` lists every one that never fired, because its assertion may
 then have passed without ever being tested. In the last full run of
-``make test`` and ``make coverage`` 267 of 272 were reached. Eleven had never
+``make test`` and ``make coverage`` 278 of 283 were reached. Eleven had never
 fired in earlier runs. The directed tests in ``dv/tests/test_covers.py`` and
 ``test_cfg_write_meets_read_return`` in the tracker testbench reach three of
 them, three were corrected in the checkers and now fire, and the table gives
