@@ -1183,19 +1183,19 @@ Results
 ~~~~~~~
 
 These figures come from the ``make test`` and ``make coverage`` steps of one
-run of ``.ci/run``, with 427 tests passed and 3 known issues.
+run of ``.ci/run``, with 466 tests passed and 3 known issues.
 
 =========  ==================  ==================
 Unit       Lines               Branches
 =========  ==================  ==================
 mmio       518 of 520, 99.6%   118 of 118, 100%
 wcb        353 of 353, 100%    96 of 96, 100%
-tx         547 of 547, 100%    202 of 202, 100%
-cpl        570 of 570, 100%    218 of 218, 100%
+tx         569 of 569, 100%    212 of 212, 100%
+cpl        614 of 614, 100%    232 of 232, 100%
 rx         738 of 739, 99.9%   280 of 280, 100%
 contain    88 of 88, 100%      22 of 22, 100%
 regs       199 of 199, 100%    38 of 38, 100%
-lib        97 of 97, 100%      56 of 56, 100%
+lib        125 of 125, 100%    68 of 68, 100%
 top        no points           no points
 =========  ==================  ==================
 
