@@ -212,27 +212,27 @@ was laid out.
 
 | Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets | Result | RTL commit |
 |---|---|---|---|---|---|---|---|---|
-| `odr_tx` | 32,996 | 4,699.0 | 142.3 / 512.9 | 96.5 / 45.1 | 0 | 0 | pass on e7dc7c4, logic changed since by the kept line drains (acef846), and its new layout was stopped in clock tree synthesis to free memory | e7dc7c4 |
+| `odr_tx` | 32,887 | 4,688.0 | 95.7 / 536.0 | 95.9 / 45.5 | 0 | 0 | pass | 4bef86b |
 | `odr_wcb_data_large` | 23,938 | 9,688.0 | 117.1 / 432.1 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
 | `odr_cpl_rdout` | 10,684 | 7,128.0 | 248.6 / 494.6 | 52.6 / 4.0 | 0 | 0 | pass | 3a94dba |
-| `odr_rx_rd_place` | 14,952 | – | – | – | – | – | detailed route stopped in its first iteration to free memory | 3a94dba |
+| `odr_rx_rd_place` | 14,952 | – | – | – | – | – | not run this round (earlier, its detailed route was stopped in its first iteration to free memory) | – |
 | `odr_rx_screen` | 1,037 | 109.0 | 48.1 / 427.4 | 104.5 / 50.8 | 0 | 0 | pass | 3be6267 |
 | `odr_rx_parse` | 7,231 | 998.0 | 286.4 / 603.6 | 94.4 / 46.6 | 0 | 0 | pass | 0acaa6d |
 | `odr_rx_dma` | 11,898 | 1,683.0 | 35.7 / 390.6 | 97.9 / 46.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_rx_cplin` | 10,823 | 1,560.0 | 363.6 / 750.4 | 103.9 / 51.5 | 0 | 0 | pass | 0acaa6d |
 | `odr_rx_msi` | 3,094 | 462.0 | 707.2 / 1,025.3 | 104.2 / 51.4 | 0 | 0 | pass | 959766a |
-| `odr_rx_rd_queue` | 26,966 | – | – | – | – | – | not laid out, logic changed since by the kept fences (acef846) | e7dc7c4 |
+| `odr_rx_rd_queue` | 26,966 | – | – | – | – | – | not run this round, for lack of time | – |
 | `odr_rx_rd_plan` | 7,534 | 1,078.0 | 155.8 / 474.0 | 103.9 / 51.6 | 0 | 0 | pass | 959766a |
-| `odr_rx_cpld_walk` | 26,791 | – | – | – | – | – | global route with no overflow, detailed route not run | e7dc7c4 |
+| `odr_rx_cpld_walk` | 26,791 | – | – | – | – | – | not run this round (earlier, global route with no overflow) | – |
 | `odr_rx_cpld_fetch` | 11,451 | 1,611.0 | 315.7 / 555.8 | 98.3 / 47.9 | 0 | 0 | pass | 0acaa6d |
 | `odr_rx_cpld_form` | 7,465 | 991.0 | 259.3 / 525.0 | 102.5 / 50.6 | 0 | 0 | pass | 3a94dba |
-| `odr_cpl_check` | 17,616 | – | – | – | – | – | in synthesis when the round ended | 959766a |
+| `odr_cpl_check` | 17,616 | – | – | – | – | – | detailed route running in its first iteration when the round ended | 0acaa6d |
 | `odr_cpl_scan` | 9,285 | 1,341.0 | 88.6 / 457.4 | 104.0 / 49.4 | 0 | 0 | pass | c8ef4a4 |
-| `odr_cpl_tags` | 17,136 | – | – | – | – | – | detailed route running in its first iteration when the round ended | 959766a |
+| `odr_cpl_tags` | 17,136 | – | – | – | – | – | not run this round (earlier, its detailed route was in its second iteration when a round ended) | – |
 | `odr_cpl_lists` | 3,698 | 554.0 | 215.7 / 822.6 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
 | `odr_cpl_intake` | 6,994 | 901.0 | 61.6 / 433.6 | 103.9 / 51.4 | 0 | 0 | pass | c8ef4a4 |
 | `odr_cpl_lookup` | 6,721 | 572.0 | 65.1 / 375.7 | 1,245.1 / 1,179.3 | 0 | 0 | pass | 0acaa6d |
-| `odr_cpl_fence` | 13,824 | – | – | – | – | – | in synthesis when the round ended (logic changed by the kept fences) | 959766a |
+| `odr_cpl_fence` | 13,824 | – | – | – | – | – | detailed route stopped by the out-of-memory killer at 4.8 GB in its first iteration beside the transmit route, and its rerun paused in global route to keep memory for that route | 0acaa6d |
 | `odr_cpl_select` | 7,958 | 725.0 | 141.4 / 417.0 | 1,169.4 / 1,147.4 | 0 | 0 | pass | 959766a |
 | `odr_cpl_wdone` | 2,241 | 193.0 | 547.5 / 660.5 | 101.4 / 49.8 | 0 | 0 | pass | e7dc7c4 |
 | `odr_cpl_report` | 501 | 84.0 | 750.4 / 750.4 | 443.2 / 508.6 | 0 | 0 | pass | 3be6267 |
@@ -241,44 +241,39 @@ was laid out.
 | `odr_wcb_doorbell` | 3,702 | 500.0 | 141.3 / 429.6 | 103.8 / 51.0 | 0 | 0 | pass | e7dc7c4 |
 | `odr_wcb_supersede` | 2,422 | 219.0 | 51.6 / 433.0 | 104.7 / 50.9 | 0 | 0 | pass | e7dc7c4 |
 | `odr_wcb_commit` | 1,696 | 200.0 | 81.7 / 440.0 | 102.5 / 49.0 | 0 | 0 | pass | 959766a |
-| `odr_wcb_data` | 30,690 | – | – | – | – | – | not laid out | e7dc7c4 |
+| `odr_wcb_data` | 30,690 | – | – | – | – | – | not run this round, for lack of time | – |
 | `odr_wcb_barrier` | 616 | 90.0 | 856.0 / 1,111.4 | 105.7 / 51.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_wcb_lines` | 7,962 | 1,228.0 | 548.3 / 947.1 | 102.8 / 50.6 | 0 | 0 | pass | 0acaa6d |
 | `odr_wcb_desc` | 4,006 | 422.0 | 396.7 / 593.1 | 103.9 / 50.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_decode` | 6,801 | 1,006.0 | 534.2 / 648.3 | 100.0 / 47.4 | 0 | 0 | pass | e7dc7c4 |
-| `odr_mmio_wpath` | 20,358 | – | – | – | – | – | detailed route stopped half way through its first iteration after 48 minutes to free memory | 3a94dba |
+| `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not run this round (earlier, its detailed route was stopped half way through its first iteration to free memory) | – |
 | `odr_mmio_bresp` | 8,275 | 1,116.0 | 336.5 / 562.5 | 104.2 / 51.2 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_rdec` | 5,838 | 822.0 | 450.3 / 645.2 | 103.3 / 50.8 | 0 | 0 | pass | e7dc7c4 |
 | `odr_mmio_rseg` | 7,862 | 1,099.0 | 158.5 / 493.7 | 104.0 / 51.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_contain` | 2,065 | 331.0 | 542.6 / 655.0 | 60.3 / 28.4 | 0 | 0 | pass | e7dc7c4 |
 | `odr_irq` | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 | pass | e7dc7c4 |
-| `odr_rdret` | 18,333 | – | – | – | – | – | not laid out | e7dc7c4 |
-| `odr_regs` | 15,926 | – | – | – | – | – | global route with no overflow, detailed route stopped unfinished | e7dc7c4 |
+| `odr_rdret` | 18,333 | – | – | – | – | – | paused in global route to keep memory for the transmit route when the round ended | 0acaa6d |
+| `odr_regs` | 15,926 | – | – | – | – | – | detailed route stopped by the out-of-memory killer at 5.7 GB in its first iteration beside the transmit route, queued again and not rerun | 0acaa6d |
 | `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass | e7dc7c4 |
 
-`make pnr` passes on 27 of these 43 units on logic that is the current
-design's. Rows of commit 959766a were laid out on the RTL of this README,
-and rows of 3a94dba on a commit whose logic for that unit is the same. The
-rows of e7dc7c4 and 3be6267 are of units whose logic has not changed since,
-apart from comments and named widths. Four units passed on logic that has
-changed since (`odr_tx`, `odr_rx_parse`, `odr_rx_cplin` and `odr_wcb_lines`),
-and 12 have no finished layout of any design, as the table says for each. The transmit unit
-changed only in its non-posted and completion queues, which now keep a line
-drain once it is reached.
+`make pnr` passes on 33 of these 43 units on logic that is the current
+design's. Rows of c8ef4a4, 4bef86b and 0acaa6d were laid out in this round, c8ef4a4
+with the RTL of this README and the other two with the same logic for those
+units.
+Rows of 959766a and 3a94dba are of a commit whose logic for that unit is the
+same, and the rows of e7dc7c4 and 3be6267 are of units whose logic has not
+changed since, apart from comments and named widths. The other 10 units
+have no finished layout of the current design, as the table says for each.
 
-`odr_cpl_lookup` failed in pin placement at 40% utilization, because its
-2,108 ports need a die edge of about 202 um, so `syn/pnr.mk` now lays it out
-at 15%. That run was in synthesis when the round ended.
-
-The detailed router needs 1 to 5 GB for the smaller units (5.5 GB for
-`odr_mmio_wpath` in its first iteration), 10 GB for `odr_cpl_rdout` and about
-13 GB for the transmit unit. The route of the large build's line data path
-(`wcb_data_large`) peaked at 17.4 GB with 4 threads and took 1 hour 54
-minutes. On this 24 GB machine, shared with simulation builds and with two
-syntheses of the whole design, a unit of 3,000 to 8,000 cells took 47 minutes
-to 2 hours 20 minutes from synthesis to the checked route, and `odr_cpl_rdout`
-2 hours 30 minutes. The routes that were stopped to free memory or had not
-finished are marked in the table.
+The detailed router needs 1 to 6 GB for the smaller units, 10 GB for
+`odr_cpl_rdout` and 13.3 GB for the transmit unit, whose route took 1 hour 58 minutes, and the route of the
+large build's line data path (`wcb_data_large`) peaked at 17.4 GB with 4
+threads. In this round the transmit unit was routed with 3 threads beside at
+most four smaller units with 2 threads each, two syntheses and a 2-core CI
+run. A unit of 6,700 to 11,500 cells took 27 to 82 minutes from synthesis to
+the checked route. Two smaller routes were stopped by the out-of-memory
+killer beside the transmit route (`odr_regs` at 5.7 GB and `odr_cpl_fence` at
+4.8 GB), and two more were paused in global route to keep memory for it.
 
 The sub-modules that the splits added hold the following.
 
@@ -313,7 +308,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The thinnest margin of the small build, +33.4 ps, is on the path from one port's tag states through the read return into the other port's list heads. It was +49.0 ps on 959766a, with the same logic on that path, and +122.5 ps on the design before the held tag index and the kept fences (3a94dba). |
-| Layout | `make pnr` passes on 27 of its 43 units on the current logic (table above). `odr_tx`, `odr_rx_parse`, `odr_rx_cplin` and `odr_wcb_lines` passed on logic that has changed since, and 12 units have no finished layout: their detailed routes need more memory or time than this machine gave beside the other runs, and the table gives each one's furthest step. |
+| Layout | `make pnr` passes on 33 of its 43 units on the current logic (table above). 10 units have no finished layout of the current design: their detailed routes did not fit in this machine's memory and time beside the transmit unit's route, and the table gives each one's furthest step. |
 | A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
 | A CplD whose end beat comes before its Length, with the malformed-TLP error masked from the trigger | Found by reading the RTL, not yet tested or fixed. The checks judge and apply a completion at its first 32-byte block, and the receive path closes a short one with tail beats that carry no data of its own, so its request can end with OKAY and bytes that came from the next TLP on the receive stream. The specification drops a malformed TLP. With the reset trigger mask the port is contained one cycle after the early end, before the request can end, so the read fails as it should. The fix is to fail the request of a completion that the receive path closes early. |
 | Configuration write responses of different IDs | The response stage takes the lowest ready tag index. When it has to wait a cycle for a read's tag return while two more configuration writes become ready, those two leave lowest index first rather than in completion order. Writes of one ID keep AW order at the slave, so only the order between IDs, which AXI leaves free, can differ from the specification. No test reaches it. |
