@@ -1,10 +1,28 @@
 # Odemira-RC unit layout constraints
 
 set clk_period 1876
-set io_delay [expr {$clk_period * 0.3}]
-
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Give every port 30% of the period, the reset included
-set_input_delay $io_delay -clock clk [all_inputs -no_clocks]
-set_output_delay $io_delay -clock clk [all_outputs]
+# Split each boundary evenly between the units on its two sides, so that a path from a flop
+# in one unit to a flop in the next fits one period. A unit with no flop of its own takes a
+# smaller share at each side, given by the flow configuration.
+set in_share 0.5
+set out_share 0.5
+if {[info exists ::env(ODR_IN_SHARE)]} {
+  set in_share $::env(ODR_IN_SHARE)
+}
+if {[info exists ::env(ODR_OUT_SHARE)]} {
+  set out_share $::env(ODR_OUT_SHARE)
+}
+set inputs [all_inputs -no_clocks]
+set_input_delay -max [expr {$clk_period * $in_share}] -clock clk $inputs
+set_output_delay -max [expr {$clk_period * $out_share}] -clock clk [all_outputs]
+
+# Time hold from the clock edge itself, because the flop on the other side of a port may be
+# placed next to it
+set_input_delay -min 0 -clock clk $inputs
+set_output_delay -min 0 -clock clk [all_outputs]
+
+# Drive every input from a small buffer and load every output with about four gate inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2.0 [all_outputs]
