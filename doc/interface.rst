@@ -923,9 +923,12 @@ Every W beat first offered on the DMA master from that cycle on has
 ``m_axi_wready``, as AXI requires. From the same cycle every R beat of the port's reads is answered
 with the containment response, including the remaining beats of a segment in
 progress, except for the at most two beats already in the slave's R output
-stage, which keep their data and response. An MSI-X write or a DMA AR already offered
-completes its handshake, and a CplD already being formed is finished with zero
-data and ``tx_nullify``. Host writes whose AW handshake is within 2 cycles of
+stage, which keep their data and response. A DMA AR already offered completes
+its handshake, and a CplD already being formed is finished with zero data and
+``tx_nullify``. An MSI-X write already offered completes its handshake. Of the
+port's MSI-X writes not yet offered in the trigger cycle, at most the oldest is
+still offered, from the first cycle after the trigger on, and completes its
+handshake. The others are discarded. Host writes whose AW handshake is within 2 cycles of
 the trigger can still be answered OKAY, because a bufferable write is answered
 once it is in the buffer. Completions received in containment are dropped
 without a report, and every other TLP received in containment is dropped
@@ -1016,10 +1019,10 @@ RELEASE write, and a trigger in the cycle of the RELEASE write or the cycle
 after it keeps the port contained. Release returns the port's queues,
 buffers and tags to their reset state, restarts tag allocation at index 0,
 and keeps logs, error status, configuration, credit state and tag
-generations. MSI-X writes that containment discarded before they were offered
-are never sent, and no read received after the release waits for them. An
-MSI-X write that was already offered stays on the interrupt output until
-``msi_ready``, and reads received after it wait for it as usual.
+generations. MSI-X writes that containment discarded are never sent, and no
+read received after the release waits for them. An MSI-X write that
+containment kept is offered until ``msi_ready``, also after the release, and
+reads received after it wait for it as usual.
 
 Register map
 ------------
