@@ -1116,8 +1116,10 @@ one above the Max Payload Size acts as the Max Payload Size. A line is a doorbel
 doorbell byte has been placed in it. Counters wrap at 2^32. CNT_MWR_TLP and
 CNT_DB_TLP count TLPs that left without ``tx_nullify``.
 
-The effect of every register write is visible to the next APB access. The
-credit registers, TAG_STATUS and the CNT counters lag their units by one
+The effect of every register write is visible to the next APB access. A
+value that a register takes in cycle n is seen by an access whose access phase
+is in cycle n + 2 or later, because the read data is registered in the setup
+phase. The credit registers, TAG_STATUS and the CNT counters lag their units by one
 cycle. A counter written in a cycle with a new event reads 1. ``apb_prdata``,
 ``apb_pslverr`` and ``apb_pready`` are driven from flops.
 
