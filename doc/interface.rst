@@ -543,7 +543,6 @@ reported, and the request then fails once and advances its generation once.
 Read data is released once the final completion is in the reassembly buffer
 and every inbound posted write and MSI-X write received before that
 completion has its BRESP or has been accepted at the interrupt output.
-Configuration write responses are given in completion order.
 
 Write combining and the posted stream
 -------------------------------------
