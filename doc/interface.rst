@@ -1112,8 +1112,8 @@ MPS is coded as ``128 << code`` bytes, from 0 (128) to 5 (4096), and
 CPL_BOUNDARY as ``64 << code`` bytes, from 0 (64) to 6 (4096). A completion
 boundary below the RCB (64 bytes, or 128 with RCB128 set) acts as the RCB, and
 one above the Max Payload Size acts as the Max Payload Size. A line is a doorbell line when a write beat that touches a
-doorbell byte has been placed in it. Counters wrap at 2^32. CNT_MWR_TLP and
-CNT_DB_TLP count TLPs that left without ``tx_nullify``.
+doorbell byte has been placed in it. Counters wrap at 2^32. CNT_MWR_TLP,
+CNT_DB_TLP and CNT_NP_REQ count TLPs that left without ``tx_nullify``.
 
 The effect of every register write is visible to the next APB access. A
 value that a register takes in cycle n is seen by an access whose access phase
