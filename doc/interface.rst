@@ -1195,8 +1195,10 @@ Conditions of use
 
 - The data link layer returns non-posted receive credits only on
   ``rx_np_release`` and advertises infinite completion credits.
-- The data link layer presents no beat while ``link_up`` is low. A TLP
-  whose first beat is taken in such a cycle is handled as any TLP received
+- The data link layer presents no beat while ``link_up`` is low, so a beat
+  that waits for ``rx_ready`` when ``link_up`` falls is withdrawn in the cycle
+  of the fall, and the valid/ready rule does not hold across the fall. A TLP
+  whose first beat is taken while ``link_up`` is low is handled as any TLP received
   in that cycle under the containment rules, and it gives no
   ``rx_np_release`` pulse.
 - The fabric behind each DMA master makes writes of one AXI ID visible to
