@@ -1147,6 +1147,12 @@ write beat to the open line while its deadline  order free between merge and
 expires in the same cycle                       commit; the byte is sent once,
                                                 either in that line or in a new
                                                 one
+full-cover write placed no more than 2 cycles   either cancels that value or
+after a younger line reached its deadline, or   leaves it to be sent
+no more than 3 cycles after the last beat of a
+multi-beat write that held that line past its
+deadline, with the doorbell's previous value
+in an older uncommitted line
 B of two ports for one ID                       AW order
 DMA completion against a write held for         the write is sent first
 combining
