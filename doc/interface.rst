@@ -1194,6 +1194,11 @@ MSI-X write and a later MMIO read completion    the read data and the DMA read
 or DMA read                                     wait until the MSI-X is accepted
 containment trigger during a TLP                the TLP ends with tx_nullify by
                                                 the fourth cycle
+host write or read of a contained port whose    either answered with the error
+AW or AR handshake is in one of the 2 cycles    response or forwarded
+before the cycle in which release takes
+effect, or earlier when requests ahead of it
+in the slave delay its decode
 ==============================================  ================================
 
 Conditions of use
