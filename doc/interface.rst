@@ -543,7 +543,6 @@ reported, and the request then fails once and advances its generation once.
 Read data is released once the final completion is in the reassembly buffer
 and every inbound posted write and MSI-X write received before that
 completion has its BRESP or has been accepted at the interrupt output.
-Configuration write responses are given in completion order.
 
 Write combining and the posted stream
 -------------------------------------
@@ -923,9 +922,12 @@ Every W beat first offered on the DMA master from that cycle on has
 ``m_axi_wready``, as AXI requires. From the same cycle every R beat of the port's reads is answered
 with the containment response, including the remaining beats of a segment in
 progress, except for the at most two beats already in the slave's R output
-stage, which keep their data and response. An MSI-X write or a DMA AR already offered
-completes its handshake, and a CplD already being formed is finished with zero
-data and ``tx_nullify``. Host writes whose AW handshake is within 2 cycles of
+stage, which keep their data and response. A DMA AR already offered completes
+its handshake, and a CplD already being formed is finished with zero data and
+``tx_nullify``. An MSI-X write already offered completes its handshake. Of the
+port's MSI-X writes not yet offered in the trigger cycle, at most the oldest is
+still offered, from the first cycle after the trigger on, and completes its
+handshake. The others are discarded. Host writes whose AW handshake is within 2 cycles of
 the trigger can still be answered OKAY, because a bufferable write is answered
 once it is in the buffer. Completions received in containment are dropped
 without a report, and every other TLP received in containment is dropped
@@ -1016,10 +1018,10 @@ RELEASE write, and a trigger in the cycle of the RELEASE write or the cycle
 after it keeps the port contained. Release returns the port's queues,
 buffers and tags to their reset state, restarts tag allocation at index 0,
 and keeps logs, error status, configuration, credit state and tag
-generations. MSI-X writes that containment discarded before they were offered
-are never sent, and no read received after the release waits for them. An
-MSI-X write that was already offered stays on the interrupt output until
-``msi_ready``, and reads received after it wait for it as usual.
+generations. MSI-X writes that containment discarded are never sent, and no
+read received after the release waits for them. An MSI-X write that
+containment kept is offered until ``msi_ready``, also after the release, and
+reads received after it wait for it as usual.
 
 Register map
 ------------
@@ -1110,11 +1112,13 @@ MPS is coded as ``128 << code`` bytes, from 0 (128) to 5 (4096), and
 CPL_BOUNDARY as ``64 << code`` bytes, from 0 (64) to 6 (4096). A completion
 boundary below the RCB (64 bytes, or 128 with RCB128 set) acts as the RCB, and
 one above the Max Payload Size acts as the Max Payload Size. A line is a doorbell line when a write beat that touches a
-doorbell byte has been placed in it. Counters wrap at 2^32. CNT_MWR_TLP and
-CNT_DB_TLP count TLPs that left without ``tx_nullify``.
+doorbell byte has been placed in it. Counters wrap at 2^32. CNT_MWR_TLP,
+CNT_DB_TLP and CNT_NP_REQ count TLPs that left without ``tx_nullify``.
 
-The effect of every register write is visible to the next APB access. The
-credit registers, TAG_STATUS and the CNT counters lag their units by one
+The effect of every register write is visible to the next APB access. A
+value that a register takes in cycle n is seen by an access whose access phase
+is in cycle n + 2 or later, because the read data is registered in the setup
+phase. The credit registers, TAG_STATUS and the CNT counters lag their units by one
 cycle. A counter written in a cycle with a new event reads 1. ``apb_prdata``,
 ``apb_pslverr`` and ``apb_pready`` are driven from flops.
 
@@ -1143,6 +1147,12 @@ write beat to the open line while its deadline  order free between merge and
 expires in the same cycle                       commit; the byte is sent once,
                                                 either in that line or in a new
                                                 one
+full-cover write placed no more than 2 cycles   either cancels that value or
+after a younger line reached its deadline, or   leaves it to be sent
+no more than 3 cycles after the last beat of a
+multi-beat write that held that line past its
+deadline, with the doorbell's previous value
+in an older uncommitted line
 B of two ports for one ID                       AW order
 DMA completion against a write held for         the write is sent first
 combining
@@ -1184,6 +1194,11 @@ MSI-X write and a later MMIO read completion    the read data and the DMA read
 or DMA read                                     wait until the MSI-X is accepted
 containment trigger during a TLP                the TLP ends with tx_nullify by
                                                 the fourth cycle
+host write or read of a contained port whose    either answered with the error
+AW or AR handshake is in one of the 2 cycles    response or forwarded
+before the cycle in which release takes
+effect, or earlier when requests ahead of it
+in the slave delay its decode
 ==============================================  ================================
 
 Conditions of use
@@ -1191,8 +1206,10 @@ Conditions of use
 
 - The data link layer returns non-posted receive credits only on
   ``rx_np_release`` and advertises infinite completion credits.
-- The data link layer presents no beat while ``link_up`` is low. A TLP
-  whose first beat is taken in such a cycle is handled as any TLP received
+- The data link layer presents no beat while ``link_up`` is low, so a beat
+  that waits for ``rx_ready`` when ``link_up`` falls is withdrawn in the cycle
+  of the fall, and the valid/ready rule does not hold across the fall. A TLP
+  whose first beat is taken while ``link_up`` is low is handled as any TLP received
   in that cycle under the containment rules, and it gives no
   ``rx_np_release`` pulse.
 - The fabric behind each DMA master makes writes of one AXI ID visible to
