@@ -15,13 +15,19 @@ if {[info exists ::env(ODR_OUT_SHARE)]} {
   set out_share $::env(ODR_OUT_SHARE)
 }
 set inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$clk_period * $in_share}] -clock clk $inputs
-set_output_delay -max [expr {$clk_period * $out_share}] -clock clk [all_outputs]
 
-# Time hold from the clock edge itself, because the flop on the other side of a port may be
-# placed next to it
-set_input_delay -min 0 -clock clk $inputs
-set_output_delay -min 0 -clock clk [all_outputs]
+# Launch and capture the port paths at the clock pin of one of the unit's own flops, because
+# the flop on the other side of a port sits on the same clock tree. Time hold with no delay
+# outside the unit, which leaves out the far flop's clock-to-output time.
+set registers [all_registers -clock_pins]
+set reference {}
+if {[llength $registers]} {
+  set reference [list -reference_pin [lindex $registers 0]]
+}
+set_input_delay -max [expr {$clk_period * $in_share}] -clock clk {*}$reference $inputs
+set_output_delay -max [expr {$clk_period * $out_share}] -clock clk {*}$reference [all_outputs]
+set_input_delay -min 0 -clock clk {*}$reference $inputs
+set_output_delay -min 0 -clock clk {*}$reference [all_outputs]
 
 # Drive every input from a small buffer and load every output with about four gate inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
