@@ -1121,7 +1121,8 @@ a missed point to ``build/coverage/annotated``, lists the lines and branches
 never reached in ``build/coverage/<unit>.txt`` and prints the figures.
 
 ``make coverage`` fails when a unit is below 90% of its lines or of its
-branches. It also fails when a run folder holds results but no coverage
+branches, and on the cover points and cover properties as their section
+below gives. It also fails when a run folder holds results but no coverage
 data, when the data is older than its simulator or than any RTL, checker or
 harness source, and when the data holds no RTL point, no checker cover
 property or no testbench cover point. You can build without counting by
@@ -1216,8 +1217,12 @@ Cover points and cover properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make coverage`` also merges the testbench cover points that each run
-writes to ``coverage.json`` and prints every group with its missed bins. In
-the run above every bin of every group was hit.
+writes to ``coverage.json``. The table below is the test plan's list of
+cover groups, and ``dv/coverage_report.py`` reads it from this file. The
+report fails when a bin of any group was never hit, when a group of the table
+was never sampled, and when a group in the data is missing from the table or
+has another number of bins. In the run above every bin of every group was
+hit.
 
 =================================  ====  =====================================
 Group                              Bins  Sampled in
@@ -1244,62 +1249,79 @@ Group                              Bins  Sampled in
 ``mmio.tlp.header_dws``            2     MMIO write tests, each MWr sent
 ``mmio.tlp.mps``                   6
 ``mmio.tlp.length``                4
-``system.*`` (7 groups)            48    system test, see its table above
+``system.contain.traffic``         8     system test, see its table above
+``system.error.type``              16
+``system.starve.type``             3
+``system.supersede.backpressure``  3
+``system.tags.in_use``             4
+``system.host.kind``               9
+``system.inbound.kind``            5
 =================================  ====  =====================================
 
-The checkers' cover properties are read from the same coverage data, and
-``make coverage`` lists every one that never fired, because its assertion may
-then have passed without ever being tested. In the last full run of
-``make test`` and ``make coverage`` 278 of 283 were reached. Eleven had never
-fired in earlier runs. The directed tests in ``dv/tests/test_covers.py`` and
-``test_cfg_write_meets_read_return`` in the tracker testbench reach three of
-them, three were corrected in the checkers and now fire, and the table gives
-the reason for each of the five that remain. ``c_wcb_progress``, which
-stopped firing for a time when the line store's bank choice was changed,
-covers a wait of one cycle and is reached again in this run. The assertions
-of covers that never fire are still evaluated on every cycle in which their
-antecedent holds.
+The checkers' cover properties are read from the same coverage data. An
+assertion whose cover never fires may have passed without ever being tested,
+so ``make coverage`` fails on every cover property that was never reached,
+except those in the table of covers that never fire below. The report reads
+that table from this file as well. It fails when the table is missing or
+cannot be parsed, when a cover of the table was reached and when a cover of
+the table is not in the data, so the table names exactly the covers that
+never fire. In the run above 278 of 283 were reached. The assertions of the
+five are still evaluated on every cycle in which their antecedent holds.
+
+Several covers are reached only by the directed tests of
+``dv/tests/test_covers.py`` and of the tracker testbench, or cover a case
+narrower than their assertion.
 
 ===============================  ===============================================
-Cover property                   Outcome
+Cover property                   What it covers
 ===============================  ===============================================
 ``c_contain_count``              reached by
                                  ``test_poisoned_write_and_completion_one_beat``
 ``c_rx_detect_merge``            reached by the same test
 ``c_contain_start_cpl``          reached by
                                  ``test_checked_completion_meets_waiting_beat``
-``c_cpl_return_once``            now covers any tag return. It covered a
-                                 read's tag return and a configuration write's
-                                 end in one cycle, which the ``cpl_apart`` task
-                                 below proves never happens, and which
-                                 ``a_cpl_return_apart`` now asserts in every
-                                 simulation, with ``c_cpl_return_apart`` for
-                                 the two in adjacent cycles. In the sweep of
-                                 ``test_cfg_write_meets_read_return`` the write
-                                 response moves one cycle later where the two
-                                 would meet.
-``c_mmio_aw_slice``              reached by ``test_writes_ahead_of_decode``
-                                 once the bound was corrected. The AW skid
-                                 takes no AW while its second entry is full, so
-                                 at most 2 AWs are ever between handshake and
-                                 decode, and ``a_mmio_aw_slice`` now asserts 2
-                                 where it allowed 3.
-``c_mmio_rdord_stable``          not reached. An order entry can only wait
-                                 while the read return holds 8 reads of an ID
-                                 (the limit of ``a_rdret_order_limit``), and
-                                 the slave takes no AR for any ID while an ID
-                                 has 8 reads, so no entry is formed then.
+``c_cpl_return_once``            any tag return. A read's tag return and a
+                                 configuration write's end never share a
+                                 cycle, which the ``cpl_apart`` task below
+                                 proves and ``a_cpl_return_apart`` asserts in
+                                 every simulation, with ``c_cpl_return_apart``
+                                 for the two in adjacent cycles. In the sweep
+                                 of ``test_cfg_write_meets_read_return`` the
+                                 write response moves one cycle later where
+                                 the two would meet.
+``c_mmio_aw_slice``              2 AWs between handshake and decode, reached by
+                                 ``test_writes_ahead_of_decode``. The AW skid
+                                 takes no AW while its second entry is full,
+                                 and ``a_mmio_aw_slice`` asserts that bound.
+``c_wcb_table_live``             an entry that names the only line of the
+                                 ring
+===============================  ===============================================
+
+Cover properties that never fire
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+===============================  ===============================================
+Cover property                   Reason
+===============================  ===============================================
+``c_mmio_rdord_stable``          An order entry can only wait while the read
+                                 return holds 8 reads of an ID (the limit of
+                                 ``a_rdret_order_limit``), and the slave takes
+                                 no AR for any ID while an ID has 8 reads, so
+                                 no entry is formed then.
                                  ``test_local_reads_backlog`` holds 113 reads,
                                  the most that this rule allows.
-``c_rx_b_hold``,                 unreachable. ``bvalid`` comes from the slave,
-``c_rx_b_stable``                which raises it only for a write whose AW and
+``c_rx_b_hold``                  Unreachable. ``bvalid`` comes from the slave,
+                                 which raises it only for a write whose AW and
                                  last W it has taken, and the DMA master keeps
                                  ``bready`` high while a write is outstanding.
-                                 Both assertions are kept, because they would
-                                 catch a change that lets ``bready`` fall
-                                 while a response is owed.
-``c_rx_np_room``                 not reached. A beat ends at most one TLP, and
-                                 in ``test_np_shapes_in_shared_beats`` 25 beats
+                                 The assertion is kept, because it would catch
+                                 a change that lets ``bready`` fall while a
+                                 response is owed.
+``c_rx_b_stable``                Unreachable for the reason of ``c_rx_b_hold``,
+                                 and its assertion is kept for the same
+                                 reason.
+``c_rx_np_room``                 A beat ends at most one TLP, and in
+                                 ``test_np_shapes_in_shared_beats`` 25 beats
                                  that each end one non-posted request in DW0 to
                                  DW3 and start the next at DW4 never pushed two.
                                  A second push from one beat would need a second
@@ -1309,12 +1331,7 @@ Cover property                   Outcome
                                  ``rx_eop``, a framing that the stream rules
                                  do not allow, and only that framing can push
                                  two.
-``c_wcb_table_live``             now covers an entry that names the only line
-                                 of the ring. It covered a valid entry in an
-                                 empty ring, which is exactly the failure of
-                                 ``a_wcb_table_live``, so it could never fire
-                                 while the assertion held.
-``c_wcb_slot_reuse``             not reached at the top level.
+``c_wcb_slot_reuse``             Not reached at the top level.
                                  ``test_ring_last_slot`` opens lines back to
                                  back from an empty ring, with and without
                                  posted credits. The ``wcb_reuse`` task below

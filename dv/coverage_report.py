@@ -13,6 +13,13 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[1]
 TARGET = 90.0
 
+# Test plan tables in the verification document, each under its own heading
+PLAN = REPO / "doc" / "verification.rst"
+GROUP_SECTION = "Cover points and cover properties"
+GROUP_HEADER = ["Group", "Bins", "Sampled in"]
+UNREACHED_SECTION = "Cover properties that never fire"
+UNREACHED_HEADER = ["Cover property", "Reason"]
+
 # Folders under rtl/ that make up each unit
 UNITS = {
     "mmio": ["mmio"],
@@ -222,6 +229,148 @@ def report_unit(output, unit, lines, branches):
     return len(lines) - len(missed_lines), len(lines), len(branches) - len(missed_branches), len(branches)
 
 
+SECTION_RULE = re.compile(r"^([=\-~^\"'`#*+])\1*$")
+TABLE_RULE = re.compile(r"^=+( +=+)+$")
+LITERAL = re.compile(r"^``(?P<name>[^`]+)``$")
+
+
+def table_error(line, message):
+    sys.exit(f"coverage: {PLAN.relative_to(REPO)}:{line}: {message}")
+
+
+def plan_table(lines, heading, header):
+    """Rows of the simple table that opens the section under heading, each as its cells with continuation lines."""
+    starts = [index for index, text in enumerate(lines[:-1])
+              if text == heading and SECTION_RULE.match(lines[index + 1]) and len(lines[index + 1]) >= len(heading)]
+    if len(starts) != 1:
+        table_error(0, f"expected one section {heading!r}, found {len(starts)}")
+
+    # Take the first table of the section, and fail on a later heading before it
+    index = starts[0] + 2
+    while index < len(lines) and not TABLE_RULE.match(lines[index]):
+        if index + 1 < len(lines) and lines[index] and SECTION_RULE.match(lines[index + 1]):
+            break
+        index += 1
+    if index == len(lines) or not TABLE_RULE.match(lines[index]):
+        table_error(starts[0] + 1, f"section {heading!r} has no table")
+    rule = lines[index]
+    columns = [match.start() for match in re.finditer(r"=+", rule)]
+
+    def cells(number):
+        text = lines[number]
+        for start in columns[1:]:
+            if len(text) > start and text[start - 1] != " ":
+                table_error(number + 1, "text crosses a column boundary")
+        bounds = [*columns, None]
+        return [text[begin:end].strip() if end else text[begin:].strip() for begin, end in zip(bounds, bounds[1:])]
+
+    # Check the header, then read rows until the closing rule
+    if index + 2 >= len(lines) or cells(index + 1) != header or lines[index + 2] != rule:
+        table_error(index + 2, f"table of {heading!r} must have the header {' | '.join(header)}")
+    rows = []
+    number = index + 3
+    while number < len(lines) and lines[number] != rule:
+        if not lines[number].strip():
+            table_error(number + 1, f"blank line inside the table of {heading!r}")
+        row = cells(number)
+        if row[0]:
+            rows.append((number + 1, row))
+        elif not rows:
+            table_error(number + 1, "continuation line before the first row")
+        else:
+            for column, cell in enumerate(row):
+                rows[-1][1][column] = f"{rows[-1][1][column]} {cell}".strip()
+        number += 1
+    if number == len(lines):
+        table_error(number, f"table of {heading!r} has no closing rule")
+    if not rows:
+        table_error(number + 1, f"table of {heading!r} has no rows")
+    return rows
+
+
+def literal_name(line, cell):
+    match = LITERAL.match(cell)
+    if not match or not re.fullmatch(r"[\w.]+", match["name"]):
+        table_error(line, f"expected one name in double backquotes, found {cell!r}")
+    return match["name"]
+
+
+def read_plan():
+    """Read the cover groups with their bin counts, and the checker covers that never fire with their reasons."""
+    if not PLAN.exists():
+        sys.exit(f"coverage: {PLAN.relative_to(REPO)} is missing")
+    lines = PLAN.read_text().splitlines()
+    groups = {}
+    for line, (name, bins, _) in plan_table(lines, GROUP_SECTION, GROUP_HEADER):
+        name = literal_name(line, name)
+        if not bins.isdigit() or name in groups:
+            table_error(line, f"group {name} needs one row with its bin count")
+        groups[name] = int(bins)
+    unreached = {}
+    for line, (name, reason) in plan_table(lines, UNREACHED_SECTION, UNREACHED_HEADER):
+        name = literal_name(line, name)
+        if not name.startswith("c_") or not reason or name in unreached:
+            table_error(line, f"cover {name} needs one row with its reason")
+        unreached[name] = reason
+    return groups, unreached
+
+
+def check_covers(covers, unreached):
+    """Print the checker covers never reached and return the failures against the list of those that never fire."""
+    fired = defaultdict(int)
+    places = defaultdict(list)
+    for (path, line, name), count in covers.items():
+        fired[name] += count
+        places[name].append(f"{path}:{line}")
+    never = sorted(name for name, count in fired.items() if not count)
+    print(f"coverage: {len(fired) - len(never)} of {len(fired)} checker cover properties reached")
+    for name in never:
+        print(f"  never reached: {name} ({', '.join(places[name])})" + ("" if name in unreached else "  not listed"))
+    unlisted = [name for name in never if name not in unreached]
+    reached = sorted(name for name in unreached if fired.get(name))
+    absent = sorted(name for name in unreached if name not in fired)
+    for name in reached:
+        print(f"  listed as never firing but reached: {name}")
+    for name in absent:
+        print(f"  listed as never firing but not in the data: {name}")
+
+    failures = []
+    if not covers:
+        failures.append("checker covers")
+    if unlisted:
+        failures.append(f"{len(unlisted)} checker covers never reached and not listed")
+    if reached or absent:
+        failures.append(f"{len(reached) + len(absent)} covers of the list in {PLAN.name} reached or missing")
+    return failures
+
+
+def check_groups(bins, groups):
+    """Print every cover group with its missed bins and return the failures against the test plan."""
+    print(f"coverage: testbench cover points of {len(bins)} groups, {len(groups)} in the test plan")
+    missed_bins = 0
+    for name, hits in sorted(bins.items()):
+        missed = [key for key, count in hits.items() if not count]
+        missed_bins += len(missed)
+        planned = groups.get(name)
+        note = "" if planned == len(hits) else ("  not in the test plan" if planned is None
+                                                 else f"  the test plan gives {planned} bins")
+        print(f"  {name:32} {len(hits) - len(missed):3} of {len(hits):3} bins"
+              + (f", missing {', '.join(missed)}" if missed else "") + note)
+    unplanned = [name for name in bins if groups.get(name) != len(bins[name])]
+    unsampled = sorted(name for name in groups if name not in bins)
+    for name in unsampled:
+        print(f"  {name:32} never sampled")
+
+    failures = []
+    if not bins:
+        failures.append("cover points")
+    if missed_bins:
+        failures.append(f"{missed_bins} cover point bins missed")
+    if unplanned or unsampled:
+        failures.append(f"{len(unplanned) + len(unsampled)} cover groups differ from the test plan")
+    return failures
+
+
 def cover_points(files):
     """Merge the testbench cover points that runs write to coverage.json beside their coverage data."""
     merged = {}
@@ -240,6 +389,11 @@ def main():
     parser.add_argument("sim", type=Path, help="simulation build folder of make test")
     parser.add_argument("output", type=Path, help="report folder")
     args = parser.parse_args()
+
+    # Read the test plan's groups and the covers listed as never firing
+    groups, unreached = read_plan()
+    print(f"coverage: {len(groups)} cover groups and {len(unreached)} covers that never fire read from "
+          f"{PLAN.relative_to(REPO)}")
 
     # Merge the runs
     files = find_data(args.sim)
@@ -276,27 +430,13 @@ def main():
         for path, first, last in ranges(hits, {}):
             print(f"  {path}:{first}-{last}")
 
-    # Report the checker cover properties
-    never = sorted(key for key, count in covers.items() if not count)
-    print(f"coverage: {len(covers) - len(never)} of {len(covers)} checker cover properties reached")
-    for path, line, name in never:
-        print(f"  never reached: {name} ({path}:{line})")
-    if not covers:
-        failed.append("checker covers")
-
-    # Report the testbench cover points
-    bins = cover_points(files)
-    print(f"coverage: testbench cover points of {len(bins)} groups")
-    for name, hits in sorted(bins.items()):
-        missed = [key for key, count in hits.items() if not count]
-        print(f"  {name:32} {len(hits) - len(missed):3} of {len(hits):3} bins"
-              + (f", missing {', '.join(missed)}" if missed else ""))
-    if not bins:
-        failed.append("cover points")
+    # Report the checker cover properties and the testbench cover points
+    failed += check_covers(covers, unreached)
+    failed += check_groups(cover_points(files), groups)
 
     if failed:
-        sys.exit(f"coverage: below target or missing: {', '.join(failed)}")
-    print("coverage: every unit at or above target")
+        sys.exit(f"coverage: below target or missing: {'; '.join(failed)}")
+    print("coverage: every unit at or above target, every planned bin hit and every unlisted cover reached")
 
 
 if __name__ == "__main__":
