@@ -947,9 +947,16 @@ when a byte does not end with its last written value, or when a queue's last
 tail value is not the last one delivered. The test also fails unless the
 ideal 8-line ring stays below the target of 4 and the ideal 32-line ring
 exceeds it, so the 8-line miss is checked to be a limit of the ring's size.
-The small build's run is a listed known issue, so this check is enforced by
-the large build's run, whose trace has the same writes at slightly different
-handshake cycles.
+
+Every check of the benchmark fails the run on both builds, apart from the
+ratio of the 8-line buffer. The test first checks the per-queue order and
+last tail value at the device, ``CNT_DB_WRITE`` and ``CNT_DB_TLP``, the
+answers of the flush reads, the ideal rings and the offered rate. Only then
+does it compare the ratio with the target of 4, and a shortfall is raised as
+``TargetMissed``. The runner reports a run whose only failure is of that
+class as a target miss, and the known-issue mark of the small build
+(``known_target_miss`` in ``dv/tests/test_runner.py``) expects that exception
+alone, so any other failure of the small build's run fails CI.
 
 The figures below are doorbell writes per doorbell TLP at seed 20240607,
 from ``make test`` (``test_doorbell[test_coalescing_benchmark-seed20240607]``

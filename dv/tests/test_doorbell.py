@@ -851,6 +851,13 @@ class HostTrace:
 
 
 # Doorbell coalescing benchmark
+class TargetMissed(AssertionError):
+    """A measured figure short of its target, raised after every other check of the test has passed.
+
+    The runner finds the class by its name in results.xml, so that a known-issue mark can expect this failure alone.
+    """
+
+
 BENCH_HOLD = 256
 BENCH_CYCLES = 20000
 BENCH_INTERVAL = 20
@@ -1006,11 +1013,16 @@ async def test_coalescing_benchmark(dut):
     env.finish()
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
-    # Hold both builds to the target and to the offered rate, which the 32-line build takes in full
+    # Hold both builds to the offered rate, which both take in full
     interval = DOORBELL_COUNT * rung / max(writes, 1)
     assert interval <= RATE_SLACK * BENCH_INTERVAL, (
         f"queues rang every {interval:.1f} cycles, offered {BENCH_INTERVAL}, allowed {RATE_SLACK * BENCH_INTERVAL:.1f}")
-    assert ratio >= RATIO_TARGET, f"coalescing ratio {ratio:.2f}, target {RATIO_TARGET}"
+
+    # Check the ratio last and on its own, because the 8-line build misses it as a known issue
+    if ratio < RATIO_TARGET:
+        raise TargetMissed(f"coalescing ratio {ratio:.2f} ({writes} doorbell writes, {tlps} doorbell TLPs) on "
+                           f"{env.wcb_lines} lines, target {RATIO_TARGET}")
+    log.info("coalescing ratio %.2f meets the target of %.0f", ratio, RATIO_TARGET)
 
 
 # Single-doorbell rate

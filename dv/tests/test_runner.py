@@ -10,6 +10,7 @@ import sys
 import threading
 import time
 from pathlib import Path
+from xml.etree import ElementTree
 
 import cocotb_tools.runner
 import pytest
@@ -182,6 +183,16 @@ def report_cycles(name, config, test_dir, started):
     print(f"{name}: {cycles} cycles simulated in {wall:.1f} s", flush=True)
 
 
+class TargetMissed(AssertionError):
+    """A run whose only failure is a measured figure short of its target."""
+
+
+def target_misses(results):
+    """Messages of the failures that a test raised as TargetMissed, which the tests define under that name."""
+    return [failure.get("message", "") for failure in ElementTree.parse(results).getroot().iter("failure")
+            if failure.get("type") == TargetMissed.__name__]
+
+
 def run(config, module, testcase, seed=SEED):
     runner = build(config)
 
@@ -193,8 +204,10 @@ def run(config, module, testcase, seed=SEED):
     print(f"running {module}.{testcase} on the {config} build, seed {seed}", flush=True)
     started = time.time()
     test_dir = BUILD_ROOT / config / "runs" / f"{module}.{case}"
+    results = test_dir / "results.xml"
+    exit_status = None
     try:
-        results = runner.test(
+        runner.test(
             hdl_toplevel_lang="verilog",
             test_module=module,
             testcase=testcase,
@@ -204,13 +217,23 @@ def run(config, module, testcase, seed=SEED):
             seed=seed,
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
             extra_env={"ODR_SEED": str(seed)},
+            results_xml=results,
         )
+    except SystemExit as error:
+        # Under pytest the cocotb runner exits on a failed test, so read the results file to tell which check failed
+        exit_status = error.code
     finally:
         report_cycles(f"{module}.{testcase}", config, test_dir, started)
 
-    # Fail a run that executed no test, e.g. after a renamed testcase
+    # Raise a run that failed only on a measured figure as a target miss
     total, failed = get_results(results)
-    assert total == 1 and failed == 0, f"{module}.{testcase}: {total} run, {failed} failed"
+    misses = target_misses(results)
+    if exit_status == 1 and total == 1 and failed == 1 and len(misses) == 1:
+        raise TargetMissed(f"{module}.{testcase}: {misses[0]}")
+
+    # Fail a run that executed no test, e.g. after a renamed testcase
+    assert exit_status is None and total == 1 and failed == 0, (
+        f"{module}.{testcase}: {total} run, {failed} failed, exit status {exit_status}")
 
 
 def prebuild(session):
@@ -277,6 +300,11 @@ def pytest_terminal_summary(terminalreporter):
 
 def known_issue(reason):
     return pytest.mark.xfail(strict=False, reason=reason)
+
+
+def known_target_miss(reason):
+    """Mark a test whose measured figure is a listed miss. Any other failure of the test still fails the run."""
+    return pytest.mark.xfail(strict=False, reason=reason, raises=TargetMissed)
 
 
 # Downstream MMIO write tests on the small build
@@ -353,13 +381,18 @@ def case_seeds(name, issues, extra):
 def with_issues(names, issues, extra=None):
     """Expand every random test into one case per fixed seed and mark the known issues.
 
-    An issue keyed by <name>-seed<n> marks that seed only, one keyed by the name marks every seed.
+    An issue keyed by <name>-seed<n> marks that seed only, one keyed by the name marks every seed. An issue is a
+    reason, marked as a failure of the whole test, or a mark of its own such as known_target_miss.
     """
     cases = []
     for name in names:
         for case in ([f"{name}-seed{seed}" for seed in case_seeds(name, issues, extra or {})] if is_random(name) else [name]):
-            reason = issues.get(case, issues.get(name))
-            cases.append(pytest.param(case, marks=known_issue(reason)) if reason else case)
+            issue = issues.get(case, issues.get(name))
+            if not issue:
+                cases.append(case)
+                continue
+            mark = issue if isinstance(issue, pytest.MarkDecorator) else known_issue(issue)
+            cases.append(pytest.param(case, marks=mark))
     return cases
 
 
@@ -422,13 +455,15 @@ DOORBELL_LARGE_TESTS = [
     "test_single_doorbell_rate",
 ]
 
+# The mark of the 8-line benchmark expects only its ratio to fail. Order, tail values, counters, flush reads, the
+# ideal rings and the offered rate are still checked at every seed.
 DOORBELL_ISSUES = {
-    "test_coalescing_benchmark": "the 8-line buffer reaches 1.22 against 4 at seed 20240607 (16,044 writes, 13,157 "
-                                 "doorbell TLPs, 2,887 supersedes) while taking the offered rate: its ring holds about "
-                                 "5 uncommitted lines, about 12 cycles of this traffic, against a mean of 20 cycles "
-                                 "between rings of one queue, so most earlier values are committed when the next ring "
-                                 "arrives, and an ideal 8-line ring with no pipeline reaches only 2.44 on the same "
-                                 "trace (12.37 with 32 lines)",
+    "test_coalescing_benchmark": known_target_miss(
+        "the 8-line buffer reaches 1.22 against 4 at seed 20240607 (16,044 writes, 13,157 doorbell TLPs, 2,887 "
+        "supersedes) while taking the offered rate: its ring holds about 5 uncommitted lines, about 12 cycles of this "
+        "traffic, against a mean of 20 cycles between rings of one queue, so most earlier values are committed when "
+        "the next ring arrives, and an ideal 8-line ring with no pipeline reaches only 2.44 on the same trace (12.37 "
+        "with 32 lines)"),
 }
 
 DOORBELL_LARGE_ISSUES = {}
