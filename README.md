@@ -110,7 +110,7 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on both builds |
 | `make elab` | Yosys elaboration of both builds, with and without hierarchy, failing on a latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level cocotb tests under pytest, one worker per core, with assertions on, each run also counting RTL lines, branches and cover properties for `make coverage` |
-| `make coverage` | merges the counts of the last `make test` with `verilator_coverage` and reports lines and branches per unit against 90%, the testbench cover points and the checker cover properties never reached, failing on a unit below target or on missing or stale data |
+| `make coverage` | merges the counts of the last `make test` with `verilator_coverage` and reports lines and branches per unit against 90%, the testbench cover points against the test plan's groups in `doc/verification.rst` and the checker cover properties never reached, failing on a unit below target, a missed bin, a planned group not sampled, a cover that never fires and is not among the five listed in `doc/verification.rst`, or missing or stale data |
 | `make formal` | SymbiYosys proofs by k-induction of supersede order and line progress on a 4-line buffer, of the large build's line store and of tag ownership on an 8-tag tracker, their cover runs, a bounded check of the sent-pointer lag and the six reach tasks of `dv/formal/odr_reach.sby` (`FORMAL_JOBS` tasks at a time, one per core by default) |
 | `make mutants` | the 30 deliberate faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its test, in parallel workers |
 | `make model` | the Murphi models of the ordering protocol (outside CI, needs `rumur`) |
@@ -152,8 +152,8 @@ test_random_reads_mix`.
 |---|---|---|---|
 | Inbound 256-byte posted writes, W beats per cycle on each port, every port at once | 0.90 | 0.941 on both ports of the small build, and every port of the large build passes the 0.90 check | `make test` (`test_inbound_throughput`) |
 | Doorbell coalescing, doorbell writes per doorbell TLP, 32-line buffer, one MMIO read per 1,000 cycles | 4 | 12.1 (16,044 writes, 1,324 TLPs), queues ring every 20.0 cycles against 20 offered | `make test` (`test_doorbell_large[test_coalescing_benchmark-seed20240607]`) |
-| Doorbell coalescing, 8-line buffer | 4 | 1.22 (16,044 writes, 13,157 TLPs, known miss), queues ring every 20.0 cycles against 20 offered | `make test` (`test_doorbell[test_coalescing_benchmark-seed20240607]`) |
-| Doorbell coalescing bound, an ideal ring replaying the benchmark's host trace, doorbell writes per doorbell TLP | below 4 at 8 lines, above 4 at 32 lines | 2.44 at 8 lines and 12.37 at 32 lines on the small build's trace, 2.51 and 12.30 on the large build's | `make test` (`test_doorbell_large[test_coalescing_benchmark-seed20240607]`, which asserts both) |
+| Doorbell coalescing, 8-line buffer | 4 | 1.22 (16,044 writes, 13,157 TLPs, known miss), 1.20 and 1.21 at seeds 11 and 12, queues ring every 20.0 cycles against 20 offered | `make test` (`test_doorbell[test_coalescing_benchmark-seed20240607]`) |
+| Doorbell coalescing bound, an ideal ring replaying the benchmark's host trace, doorbell writes per doorbell TLP | below 4 at 8 lines, above 4 at 32 lines | 2.44 at 8 lines and 12.37 at 32 lines on the small build's trace, 2.51 and 12.30 on the large build's | `make test` (`test_coalescing_benchmark` on both builds, each asserting both) |
 | One doorbell rung with a write offered every cycle, hold limit 256 | reported | 1.000 writes per cycle and 0.0040 doorbell TLPs per write (16 for 4,000) on both builds | `make test` (`test_single_doorbell_rate`) |
 | Latest TLP start after a containment trigger, every trigger type | 4 cycles | 1 cycle (once, after a software trigger), and no TLP started after any of the 10 completion-error triggers | `make test` (`test_contain`, `test_errors`, `test_error_counts`) |
 | 16 single-beat reads outstanding, one per ID, answered after the trigger | 64 cycles | 25 cycles | `make test` (`test_contain[test_read_answer_latency]`) |
@@ -303,7 +303,7 @@ with the same reason, so that CI passes while they remain visible.
 
 | Item | Reason |
 |---|---|
-| 8-line coalescing is 1.22 against 4 (`test_doorbell[test_coalescing_benchmark]`) | The buffer takes the offered rate, but it holds about 5 uncommitted lines, about 12 cycles of this traffic, while a queue rings every 20 cycles on average, so only 2,887 of 16,044 writes find their doorbell's earlier value uncommitted. Lines are committed by ring pressure 7,853 times, as dead lines 576 times and by flushes 91 times. The target is met on the 32-line buffer. An ideal 8-line ring with no pipeline, replaying the same host trace under the specification's ordering rules, reaches only 2.44 writes per TLP (6,579 TLPs) against 12.37 for an ideal 32-line ring, so 8 lines cannot meet the target under these rules. |
+| 8-line coalescing is 1.22 against 4 at seed 20240607, and 1.20 and 1.21 at seeds 11 and 12 (`test_doorbell[test_coalescing_benchmark]`) | The buffer takes the offered rate, but it holds about 5 uncommitted lines, about 12 cycles of this traffic, while a queue rings every 20 cycles on average, so only 2,887 of 16,044 writes find their doorbell's earlier value uncommitted. Lines are committed by ring pressure 7,853 times, as dead lines 576 times and by flushes 91 times. The target is met on the 32-line buffer. An ideal 8-line ring with no pipeline, replaying the same host trace under the specification's ordering rules, reaches only 2.44 writes per TLP (6,579 TLPs) against 12.37 for an ideal 32-line ring, so 8 lines cannot meet the target under these rules. The known-issue mark expects only the ratio check, so the order, tail value, counter, flush read, ideal ring and rate checks of the same runs fail CI. |
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
@@ -311,9 +311,8 @@ with the same reason, so that CI passes while they remain visible.
 | Layout | `make pnr` passes on 33 of its 43 units on the current logic (table above). 10 units have no finished layout of the current design: their detailed routes did not fit in this machine's memory and time beside the transmit unit's route, and the table gives each one's furthest step. |
 | A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
 | A CplD whose end beat comes before its Length, with the malformed-TLP error masked from the trigger | Found by reading the RTL, not yet tested or fixed. The checks judge and apply a completion at its first 32-byte block, and the receive path closes a short one with tail beats that carry no data of its own, so its request can end with OKAY and bytes that came from the next TLP on the receive stream. The specification drops a malformed TLP. With the reset trigger mask the port is contained one cycle after the early end, before the request can end, so the read fails as it should. The fix is to fail the request of a completion that the receive path closes early. |
-| Configuration write responses of different IDs | The response stage takes the lowest ready tag index. When it has to wait a cycle for a read's tag return while two more configuration writes become ready, those two leave lowest index first rather than in completion order. Writes of one ID keep AW order at the slave, so only the order between IDs, which AXI leaves free, can differ from the specification. No test reaches it. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
-| Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 5 of the 283 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). |
+| Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 5 of the 283 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). `make coverage` reads that list and fails on any other cover that never fires. |
 | Mutants m09 and m18 are waived | Both are argued equivalent at the outputs and not proved. eqy did not finish partitioning the flattened small build in 11 minutes. The reasons are in `dv/mutants/mutants.tsv`. |
