@@ -105,6 +105,12 @@ class RxBench:
         self.np_starts = []
         self.low_cycles = []
         self.down_plan = None
+        self.aw_log = []
+        self.w_errors = []
+        self.contained_q = 0
+        self.first_contained = []
+        self.trigger_plan = None
+        self.trigger_cycle = None
 
     async def start(self):
         dut = self.dut
@@ -163,11 +169,23 @@ class RxBench:
         dut = self.dut
         if not int(dut.link_up.value):
             self.low_cycles.append(self.cycle - 1)
+
+        # Note what the write engine holds in the first contained cycle
+        contained = int(dut.contained.value)
+        if contained and not self.contained_q:
+            dma = dut.u_rx.u_dma
+            self.first_contained.append(dict(cycle=self.cycle - 1, new_go=int(dma.new_go.value),
+                                             write_open=int(dma.write_open.value),
+                                             write_beats=int(dma.write_beats.value)))
+        self.contained_q = contained
         if dut.rx_valid.value and dut.rx_ready.value:
             beat = self.beats.popleft()
             self.beats_taken += 1
             if beat.sop and beat.np_start:
                 self.np_starts.append((self.cycle - 1, int(dut.link_up.value)))
+            if self.trigger_plan is not None and self.beats_taken == self.trigger_plan[0]:
+                self.trigger_cycle = self.cycle + self.trigger_plan[1]
+        self.follow_trigger()
         detect = int(dut.rx_detect.value)
         if detect:
             self.detects.append((self.cycle - 1, detect))
@@ -196,6 +214,7 @@ class RxBench:
         # Record the DMA writes, placing each W beat at its burst's address
         if dut.awvalid.value and dut.awready.value:
             self.aws.append([int(dut.awaddr.value), int(dut.awlen.value) + 1, 0])
+            self.aw_log.append((int(dut.awaddr.value), int(dut.awlen.value) + 1))
         if dut.wvalid.value and dut.wready.value:
             burst = self.aws[0] if self.aws else None
             if burst is None:
@@ -208,6 +227,8 @@ class RxBench:
                     if strb >> byte & 1:
                         self.memory[base + byte] = data >> (8 * byte) & 0xFF
                 burst[2] += 1
+                if int(dut.wlast.value) != int(burst[2] == burst[1]):
+                    self.w_errors.append((self.cycle - 1, burst[0], burst[2], int(dut.wlast.value)))
                 if dut.wlast.value:
                     self.aws.popleft()
                     self.b_owed += 1
@@ -249,6 +270,31 @@ class RxBench:
             return
         self.link = 0
         self.down_plan[1] -= 1
+
+    def plan_trigger(self, beat, delay, software):
+        """Trigger delay cycles after the cycle that follows the take of the given beat still to be sent.
+
+        A link down drops link_up in the trigger cycle and the beats not yet taken with it. A software
+        trigger contains the port from the next cycle, as a CONTAIN_CTRL write does.
+        """
+        self.trigger_plan = [self.beats_taken + len(self.beats) + beat + 1, delay, software]
+        self.trigger_cycle = None
+
+    def trigger_next(self, software):
+        self.trigger_plan = [None, 0, software]
+        self.trigger_cycle = self.cycle + 1
+
+    def follow_trigger(self):
+        if self.trigger_plan is None or self.trigger_cycle is None:
+            return
+        software = self.trigger_plan[2]
+        if not software and self.cycle == self.trigger_cycle:
+            self.link = 0
+            self.beats.clear()
+            self.trigger_plan = None
+        elif software and self.cycle == self.trigger_cycle + 1:
+            self.contained = 1
+            self.trigger_plan = None
 
     def drive(self):
         dut = self.dut
@@ -461,6 +507,235 @@ async def test_cut_completion_judged_with_zero_data(dut):
     ok = check(dut, not bench.detects and not bench.reports,
                f"no error detected or reported, {bench.detects} {bench.reports}") and ok
     assert ok
+
+
+# Bound on the cycles from the trigger, or from the end of back-pressure, to rx_idle
+DRAIN_LIMIT = 32
+
+# First lanes of the two TLPs. A first TLP on lane 2 still owes two W beats at the shared beat, and a
+# second TLP on lane 7 has a payload DW in it.
+LANE_PAIRS = ((0, 0), (0, 7), (2, 0), (2, 7))
+
+
+def make_shared_tlp(rng, kind, address, lane, byte_count):
+    """Return a 32-DW MWr, or a CplD of a 256-byte read, whose payload starts on address lane lane."""
+    if kind == "MWr":
+        return make_mwr(rng, address + 4 * lane, 32)
+    tlp = make_cpld(rng, tag=8, length=32, lower_address=(256 - byte_count + 4 * lane) & 0x7F)
+    tlp.byte_count = byte_count
+    return tlp
+
+
+def make_filler(rng, kind, address, tag):
+    if kind == "MWr":
+        return make_mwr(rng, address, 16)
+    return make_cpld(rng, tag=tag, length=16)
+
+
+def completions(beats):
+    """Group the beats at the tracker into (tag, Length, beats) per completion."""
+    seen = []
+    for beat in beats:
+        if beat["sop"]:
+            seen.append([beat["tag"], beat["length"], []])
+        if seen:
+            seen[-1][2].append(beat)
+    return seen
+
+
+def tracker_beats(tlp):
+    return (tlp.lower_address // 4 % DW_PER_BEAT + tlp.length + DW_PER_BEAT - 1) // DW_PER_BEAT
+
+
+async def hold_at_shared_beat(bench, path):
+    """Let the held path take one beat at a time until the shared beat waits at the write engine."""
+    dma = bench.dut.u_rx.u_dma
+    for _ in range(80):
+        await bench.wait(2)
+        if int(dma.new_go.value) and int(dma.write_open.value) and int(dma.write_beats.value) \
+                and not int(dma.in_ready.value):
+            return True
+        setattr(bench, path, 1)
+        await bench.wait(1)
+        setattr(bench, path, 0)
+    return False
+
+
+async def shared_round(bench, kinds, software, held, lanes, delay, base):
+    """Trigger with the shared beat of two TLPs on its way to the write engine, then release.
+
+    The first TLP ends at DW2 of its fifth beat and the second starts at DW4 of it. Without back-pressure
+    the trigger comes delay cycles after the cycle that follows the shared beat's take. With back-pressure
+    on the first TLP's path the shared beat waits at the write engine when the trigger comes.
+    """
+    dut = bench.dut
+    model = InboundModel(mps_code=MPS_256)
+    label = (f"{kinds[0]} then {kinds[1]}, {'software trigger' if software else 'link down'}, "
+             f"lanes {lanes}, " + (f"{kinds[0]} path held" if held else f"trigger delay {delay}"))
+    dut._log.info("cycle %d: round %s", bench.cycle, label)
+
+    # Pack the pair so that they share a beat, behind fillers that back the held path up
+    first = make_shared_tlp(bench.rng, kinds[0], base, lanes[0], 256)
+    second = make_shared_tlp(bench.rng, kinds[1], base + 0x400, lanes[1], 128)
+    fillers = [make_filler(bench.rng, kinds[0], base + 0x800 + 0x100 * index, 20 + index)
+               for index in range(2)] if held else []
+    packer = RxPacker(bench.rng)
+    for tlp in fillers:
+        packer.add(tlp_to_dws(tlp), 0)
+        packer.flush()
+    packer.add(tlp_to_dws(first), 0)
+    packer.add(tlp_to_dws(second), 4)
+    packer.flush()
+    beats = list(packer.beats)
+    starts = [index for index, beat in enumerate(beats) if beat.sop]
+    shared = starts[-1]
+    ok = check(dut, beats[shared].sop_pos == 1 and beats[shared].eop and beats[shared].eop_dw == 2 and
+               shared == starts[-2] + 4,
+               f"{label}: the first TLP ends at DW2 of its fifth beat, where the second starts at DW4")
+
+    # Send the TLPs and trigger as the shared beat reaches the write engine
+    aws = len(bench.aw_log)
+    cplin = len(bench.cplin)
+    w_errors = len(bench.w_errors)
+    reports = len(bench.first_contained)
+    path = "wready" if kinds[0] == "MWr" else "cplin_ready"
+    if held:
+        setattr(bench, path, 0)
+        bench.send(beats)
+        ok = check(dut, await hold_at_shared_beat(bench, path),
+                   f"{label}: the shared beat waits at the write engine") and ok
+        bench.trigger_next(software)
+        await bench.wait(2)
+        trigger = bench.trigger_cycle
+        await bench.wait(10)
+        setattr(bench, path, 1)
+        start = bench.cycle
+    else:
+        bench.plan_trigger(shared, delay, software)
+        bench.send(beats)
+        ok = await bench.wait_for(lambda: bench.trigger_plan is None, 200, f"{label}: the trigger") and ok
+        trigger = bench.trigger_cycle
+        start = trigger
+
+    # Wait for the port to drain
+    drained = await bench.wait_for(lambda: int(dut.rx_idle.value), 2 * DRAIN_LIMIT, f"{label}: rx_idle")
+    cycles = bench.cycle - start
+    ok = check(dut, drained and cycles <= DRAIN_LIMIT,
+               f"{label}: rx_idle {cycles} cycles after the trigger or the end of back-pressure") and ok
+    held_state = bench.first_contained[reports] if len(bench.first_contained) > reports else {}
+    reached = bool(held_state.get("new_go") and held_state.get("write_open") and held_state.get("write_beats"))
+    dut._log.info("%s: trigger at %d, first contained cycle %s, shared beat there with beats owed: %s",
+                  label, trigger, held_state, reached)
+
+    # Check every burst against its AW and the writes against the model
+    ok = check(dut, len(bench.w_errors) == w_errors,
+               f"{label}: WLAST on exactly the last beat of every burst, {bench.w_errors[w_errors:]}") and ok
+    writes = [tlp for tlp in fillers + [first, second] if tlp.fmt_type == TlpType.MEM_WRITE]
+    expected = [(write.addr, write.awlen + 1) for write in (model.axi_write(tlp) for tlp in writes)]
+    ok = check(dut, bench.aw_log[aws:] == expected,
+               f"{label}: AWs {bench.aw_log[aws:]}, expected {expected}") and ok
+    for tlp in writes:
+        wrong = [index for index in range(4 * tlp.length)
+                 if tlp.address + index in bench.memory and bench.memory[tlp.address + index] != tlp.data[index]]
+        ok = check(dut, not wrong, f"{label}: written bytes of the MWr at {tlp.address:#x} match its payload") \
+            and ok
+    if reached:
+        tails = [tlp for tlp in (first, second) if tlp.fmt_type == TlpType.MEM_WRITE]
+        for tlp in tails:
+            owed = range(4 * tlp.length - (12 if tlp is first else 4 * tlp.length), 4 * tlp.length)
+            ok = check(dut, not any(tlp.address + index in bench.memory for index in owed),
+                       f"{label}: no byte of the MWr at {tlp.address:#x} written from the shared beat on") \
+                and ok
+
+    # Check that every completion reaches the tracker whole
+    cplds = [tlp for tlp in fillers + [first, second] if tlp.fmt_type == TlpType.CPL_DATA]
+    seen = completions(bench.cplin[cplin:])
+    shape = [(tag, length, len(group)) for tag, length, group in seen]
+    whole = check(dut, shape == [(tlp.tag, tlp.length, tracker_beats(tlp)) for tlp in cplds],
+                  f"{label}: completions at the tracker as (tag, Length, beats) {shape}")
+    ok = check(dut, all(group[-1]["eop"] and not any(beat["eop"] for beat in group[:-1]) for _, _, group in seen),
+               f"{label}: only the last beat of each completion ends it") and whole and ok
+    if reached and whole:
+        zeroed = []
+        if first.fmt_type == TlpType.CPL_DATA:
+            zeroed += seen[cplds.index(first)][2][-1:]
+        if second.fmt_type == TlpType.CPL_DATA:
+            zeroed += seen[-1][2]
+        ok = check(dut, all(beat["dw_en"] == 0 for beat in zeroed),
+                   f"{label}: no DW enabled in a completion beat from the shared beat on") and ok
+
+    # Release the port
+    bench.link_up()
+    await bench.wait(4)
+    bench.release()
+    await bench.wait(4)
+    return ok, reached
+
+
+async def check_after_release(bench, base):
+    """Send an MWr and a CplD after a release, and check that both are delivered whole."""
+    dut = bench.dut
+    write = make_mwr(bench.rng, base, 12)
+    count = len(bench.cplin)
+    cpld = make_cpld(bench.rng, tag=12, length=4)
+    bench.send(pack(bench.rng, [write, cpld]))
+    ok = await check_write(bench, write, "MWr after the last release")
+    ok = await bench.wait_for(lambda: len(bench.cplin) > count, 200, "the CplD after the last release") and ok
+    await bench.wait(10)
+    later = bench.cplin[count:]
+    return check(dut, len(later) == 1 and later[0]["sop"] and later[0]["eop"] and later[0]["tag"] == 12
+                 and later[0]["dw_en"] == 0x0F, f"CplD after the last release delivered whole, {later}") and ok
+
+
+async def shared_beat_at_trigger(dut, kinds):
+    """Two TLPs sharing a beat meet a trigger on their way to the write engine, and the port drains."""
+    bench = RxBench(dut)
+    await bench.start()
+    ok = True
+    reached = set()
+    base = 0x100000
+    for software in (False, True):
+        for lanes in LANE_PAIRS:
+            for held, delay in ((False, 0), (False, 1), (False, 2), (True, None)):
+                good, hit = await shared_round(bench, kinds, software, held, lanes, delay, base)
+                ok = good and ok
+                if hit:
+                    reached.add((software, lanes, held))
+                base += 0x1000
+
+    # Check that each trigger, lane pair and back-pressure met the shared beat in the first contained cycle
+    wanted = [(software, lanes, held) for software in (False, True) for lanes in LANE_PAIRS
+              for held in (False, True)]
+    missed = [key for key in wanted if key not in reached]
+    ok = check(dut, not missed, f"the shared beat met the first contained cycle in every set, missed {missed}") \
+        and ok
+    ok = check(dut, not malformed(bench.detects), f"no malformed TLP detected, {bench.detects}") and ok
+    ok = await check_after_release(bench, base) and ok
+    assert ok
+
+
+@cocotb.test()
+async def test_shared_beat_cpld_then_cpld(dut):
+    """A CplD ending in the beat where the next CplD starts meets the first contained cycle."""
+    await shared_beat_at_trigger(dut, ("CplD", "CplD"))
+
+
+@cocotb.test()
+async def test_shared_beat_mwr_then_mwr(dut):
+    """An MWr ending in the beat where the next MWr starts meets the first contained cycle."""
+    await shared_beat_at_trigger(dut, ("MWr", "MWr"))
+
+
+@cocotb.test()
+async def test_shared_beat_mwr_then_cpld(dut):
+    """An MWr ending in the beat where a CplD starts meets the first contained cycle."""
+    await shared_beat_at_trigger(dut, ("MWr", "CplD"))
+
+
+@cocotb.test()
+async def test_shared_beat_cpld_then_mwr(dut):
+    """A CplD ending in the beat where an MWr starts meets the first contained cycle."""
+    await shared_beat_at_trigger(dut, ("CplD", "MWr"))
 
 
 def np_count(dut):
