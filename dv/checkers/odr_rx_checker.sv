@@ -59,6 +59,9 @@ module odr_rx_checker
     input logic                  old_go,
     input logic                  write_open,
     input logic [ BEAT_DW_W-1:0] write_filled,
+    input logic                  open_push,
+    input logic [ AXI_LEN_W-1:0] write_beats,
+    input logic                  old_push,
     // Receive NP queue
     input logic [           1:0] np_push,
     input logic [           1:0] np_room,
@@ -720,6 +723,14 @@ module odr_rx_checker
   c_rx_filled_range :
   cover property (@(posedge clk) disable iff (!rst_n) write_filled == BEAT_DW_W'(DW_PER_BEAT - 1));
 
+  // Open a write only once the one before it has every beat out, its last one at the latest
+  a_rx_open_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_push |-> (write_beats == '0) || ((write_beats == AXI_LEN_W'(1)) && old_push))
+  else $error("odr_rx: write opened with %0d beats of the one before it owed", write_beats);
+  c_rx_open_owed :
+  cover property (@(posedge clk) disable iff (!rst_n) open_push && old_push && contained);
+
 endmodule
 
 bind odr_rx odr_rx_checker u_rx_checker (
@@ -773,6 +784,9 @@ bind odr_rx odr_rx_checker u_rx_checker (
     .old_go         (u_dma.old_go),
     .write_open     (u_dma.write_open),
     .write_filled   (u_dma.write_filled),
+    .open_push      (u_dma.open_push),
+    .write_beats    (u_dma.write_beats),
+    .old_push       ((u_dma.w_push || u_dma.cpl_push) && !u_dma.from_new),
     .np_push        (u_rd.np_push),
     .np_room        (u_rd.np_room),
     .np_count       (u_rd.u_queue.np_count),
