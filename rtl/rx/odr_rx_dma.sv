@@ -113,7 +113,10 @@ module odr_rx_dma
   endfunction
 
   // Choose the step for this cycle
-  assign tail = (write_beats != '0) && !write_open;
+  // The tail also runs in the first contained cycle, while write_open is still set, because
+  // old_go is already masked then. Otherwise a beat that ends the open write and starts the next
+  // one would be taken without the write's last beat.
+  assign tail = (write_beats != '0) && (!write_open || contained);
   assign old_go = in_valid && in_beat.old_wr && !old_done && !contained;
   assign new_go = in_valid && in_beat.new_wr;
   assign old_emit = old_go && (write_beats != '0);
