@@ -147,11 +147,12 @@ Checker                    Assertions  Main clauses
                                        timeout cycle are judged or for one scan, no
                                        completion applied after its timeout cycle
 ``odr_rdret_checker``      7           R handshakes and per-ID return order
-``odr_rx_checker``         46          receive and DMA handshakes, W beats per AW,
+``odr_rx_checker``         47          receive and DMA handshakes, W beats per AW,
                                        outstanding writes and reads, NP queue, completion
                                        buffer within 16 KiB, AR after its fence, one
                                        release per NP request, zero strobes in
-                                       containment
+                                       containment, no write opened while the one
+                                       before it owes beats
 ``odr_contain_checker``    27          entry, hold and release of containment,
                                        ``tx_block`` timing, drained and armed status, log
                                        and counts, the transmit rule while blocked, no
@@ -1415,6 +1416,22 @@ Test                                           Stimulus and checks
                                                beat reaches the tracker as 2
                                                beats with no DW enabled, and the
                                                next CplD is delivered whole
+``test_shared_beat_cpld_then_cpld``            a 32-DW CplD ending at DW2 of its
+                                               fifth beat and one starting at DW4
+                                               of it, with a link down or a
+                                               software trigger timed so that
+                                               the shared beat meets the first
+                                               contained cycle, or with the first
+                                               CplD's path held there. The port
+                                               drains within 32 cycles, every
+                                               CplD reaches the tracker whole,
+                                               and after the release the next
+                                               MWr and CplD are delivered
+``test_shared_beat_mwr_then_mwr``              the same with two MWrs, every
+                                               burst with AWLEN + 1 beats and
+                                               WLAST on the last
+``test_shared_beat_mwr_then_cpld``             the same with an MWr then a CplD
+``test_shared_beat_cpld_then_mwr``             the same with a CplD then an MWr
 ``test_np_offered_while_link_down``            one-beat MRds, malformed MRds and
                                                CfgRd0s offered back to back
                                                through a ``link_up`` low of 1 to
