@@ -376,6 +376,78 @@ The 16-cycle allowance from the join to the MRd is the testbench's, because
 the specification does not give the latency from a tag to its request on the
 transmit stream.
 
+Shared beats at containment
+---------------------------
+
+The tests in ``dv/tests/test_contain_overlap.py`` send two TLPs of 32
+payload DWs on port 0. The first starts at DW0 and ends at DW2 of its fifth
+beat, and the second starts at DW4 of that shared beat. A CplD answers a host
+read whose MRd the test takes from the transmit stream, and in the CplD pair
+(Case A) the two completions answer one 256-byte read with byte counts 256
+and 128. The test drives the receive stream, ``link_up`` and the APB write of
+``CONTAIN_CTRL.TRIGGER`` itself, so that the trigger cycle (the first cycle
+with ``link_up`` sampled low, or the access phase of the write) falls a set
+number of cycles after the cycle in which the shared beat is taken. No beat is
+offered once ``link_up`` is low, while after a software trigger the rest of
+the second TLP follows. You run them with ``-k contain_overlap``.
+
+Every round checks the following:
+
+- the beats up to the trigger are taken in the planned cycles with
+  ``rx_ready`` high (later beats may wait);
+- DRAINED is read within 64 cycles of the trigger, or of the end of the
+  pause, and TAG_STATUS is 0 then;
+- every AW on the DMA master matches the inbound model's write for one of the
+  MWrs (containment may leave a write out), gets exactly AWLEN + 1 W beats
+  with WLAST on the last, and every W beat offered up to the trigger cycle
+  carries the model's strobes and bytes, while every later one has zero
+  strobes;
+- the DMA memory around both MWrs holds only the bytes of those strobed beats;
+- the host read gets its beats once, each with the error response (SLVERR, or
+  OKAY with all-ones data), except that beats of a read whose CplD ended
+  before containment may return its data ahead of every error beat, at most
+  two of them after the trigger cycle;
+- ARM then RELEASE releases the port, and a host read checked by the read
+  model and a DMA write checked by the inbound model then complete with
+  ERR_STATUS 0 and the port not contained.
+
+A round whose port cannot be released resets the block, so that the rounds
+after it still run. Note that the cocotbext-axi ``AxiRam`` checks WLAST
+itself, so a burst whose WLAST is missing ends the test in that round.
+
+====================================  ==============================================
+Test                                  Stimulus
+====================================  ==============================================
+``test_case_a_link_down``             two CplDs of one read, ``link_up`` low in the
+                                      cycle after the shared beat
+``test_case_a_software_trigger``      the same with the TRIGGER write
+``test_case_b_link_down``             two 32-DW MWrs, ``link_up`` low in the cycle
+                                      after the shared beat
+``test_case_b_software_trigger``      the same with the TRIGGER write
+``test_sweep_cpld_cpld``              20 rounds, both triggers at offsets -1 to +3
+                                      from the shared beat, with and without the
+                                      DMA W channel and the host R channel paused
+                                      until 40 cycles after the trigger, every
+                                      second round with ``ERR_ALL_ONES`` set
+``test_sweep_mwr_mwr``                the same for two MWrs
+``test_sweep_mwr_cpld``               the same for an MWr and a CplD
+``test_sweep_cpld_mwr``               the same for a CplD and an MWr
+====================================  ==============================================
+
+The four Case tests also run on the large build.
+
+Zero-length reads
+-----------------
+
+The tests in ``dv/tests/test_zero_length_read.py`` send eight 64-DW MRds and
+then a zero-length MRd (Length 1, First BE and Last BE 0000), one round for
+each DW lane of its 32-byte block. The completions of the long reads are
+checked against the inbound model. The zero-length CplD is compared whole
+with the TLP that cocotbext-pcie's ``Tlp`` encodes for one DW of zero data,
+byte count 1 and the lower address of the DW, whose bits 1:0 are 00.
+``test_zero_length_upper_half`` covers lanes 4 to 7 and
+``test_zero_length_lower_half`` lanes 0 to 3, on both builds.
+
 Error counting and logging
 --------------------------
 
