@@ -25,7 +25,6 @@ log = logging.getLogger("cocotb.odr.overlap")
 TIMEOUT_US = 2000
 PORT = 0
 WINDOW_LOG2 = 24
-REQUESTER_ID = 0x0100
 COMPLETER_ID = 0x0800
 ALL_CODES = 0xFFFF
 LOG_VALID = 1 << 31
@@ -628,9 +627,9 @@ async def traffic_after_release(bench, where, number):
     await ClockCycles(bench.dut.clk, 100)
     if bench.check(done, f"{where}: host read never answered"):
         result = task.result()
-        bench.check(int(result.resp) == OKAY and bytes(result.data) == data,
-                    f"{where}: host read answered {result.resp} with {'the' if bytes(result.data) == data else 'other'} "
-                    "data")
+        same = bytes(result.data) == data
+        bench.check(int(result.resp) == OKAY and same,
+                    f"{where}: host read answered {result.resp} with {'its own' if same else 'other'} data")
     bench.r_beats.pop(arid, None)
     bench.dma.check_done(where)
     bench.check_memory(mwr, where)
