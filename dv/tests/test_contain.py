@@ -41,6 +41,13 @@ TRIGGER_ALWAYS = 0x6000
 START_BOUND = 4
 READ_ANSWER_BOUND = 64
 
+# Read shapes of the latency tests
+READ_IDS = 16
+BEAT_BYTES = 32
+SEGMENT_BEATS = 8
+PORT_TAGS = 64
+LOAD_STEP = 4
+
 WINDOW_LOG2 = 24
 DRAIN_CYCLES = 4000
 
@@ -979,6 +986,114 @@ async def test_read_answer_latency_full(dut):
     bench.check(len(bench.ledger.latencies) == 16, f"{len(bench.ledger.latencies)} of 16 reads answered")
     await bench.quiet()
     await bench.release(0)
+    bench.finish()
+
+
+def load_shape(beats):
+    """Beats of each read for a load, on 16 IDs or a multiple of 16 reads, each read one segment and one tag."""
+    reads = READ_IDS * -(-beats // (READ_IDS * SEGMENT_BEATS))
+    base, extra = divmod(beats, reads)
+    return [base + 1] * extra + [base] * (reads - extra)
+
+
+async def measure_load(bench, beats, r_beats):
+    """Trigger with the load's reads waiting on their tags, check every answer and return the worst latency."""
+    env = bench.env
+    device = env.devices[0]
+    shape = load_shape(beats)
+    first = len(bench.ledger.latencies)
+    counted = len(r_beats)
+    before = reads_sent(device)
+
+    # Issue the reads, the reads of one ID in index order
+    addresses = [axi_base(0) + 0x1000 * index for index in range(len(shape))]
+    reads = [cocotb.start_soon(env.host_read(address, BEAT_BYTES * length, arid=index % READ_IDS))
+             for index, (address, length) in enumerate(zip(addresses, shape))]
+
+    # Wait until every read holds its tag
+    sent = await wait_reads_sent(bench, before + len(shape), 8000) - before
+    bench.check(sent == len(shape), f"load {beats}: {sent} of {len(shape)} MRds sent before the trigger")
+    in_use = (await env.reg_read_fields("TAG_STATUS", 0))["IN_USE"]
+    bench.check(in_use == len(shape), f"load {beats}: TAG_STATUS {in_use} before the trigger, expected {len(shape)}")
+
+    await bench.software_trigger(0)
+
+    # Check every answer as the error response with zero data
+    for address, length, task in zip(addresses, shape, reads):
+        result = await task
+        bench.check(int(result.resp) == SLVERR and result.data == bytes(BEAT_BYTES * length),
+                    f"load {beats}: read of {length} beats at {address:#x} answered {result.resp}, expected "
+                    f"SLVERR with zero data")
+    latencies = [latency for _, latency in bench.ledger.latencies[first:]]
+    bench.check(len(latencies) == len(shape), f"load {beats}: {len(latencies)} of {len(shape)} reads answered in "
+                                              "containment")
+
+    # Check that no beat is answered twice, also while draining and over the release
+    await bench.quiet()
+    await bench.release(0)
+    seen = len(r_beats) - counted
+    bench.check(seen == beats, f"load {beats}: {seen} R beats for {beats} owed")
+    return max(latencies, default=None), shape
+
+
+def load_row(beats, shape, worst):
+    lengths = sorted(set(shape), reverse=True)
+    result = "missed" if worst is None or worst > READ_ANSWER_BOUND else "met"
+    return (f"{beats:12d}  {len(shape):5d}  {'/'.join(str(length) for length in lengths):>14}  "
+            f"{'none' if worst is None else worst:>11}  {result}")
+
+
+# Containment latency by the number of R beats owed at a software trigger
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_read_answer_latency_load(dut):
+    bench = ContainBench(dut)
+    env = bench.env
+    await bench.start()
+    r_beats = []
+    env.monitor.r_listeners.append(lambda cycle, *_: r_beats.append(cycle))
+    figures = {}
+    header = "R beats owed  reads  beats per read  last answer  64 cycles"
+
+    async def measure(beats):
+        worst, shape = await measure_load(bench, beats, r_beats)
+        figures[beats] = (worst, shape)
+        log.info("%s", load_row(beats, shape, worst))
+
+    # Sweep 16 single-segment reads, one per ID, from one to eight beats each
+    log.info("%s", header)
+    for beats in range(READ_IDS, READ_IDS * SEGMENT_BEATS + 1, LOAD_STEP):
+        await measure(beats)
+
+    # Add reads of eight beats on every ID up to all 64 tags
+    for reads in range(2 * READ_IDS, PORT_TAGS + 1, READ_IDS):
+        await measure(reads * SEGMENT_BEATS)
+
+    # Refine the first miss to one beat
+    def meets(beats):
+        worst = figures[beats][0]
+        return worst is not None and worst <= READ_ANSWER_BOUND
+
+    missed = [beats for beats in figures if not meets(beats)]
+    below = [beats for beats in figures if meets(beats) and (not missed or beats < min(missed))]
+    if missed and below:
+        for beats in range(max(below) + 1, min(missed)):
+            await measure(beats)
+
+    # Log the whole sweep in load order
+    log.info("answer latency after a software trigger, by R beats owed:")
+    log.info("%s", header)
+    for beats in sorted(figures):
+        log.info("%s", load_row(beats, figures[beats][1], figures[beats][0]))
+    largest = max((beats for beats in figures if meets(beats)), default=None)
+    log.info("64 cycles hold up to %s R beats owed", largest)
+
+    # Check the specified case and every load up to the largest one that meets the bound
+    worst = figures[READ_IDS][0]
+    bench.check(meets(READ_IDS), f"16 single-beat reads, one per ID, answered up to {worst} cycles after the "
+                                 f"trigger, bound {READ_ANSWER_BOUND}")
+    late = [beats for beats in sorted(figures) if largest is not None and beats < largest and not meets(beats)]
+    bench.check(not late, f"loads of {late} R beats miss {READ_ANSWER_BOUND} cycles although {largest} R beats "
+                          "meet it")
     bench.finish()
 
 

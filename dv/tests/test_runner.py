@@ -532,6 +532,7 @@ CONTAIN_TESTS = [
     "test_register_changes_under_traffic",
     "test_read_answer_latency",
     "test_read_answer_latency_full",
+    "test_read_answer_latency_load",
     "test_release_after_trigger",
     "test_release_after_retrain",
     "test_nonposted_during_containment",
