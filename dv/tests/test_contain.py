@@ -52,6 +52,13 @@ WINDOW_LOG2 = 24
 DRAIN_CYCLES = 4000
 
 
+class TargetMissed(AssertionError):
+    """A measured figure short of its target, raised after every other check of the test has passed.
+
+    The runner finds the class by its name in results.xml, so that a known-issue mark can expect this failure alone.
+    """
+
+
 def axi_base(port):
     return 0x4000_0000 + (port << WINDOW_LOG2)
 
@@ -982,11 +989,18 @@ async def test_read_answer_latency_full(dut):
     for task in reads:
         await task
     worst = max((latency for _, latency in bench.ledger.latencies), default=None)
-    log.info("64 tags of 256 bytes (%d R beats) answered at most %s cycles after the trigger", 16 * 32, worst)
+    owed = 16 * 1024 // BEAT_BYTES
+    log.info("64 tags of 256 bytes (%d R beats) answered at most %s cycles after the trigger, target %d", owed, worst,
+             READ_ANSWER_BOUND)
     bench.check(len(bench.ledger.latencies) == 16, f"{len(bench.ledger.latencies)} of 16 reads answered")
     await bench.quiet()
     await bench.release(0)
     bench.finish()
+
+    # Compare with the target only once every other check has passed, since this load misses it as a known issue
+    if worst > READ_ANSWER_BOUND:
+        raise TargetMissed(f"16 reads on 64 tags ({owed} R beats) answered up to {worst} cycles after the trigger, "
+                           f"target {READ_ANSWER_BOUND}")
 
 
 def load_shape(beats):

@@ -547,7 +547,16 @@ CONTAIN_LARGE_TESTS = [
     "test_eight_port_smoke",
 ]
 
-CONTAIN_ISSUES = {}
+# The mark of the full-tag case expects only its latency to fail. The answers, their count and the release are still
+# checked.
+CONTAIN_ISSUES = {
+    "test_read_answer_latency_full": known_target_miss(
+        "the 64 tags on 256-byte segments owe 512 R beats at the trigger, and because the R channel returns one "
+        "beat per cycle the last read is answered 521 cycles after the trigger, against 64. At every load measured "
+        "the last answer comes 9 cycles plus one cycle per owed beat after the trigger, so 64 cycles hold up to 55 "
+        "R beats owed (test_read_answer_latency_load). The specification states 64 cycles only for 16 single-beat "
+        "reads, one per ID, which take 25"),
+}
 
 
 @pytest.mark.parametrize("testcase", with_issues(CONTAIN_TESTS, CONTAIN_ISSUES))
