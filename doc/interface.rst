@@ -910,7 +910,8 @@ strobes, and read data already requested is taken and discarded. With 16
 single-beat reads outstanding on the port, one per ID, with ``RREADY`` high
 and no read of another port ahead of them on the same ID, every one is
 answered within 64 cycles of the trigger. Because the R channel carries one
-beat per cycle, a larger number of owed beats takes correspondingly longer.
+beat per cycle, the last read is answered 9 cycles plus one cycle per owed R
+beat after the trigger, so the 64 cycles hold for up to 55 owed beats.
 
 The trigger cycle is the cycle in which a unit detects the error (the last
 receive beat of the TLP at fault, or the handshake of an error response on the

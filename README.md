@@ -157,7 +157,8 @@ test_random_reads_mix`.
 | One doorbell rung with a write offered every cycle, hold limit 256 | reported | 1.000 writes per cycle and 0.0040 doorbell TLPs per write (16 for 4,000) on both builds | `make test` (`test_single_doorbell_rate`) |
 | Latest TLP start after a containment trigger, every trigger type | 4 cycles | 1 cycle (once, after a software trigger), and no TLP started after any of the 10 completion-error triggers | `make test` (`test_contain`, `test_errors`, `test_error_counts`) |
 | 16 single-beat reads outstanding, one per ID, answered after the trigger | 64 cycles | 25 cycles | `make test` (`test_contain[test_read_answer_latency]`) |
-| 64 tags out on 256-byte segments (512 R beats), last beat after the trigger | reported | 521 cycles | `make test` (`test_contain[test_read_answer_latency_full]`) |
+| 64 tags out on 256-byte segments (512 R beats), last beat after the trigger | 64 cycles | 521 cycles (known miss) | `make test` (`test_contain[test_read_answer_latency_full]`) |
+| Host reads answered after a software trigger, by R beats owed at the trigger | 64 cycles | 9 cycles plus one per owed beat at every load from 16 to 512 beats, so 64 cycles hold up to 55 beats (25 cycles for 16 single-beat reads, 137 for 128, 521 for 512) | `make test` (`test_contain[test_read_answer_latency_load]`) |
 | One-DW non-combinable writes, MWr per cycle | 1 | 1.00 on both builds | `make test` (`test_one_dw_throughput`) |
 | DMA writes outstanding on one port with the BRESPs held | 16 or more | 16 | `make test` (`test_inbound_edges[test_dma_writes_outstanding]`) |
 | DMA reads outstanding on one port with R held, 70 MRds of 256 bytes | 64 | 64 | `make test` (`test_inbound_edges[test_dma_reads_outstanding]`) |
@@ -304,6 +305,7 @@ with the same reason, so that CI passes while they remain visible.
 | Item | Reason |
 |---|---|
 | 8-line coalescing is 1.22 against 4 at seed 20240607, and 1.20 and 1.21 at seeds 11 and 12 (`test_doorbell[test_coalescing_benchmark]`) | The buffer takes the offered rate, but it holds about 5 uncommitted lines, about 12 cycles of this traffic, while a queue rings every 20 cycles on average, so only 2,887 of 16,044 writes find their doorbell's earlier value uncommitted. Lines are committed by ring pressure 7,853 times, as dead lines 576 times and by flushes 91 times. The target is met on the 32-line buffer. An ideal 8-line ring with no pipeline, replaying the same host trace under the specification's ordering rules, reaches only 2.44 writes per TLP (6,579 TLPs) against 12.37 for an ideal 32-line ring, so 8 lines cannot meet the target under these rules. The known-issue mark expects only the ratio check, so the order, tail value, counter, flush read, ideal ring and rate checks of the same runs fail CI. |
+| All 64 tags out on 256-byte segments are answered 521 cycles after the trigger, against 64 (`test_contain[test_read_answer_latency_full]`) | The 512 owed R beats leave one per cycle on the R channel. At every load measured the last answer comes 9 cycles plus one cycle per owed beat after the trigger, so 64 cycles hold up to 55 owed beats (`test_read_answer_latency_load`). |
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
