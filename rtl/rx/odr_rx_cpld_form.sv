@@ -35,10 +35,7 @@ module odr_rx_cpld_form
   logic         [         7:0] cur_halves;
   logic                        cur_pre;
   logic                        cur_first;
-  // The half count of a starting completion is read from the descriptor directly.
-  // verilator lint_off UNUSEDSIGNAL
   rx_cpl_fmt_t                 desc;
-  // verilator lint_on UNUSEDSIGNAL
   logic                        high_next;
   logic         [  DATA_W-1:0] half;
   logic                        need_half;
@@ -153,8 +150,10 @@ module odr_rx_cpld_form
 
   assign eop_dw = desc.has_data ? DW_IDX_W'(desc.length + 11'd2) : DW_IDX_W'(2);
 
+  // Zero the data of a completion that takes no buffer half, because a start lane of 4 to 7
+  // selects the rotator's carry, which still holds the end of the previous CplD.
   always_comb begin
-    beat_data = (desc.has_data && !contained) ? rotated : '0;
+    beat_data = (desc.has_data && (desc.halves != '0) && !contained) ? rotated : '0;
     if (cur_first || first_beat) begin
       beat_data[95:0] = {hdr_dw2, hdr_dw1, hdr_dw0};
     end

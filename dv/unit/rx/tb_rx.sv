@@ -49,6 +49,12 @@ module tb_rx
     output logic [  DW_PER_BEAT-1:0] cplin_dw_en,
     output logic [       DATA_W-1:0] cplin_data,
     input  logic [              1:0] look_waiting,
+    // Outbound completions
+    output logic                     cpl_valid,
+    output logic [       DATA_W-1:0] cpl_data,
+    output logic                     cpl_sop,
+    output logic                     cpl_eop,
+    output logic [     DW_IDX_W-1:0] cpl_eop_dw,
     // Errors and drain
     output logic [    ERR_TYPES-1:0] rx_detect,
     output logic [    ERR_TYPES-1:0] rx_second,
@@ -129,6 +135,11 @@ module tb_rx
 
   // Outbound completions and MSI-X are always taken
   assign cpl_tlp_if.ready = 1'b1;
+  assign cpl_valid = cpl_tlp_if.valid;
+  assign cpl_data = cpl_tlp_if.data;
+  assign cpl_sop = cpl_tlp_if.sop;
+  assign cpl_eop = cpl_tlp_if.eop;
+  assign cpl_eop_dw = cpl_tlp_if.eop_dw;
   assign msi_if.ready = 1'b1;
 
   // Containment from the test

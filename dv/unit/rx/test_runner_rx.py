@@ -25,6 +25,7 @@ TESTS = [
     "test_np_malformed_taken_in_link_blip",
     "test_np_offered_while_link_down",
     "test_np_held_at_ready_over_link_down",
+    "test_zero_length_read_after_long_reads",
 ]
 FENCE_TESTS = [
     "test_msi_fence_stays_passed",

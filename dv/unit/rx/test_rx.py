@@ -9,8 +9,8 @@ from cocotb.triggers import RisingEdge
 from cocotbext.pcie.core.tlp import Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
-from odr_inbound_model import InboundModel, axi_read_beats
-from odr_rx_driver import RxPacker, stream_nonposted, tlp_to_dws
+from odr_inbound_model import InboundModel, axi_read_beats, completion_boundary, dma_completions
+from odr_rx_driver import RxPacker, dws_to_tlp, stream_nonposted, tlp_to_dws
 
 ERR_MALFORMED = 0
 REQUESTER_ID = 0x0100
@@ -105,6 +105,8 @@ class RxBench:
         self.np_starts = []
         self.low_cycles = []
         self.down_plan = None
+        self.cpl_dws = []
+        self.cpl_tlps = []
 
     async def start(self):
         dut = self.dut
@@ -226,6 +228,18 @@ class RxBench:
         if dut.rx_np_release.value:
             self.releases += 1
             self.release_cycles.append(self.cycle - 1)
+
+        # Collect the DWs of every outbound completion, which is always taken
+        if dut.cpl_valid.value:
+            data = int(dut.cpl_data.value)
+            dws = [data >> (32 * lane) & 0xFFFFFFFF for lane in range(DW_PER_BEAT)]
+            if dut.cpl_sop.value:
+                self.cpl_dws = []
+            if dut.cpl_eop.value:
+                self.cpl_dws += dws[:int(dut.cpl_eop_dw.value) + 1]
+                self.cpl_tlps.append(self.cpl_dws)
+            else:
+                self.cpl_dws += dws
 
         if dut.cplin_valid.value and dut.cplin_ready.value:
             self.cplin.append(dict(cycle=self.cycle - 1, sop=int(dut.cplin_sop.value),
@@ -951,4 +965,55 @@ async def test_np_held_at_ready_over_link_down(dut):
     dut._log.info("NP starts taken before the fall, while low and after the rise: %s", edges)
     ok = check(dut, edges["low"] > 0 and edges["after"] > 0,
                f"some requests taken while low and some after the rise, {edges}") and ok
+    assert ok
+
+
+@cocotb.test()
+async def test_zero_length_read_after_long_reads(dut):
+    """A zero-length MRd with its DW in the upper half of a 32-byte block gets one DW of zero data."""
+    bench = RxBench(dut)
+    await bench.start()
+    boundary = completion_boundary(0, 0, MPS_256)
+    ok = True
+    tag = 0
+    for lane in range(DW_PER_BEAT // 2, DW_PER_BEAT):
+        # Send eight 64-DW MRds, then the zero-length MRd at DW lane 4 to 7
+        reads = []
+        for index in range(8):
+            tlp = make_mrd(0x80000 + 0x1000 * tag, tag=tag)
+            tlp.length = 64
+            tlp.last_be = 0xF
+            reads.append(tlp)
+            tag += 1
+        zero = make_mrd(0x90000 + 0x100 * lane + 4 * lane, tag=tag)
+        zero.first_be = 0
+        tag += 1
+        expected = sum(len(dma_completions(tlp, boundary, lambda address, length: None)) for tlp in reads) + 1
+        cpl_before = len(bench.cpl_tlps)
+        ars_before = len(bench.ars)
+        dut._log.info("cycle %d: eight 64-DW MRds and a zero-length MRd at %#x, %d completions expected",
+                      bench.cycle, zero.address, expected)
+        bench.send(pack(bench.rng, reads + [zero]))
+        ok = await bench.wait_for(lambda: len(bench.cpl_tlps) - cpl_before >= expected, 2000,
+                                  f"lane {lane}: {expected} completions") and ok
+        await bench.wait(20)
+
+        # Check the reads and the last completion against the rule for a zero-length read
+        seen = bench.cpl_tlps[cpl_before:]
+        reads_seen = [(address, count) for _, address, count in bench.ars[ars_before:]]
+        ok = check(dut, len(seen) == expected, f"lane {lane}: {len(seen)} completions, expected {expected}") and ok
+        ok = check(dut, reads_seen == axi_read_beats(reads),
+                   f"lane {lane}: AXI reads only for the 64-DW MRds, {reads_seen}") and ok
+        if not seen:
+            continue
+        last = dws_to_tlp(seen[-1])
+        dut._log.info("lane %d: last completion %s", lane, " ".join(f"{dw:08x}" for dw in seen[-1]))
+        ok = check(dut, last.fmt_type == TlpType.CPL_DATA and last.tag == zero.tag and last.length == 1,
+                   f"lane {lane}: one CplD of one DW with tag {zero.tag}") and ok
+        ok = check(dut, int(last.completer_id) == REQUESTER_ID and last.byte_count == 1 and
+                   last.lower_address & 3 == 0,
+                   f"lane {lane}: completer ID {int(last.completer_id):#06x}, byte count {last.byte_count}, "
+                   f"lower address {last.lower_address:#x}") and ok
+        ok = check(dut, bytes(last.data) == bytes(4), f"lane {lane}: payload {bytes(last.data).hex()}, expected "
+                                                      "zero") and ok
     assert ok
