@@ -342,14 +342,18 @@ module odr_rx_checker
   end
 
   // Receive handshake
+  // The data link layer withdraws a waiting beat when link_up falls, so the first cycle with
+  // link_up low is exempt from the valid and ready rule.
   a_rx_rx_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=> rx_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=>
+      rx_valid || link_fall)
   else $error("odr_rx: rx_valid withdrawn before rx_ready");
   c_rx_rx_hold :
   cover property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready);
 
   a_rx_rx_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=> link_fall ||
+      $stable(
       {rx_data, rx_sop, rx_sop_pos, rx_eop, rx_eop_dw}
   ))
   else $error("odr_rx: receive beat changed while stalled");
