@@ -47,7 +47,8 @@ module odr_mmio_host_checker
     input logic    [NUM_PORTS-1:0][              1:0] cfg_done_resp,
 
     input logic      [NUM_PORTS-1:0] contained,
-    input port_cfg_t                 port_cfg [NUM_PORTS]
+    input port_cfg_t                 port_cfg [NUM_PORTS],
+    input logic                      err_all_ones
 );
 
   localparam int WPTR_W = $clog2(WRITE_DEPTH);
@@ -125,6 +126,7 @@ module odr_mmio_host_checker
   logic                     wr_cfg_firm   [AXI_IDS] [WRITE_DEPTH];
   logic                     wr_cfg_sent   [AXI_IDS] [WRITE_DEPTH];
   logic                     wr_cfg_done   [AXI_IDS] [WRITE_DEPTH];
+  logic                     wr_cfg_failed [AXI_IDS] [WRITE_DEPTH];
   logic [       PORT_W-1:0] wr_cfg_port   [AXI_IDS] [WRITE_DEPTH];
   logic [              1:0] wr_cfg_resp   [AXI_IDS] [WRITE_DEPTH];
   logic [       WPTR_W-1:0] wr_head       [AXI_IDS];
@@ -158,7 +160,9 @@ module odr_mmio_host_checker
   logic                     b_w_done;
   logic                     b_cfg_owed;
   logic                     b_cfg_done;
+  logic                     b_cfg_failed;
   logic [              1:0] b_cfg_resp;
+  logic [              1:0] err_resp;
 
   // Write that a configuration request or completion names by ID and slot
   logic [    NUM_PORTS-1:0] req_found;
@@ -216,11 +220,13 @@ module odr_mmio_host_checker
     end
   end
 
-  assign b_index    = wr_head[bid];
-  assign b_w_done   = wr_w_done[bid][b_index];
-  assign b_cfg_owed = wr_cfg_firm[bid][b_index] || wr_cfg_sent[bid][b_index];
-  assign b_cfg_done = wr_cfg_done[bid][b_index];
-  assign b_cfg_resp = wr_cfg_resp[bid][b_index];
+  assign b_index      = wr_head[bid];
+  assign b_w_done     = wr_w_done[bid][b_index];
+  assign b_cfg_owed   = wr_cfg_firm[bid][b_index] || wr_cfg_sent[bid][b_index];
+  assign b_cfg_done   = wr_cfg_done[bid][b_index];
+  assign b_cfg_failed = wr_cfg_failed[bid][b_index];
+  assign b_cfg_resp   = wr_cfg_resp[bid][b_index];
+  assign err_resp     = err_all_ones ? AXI_OKAY : AXI_SLVERR;
 
   // Follow every write from AW through W, request and completion to B
   always_ff @(posedge clk) begin
@@ -244,21 +250,32 @@ module odr_mmio_host_checker
         end
       end
 
+      // Fail an owed configuration write whose port is contained before its completion
+      for (int i = 0; i < AXI_IDS; i++) begin
+        for (int k = 0; k < WRITE_DEPTH; k++) begin
+          if ((wr_cfg_firm[i][k] || wr_cfg_sent[i][k]) && !wr_cfg_done[i][k] &&
+              contained[wr_target[i][k].port]) begin
+            wr_cfg_failed[i][k] <= 1'b1;
+          end
+        end
+      end
+
       if (aw_fire) begin
-        wr_addr[awid][wr_tail[awid]]     <= awaddr;
-        wr_size[awid][wr_tail[awid]]     <= awsize;
-        wr_burst[awid][wr_tail[awid]]    <= awburst;
-        wr_target[awid][wr_tail[awid]]   <= aw_target;
-        wr_w_done[awid][wr_tail[awid]]   <= 1'b0;
-        wr_loose[awid][wr_tail[awid]]    <= contained[aw_target.port];
-        wr_cfg_firm[awid][wr_tail[awid]] <= 1'b0;
-        wr_cfg_sent[awid][wr_tail[awid]] <= 1'b0;
-        wr_cfg_done[awid][wr_tail[awid]] <= 1'b0;
-        wr_tail[awid]                    <= wr_tail[awid] + 1'b1;
-        order_id[order_tail]             <= awid;
-        order_index[order_tail]          <= wr_tail[awid];
-        order_len[order_tail]            <= awlen;
-        order_tail                       <= order_tail + 1'b1;
+        wr_addr[awid][wr_tail[awid]]       <= awaddr;
+        wr_size[awid][wr_tail[awid]]       <= awsize;
+        wr_burst[awid][wr_tail[awid]]      <= awburst;
+        wr_target[awid][wr_tail[awid]]     <= aw_target;
+        wr_w_done[awid][wr_tail[awid]]     <= 1'b0;
+        wr_loose[awid][wr_tail[awid]]      <= contained[aw_target.port];
+        wr_cfg_firm[awid][wr_tail[awid]]   <= 1'b0;
+        wr_cfg_sent[awid][wr_tail[awid]]   <= 1'b0;
+        wr_cfg_done[awid][wr_tail[awid]]   <= 1'b0;
+        wr_cfg_failed[awid][wr_tail[awid]] <= 1'b0;
+        wr_tail[awid]                      <= wr_tail[awid] + 1'b1;
+        order_id[order_tail]               <= awid;
+        order_index[order_tail]            <= wr_tail[awid];
+        order_len[order_tail]              <= awlen;
+        order_tail                         <= order_tail + 1'b1;
       end
 
       // Expect a CfgWr0 for a configuration write whose decode held from AW to its beat
@@ -352,14 +369,17 @@ module odr_mmio_host_checker
   cover property (@(posedge clk) disable iff (!rst_n) b_fire && (wr_count[bid] > 1));
 
   // B of a configuration write follows its completion and carries its response
+  // A write that containment fails before its completion is answered with the error response alone.
   a_mmio_cfg_b_after_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      b_fire && (wr_count[bid] != '0) && b_cfg_owed |-> b_cfg_done && (bresp == b_cfg_resp))
+      b_fire && (wr_count[bid] != '0) && b_cfg_owed |->
+      (b_cfg_done ? (bresp == b_cfg_resp) : (b_cfg_failed && (bresp == err_resp))))
   else
     $error(
-        "B of configuration write of ID %0d: completion seen %0d, response %0d, completion %0d",
+        "B of configuration write of ID %0d: done %0d, failed %0d, response %0d, completion %0d",
         bid,
         b_cfg_done,
+        b_cfg_failed,
         bresp,
         b_cfg_resp
     );
@@ -472,5 +492,6 @@ bind odr_top odr_mmio_host_checker #(
     .cfg_done_slot (u_mmio.cfg_done_slot),
     .cfg_done_resp (u_mmio.cfg_done_resp),
     .contained     (u_mmio.contained),
-    .port_cfg      (port_cfg)
+    .port_cfg      (port_cfg),
+    .err_all_ones  (glb_cfg.err_all_ones)
 );
