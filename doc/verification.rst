@@ -124,7 +124,8 @@ Checker                    Assertions  Main clauses
                                        local answers, configuration requests
 ``odr_mmio_host_checker``  8           every B and last R beat answers the oldest open
                                        transaction of its ID, a configuration write's B
-                                       after its completion, at most 8 reads per ID
+                                       after its completion or with the error response
+                                       once containment fails it, at most 8 reads per ID
 ``odr_wcb_checker``        39          handshakes, ring occupancy, commit between sent
                                        and tail, data behind descriptors, hold bound
                                        also past the range of the deadline compare,
@@ -147,7 +148,8 @@ Checker                    Assertions  Main clauses
                                        timeout cycle are judged or for one scan, no
                                        completion applied after its timeout cycle
 ``odr_rdret_checker``      7           R handshakes and per-ID return order
-``odr_rx_checker``         46          receive and DMA handshakes, W beats per AW,
+``odr_rx_checker``         46          receive handshakes except across a fall of
+                                       ``link_up``, DMA handshakes, W beats per AW,
                                        outstanding writes and reads, NP queue, completion
                                        buffer within 16 KiB, AR after its fence, one
                                        release per NP request, zero strobes in
@@ -171,6 +173,33 @@ Checker                    Assertions  Main clauses
 =========================  ==========  ==================================================
 
 A failing assertion stops the simulation, so the test that ran it fails.
+
+The tests in ``dv/tests/test_checker_cases.py`` drive two cases that the
+specification allows and the checkers must accept, and they check the outcome
+at the ports. You run them with ``-k checker_cases``. The link-down case also
+runs on the large build.
+
+=========================================  =========================================
+Test                                       Stimulus and checks
+=========================================  =========================================
+``test_link_down_withdraws_waiting_beat``  16 MWrs of 64 DWs with AWREADY and WREADY
+                                           low until a beat waits at ``rx_ready``
+                                           low, the beat withdrawn in the first
+                                           cycle with ``link_up`` low, containment
+                                           with the link-down bit, only bytes of
+                                           MWrs received before the fall in host
+                                           memory, every issued DMA write finished,
+                                           DRAINED, release, and 4 later MWrs
+                                           written whole
+``test_trigger_after_config_write_beat``   a configuration write that the device
+                                           does not answer, its W beat released
+                                           from 4 cycles before to 4 cycles after
+                                           the start of a TRIGGER write, in SLVERR
+                                           and in all-ones mode, one B per write
+                                           with the error response, and in each
+                                           mode a round with the W beat in the
+                                           cycle before the access phase
+=========================================  =========================================
 
 Corner cases and meeting points
 -------------------------------
