@@ -1456,6 +1456,12 @@ Test                                           Stimulus and checks
                                                queue through a ``link_up`` low of
                                                1 to 30 cycles, taken before or
                                                after the rise
+``test_zero_length_read_after_long_reads``     eight 64-DW MRds, then a
+                                               zero-length MRd at DW lane 4 to 7
+                                               of its 32-byte block, with no AXI
+                                               read for it and one CplD of one
+                                               DW of zero data, byte count 1 and
+                                               lower address bits 1:0 of 00
 =============================================  ===================================
 
 Both NP tests failed on the design before the receive register carried the
