@@ -260,11 +260,10 @@ def zero_length_read(tlp):
 def dma_completions(tlp, boundary, memory):
     """The CplD TLPs that answer one MRd, split at every multiple of the boundary and at the end.
 
-    memory(address, length) returns host bytes. A zero-length read gets one DW whose data is
-    undefined, so its data is None.
+    memory(address, length) returns host bytes. A zero-length read gets one DW of zero data.
     """
     if zero_length_read(tlp):
-        return [ExpectedCompletion(tlp.address, 0, 1, tlp.address & 0x7F, 1, None)]
+        return [ExpectedCompletion(tlp.address, 4, 1, tlp.address & 0x7C, 1, bytes(4))]
     start = tlp.address + tlp.get_first_be_offset()
     count = tlp.get_be_byte_count()
     end = start + count
