@@ -17,8 +17,8 @@ if {[info exists ::env(ODR_OUT_SHARE)]} {
 set inputs [all_inputs -no_clocks]
 
 # Launch and capture the port paths at the clock pin of one of the unit's own flops, because
-# the flop on the other side of a port sits on the same clock tree. Time hold with no delay
-# outside the unit, which leaves out the far flop's clock-to-output time.
+# the flop on the other side of a port sits on the same clock tree. Time hold with 25 ps
+# outside the unit, below the 32 ps clock-to-output time of the fastest flop at the fast corner.
 set registers [all_registers -clock_pins]
 set reference {}
 if {[llength $registers]} {
@@ -26,7 +26,7 @@ if {[llength $registers]} {
 }
 set_input_delay -max [expr {$clk_period * $in_share}] -clock clk {*}$reference $inputs
 set_output_delay -max [expr {$clk_period * $out_share}] -clock clk {*}$reference [all_outputs]
-set_input_delay -min 0 -clock clk {*}$reference $inputs
+set_input_delay -min 25 -clock clk {*}$reference $inputs
 set_output_delay -min 0 -clock clk {*}$reference [all_outputs]
 
 # Drive every input from a small buffer and load every output with about four gate inputs
