@@ -1186,6 +1186,103 @@ async def test_read_rate(dut):
     assert env.errors == [], f"unexpected errors {env.errors}"
 
 
+# Reads per round of the burst held behind a write fence, and of the reads whose completions are
+# written while the burst returns
+RATE_BURST = 12
+RATE_WRITERS = 8
+
+
+def segment_gaps(beats):
+    """Return the R beats of every segment that do not follow the beat before them by one cycle."""
+    gaps = []
+    by_id = {}
+    for beat in beats:
+        by_id.setdefault(beat["id"], []).append(beat)
+    for rid, got in by_id.items():
+        for before, after in zip(got, got[1:]):
+            if not before["last"] and after["cycle"] != before["cycle"] + 1:
+                gaps.append((rid, before["cycle"], after["cycle"]))
+    return gaps
+
+
+@cocotb.test()
+async def test_read_rate_during_writes(dut):
+    """Released segments of 2 to 8 beats on several IDs return a beat per cycle while other segments are written."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    rng = env.rng
+    words = []
+
+    async def watch_writes():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.u_cpl.wq_valid.value) and int(dut.u_cpl.wq_ready.value) and int(dut.u_cpl.wq_word.value):
+                words.append(env.cycle)
+
+    cocotb.start_soon(watch_writes())
+    reads = []
+    for step in range(4):
+        fence = step + 1
+        base = 0x200000 + 0x10000 * step
+
+        # Queue the burst, one segment per read with its beats anywhere in the segment
+        burst = []
+        for n in range(RATE_BURST):
+            count = rng.randint(2, 8)
+            slot = rng.randint(0, 8 - count)
+            burst.append(Read(n % 4, base + 0x100 * n + 0x20 * slot, 5, count - 1))
+        start = len(env.forwarded)
+        for read in burst:
+            env.read(read)
+        await env.wait_for(lambda: len(env.forwarded) == start + RATE_BURST and not env.sent_queue, 400,
+                           "the burst's requests")
+
+        # Write the burst's data behind the fence
+        for req in env.forwarded[start:]:
+            for cpl in mrd_completions(rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                                       req["last_be"], 64, rng.randrange(3)):
+                cpl.wr_fence = fence
+                env.send_completion(cpl)
+        await env.wait_for(lambda: not env.cpl_queue and not env.received and env.cpl_stream is None, 600,
+                           "the burst's completions")
+        await env.cycles(8)
+        assert len(env.r_beats) == sum(r.length + 1 for r in reads), "R beats left before their write fence"
+
+        # Send reads of 51 DW on other IDs, held back from completion
+        writers = [Read(8 + n % 4, base + 0x8000 + 0x100 * n + 0x14, 5, 6) for n in range(RATE_WRITERS)]
+        start = len(env.forwarded)
+        for read in writers:
+            env.read(read)
+        await env.wait_for(lambda: len(env.forwarded) == start + RATE_WRITERS and not env.sent_queue, 400,
+                           "the other requests")
+
+        # Complete the other reads and release the burst while their data is written
+        first = len(env.r_beats)
+        written = len(words)
+        for req in env.forwarded[start:]:
+            for cpl in mrd_completions(rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                                       req["last_be"], 64, rng.randrange(2)):
+                cpl.wr_fence = fence - 1
+                env.send_completion(cpl)
+        await env.cycles(4 + rng.randrange(6))
+        env.bresp_count = fence
+        reads += burst + writers
+        total = sum(r.length + 1 for r in reads)
+        await env.wait_for(lambda: len(env.r_beats) >= total, 1000, "the R beats")
+        beats = env.r_beats[first:]
+        overlap = [cycle for cycle in words[written:] if beats[0]["cycle"] <= cycle <= beats[-1]["cycle"]]
+        gaps = segment_gaps(beats)
+        dut._log.info("cpl: round %d, %d R beats from cycle %d to %d, %d words written among them, "
+                      "%d gaps inside segments", step, len(beats), beats[0]["cycle"], beats[-1]["cycle"],
+                      len(overlap), len(gaps))
+        assert len(overlap) >= RATE_WRITERS, f"round {step}: only {len(overlap)} words written during the burst"
+        assert gaps == [], f"round {step}: R beats missing inside segments, as (ID, cycle, next cycle) {gaps}"
+
+    await finish(env, reads)
+    check_reads(env, reads)
+    assert env.errors == [], f"unexpected errors {env.errors}"
+
+
 @cocotb.test()
 async def test_cfg_write_meets_read_return(dut):
     """A configuration write's completion swept across a read's completion, one cycle at a time."""

@@ -40,7 +40,7 @@ TESTS = [
     "test_rest_contain",
     "test_rest_join_order",
 ]
-RANDOM_TESTS = ["test_random_reads"]
+RANDOM_TESTS = ["test_random_reads", "test_read_rate_during_writes"]
 
 SOURCES = [
     "rtl/pkg/odr_pkg.sv",
