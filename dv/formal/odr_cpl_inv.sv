@@ -70,9 +70,6 @@ module odr_cpl_inv
     input logic [TAG_IDX_W-1:0]            load_tag,
     input logic                            gen_valid,
     input logic [TAG_IDX_W-1:0]            gen_tag,
-    input logic                            data_valid,
-    input logic [TAG_IDX_W-1:0]            data_tag,
-    input logic                            data_last,
     input logic [$clog2(BEAT_DEPTH+1)-1:0] beat_count,
     input logic [$clog2(BEAT_DEPTH)-1:0]   beat_rd_ptr,
     input logic [TAG_IDX_W+1:0]            beat_meta   [BEAT_DEPTH],
@@ -240,7 +237,6 @@ module odr_cpl_inv
       // Hold a tag in read-out at one stage and only once it is ready
       holders = 4'(load_valid && (load_tag == TAG_IDX_W'(tag))) +
           4'(gen_valid && (gen_tag == TAG_IDX_W'(tag))) +
-          4'(data_valid && data_last && (data_tag == TAG_IDX_W'(tag))) +
           4'(wd_valid && (wd_idx == TAG_W'(tag)));
       for (int entry = 0; entry < SEL_DEPTH; entry++) begin
         logic [$clog2(SEL_DEPTH)-1:0] offset;
@@ -285,7 +281,7 @@ module odr_cpl_inv
 
     // Keep read-out tags inside the table
     bad_wide = (load_valid && (32'(load_tag) >= TAGS)) || (gen_valid && (32'(gen_tag) >= TAGS)) ||
-        (data_valid && (32'(data_tag) >= TAGS)) || (mid_q && cur_end && (32'(cur_idx) >= TAGS));
+        (mid_q && cur_end && (32'(cur_idx) >= TAGS));
     for (int entry = 0; entry < SEL_DEPTH; entry++) begin
       logic [$clog2(SEL_DEPTH)-1:0] offset;
       offset = $clog2(SEL_DEPTH)'(entry) - sel_rd_ptr;

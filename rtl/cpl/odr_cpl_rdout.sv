@@ -34,13 +34,14 @@ module odr_cpl_rdout
     output logic      [TAG_IDX_W-1:0] free_idx
 );
 
-  // The beat queue has room by the credit on issue, so its own ready is left open
+  // The word queue has room by the read credit, so its own ready is left open
   // verilator lint_off PINCONNECTEMPTY
 
   localparam int SEL_DEPTH = 2;
+  localparam int WORD_DEPTH = 5;
   localparam int BEAT_DEPTH = 4;
   localparam int BEAT_W = DATA_W + 2 + 1 + 1 + TAG_IDX_W;
-  localparam int BEAT_CNT_W = $clog2(BEAT_DEPTH + 1);
+  localparam int WORD_CNT_W = $clog2(WORD_DEPTH + 1);
 
   // Selection queue and lookup
   logic                       pick_valid;
@@ -50,6 +51,21 @@ module odr_cpl_rdout
   logic                       load_failed_q;
   logic                       load_take;
 
+  // Word fetch
+  logic      [           7:0] look_bytes;
+  // Only the word index of the last beat's address is kept
+  // verilator lint_off UNUSEDSIGNAL
+  logic      [           7:0] look_last_addr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      [           1:0] load_word_q;
+  logic      [           1:0] load_last_word_q;
+  logic                       load_fetched_q;
+  logic                       load_done;
+  logic                       read_wait_q;
+  logic      [WORD_CNT_W-1:0] word_count;
+  logic                       word_room;
+  logic                       read_req;
+
   // Beat generator
   logic                       gen_valid_q;
   logic      [ TAG_IDX_W-1:0] gen_tag_q;
@@ -58,36 +74,28 @@ module odr_cpl_rdout
   logic      [           2:0] gen_size_q;
   logic      [           7:0] gen_left_q;
   logic                       gen_rlast_q;
-  logic                       have_word_q;
-  logic      [           1:0] word_idx_q;
   logic      [           7:0] size_bytes;
-  logic                       room;
-  logic                       need_read;
-  logic                       read_req;
+  logic      [           7:0] next_addr;
+  logic                       beat_room;
   logic                       issue;
   logic                       issue_last;
+  logic                       word_pop;
 
   // RAM
   logic                       prefer_read_q;
   logic                       write_go;
+  logic                       write_word;
   logic                       read_go;
   logic                       ram_ce;
   logic      [           7:0] ram_addr;
   logic      [    LINE_W-1:0] ram_rdata;
 
-  // Data stage
-  logic                       data_valid_q;
-  logic      [ TAG_IDX_W-1:0] data_tag_q;
-  logic                       data_half_q;
-  logic                       data_new_q;
-  logic                       data_failed_q;
-  logic                       data_last_q;
-  logic                       data_rlast_q;
-  logic      [    LINE_W-1:0] word_q;
+  // Beat data
+  logic                       word_stored;
+  logic      [    LINE_W-1:0] queue_word;
   logic      [    LINE_W-1:0] word;
   logic      [    DATA_W-1:0] push_data;
   logic      [    BEAT_W-1:0] beat_entry;
-  logic      [BEAT_CNT_W-1:0] beat_count;
 
   // Beat queue output
   logic      [    DATA_W-1:0] fail_data;
@@ -121,22 +129,43 @@ module odr_cpl_rdout
     end
   end
 
+  // Find the 64-byte word that holds the segment's last beat
+  assign look_bytes = 8'd1 << look_shape.size;
+  assign look_last_addr = (look_shape.addr & ~(look_bytes - 1'b1)) +
+      (look_shape.beats_m1 << look_shape.size);
+
+  // Fetch every word of the loaded segment before it moves on
+  // A segment enters the generator only once its last word has been read, so its beats never
+  // wait for a RAM slot and completion writes can take any slot in between. A failed segment
+  // reads nothing.
   always_ff @(posedge clk) begin
     if (!load_valid_q || load_take) begin
-      load_tag_q    <= look_tag;
-      load_shape_q  <= look_shape;
-      load_failed_q <= look_failed;
+      load_tag_q       <= look_tag;
+      load_shape_q     <= look_shape;
+      load_failed_q    <= look_failed;
+      load_word_q      <= look_shape.addr[7:6];
+      load_last_word_q <= look_last_addr[7:6];
+      load_fetched_q   <= look_failed;
+    end else if (read_go) begin
+      load_word_q <= load_word_q + 1'b1;
+      if (load_word_q == load_last_word_q) begin
+        load_fetched_q <= 1'b1;
+      end
     end
   end
 
+  assign word_room = (32'(word_count) + 32'(read_wait_q)) < WORD_DEPTH;
+  assign read_req = load_valid_q && !load_fetched_q && word_room;
+  assign load_done = load_fetched_q || (read_go && (load_word_q == load_last_word_q));
+  assign load_take = load_valid_q && load_done && (!gen_valid_q || issue_last);
+
   // Issue one beat per cycle while the beat queue has room
   assign size_bytes = 8'd1 << gen_size_q;
-  assign room = (32'(beat_count) + 32'(data_valid_q)) < BEAT_DEPTH;
-  assign need_read = !gen_failed_q && (!have_word_q || (word_idx_q != gen_addr_q[7:6]));
-  assign read_req = gen_valid_q && room && need_read;
-  assign issue = gen_valid_q && room && (!need_read || read_go);
+  assign next_addr = (gen_addr_q & ~(size_bytes - 1'b1)) + size_bytes;
+  assign issue = gen_valid_q && beat_room;
   assign issue_last = issue && (gen_left_q == '0);
-  assign load_take = load_valid_q && (!gen_valid_q || issue_last);
+  assign word_pop = issue && !gen_failed_q &&
+      ((gen_left_q == '0) || (next_addr[7:6] != gen_addr_q[7:6]));
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -156,18 +185,14 @@ module odr_cpl_rdout
       gen_size_q   <= load_shape_q.size;
       gen_left_q   <= load_shape_q.beats_m1;
       gen_rlast_q  <= load_shape_q.rlast;
-      have_word_q  <= 1'b0;
     end else if (issue) begin
-      gen_addr_q <= (gen_addr_q & ~(size_bytes - 1'b1)) + size_bytes;
+      gen_addr_q <= next_addr;
       gen_left_q <= gen_left_q - 1'b1;
-      if (need_read) begin
-        have_word_q <= 1'b1;
-        word_idx_q  <= gen_addr_q[7:6];
-      end
     end
   end
 
   // Share the RAM, alternating priority and favouring writes when their queue fills
+  // An entry that only ends a request needs no RAM access, so a read can go with it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prefer_read_q <= 1'b0;
@@ -176,11 +201,12 @@ module odr_cpl_rdout
     end
   end
 
-  assign write_go = wq_valid && (wq_urgent || !read_req || !prefer_read_q);
-  assign read_go  = read_req && !write_go;
-  assign wq_ready = write_go;
-  assign ram_ce   = (write_go && wq_word) || read_go;
-  assign ram_addr = write_go ? wq_addr : {gen_tag_q, gen_addr_q[7:6]};
+  assign write_go   = wq_valid && (wq_urgent || !read_req || !prefer_read_q);
+  assign write_word = write_go && wq_word;
+  assign read_go    = read_req && !write_word;
+  assign wq_ready   = write_go;
+  assign ram_ce     = write_word || read_go;
+  assign ram_addr   = write_word ? wq_addr : {load_tag_q, load_word_q};
 
   odr_spram #(
       .DEPTH(NP_TAGS * 4),
@@ -188,45 +214,52 @@ module odr_cpl_rdout
   ) u_ram (
       .clk  (clk),
       .ce   (ram_ce),
-      .we   (write_go && wq_word),
+      .we   (write_word),
       .addr (ram_addr),
       .wdata(wq_data),
       .rdata(ram_rdata)
   );
 
-  // Take the word from the RAM or from the last one read
+  // Queue the words read ahead of the generator
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      data_valid_q <= 1'b0;
+      read_wait_q <= 1'b0;
     end else begin
-      data_valid_q <= issue;
+      read_wait_q <= read_go;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      data_tag_q    <= gen_tag_q;
-      data_half_q   <= gen_addr_q[5];
-      data_new_q    <= need_read;
-      data_failed_q <= gen_failed_q;
-      data_last_q   <= gen_left_q == '0;
-      data_rlast_q  <= gen_rlast_q && (gen_left_q == '0);
-    end
-    if (data_valid_q && data_new_q) begin
-      word_q <= ram_rdata;
-    end
-  end
+  // Take a word straight from the RAM when none is queued, and keep it only if a beat is left in it
+  odr_fifo #(
+      .WIDTH(LINE_W),
+      .DEPTH(WORD_DEPTH)
+  ) u_word (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (read_wait_q && (word_stored || !word_pop)),
+      .in_ready (),
+      .in_data  (ram_rdata),
+      .out_valid(word_stored),
+      .out_ready(word_pop),
+      .out_data (queue_word),
+      .count    (word_count)
+  );
 
-  assign word = data_new_q ? ram_rdata : word_q;
+  assign word = word_stored ? queue_word : ram_rdata;
 
   // Form the beat, or the error response of a failed tag
   assign fail_data = err_all_ones ? '1 : '0;
   assign fail_resp = err_all_ones ? AXI_OKAY : AXI_SLVERR;
-  assign push_data = data_failed_q ? fail_data :
-      (data_half_q ? word[LINE_W-1:DATA_W] : word[DATA_W-1:0]);
+  assign push_data = gen_failed_q ? fail_data :
+      (gen_addr_q[5] ? word[LINE_W-1:DATA_W] : word[DATA_W-1:0]);
 
   assign beat_entry = {
-    push_data, data_failed_q ? fail_resp : AXI_OKAY, data_last_q, data_rlast_q, data_tag_q
+    push_data,
+    gen_failed_q ? fail_resp : AXI_OKAY,
+    gen_left_q == '0,
+    gen_rlast_q && (gen_left_q == '0),
+    gen_tag_q
   };
 
   // Queue beats for the read return
@@ -237,13 +270,13 @@ module odr_cpl_rdout
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (data_valid_q),
-      .in_ready (),
+      .in_valid (issue),
+      .in_ready (beat_room),
       .in_data  (beat_entry),
       .out_valid(beat_valid),
       .out_ready(beat_ready),
       .out_data ({queue_data, queue_resp, beat_last, beat_rlast, free_idx}),
-      .count    (beat_count)
+      .count    ()
   );
 
   // Replace queued beats in containment
