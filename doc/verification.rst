@@ -141,11 +141,13 @@ Checker                    Assertions  Main clauses
                                        every type at every TLP start, no NP or
                                        completion grant before its stamp, no start
                                        while blocked
-``odr_cpl_checker``        22          each tag owned once, generation advance on
+``odr_cpl_checker``        30          each tag owned once, generation advance on
                                        failure, reassembly address inside its slot,
                                        a timeout held until the completions of its
                                        timeout cycle are judged or for one scan, no
-                                       completion applied after its timeout cycle
+                                       completion applied after its timeout cycle,
+                                       every data beat formed from a word already
+                                       read, no word read into a full word queue
 ``odr_rdret_checker``      7           R handshakes and per-ID return order
 ``odr_rx_checker``         46          receive and DMA handshakes, W beats per AW,
                                        outstanding writes and reads, NP queue, completion

@@ -51,6 +51,11 @@ module odr_cpl_checker
     input logic       [   DATA_W-1:0]                beat_data,
     input logic       [          1:0]                beat_resp,
     input logic       [          1:0]                queue_resp,
+    input logic                                      word_issue,
+    input logic                                      word_stored,
+    input logic                                      word_arrive,
+    input logic                                      word_offer,
+    input logic                                      word_room,
     input logic                                      npreq_valid,
     input logic                                      npreq_ready,
     input logic       [          7:0]                npreq_tag,
@@ -574,6 +579,20 @@ module odr_cpl_checker
       contained && beat_valid && beat_ready && !beat_last && (queue_resp == AXI_OKAY) &&
       !err_all_ones);
 
+  // Form a data beat only from a word that is queued or arriving from the RAM
+  a_cpl_word_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) word_issue |-> (word_stored || word_arrive))
+  else $error("odr_cpl: beat issued with no word read for it");
+  c_cpl_word_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) word_issue && !word_stored);
+
+  // Queue a word read ahead only while the word queue has room
+  a_cpl_word_room :
+  assert property (@(posedge clk) disable iff (!rst_n) word_offer |-> word_room)
+  else $error("odr_cpl: word read into a full word queue");
+  c_cpl_word_room :
+  cover property (@(posedge clk) disable iff (!rst_n) !word_room);
+
   // Hold a request until the transmit unit takes it
   a_cpl_npreq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -667,6 +686,11 @@ bind odr_cpl odr_cpl_checker #(
     .beat_data        (rd.beat_data),
     .beat_resp        (rd.beat_resp),
     .queue_resp       (u_rdout.queue_resp),
+    .word_issue       (u_rdout.issue && !u_rdout.gen_failed_q),
+    .word_stored      (u_rdout.word_stored),
+    .word_arrive      (u_rdout.read_wait_q),
+    .word_offer       (u_rdout.u_word.in_valid),
+    .word_room        (u_rdout.u_word.in_ready),
     .npreq_valid      (npreq.valid),
     .npreq_ready      (npreq.ready),
     .npreq_tag        (npreq.tag),
