@@ -71,11 +71,3 @@ endif
 ifeq ($(ODR_UNIT),cpl_lookup)
 export CORE_UTILIZATION = 15
 endif
-
-# Give the two units with no flop a quarter of the period at each side, leaving half for the
-# paths through them
-odr_flopless_units := cpl_lookup cpl_select
-ifneq ($(filter $(ODR_UNIT),$(odr_flopless_units)),)
-export ODR_IN_SHARE = 0.25
-export ODR_OUT_SHARE = 0.25
-endif
