@@ -14,6 +14,7 @@ module odr_cpl_checker
     input logic       [  TAG_IDX_W:0]                tags_used,
     input tag_state_e                                tag_state        [NP_TAGS],
     input logic       [TAG_GEN_W-1:0]                tag_gen          [NP_TAGS],
+    input logic       [  NP_TAGS-1:0]                tag_failed,
     input logic                                      alloc,
     input logic       [TAG_IDX_W-1:0]                alloc_idx,
     input logic                                      rd_free_valid,
@@ -37,6 +38,10 @@ module odr_cpl_checker
     input logic                                      apply_valid,
     input logic                                      apply_end,
     input logic                                      late_valid,
+    input logic                                      cut_end,
+    input logic                                      cut_sop,
+    input logic       [TAG_IDX_W-1:0]                cut_idx,
+    input logic       [TAG_GEN_W-1:0]                cut_gen,
     input logic       [  NP_TAGS-1:0]                held,
     input logic                                      wq_push,
     input logic       [          7:0]                wq_push_addr,
@@ -91,6 +96,7 @@ module odr_cpl_checker
   logic [  NP_TAGS-1:0] tag_free;
   logic [  TAG_IDX_W:0] held_count;
   logic [          4:0] taken_max;
+  logic                 cut_owned;
 
   // Rests
   logic [  NP_TAGS-1:0] judge_held;
@@ -553,6 +559,24 @@ module odr_cpl_checker
   c_cpl_slot_range :
   cover property (@(posedge clk) disable iff (!rst_n) wq_push && (wq_word == 2'd3));
 
+  // Fail the request of a completion that ended short
+  // A completion of several beats was applied at its first beat, so its request still waits at its
+  // generation or has ended by it, unless containment or a timeout came between.
+  assign cut_owned = cut_sop ||
+      ((tag_state[cut_idx] == TAG_WAIT) && (tag_gen[cut_idx] == cut_gen)) ||
+      ((tag_state[cut_idx] == TAG_FENCE) && (tag_gen[cut_idx] == cut_gen + 1'b1));
+
+  a_cpl_cut_failed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut_end && cut_owned |=> tag_failed[$past(cut_idx)] || $past(release_pulse))
+  else $error("odr_cpl: tag %0d not failed by a completion that ended short", $past(cut_idx));
+  c_cpl_cut_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cut_end && !cut_sop && (tag_state[cut_idx] == TAG_FENCE));
+  c_cpl_cut_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cut_end && !cut_sop && (tag_state[cut_idx] == TAG_WAIT));
+
   // Select only a ready head
   a_cpl_sel_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -630,6 +654,7 @@ bind odr_cpl odr_cpl_checker #(
     .tags_used        (tags_used),
     .tag_state        (state_q),
     .tag_gen          (gen_q),
+    .tag_failed       (failed_q),
     .alloc            (alloc),
     .alloc_idx        (alloc_idx),
     .rd_free_valid    (rd_free_valid),
@@ -653,6 +678,10 @@ bind odr_cpl odr_cpl_checker #(
     .apply_valid      (apply_valid),
     .apply_end        (apply_end),
     .late_valid       (late_valid),
+    .cut_end          (u_check.cut_end),
+    .cut_sop          (u_check.s2_q.sop),
+    .cut_idx          (u_check.write_idx),
+    .cut_gen          (u_check.cut_gen),
     .held             (u_intake.held_q),
     .wq_push          (u_check.wq_push_word),
     .wq_push_addr     (u_check.wq_push_addr),

@@ -73,6 +73,10 @@ module odr_cpl
   logic                                          apply_end;
   logic                                          apply_failed;
   logic                                          late_valid;
+  logic                                          cut_valid;
+  logic       [    TAG_IDX_W-1:0]                cut_idx;
+  logic       [        TAG_W-1:0]                cut_slot;
+  logic       [    TAG_GEN_W-1:0]                cut_gen;
   logic                                          judge_waiting;
   logic       [    TAG_GEN_W-1:0]                judge_gen;
   logic                                          check_busy;
@@ -131,6 +135,7 @@ module odr_cpl
 
   // Map tag fields onto table slots
   assign apply_slot   = apply_idx[TAG_W-1:0];
+  assign cut_slot     = cut_idx[TAG_W-1:0];
   assign rd_free_slot = rd_free_idx[TAG_W-1:0];
 
   // Take requests and hand out tags
@@ -236,6 +241,9 @@ module odr_cpl
       .apply_end    (apply_end),
       .apply_failed (apply_failed),
       .late_valid   (late_valid),
+      .cut_valid    (cut_valid),
+      .cut_idx      (cut_idx),
+      .cut_gen      (cut_gen),
       .judge_waiting(judge_waiting),
       .judge_gen    (judge_gen),
       .busy         (check_busy),
@@ -359,6 +367,9 @@ module odr_cpl
       .apply_end       (apply_end),
       .apply_failed    (apply_failed),
       .late_valid      (late_valid),
+      .cut_valid       (cut_valid),
+      .cut_slot        (cut_slot),
+      .cut_gen         (cut_gen),
       .sent_hit        (sent_hit),
       .sent_idx        (sent_idx),
       .timeout_fire    (timeout_fire),

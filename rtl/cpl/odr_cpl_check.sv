@@ -32,6 +32,10 @@ module odr_cpl_check
     output logic                                            apply_end,
     output logic                                            apply_failed,
     output logic                                            late_valid,
+    // The last beat of a completion that ended short, against the request it was applied to
+    output logic                                            cut_valid,
+    output logic            [ TAG_IDX_W-1:0]                cut_idx,
+    output logic            [ TAG_GEN_W-1:0]                cut_gen,
     // A completion that the receive screen found waiting is judged
     output logic                                            judge_waiting,
     output logic            [ TAG_GEN_W-1:0]                judge_gen,
@@ -65,6 +69,7 @@ module odr_cpl_check
   typedef struct packed {
     logic                  sop;
     logic                  eop;
+    logic                  cut;
     logic                  waiting;
     cpl_hdr_t              hdr;
     logic [3:0][31:0]      raw;
@@ -78,6 +83,9 @@ module odr_cpl_check
   logic                      in_parity_q;
   logic                      in_parity;
   logic                      in_push;
+  logic     [           2:0] in_last_lane_q;
+  logic     [           2:0] in_last_lane;
+  logic                      in_cut;
   logic                      s1_valid_q;
   logic                      s1_push_q;
   beat_t                     s1_q;
@@ -120,6 +128,8 @@ module odr_cpl_check
   logic     [ TAG_IDX_W-1:0] cur_idx_q;
   np_kind_e                  cur_kind_q;
   logic     [           2:0] cur_block_q;
+  logic     [ TAG_GEN_W-1:0] cur_gen_q;
+  logic                      cut_end;
   logic                      write_beat;
   logic     [ TAG_IDX_W-1:0] write_idx;
   np_kind_e                  write_kind;
@@ -146,16 +156,27 @@ module odr_cpl_check
   assign in_parity = cplin.sop ? cplin.hdr.lower_addr[5] : in_parity_q;
   assign in_push = cplin.eop || in_parity;
 
+  // Find the lane of the completion's last payload DW
+  assign in_last_lane = cplin.sop ? cplin.hdr.lower_addr[4:2] + cplin.hdr.length[2:0] - 1'b1 :
+      in_last_lane_q;
+
+  // Mark a last beat without its last payload DW
+  // The receive path closes a CplD that ends before its Length with beats whose lanes past the
+  // received DWs are disabled, and those beats carry bytes of other TLPs.
+  assign in_cut = cplin.eop && (!cplin.sop || cplin.hdr.has_data) && !cplin.dw_en[in_last_lane];
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      s1_valid_q  <= 1'b0;
-      s1_push_q   <= 1'b0;
-      in_parity_q <= 1'b0;
+      s1_valid_q     <= 1'b0;
+      s1_push_q      <= 1'b0;
+      in_parity_q    <= 1'b0;
+      in_last_lane_q <= '0;
     end else begin
       s1_valid_q <= take;
       s1_push_q  <= take && in_push;
       if (take) begin
-        in_parity_q <= !in_parity;
+        in_parity_q    <= !in_parity;
+        in_last_lane_q <= in_last_lane;
       end
     end
   end
@@ -165,6 +186,7 @@ module odr_cpl_check
       s1_q <= '{
           sop: cplin.sop,
           eop: cplin.eop,
+          cut: in_cut,
           waiting: cplin.waiting,
           hdr: cplin.hdr,
           raw: cplin.raw,
@@ -261,7 +283,7 @@ module odr_cpl_check
   assign apply_idx     = live_idx;
   assign apply_next    = {cpl_end_dw[5:0], 2'b00};
   assign apply_end     = status_fail || (s2_kind_q != NP_MRD) || final_cpl;
-  assign apply_failed  = status_fail || h.poisoned;
+  assign apply_failed  = status_fail || h.poisoned || (s2_q.sop && s2_q.eop && s2_q.cut);
 
   // End a good completion's request in the view of the checks only, while contained
   assign late_valid    = judge && contained && good;
@@ -319,6 +341,7 @@ module odr_cpl_check
     if (s2_valid_q && s2_q.sop) begin
       cur_wr_fence_q  <= s2_q.wr_fence;
       cur_msi_fence_q <= s2_q.msi_fence;
+      cur_gen_q       <= h.tag[7:6];
     end
     if (s2_valid_q) begin
       cur_kind_q  <= write_kind;
@@ -381,6 +404,14 @@ module odr_cpl_check
       (s2_q.sop ? (apply_valid && apply_end) : cur_end_q);
   assign done_wr_fence = s2_q.sop ? s2_q.wr_fence : cur_wr_fence_q;
   assign done_msi_fence = s2_q.sop ? s2_q.msi_fence : cur_msi_fence_q;
+
+  // Fail the request of a completion that ends short
+  // A completion of one beat fails its request through apply_failed. A longer one was applied at
+  // its first beat, so its last beat names the request by index and generation.
+  assign cut_end = write_beat && s2_q.eop && s2_q.cut;
+  assign cut_valid = cut_end && !s2_q.sop;
+  assign cut_idx = cur_idx_q;
+  assign cut_gen = cur_gen_q;
 
   // verilator lint_on PINCONNECTEMPTY
 

@@ -28,6 +28,10 @@ module odr_cpl_tags
     input  logic                           apply_end,
     input  logic                           apply_failed,
     input  logic                           late_valid,
+    // Completion that ended short
+    input  logic                           cut_valid,
+    input  logic       [        TAG_W-1:0] cut_slot,
+    input  logic       [    TAG_GEN_W-1:0] cut_gen,
     // Request sent, timed out or through its fence
     input  logic                           sent_hit,
     input  logic       [        TAG_W-1:0] sent_idx,
@@ -76,6 +80,10 @@ module odr_cpl_tags
   logic       [         TAGS-1:0] trigger_wait_q;
   np_kind_e                       check_kind_q   [TAGS];
 
+  // Requests failed by a completion that ended short
+  logic       [         TAGS-1:0] cut_wait;
+  logic       [         TAGS-1:0] cut_fence;
+
   assign state        = state_q;
   assign failed       = failed_q;
   assign armed        = armed_q;
@@ -89,6 +97,14 @@ module odr_cpl_tags
   assign end_dw       = end_dw_q;
   assign trigger_wait = trigger_wait_q;
   assign check_kind   = check_kind_q;
+
+  // Match a short completion to its request, still waiting or ended by that completion
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      cut_wait[t]  = cut_valid && (cut_slot == TAG_W'(t)) && (gen_q[t] == cut_gen);
+      cut_fence[t] = cut_valid && (cut_slot == TAG_W'(t)) && (gen_q[t] == cut_gen + 1'b1);
+    end
+  end
 
   // Update the state of every tag
   // The generation advances once per request, as it stops waiting, so a completion of one of the
@@ -133,6 +149,8 @@ module odr_cpl_tags
               gen_q[t]    <= gen_q[t] + 1'b1;
             end else if (apply_valid && (apply_slot == TAG_W'(t))) begin
               failed_q[t] <= failed_q[t] || apply_failed;
+            end else if (cut_wait[t]) begin
+              failed_q[t] <= 1'b1;
             end
             if (sent_hit && (sent_idx == TAG_W'(t))) begin
               armed_q[t] <= 1'b1;
@@ -142,8 +160,13 @@ module odr_cpl_tags
             if (contained) begin
               state_q[t]  <= TAG_READY;
               failed_q[t] <= 1'b1;
-            end else if (fence_pop && (fence_idx == TAG_W'(t))) begin
-              state_q[t] <= TAG_READY;
+            end else begin
+              if (fence_pop && (fence_idx == TAG_W'(t))) begin
+                state_q[t] <= TAG_READY;
+              end
+              if (cut_fence[t]) begin
+                failed_q[t] <= 1'b1;
+              end
             end
           end
           default: begin

@@ -11,10 +11,7 @@ interface odr_cplin_if;
   cpl_hdr_t                         hdr;
   logic     [            3:0][31:0] raw;
   logic     [     DATA_W-1:0]       data;
-  // A tracker can place payload from lower_addr and length alone and leave dw_en unread.
-  // verilator lint_off UNUSEDSIGNAL
   logic     [DW_PER_BEAT-1:0]       dw_en;
-  // verilator lint_on UNUSEDSIGNAL
   logic     [ UP_FENCE_W-1:0]       wr_fence;
   logic     [ UP_FENCE_W-1:0]       msi_fence;
   logic                             waiting;
@@ -31,8 +28,10 @@ interface odr_cplin_if;
   // hdr, raw, waiting and the two fences are valid on the sop beat. Payload DW n of the completion
   // is on lane (lower_addr[4:2] + n) mod 8, so beat k covers the 32-byte block at
   // (lower_addr & ~31) + 32 k, and dw_en marks the lanes that carry payload. A completion
-  // without data is one beat with dw_en clear. The completion may be released to the host
-  // once bresp_count has reached wr_fence and msi_count has reached msi_fence.
+  // without data is one beat with dw_en clear. A CplD that ended before its Length still takes
+  // the beats of its Length, and dw_en is clear on the lanes of the DWs that never arrived. The
+  // completion may be released to the host once bresp_count has reached wr_fence and msi_count
+  // has reached msi_fence.
   // look_tag holds the tag fields of a completion header at the port's input, one for each start
   // position (DW0, DW4), and look_waiting tells in the same cycle whether that tag's request waits
   // for a completion at that generation. look_start marks the start position at which the first beat
