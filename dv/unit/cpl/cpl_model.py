@@ -1,5 +1,6 @@
 """Host read splitting and device completions for the completion tracker testbench."""
 
+import copy
 import random
 
 KIND_MRD = 0
@@ -128,6 +129,8 @@ class Completion:
         self.wr_fence = 0
         self.msi_fence = 0
         self.beats = []
+        # Lane enables per beat as the receive path gives them, every lane when not set
+        self.dw_en = None
         if not has_data:
             self.beats.append(0)
             return
@@ -158,6 +161,37 @@ def mrd_completions(rng, tag, req_addr, length, first_be, last_be, rcb, splits):
             tag, SC, byte_count=end - cs, lower_addr=cs & 0x7F, length=cpl_len,
             has_data=True, data_start=cs, data_end=ce, payload=mem_byte))
     return result
+
+
+def payload_lanes(cpl, received):
+    """Return the lane enables of each beat of a CplD whose first received payload DWs arrived.
+
+    Payload DW n is on lane (lower_addr[4:2] + n) mod 8 of beat (lower_addr[4:2] + n) / 8.
+    """
+    first = (cpl.lower_addr >> 2) & 7
+    enables = [0] * len(cpl.beats)
+    for n in range(min(received, cpl.length)):
+        lane = first + n
+        enables[lane // 8] |= 1 << (lane % 8)
+    return enables
+
+
+def cut_completion(cpl, received, rng):
+    """Copy a CplD as the receive path hands it on when its TLP ends after received payload DWs.
+
+    The copy keeps the beats of its Length. Its lanes past the cut are disabled and carry bytes of the
+    TLPs that followed it on the stream, drawn here from rng.
+    """
+    short = copy.copy(cpl)
+    short.dw_en = payload_lanes(cpl, received)
+    short.beats = []
+    for word, enables in zip(cpl.beats, short.dw_en):
+        mask = 0
+        for lane in range(8):
+            if enables >> lane & 1:
+                mask |= 0xFFFFFFFF << (32 * lane)
+        short.beats.append((word & mask) | (rng.getrandbits(256) & ~mask))
+    return short
 
 
 def cfgrd_completion(tag, reg):

@@ -62,6 +62,7 @@ module tb_cpl
     input  logic                     cpl_has_data,
     input  logic                     cpl_poisoned,
     input  logic [       DATA_W-1:0] cpl_data,
+    input  logic [  DW_PER_BEAT-1:0] cpl_dw_en,
     input  logic [   UP_FENCE_W-1:0] cpl_wr_fence,
     input  logic [   UP_FENCE_W-1:0] cpl_msi_fence,
     input  logic                     cpl_waiting,
@@ -184,7 +185,7 @@ module tb_cpl
     32'(cpl_tag), {cpl_requester_id, cpl_tag, 1'b0, cpl_lower_addr}, 32'(cpl_byte_count), 32'h4a
   };
   assign cplin_if.data = cpl_data;
-  assign cplin_if.dw_en = '1;
+  assign cplin_if.dw_en = cpl_dw_en;
   assign cplin_if.wr_fence = cpl_wr_fence;
   assign cplin_if.msi_fence = cpl_msi_fence;
   assign cplin_if.bresp_count = bresp_count;

@@ -10,7 +10,8 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from cpl_model import (CA, CRS, KIND_CFGRD, KIND_CFGWR, KIND_MRD, OKAY, REQUESTER_ID, SC, SLVERR,
                        UR, CfgRead, Completion, Read, cfgrd_completion, cfgwr_completion,
-                       duplicate_final_outcome, mem_byte, mrd_completions, random_read)
+                       cut_completion, duplicate_final_outcome, mem_byte, mrd_completions,
+                       payload_lanes, random_read)
 
 ERR_CPL_TIMEOUT = 6
 ERR_CPL_UNEXP = 7
@@ -104,7 +105,8 @@ class Tracker:
             "sent_tag": 0, "cpl_valid": 0, "cpl_sop": 0, "cpl_eop": 0, "cpl_status": 0,
             "cpl_byte_count": 0, "cpl_requester_id": 0, "cpl_tag": 0, "cpl_lower_addr": 0,
             "cpl_length": 0, "cpl_has_data": 0, "cpl_poisoned": 0, "cpl_data": 0,
-            "cpl_wr_fence": 0, "cpl_msi_fence": 0, "bresp_count": 0, "msi_count": 0,
+            "cpl_dw_en": 0xFF, "cpl_wr_fence": 0, "cpl_msi_fence": 0, "bresp_count": 0,
+            "msi_count": 0,
             "ord_valid": 0, "ord_id": 0, "ord_local": 0, "ord_len": 0, "ord_resp": 0,
             "ord_ones": 0, "rready": 1, "look_tag": 0, "look_start": 0, "cpl_waiting": 1,
         }
@@ -309,6 +311,7 @@ class Tracker:
             dut.cpl_has_data.value = int(cpl.has_data)
             dut.cpl_poisoned.value = int(cpl.poisoned)
             dut.cpl_data.value = cpl.beats[beat]
+            dut.cpl_dw_en.value = 0xFF if cpl.dw_en is None else cpl.dw_en[beat]
             dut.cpl_wr_fence.value = cpl.wr_fence
             dut.cpl_msi_fence.value = cpl.msi_fence
         else:
@@ -2003,3 +2006,119 @@ async def test_rest_join_order(dut):
     for problem in problems:
         dut._log.error("cpl: %s", problem)
     assert not problems, f"{len(problems)} differences from the list order in 5 trials"
+
+
+# Offsets in a 256-byte block that put a read's first byte on lane 0 or lane 4, for reads of 8 beats
+# that take one MRd of 256 or 240 bytes
+CUT_STARTS = [0x00, 0x10]
+
+
+def cut_lengths(length):
+    """Payload DWs received before the end of a CplD of the given Length, from 5 in steps of 8."""
+    return list(range(5, length, 8)) + [length - 1]
+
+
+async def answer_in_order(env, first, answers):
+    """Wait for the requests from position first and queue each one's completions from answers."""
+    count = first + len(answers)
+    await env.wait_for(lambda: len(env.forwarded) >= count, 600, f"{count} requests")
+    for req, answer in zip(env.forwarded[first:], answers):
+        for cpl in answer(req):
+            env.send_completion(cpl)
+
+
+@cocotb.test()
+async def test_cut_final(dut):
+    """A final CplD that ends before its Length fails its read, and the full CplD after it is unexpected."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    cases = [(offset, received) for offset in CUT_STARTS
+             for received in cut_lengths(64 - offset // 4)]
+    reads = [Read(n % 16, 0x50000 + 0x100 * n + offset, 5, 7)
+             for n, (offset, _) in enumerate(cases)]
+    for read in reads:
+        env.read(read)
+
+    # Send each read's CplD cut short, then the same CplD whole
+    def answer(received):
+        def send(req):
+            full = mrd_completions(env.rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                                   req["last_be"], 64, 0)
+            assert len(full) == 1, f"{len(full)} completions for one unsplit read"
+            return [cut_completion(full[0], received, env.rng), full[0]]
+        return send
+
+    await answer_in_order(env, 0, [answer(received) for _, received in cases])
+    dut._log.info("cpl: %d reads, each answered by a cut CplD and then the whole one", len(reads))
+    await finish(env, reads)
+    check_reads(env, reads, failed=reads)
+    codes = [code for _, code in env.errors]
+    assert codes == [ERR_CPL_UNEXP] * len(reads), f"errors {env.errors}"
+    dut._log.info("cpl: %d reads answered with SLVERR, %d unexpected completions", len(reads),
+                  len(codes))
+
+
+@cocotb.test()
+async def test_cut_nonfinal(dut):
+    """A non-final CplD that ends before its Length fails its read, which still waits for its final CplD."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    for number, offset in enumerate(CUT_STARTS):
+        first_length = 32 - offset // 4
+        for received in cut_lengths(first_length):
+            read = Read(number, 0x60000 + 0x2000 * number + 0x100 * received + offset, 5, 7)
+            env.read(read)
+            await env.wait_for(lambda: env.forwarded, 300, "the request")
+            req = env.forwarded.pop()
+            parts = mrd_completions(env.rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                                    req["last_be"], 128, 1)
+            assert [cpl.length for cpl in parts] == [first_length, 32], \
+                f"Lengths {[cpl.length for cpl in parts]} for a read at {read.addr:#x}"
+
+            # Cut the first CplD and send it whole again, which no longer matches the request
+            env.send_completion(cut_completion(parts[0], received, env.rng))
+            env.send_completion(parts[0])
+            await env.cycles(60)
+            assert not env.r_beats, \
+                f"read at {read.addr:#x} answered before its final CplD, cut after {received} DWs"
+            assert int(dut.tags_used.value) == 1, "the read's tag left before its final CplD"
+
+            # The final CplD ends the read with the error response
+            env.send_completion(parts[1])
+            await finish(env, [read])
+            check_reads(env, [read], failed=[read])
+            codes = [code for _, code in env.errors]
+            assert codes == [ERR_CPL_UNEXP], \
+                f"errors {env.errors} with the first CplD cut after {received} DWs"
+            dut._log.info("cpl: read at %#x failed with its first CplD cut after %d of %d DWs",
+                          read.addr, received, first_length)
+            env.r_beats.clear()
+            env.errors.clear()
+
+
+@cocotb.test()
+async def test_exact_lanes(dut):
+    """CplDs whose lane enables cover exactly their payload complete their reads with data."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    reads = [Read(n % 16, 0x70000 + 0x100 * n + offset, size, length)
+             for n, (offset, size, length) in enumerate(
+                 [(0x00, 5, 7), (0x10, 5, 6), (0x14, 2, 0), (0x1C, 5, 3), (0x40, 4, 5),
+                  (0x08, 3, 20)])]
+    for read in reads:
+        env.read(read)
+
+    # Split every read at RCB multiples and enable only the lanes of each CplD's payload
+    def answer(req):
+        parts = mrd_completions(env.rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                                req["last_be"], 64, 3)
+        for cpl in parts:
+            cpl.dw_en = payload_lanes(cpl, cpl.length)
+        return parts
+
+    total = sum(len(read.segments) for read in reads)
+    await answer_in_order(env, 0, [answer] * total)
+    await finish(env, reads)
+    check_reads(env, reads)
+    assert env.errors == [], f"unexpected errors {env.errors}"
+    dut._log.info("cpl: %d reads completed by CplDs with exact lane enables", len(reads))

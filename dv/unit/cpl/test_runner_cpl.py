@@ -39,6 +39,9 @@ TESTS = [
     "test_rest_ends_first",
     "test_rest_contain",
     "test_rest_join_order",
+    "test_cut_final",
+    "test_cut_nonfinal",
+    "test_exact_lanes",
 ]
 RANDOM_TESTS = ["test_random_reads"]
 
