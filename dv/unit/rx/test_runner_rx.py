@@ -13,6 +13,7 @@ TESTS = [
     "test_cut_write_behind_held_beats",
     "test_cut_at_dw4_start",
     "test_cut_completion_judged_with_zero_data",
+    "test_short_cpld_lanes",
     "test_np_full_same_beat_dw0_write",
     "test_np_full_same_beat_dw4_write",
     "test_np_full_next_beat_dw0",

@@ -1,4 +1,4 @@
-"""Unit tests for the inbound path around a link down and a full NP queue."""
+"""Unit tests for the inbound path around a link down, a full NP queue and a short CplD."""
 
 import random
 from collections import deque
@@ -231,7 +231,8 @@ class RxBench:
             self.cplin.append(dict(cycle=self.cycle - 1, sop=int(dut.cplin_sop.value),
                                    eop=int(dut.cplin_eop.value), tag=int(dut.cplin_tag.value),
                                    length=int(dut.cplin_length.value),
-                                   dw_en=int(dut.cplin_dw_en.value)))
+                                   dw_en=int(dut.cplin_dw_en.value),
+                                   data=int(dut.cplin_data.value)))
 
     def plan_link_down(self, after_starts, cycles):
         """Drop link_up for some cycles from the cycle after the given count of NP starts is taken."""
@@ -460,6 +461,91 @@ async def test_cut_completion_judged_with_zero_data(dut):
                and later[0]["dw_en"] == 0x0F, f"second CplD delivered whole, {later}") and ok
     ok = check(dut, not bench.detects and not bench.reports,
                f"no error detected or reported, {bench.detects} {bench.reports}") and ok
+    assert ok
+
+
+def split_completions(beats):
+    """Group tracker beats into completions, each from its sop beat to its eop beat."""
+    groups = []
+    for beat in beats:
+        if beat["sop"]:
+            groups.append([])
+        groups[-1].append(beat)
+    return groups
+
+
+def check_lanes(dut, beats, tlp, received, what):
+    """Compare a completion at the tracker with the first received payload DWs of its TLP.
+
+    Payload DW n is on lane (lower_address[4:2] + n) mod 8 of beat (lower_address[4:2] + n) / 8, the
+    beats are those of the header's Length, and only the lanes of received DWs are enabled.
+    """
+    first = tlp.lower_address // 4 % DW_PER_BEAT
+    count = (first + tlp.length + DW_PER_BEAT - 1) // DW_PER_BEAT
+    enables = [0] * count
+    words = [0] * count
+    for n in range(received):
+        beat, lane = divmod(first + n, DW_PER_BEAT)
+        enables[beat] |= 1 << lane
+        words[beat] |= int.from_bytes(tlp.data[4 * n:4 * n + 4], "little") << (32 * lane)
+    ok = check(dut, len(beats) == count, f"{what}: {len(beats)} beats, expected {count}")
+    ok = check(dut, beats and beats[0]["tag"] == tlp.tag and beats[0]["length"] == tlp.length,
+               f"{what}: header of tag {tlp.tag} and Length {tlp.length}") and ok
+    ok = check(dut, beats and beats[-1]["eop"] and not any(beat["eop"] for beat in beats[:-1]),
+               f"{what}: only the last beat ends it") and ok
+    seen = [beat["dw_en"] for beat in beats]
+    ok = check(dut, seen == enables, f"{what}: lane enables {seen}, expected {enables}") and ok
+    for index, (beat, enable) in enumerate(zip(beats, enables)):
+        mask = sum(0xFFFFFFFF << (32 * lane) for lane in range(DW_PER_BEAT) if enable >> lane & 1)
+        ok = check(dut, beat["data"] & mask == words[index],
+                   f"{what}: received DWs of beat {index} on their lanes") and ok
+    return ok
+
+
+@cocotb.test()
+async def test_short_cpld_lanes(dut):
+    """A CplD that ends before its Length is dropped in its start beat or handed on with its received lanes only."""
+    bench = RxBench(dut)
+    await bench.start()
+    ok = True
+    tag = 0
+    for start in (0, 4):
+        for received in list(range(5, 64, 8)) + [63]:
+            tag += 1
+            full = make_cpld(bench.rng, tag, 64)
+            dws = tlp_to_dws(full)
+            write = make_mwr(bench.rng, 0x10000 + 0x100 * tag, 32)
+            what = f"CplD at DW{start} ending after {received} of 64 DWs"
+
+            # Send the cut CplD, at once an MWr, then the whole CplD
+            packer = RxPacker(bench.rng)
+            packer.add(dws[:3 + received], start)
+            packer.add(tlp_to_dws(write), start)
+            packer.add(dws, start)
+            packer.flush()
+            beats_before = len(bench.cplin)
+            reports_before = len(malformed(bench.reports))
+            dut._log.info("cycle %d: sending a %s", bench.cycle, what)
+            bench.send(list(packer.beats))
+            ok = await check_write(bench, write, f"MWr behind the {what}") and ok
+            dropped = start + 3 + received <= DW_PER_BEAT
+            expected = 1 if dropped else 2
+            ok = await bench.wait_for(
+                lambda: sum(beat["eop"] for beat in bench.cplin[beats_before:]) >= expected, 400,
+                f"{expected} completions at the tracker") and ok
+            await bench.wait(10)
+
+            # Expect the cut one whole in beats with only its received lanes, unless it ended in its
+            # start beat, and the whole one after it
+            groups = split_completions(bench.cplin[beats_before:])
+            ok = check(dut, len(groups) == expected,
+                       f"{what}: {len(groups)} completions at the tracker, expected {expected}") and ok
+            if len(groups) == expected:
+                if not dropped:
+                    ok = check_lanes(dut, groups[0], full, received, what) and ok
+                ok = check_lanes(dut, groups[-1], full, 64, f"whole CplD after the {what}") and ok
+            reports = len(malformed(bench.reports)) - reports_before
+            ok = check(dut, reports == 1, f"{what}: {reports} malformed reports, expected 1") and ok
     assert ok
 
 
