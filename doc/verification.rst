@@ -1386,6 +1386,28 @@ Test                           Stimulus and checks
                                whose timeout is taken 64 cycles late
 =============================  ===================================================
 
+Completions that end short
+--------------------------
+
+The tracker testbench gives each completion beat the lane enables that the
+receive path would give it. A cut CplD keeps the beats of its Length, and its
+lanes past the cut are disabled and carry random bytes.
+
+=====================  ===========================================================
+Test                   Stimulus and checks
+=====================  ===========================================================
+``test_cut_final``     17 reads of 256 or 240 bytes starting on lane 0 or lane 4,
+                       each answered by its one CplD cut after 5 to 61 DWs in
+                       steps of 8 or one DW short, then by the whole CplD, every
+                       read answered with SLVERR and every whole CplD unexpected
+``test_cut_nonfinal``  9 such reads split into two CplDs at 128 bytes, the first
+                       cut the same way and then sent whole, the read unanswered
+                       and its tag held for 60 cycles, then answered with SLVERR
+                       after the second CplD, and the whole copy unexpected
+``test_exact_lanes``   reads split at RCB multiples whose CplDs enable exactly
+                       their payload lanes, completed with their data and no error
+=====================  ===========================================================
+
 Receive path and containment units
 ----------------------------------
 
@@ -1393,8 +1415,8 @@ Receive path and containment units
 which contains the port from the cycle after a fall of ``link_up``, and a DMA
 slave that writes every W beat into a byte memory. TLPs are built with the
 ``Tlp`` class, and an MWr is checked byte for byte against its payload. Each
-test cuts a TLP with a link down, releases the port once ``rx_idle`` is high,
-and sends the next TLP.
+test but ``test_short_cpld_lanes`` cuts a TLP with a link down, releases the
+port once ``rx_idle`` is high, and sends the next TLP.
 
 =============================================  ===================================
 Test                                           Stimulus and checks
@@ -1415,6 +1437,18 @@ Test                                           Stimulus and checks
                                                beat reaches the tracker as 2
                                                beats with no DW enabled, and the
                                                next CplD is delivered whole
+``test_short_cpld_lanes``                      a 64-DW CplD at DW0 and at DW4
+                                               ending after 5 to 61 payload DWs
+                                               in steps of 8 or after 63, then at
+                                               once a 32-DW MWr and the whole
+                                               CplD, one malformed report each
+                                               and the MWr written, a CplD that
+                                               ends in its start beat not handed
+                                               on, any other handed on in the
+                                               beats of its Length with only its
+                                               received lanes enabled and its
+                                               payload on them, and the whole
+                                               CplD delivered whole
 ``test_np_offered_while_link_down``            one-beat MRds, malformed MRds and
                                                CfgRd0s offered back to back
                                                through a ``link_up`` low of 1 to
