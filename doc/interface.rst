@@ -732,8 +732,13 @@ known only at its end, because the receive path forwards a write without
 waiting for its last beat. Such an MWr that ends early finishes its AXI
 write with zero strobes in every lane that was not received, and DWs past
 the header's length are discarded. With TD set, the last DW received is
-taken as the digest. The TLP is reported as malformed, which contains the port by default, and the bytes that
-were received in range stay written. A malformed TLP of a non-posted type
+taken as the digest. The TLP is reported as malformed (code 0), which contains the port by default, and the bytes that
+were received in range stay written. Such a CplD that ends early fails the request that it
+was applied to, as a poisoned CplD does, so the read is answered with the error response
+and never with bytes of the TLPs that followed it. A final CplD ends the request, and a
+non-final one leaves it waiting for its other completions. Because the request no longer
+expects the bytes of the short CplD, the same CplD sent again whole is an unexpected
+completion (code 7). A malformed TLP of a non-posted type
 still pulses ``rx_np_release``, so the link partner's credit is not lost. The
 type is taken from the Type field alone, for a TLP without a prefix: memory reads (Type 00000 or 00001
 without data), I/O and configuration requests and the atomic operations
