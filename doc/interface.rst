@@ -733,7 +733,7 @@ waiting for its last beat. Such an MWr that ends early finishes its AXI
 write with zero strobes in every lane that was not received, and DWs past
 the header's length are discarded. With TD set, the last DW received is
 taken as the digest. The TLP is reported as malformed (code 0), which contains the port by default, and the bytes that
-were received in range stay written. Such a CplD that ends early fails the request that it
+were received in range stay written. A longer CplD that ends early fails the request that it
 was applied to, as a poisoned CplD does, so the read is answered with the error response
 and never with bytes of the TLPs that followed it. A final CplD ends the request, and a
 non-final one leaves it waiting for its other completions. Because the request no longer
