@@ -1404,6 +1404,9 @@ Test                   Stimulus and checks
                        cut the same way and then sent whole, the read unanswered
                        and its tag held for 60 cycles, then answered with SLVERR
                        after the second CplD, and the whole copy unexpected
+``test_cut_one_beat``   reads whose first CplD takes one beat at the tracker (8 DWs
+                       cut after 3 or 7, 4 DWs on lane 4 cut after 1 or 3, and the
+                       first 8 DWs of a 224-byte read cut after 5), the same checks
 ``test_exact_lanes``   reads split at RCB multiples whose CplDs enable exactly
                        their payload lanes, completed with their data and no error
 =====================  ===========================================================

@@ -2097,6 +2097,40 @@ async def test_cut_nonfinal(dut):
 
 
 @cocotb.test()
+async def test_cut_one_beat(dut):
+    """CplDs of one beat at the tracker that end before their Length fail their reads the same way."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    cases = [(Read(1, 0x58000, 5, 0), 3), (Read(2, 0x58100, 5, 0), 7), (Read(3, 0x58210, 4, 0), 1),
+             (Read(4, 0x58310, 4, 0), 3), (Read(5, 0x58420, 5, 6), 5)]
+    reads = [read for read, _ in cases]
+    for read in reads:
+        env.read(read)
+
+    # Send the first CplD of each read cut short, then every CplD of the read whole
+    def answer(received):
+        def send(req):
+            start = 4 * req["addr"]
+            end = start + 4 * req["len"]
+            edges = [start, end] if end - start <= 32 else [start, (start | 63) + 1, end]
+            parts = [Completion(req["tag"], SC, byte_count=end - low, lower_addr=low & 0x7F,
+                                length=(high - low) // 4, has_data=True, data_start=low,
+                                data_end=high, payload=mem_byte)
+                     for low, high in zip(edges, edges[1:])]
+            assert len(parts[0].beats) == 1, f"first CplD of {len(parts[0].beats)} beats"
+            return [cut_completion(parts[0], received, env.rng)] + parts
+        return send
+
+    await answer_in_order(env, 0, [answer(received) for _, received in cases])
+    await finish(env, reads)
+    check_reads(env, reads, failed=reads)
+    codes = [code for _, code in env.errors]
+    assert codes == [ERR_CPL_UNEXP] * len(reads), f"errors {env.errors}"
+    dut._log.info("cpl: %d reads failed by a cut CplD of one beat, one of them non-final",
+                  len(reads))
+
+
+@cocotb.test()
 async def test_exact_lanes(dut):
     """CplDs whose lane enables cover exactly their payload complete their reads with data."""
     env = Tracker(dut, seed=seed(), auto_complete=False)

@@ -41,6 +41,7 @@ TESTS = [
     "test_rest_join_order",
     "test_cut_final",
     "test_cut_nonfinal",
+    "test_cut_one_beat",
     "test_exact_lanes",
 ]
 RANDOM_TESTS = ["test_random_reads"]
