@@ -17,6 +17,7 @@ TESTS = [
     "test_shared_beat_mwr_then_mwr",
     "test_shared_beat_mwr_then_cpld",
     "test_shared_beat_cpld_then_mwr",
+    "test_short_cpld_lanes",
     "test_np_full_same_beat_dw0_write",
     "test_np_full_same_beat_dw4_write",
     "test_np_full_next_beat_dw0",
