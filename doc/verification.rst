@@ -376,6 +376,51 @@ The 16-cycle allowance from the join to the MRd is the testbench's, because
 the specification does not give the latency from a tag to its request on the
 transmit stream.
 
+Short completions
+-----------------
+
+The tests in ``dv/tests/test_short_cpld.py`` run with ``ERR_TRIGGER`` at
+0x6032, so a malformed TLP does not contain the port. Each case issues a
+256-byte host read, which goes out as one MRd, and the bench answers it by
+hand. One of its CplDs keeps its header but has ``rx_eop`` after 5, 13, 21,
+... payload DWs, up to 61 and below its Length. It starts at DW0 or DW4 and
+is followed at once by a 32-DW MWr and then by the full, correct copy of the
+same CplD. CplDs after the cut one are sent 200 cycles later. You run the
+tests on both builds with ``-k short_cpld``.
+
+==============================  ===============================================
+Test                            CplDs of the read (DWs), the cut one in bold
+==============================  ===============================================
+``test_short_final_cpld``       **64**
+``test_short_first_of_two``     **48**, 16
+``test_short_middle_of_three``  16, **32**, 16
+==============================  ===============================================
+
+A case passes with either of the two outcomes below, and every case of a
+test whose cut CplD runs past its first beat must show the same one. A cut
+CplD that ends in its first beat must be dropped, because its DW count is
+checked in that beat.
+
+=====================================  ==========================================
+Outcome                                Checks
+=====================================  ==========================================
+cut CplD dropped unapplied             8 R beats, OKAY, with the device's bytes,
+                                       after the last CplD was sent, and no
+                                       unexpected completion
+request failed                         8 R beats of SLVERR with zero data, and
+                                       one unexpected completion (the copy). When
+                                       the error beats come before the CplDs after
+                                       the cut, each of those counts as well.
+=====================================  ==========================================
+
+In both outcomes ``ERR_STATUS`` holds only the malformed bit and the
+unexpected-completion bit where one is expected, ``ERR_COUNT0`` is 1 and
+every other counter but ``ERR_COUNT7`` is 0. ``ERR_LOG`` holds code 0 with
+HAS_HEADER and the cut CplD's header in HDR0 to HDR2. The port is not
+contained, ``TAG_STATUS`` is 0 and the MWr is written in full on the DMA
+master. The timeout runs at 250 ticks of 8 cycles, so a read that nothing
+ends fails its case by timeout rather than hanging the test.
+
 Error counting and logging
 --------------------------
 
