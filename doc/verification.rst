@@ -421,6 +421,21 @@ contained, ``TAG_STATUS`` is 0 and the MWr is written in full on the DMA
 master. The timeout runs at 250 ticks of 8 cycles, so a read that nothing
 ends fails its case by timeout rather than hanging the test.
 
+Read return stream
+------------------
+
+``test_read_stream_random`` in ``dv/tests/test_read_stream.py`` holds
+``s_axi_rready`` high and sends 480 host reads of 2 to 8 beats of 32 bytes,
+each inside one 256-byte segment, on 16 IDs and both ports, in batches of 48.
+The devices answer after 0 to 60 cycles, out of order and split at the RCB,
+with no idle cycles on the receive streams, so R beats leave while CplDs of
+other segments arrive. Every R beat is checked against the device's data and
+the per-ID order by the read model. The test fails when a read leaves a cycle
+empty between two of its beats, because the first beat shows that its segment
+was released. It also fails if ``s_axi_rready`` falls or if no R beat after
+the first of its read met a receive beat. The test runs once per fixed seed
+on both builds (``-k read_stream``).
+
 Error counting and logging
 --------------------------
 
