@@ -128,7 +128,12 @@ class ShortBench:
             if len(outcomes) > 1:
                 self.fail(f"CplDs of {lengths} DWs: the cases whose cut CplD runs past its first beat do not agree "
                           f"on one outcome: {outcomes}")
-        await self.reads.finish()
+
+        # Report the read model's findings after the bench's own, which name the case
+        try:
+            await self.reads.finish()
+        except AssertionError as error:
+            self.fail(f"read model: {error}")
         assert not self.failures, f"{len(self.failures)} checks failed, first: {self.failures[0]}"
 
     def fail(self, text):
