@@ -447,8 +447,7 @@ A round whose port cannot be released resets the block, so that the rounds
 after it still run. Note that the cocotbext-axi ``AxiRam`` checks WLAST
 itself, so a burst whose WLAST is missing ends the test in that round.
 
-====================================  ==============================================
-Test                                  Stimulus
+====================================  =======================================Test                                  Stimulus
 ====================================  ==============================================
 ``test_case_a_link_down``             two CplDs of one read, ``link_up`` low in the
                                       cycle after the shared beat
@@ -479,6 +478,66 @@ with the TLP that cocotbext-pcie's ``Tlp`` encodes for one DW of zero data,
 byte count 1 and the lower address of the DW, whose bits 1:0 are 00.
 ``test_zero_length_upper_half`` covers lanes 4 to 7 and
 ``test_zero_length_lower_half`` lanes 0 to 3, on both builds.
+=======
+Short completions
+-----------------
+
+The tests in ``dv/tests/test_short_cpld.py`` run with ``ERR_TRIGGER`` at
+0x6032, so a malformed TLP does not contain the port. Each case issues a
+256-byte host read, which goes out as one MRd, and the bench answers it by
+hand. One of its CplDs keeps its header but has ``rx_eop`` after 5, 13, 21,
+... payload DWs, up to 61 and below its Length. It starts at DW0 or DW4 and
+is followed at once by a 32-DW MWr and then by the full, correct copy of the
+same CplD. CplDs after the cut one are sent 200 cycles later. You run the
+tests on both builds with ``-k short_cpld``.
+
+==============================  ===============================================
+Test                            CplDs of the read (DWs), the cut one in bold
+==============================  ===============================================
+``test_short_final_cpld``       **64**
+``test_short_first_of_two``     **48**, 16
+``test_short_middle_of_three``  16, **32**, 16
+==============================  ===============================================
+
+A case passes with either of the two outcomes below, and every case of a
+test whose cut CplD runs past its first beat must show the same one. A cut
+CplD that ends in its first beat must be dropped, because its DW count is
+checked in that beat.
+
+=====================================  ==========================================
+Outcome                                Checks
+=====================================  ==========================================
+cut CplD dropped unapplied             8 R beats, OKAY, with the device's bytes,
+                                       after the last CplD was sent, and no
+                                       unexpected completion
+request failed                         8 R beats of SLVERR with zero data, and
+                                       one unexpected completion (the copy). When
+                                       the error beats come before the CplDs after
+                                       the cut, each of those counts as well.
+=====================================  ==========================================
+
+In both outcomes ``ERR_STATUS`` holds only the malformed bit and the
+unexpected-completion bit where one is expected, ``ERR_COUNT0`` is 1 and
+every other counter but ``ERR_COUNT7`` is 0. ``ERR_LOG`` holds code 0 with
+HAS_HEADER and the cut CplD's header in HDR0 to HDR2. The port is not
+contained, ``TAG_STATUS`` is 0 and the MWr is written in full on the DMA
+master. The timeout runs at 250 ticks of 8 cycles, so a read that nothing
+ends fails its case by timeout rather than hanging the test.
+
+Read return stream
+------------------
+
+``test_read_stream_random`` in ``dv/tests/test_read_stream.py`` holds
+``s_axi_rready`` high and sends 480 host reads of 2 to 8 beats of 32 bytes,
+each inside one 256-byte segment, on 16 IDs and both ports, in batches of 48.
+The devices answer after 0 to 60 cycles, out of order and split at the RCB,
+with no idle cycles on the receive streams, so R beats leave while CplDs of
+other segments arrive. Every R beat is checked against the device's data and
+the per-ID order by the read model. The test fails when a read leaves a cycle
+empty between two of its beats, because the first beat shows that its segment
+was released. It also fails if ``s_axi_rready`` falls or if no R beat after
+the first of its read met a receive beat. The test runs once per fixed seed
+on both builds (``-k read_stream``).
 
 Error counting and logging
 --------------------------
