@@ -72,7 +72,8 @@ parameters of `odr_top`.
   tag index kept out of use for one further timeout period, a stamp whose
   lines have left kept as reached while its request waits for the transmit
   unit, completion
-  checks by request type, poisoned, UR, CA and CRS handling, a 16 KiB
+  checks by request type, poisoned, UR, CA and CRS handling, a CplD that
+  ends before its Length failing its request, a 16 KiB
   reassembly buffer in one 256 x 512 RAM, completion timeout in microsecond
   ticks with a completion received by its timeout cycle applied first, and
   release of read data behind earlier inbound writes and MSI-X writes.
@@ -163,6 +164,7 @@ test_random_reads_mix`.
 | DMA writes outstanding on one port with the BRESPs held | 16 or more | 16 | `make test` (`test_inbound_edges[test_dma_writes_outstanding]`) |
 | DMA reads outstanding on one port with R held, 70 MRds of 256 bytes | 64 | 64 | `make test` (`test_inbound_edges[test_dma_reads_outstanding]`) |
 | Single-beat read segments of one AXI ID, R beats per cycle | reported | 1.00 | `make test` (`dv/unit/cpl`, `test_read_rate`) |
+| Released read segments of 2 to 8 beats on several IDs while other completions are written, R beats inside a segment | one per cycle | no empty cycle, 4 rounds at each of 3 seeds in the unit test and 480 reads at each of 3 seeds on both builds | `make test` (`dv/unit/cpl` `test_read_rate_during_writes`, `test_read_stream`) |
 | RTL lines covered, per unit | 90% | 99.6% (`mmio`) to 100%, 99.9% over all units, `top` has no points | `make coverage` |
 | RTL branches covered, per unit | 90% | 100% in every unit | `make coverage` |
 | Testbench cover point bins hit | every bin | every bin of 29 groups | `make coverage` |
@@ -312,7 +314,6 @@ with the same reason, so that CI passes while they remain visible.
 | Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The thinnest margin of the small build, +33.4 ps, is on the path from one port's tag states through the read return into the other port's list heads. It was +49.0 ps on 959766a, with the same logic on that path, and +122.5 ps on the design before the held tag index and the kept fences (3a94dba). |
 | Layout | `make pnr` passes on 33 of its 43 units on the current logic (table above). 10 units have no finished layout of the current design: their detailed routes did not fit in this machine's memory and time beside the transmit unit's route, and the table gives each one's furthest step. |
 | A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
-| A CplD whose end beat comes before its Length, with the malformed-TLP error masked from the trigger | Found by reading the RTL, not yet tested or fixed. The checks judge and apply a completion at its first 32-byte block, and the receive path closes a short one with tail beats that carry no data of its own, so its request can end with OKAY and bytes that came from the next TLP on the receive stream. The specification drops a malformed TLP. With the reset trigger mask the port is contained one cycle after the early end, before the request can end, so the read fails as it should. The fix is to fail the request of a completion that the receive path closes early. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
