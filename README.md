@@ -168,7 +168,7 @@ test_random_reads_mix`.
 | RTL lines covered, per unit | 90% | 99.6% (`mmio`) to 100%, 99.9% over all units, `top` has no points | `make coverage` |
 | RTL branches covered, per unit | 90% | 100% in every unit | `make coverage` |
 | Testbench cover point bins hit | every bin | every bin of 29 groups | `make coverage` |
-| Checker cover properties reached | every cover | 278 of 283 (5 never fire, each with its reason in `doc/verification.rst`) | `make coverage` |
+| Checker cover properties reached | every cover | 283 of 288 (5 never fire, each with its reason in `doc/verification.rst`) | `make coverage` |
 | Supersede never reorders surviving writes, 4-line buffer | proof | proved by k-induction of length 8 | `make formal` |
 | A committed live line with both readies high, 4-line buffer | bounded wait | sent within 5 cycles, proved in the same task | `make formal` |
 | Each tag owned once and never twice on the free list, also across a release, and given out only when no completion taken for it waits to be judged and its index does not rest, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
@@ -317,5 +317,5 @@ with the same reason, so that CI passes while they remain visible.
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
-| Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 5 of the 283 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). `make coverage` reads that list and fails on any other cover that never fires. |
+| Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 5 of the 288 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). `make coverage` reads that list and fails on any other cover that never fires. |
 | Mutants m09 and m18 are waived | Both are argued equivalent at the outputs and not proved. eqy did not finish partitioning the flattened small build in 11 minutes. The reasons are in `dv/mutants/mutants.tsv`. |
