@@ -128,20 +128,22 @@ placed in `build/ccache`. The evaluation code and the Verilator runtime are
 compiled at `-O2`, and the code that runs once is left at `-O0`. The mutation
 copies are built without coverage counts, after one build of the unmutated
 design, so that each copy compiles only the generated files that its fault
-changes. Held to 2 cores with `taskset -c 0,1`, on a machine whose other cores carried
-layout runs and two syntheses, a run of `.ci/run` in a fresh clone with an empty
-HOME passed on the current design in 70 minutes (4,190 s). The table also gives
-the first 2-core runs, made on an earlier design (368 tests), before and after
-the build sharing and the side runs above:
+changes. A run of `.ci/run` in a fresh clone with an empty HOME passed on the
+current design (514 tests) in 72 minutes (4,320 s) on 8 cores that also
+carried four layout routes and two syntheses. Its time on 2 cores was not
+measured on this design. Held to 2 cores with `taskset -c 0,1`, it passed in
+70 minutes (4,190 s) on the design before (466 tests). The table gives these
+runs and the first 2-core runs, made on an earlier design (368 tests), before
+and after the build sharing and the side runs above:
 
-| Target | 2 cores, before (s) | 2 cores, after (s) | 2 cores, current design (s) |
-|---|---|---|---|
-| `make lint` | 26 | 53, beside `make test` | 75, beside `make test` |
-| `make elab` | 141 | 301, beside `make test` | 382, beside `make test` |
-| `make test` | 1,952 (368 passed, 3 listed known issues) | 1,880 (368 passed, 3 listed known issues) | 2,682 (466 passed, 3 listed known issues) |
-| `make coverage` | 10 | 8 | 10 |
-| `make formal` | 325 | 1,443, beside `make mutants` | 1,492, beside `make mutants` |
-| `make mutants` | 3,563 (28 killed, 2 waived) | 1,131 (28 killed, 2 waived, 1,824 s of processor time) | 1,475 (28 killed, 2 waived, 2,064 s of processor time) |
+| Target | 2 cores, before (s) | 2 cores, after (s) | 2 cores, 466 tests (s) | 8 cores shared, current design (s) |
+|---|---|---|---|---|
+| `make lint` | 26 | 53, beside `make test` | 75, beside `make test` | 282, beside `make test` |
+| `make elab` | 141 | 301, beside `make test` | 382, beside `make test` | 1,213, beside `make test` |
+| `make test` | 1,952 (368 passed, 3 listed known issues) | 1,880 (368 passed, 3 listed known issues) | 2,682 (466 passed, 3 listed known issues) | 3,322 (510 passed, 4 listed known issues) |
+| `make coverage` | 10 | 8 | 10 | 15 |
+| `make formal` | 325 | 1,443, beside `make mutants` | 1,492, beside `make mutants` | 966, beside `make mutants` |
+| `make mutants` | 3,563 (28 killed, 2 waived) | 1,131 (28 killed, 2 waived, 1,824 s of processor time) | 1,475 (28 killed, 2 waived, 2,064 s of processor time) | 673 (28 killed, 2 waived, 2,934 s of processor time) |
 
 Random and reset tests can be run at other seeds outside CI with
 `ODR_SEEDS`, for example `ODR_SEEDS=1-20 python3 -m pytest -n 2 -k
