@@ -177,30 +177,30 @@ test_random_reads_mix`.
 | A tag index rests only after its own timeout, and no index rests after a contained cycle, 8-tag tracker | proof | proved by k-induction of length 2 (`cpl_rest_rule`) | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
-| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +33.4 ps (from the tag states of port 0 through the read return into port 1's list heads), no failing endpoint (703,372 cells, 117,404 um2) | `make synth` (`SYNTH_BUILDS=small`) |
-| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +159.0 ps (from `rx.sop_pos` through the receive screen into containment), no failing endpoint, +230.8 ps in `odr_tx` and +167.3 ps in `odr_wcb`, 331,613 cells, 61,405 um2 | `make synth` (`SYNTH_BUILDS=large`) |
-| Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +65.0 ps (from port 4 through the read return back into that port), no failing endpoint at the top, 2,876,456 cells and 521,216 um2, of which 8 × 331,613 cells and 8 × 61,405 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
-| Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (931058b) | `make gate` |
+| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | −60.2 ps (known miss, from the tag states of port 0 through the read return into that port's list heads), 90 failing endpoints, all in `odr_cpl` (725,735 cells, 120,663 um2) | `make synth` (`SYNTH_BUILDS=small`) |
+| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +84.5 ps (from the `tx.ready` input through the transmit unit's credit refund), no failing endpoint, +139.6 ps in `odr_contain` and +131.4 ps in `odr_wcb`, 342,239 cells, 62,923 um2 | `make synth` (`SYNTH_BUILDS=large`) |
+| Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +34.6 ps (from port 4 through the read return back into that port), no failing endpoint at the top, 2,961,464 cells and 533,360 um2, of which 8 × 342,239 cells and 8 × 62,923 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
+| Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (6224998) | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 
 Cells, area and worst setup slack per unit of the small build, from `make
-synth` (`SYNTH_BUILDS=small`) on 931058b, whose RTL is that of this README,
+synth` (`SYNTH_BUILDS=small`) on 6224998, whose RTL is that of this README,
 with both ports' units added together:
 
 | Unit | Cells | Area (um2) | Worst slack (ps) |
 |---|---|---|---|
-| `odr_rx` | 258,570 | 46,036.0 | 408.0 |
-| `odr_cpl` | 193,603 | 36,576.3 | 33.4 |
-| `odr_wcb` | 100,609 | 14,204.8 | 484.4 |
-| `odr_tx` | 66,875 | 9,001.3 | 139.2 |
-| `odr_mmio` | 46,892 | 6,403.2 | 742.3 |
-| `odr_rdret` | 18,006 | 2,328.6 | 737.7 |
-| `odr_regs` | 16,045 | 2,261.8 | 873.7 |
-| `odr_contain` | 2,264 | 501.4 | 145.8 |
-| `odr_irq` | 280 | 61.9 | 1,030.4 |
-| `odr_tick` | 203 | 26.8 | 1,200.5 |
-| top level | 25 | 1.8 | 815.4 |
+| `odr_rx` | 259,082 | 46,071.0 | 343.6 |
+| `odr_cpl` | 215,682 | 39,791.6 | −60.2 |
+| `odr_wcb` | 100,355 | 14,183.2 | 409.6 |
+| `odr_tx` | 66,932 | 9,035.7 | 167.1 |
+| `odr_mmio` | 46,904 | 6,403.5 | 720.8 |
+| `odr_rdret` | 17,963 | 2,324.7 | 749.2 |
+| `odr_regs` | 16,045 | 2,261.8 | 860.3 |
+| `odr_contain` | 2,264 | 501.4 | 107.4 |
+| `odr_irq` | 280 | 61.9 | 1,007.2 |
+| `odr_tick` | 203 | 26.8 | 1,199.5 |
+| top level | 25 | 1.8 | 841.4 |
 
 Layouts from `make pnr`, each unit or sub-module on its own at the small
 build's sizes, with 30% of the period as delay on every port and one config
@@ -313,7 +313,7 @@ with the same reason, so that CI passes while they remain visible.
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
-| Timing at 533 MHz | The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. The thinnest margin of the small build, +33.4 ps, is on the path from one port's tag states through the read return into the other port's list heads. It was +49.0 ps on 959766a, with the same logic on that path, and +122.5 ps on the design before the held tag index and the kept fences (3a94dba). |
+| Timing at 533 MHz | The small build misses the period before placement by 60.2 ps on 90 endpoints of `odr_cpl` (`make synth`). The failing path runs from a port's tag states through the list heads shown to the read return, the read return's selection and back into that port's list heads, about 1,900 ps of logic in one cycle. Its logic is unchanged from the design before, on which it had +33.4 ps, so the change of margin comes from the synthesis of the surrounding logic. A register between the read return's selection and the list update, or a selection made one cycle ahead, would close it. The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
 | Layout | `make pnr` passes on 33 of its 43 units on the current logic (table above). 10 units have no finished layout of the current design: their detailed routes did not fit in this machine's memory and time beside the transmit unit's route, and the table gives each one's furthest step. |
 | A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
