@@ -177,7 +177,7 @@ test_random_reads_mix`.
 | A tag index rests only after its own timeout, and no index rests after a contained cycle, 8-tag tracker | proof | proved by k-induction of length 2 (`cpl_rest_rule`) | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
-| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | −60.2 ps (known miss, from the tag states of port 0 through the read return into that port's list heads), 90 failing endpoints, all in `odr_cpl` (725,735 cells, 120,663 um2) | `make synth` (`SYNTH_BUILDS=small`) |
+| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | -60.2 ps (known miss, from the tag states of port 0 through the read return into that port's list heads), 90 failing endpoints, all in `odr_cpl` (725,735 cells, 120,663 um2) | `make synth` (`SYNTH_BUILDS=small`) |
 | Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +84.5 ps (from the `tx.ready` input through the transmit unit's credit refund), no failing endpoint, +139.6 ps in `odr_contain` and +131.4 ps in `odr_wcb`, 342,239 cells, 62,923 um2 | `make synth` (`SYNTH_BUILDS=large`) |
 | Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +34.6 ps (from port 4 through the read return back into that port), no failing endpoint at the top, 2,961,464 cells and 533,360 um2, of which 8 × 342,239 cells and 8 × 62,923 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
 | Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (6224998) | `make gate` |
@@ -191,7 +191,7 @@ with both ports' units added together:
 | Unit | Cells | Area (um2) | Worst slack (ps) |
 |---|---|---|---|
 | `odr_rx` | 259,082 | 46,071.0 | 343.6 |
-| `odr_cpl` | 215,682 | 39,791.6 | −60.2 |
+| `odr_cpl` | 215,682 | 39,791.6 | -60.2 |
 | `odr_wcb` | 100,355 | 14,183.2 | 409.6 |
 | `odr_tx` | 66,932 | 9,035.7 | 167.1 |
 | `odr_mmio` | 46,904 | 6,403.5 | 720.8 |
@@ -203,82 +203,85 @@ with both ports' units added together:
 | top level | 25 | 1.8 | 841.4 |
 
 Layouts from `make pnr`, each unit or sub-module on its own at the small
-build's sizes, with 30% of the period as delay on every port and one config
-(`syn/pnr.mk`) and SDC (`syn/pnr.sdc`). Units with RAM macros take a 10 um
-halo and 25% utilization, the transmit unit 25% utilization and a placement
-density of 0.45, and `odr_cpl_tags`, whose 4,020 ports need a longer die edge
-than 40% gives, 25% utilization, and `odr_cpl_lookup` 15%. The receive, completion, write-combining and
-MMIO units are past 40,000 cells, so they are laid out as their sub-modules,
-and apart from a few gates no parent keeps logic of its own. A sub-module's
-ports carry the same 30% delays as a unit's, which is stricter than its place
-inside the unit. The cells of a unit that was not laid out are from the
-synthesis step of `make pnr`. The last column gives the commit whose RTL
-was laid out.
+build's sizes, from one config (`syn/pnr.mk`) and SDC (`syn/pnr.sdc`). Every
+input carries half the period as input delay and every output half the
+period as output delay, so that a path from a flop in one unit to a flop in
+the next is held to one period across the two layouts. A path from an input
+straight to an output is given half the period of its own. Port paths are
+launched and captured at the clock pin of one of the unit's own flops, hold
+is timed with a minimum input delay of 25 ps and a minimum output delay of 0,
+every input is driven by a `BUFx2_ASAP7_75t_R` and every output carries
+2 fF. Units with RAM macros take a 10 um halo and 25% utilization, the
+transmit unit 25% utilization and a placement density of 0.45,
+`odr_cpl_tags`, whose 4,020 ports need a longer die edge than 40% gives, 25%
+utilization, and `odr_cpl_lookup` 15%. The receive, completion,
+write-combining and MMIO units are past 40,000 cells, so they are laid out as
+their sub-modules, and apart from a few gates no parent keeps logic of its
+own. The cells of a unit that was not laid out are from the synthesis step
+of an earlier `make pnr`. The last column gives the commit whose RTL was laid
+out.
 
 | Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets | Result | RTL commit |
 |---|---|---|---|---|---|---|---|---|
-| `odr_tx` | 32,887 | 4,688.0 | 95.7 / 536.0 | 95.9 / 45.5 | 0 | 0 | pass | 4bef86b |
-| `odr_wcb_data_large` | 23,938 | 9,688.0 | 117.1 / 432.1 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
-| `odr_cpl_rdout` | 10,684 | 7,128.0 | 248.6 / 494.6 | 52.6 / 4.0 | 0 | 0 | pass | 3a94dba |
-| `odr_rx_rd_place` | 14,952 | – | – | – | – | – | not run this round (earlier, its detailed route was stopped in its first iteration to free memory) | – |
-| `odr_rx_screen` | 1,037 | 109.0 | 48.1 / 427.4 | 104.5 / 50.8 | 0 | 0 | pass | 3be6267 |
-| `odr_rx_parse` | 7,231 | 998.0 | 286.4 / 603.6 | 94.4 / 46.6 | 0 | 0 | pass | 0acaa6d |
-| `odr_rx_dma` | 11,898 | 1,683.0 | 35.7 / 390.6 | 97.9 / 46.2 | 0 | 0 | pass | e7dc7c4 |
-| `odr_rx_cplin` | 10,823 | 1,560.0 | 363.6 / 750.4 | 103.9 / 51.5 | 0 | 0 | pass | 0acaa6d |
-| `odr_rx_msi` | 3,094 | 462.0 | 707.2 / 1,025.3 | 104.2 / 51.4 | 0 | 0 | pass | 959766a |
-| `odr_rx_rd_queue` | 26,966 | – | – | – | – | – | not run this round, for lack of time | – |
-| `odr_rx_rd_plan` | 7,534 | 1,078.0 | 155.8 / 474.0 | 103.9 / 51.6 | 0 | 0 | pass | 959766a |
-| `odr_rx_cpld_walk` | 26,791 | – | – | – | – | – | not run this round (earlier, global route with no overflow) | – |
-| `odr_rx_cpld_fetch` | 11,451 | 1,611.0 | 315.7 / 555.8 | 98.3 / 47.9 | 0 | 0 | pass | 0acaa6d |
-| `odr_rx_cpld_form` | 7,465 | 991.0 | 259.3 / 525.0 | 102.5 / 50.6 | 0 | 0 | pass | 3a94dba |
-| `odr_cpl_check` | 17,616 | – | – | – | – | – | detailed route running in its first iteration when the round ended | 0acaa6d |
-| `odr_cpl_scan` | 9,285 | 1,341.0 | 88.6 / 457.4 | 104.0 / 49.4 | 0 | 0 | pass | c8ef4a4 |
-| `odr_cpl_tags` | 17,136 | – | – | – | – | – | not run this round (earlier, its detailed route was in its second iteration when a round ended) | – |
-| `odr_cpl_lists` | 3,698 | 554.0 | 215.7 / 822.6 | 103.9 / 51.5 | 0 | 0 | pass | e7dc7c4 |
-| `odr_cpl_intake` | 6,994 | 901.0 | 61.6 / 433.6 | 103.9 / 51.4 | 0 | 0 | pass | c8ef4a4 |
-| `odr_cpl_lookup` | 6,721 | 572.0 | 65.1 / 375.7 | 1,245.1 / 1,179.3 | 0 | 0 | pass | 0acaa6d |
-| `odr_cpl_fence` | 13,824 | – | – | – | – | – | detailed route stopped by the out-of-memory killer at 4.8 GB in its first iteration beside the transmit route, and its rerun paused in global route to keep memory for that route | 0acaa6d |
-| `odr_cpl_select` | 7,958 | 725.0 | 141.4 / 417.0 | 1,169.4 / 1,147.4 | 0 | 0 | pass | 959766a |
-| `odr_cpl_wdone` | 2,241 | 193.0 | 547.5 / 660.5 | 101.4 / 49.8 | 0 | 0 | pass | e7dc7c4 |
-| `odr_cpl_report` | 501 | 84.0 | 750.4 / 750.4 | 443.2 / 508.6 | 0 | 0 | pass | 3be6267 |
-| `odr_cpl_hold` | 6,449 | 851.0 | 378.4 / 575.9 | 103.6 / 50.8 | 0 | 0 | pass | 959766a |
-| `odr_wcb_beat` | 3,606 | 547.0 | 141.9 / 472.0 | 102.5 / 50.7 | 0 | 0 | pass | e7dc7c4 |
-| `odr_wcb_doorbell` | 3,702 | 500.0 | 141.3 / 429.6 | 103.8 / 51.0 | 0 | 0 | pass | e7dc7c4 |
-| `odr_wcb_supersede` | 2,422 | 219.0 | 51.6 / 433.0 | 104.7 / 50.9 | 0 | 0 | pass | e7dc7c4 |
-| `odr_wcb_commit` | 1,696 | 200.0 | 81.7 / 440.0 | 102.5 / 49.0 | 0 | 0 | pass | 959766a |
-| `odr_wcb_data` | 30,690 | – | – | – | – | – | not run this round, for lack of time | – |
-| `odr_wcb_barrier` | 616 | 90.0 | 856.0 / 1,111.4 | 105.7 / 51.4 | 0 | 0 | pass | e7dc7c4 |
-| `odr_wcb_lines` | 7,962 | 1,228.0 | 548.3 / 947.1 | 102.8 / 50.6 | 0 | 0 | pass | 0acaa6d |
-| `odr_wcb_desc` | 4,006 | 422.0 | 396.7 / 593.1 | 103.9 / 50.2 | 0 | 0 | pass | e7dc7c4 |
-| `odr_mmio_decode` | 6,801 | 1,006.0 | 534.2 / 648.3 | 100.0 / 47.4 | 0 | 0 | pass | e7dc7c4 |
-| `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not run this round (earlier, its detailed route was stopped half way through its first iteration to free memory) | – |
-| `odr_mmio_bresp` | 8,275 | 1,116.0 | 336.5 / 562.5 | 104.2 / 51.2 | 0 | 0 | pass | e7dc7c4 |
-| `odr_mmio_rdec` | 5,838 | 822.0 | 450.3 / 645.2 | 103.3 / 50.8 | 0 | 0 | pass | e7dc7c4 |
-| `odr_mmio_rseg` | 7,862 | 1,099.0 | 158.5 / 493.7 | 104.0 / 51.4 | 0 | 0 | pass | e7dc7c4 |
-| `odr_contain` | 2,065 | 331.0 | 542.6 / 655.0 | 60.3 / 28.4 | 0 | 0 | pass | e7dc7c4 |
-| `odr_irq` | 562 | 84.0 | 929.9 / 1,143.0 | 102.8 / 50.4 | 0 | 0 | pass | e7dc7c4 |
-| `odr_rdret` | 18,333 | – | – | – | – | – | paused in global route to keep memory for the transmit route when the round ended | 0acaa6d |
-| `odr_regs` | 15,926 | – | – | – | – | – | detailed route stopped by the out-of-memory killer at 5.7 GB in its first iteration beside the transmit route, queued again and not rerun | 0acaa6d |
-| `odr_tick` | 210 | 28.0 | 883.8 / 1,121.0 | 157.7 / 74.0 | 0 | 0 | pass | e7dc7c4 |
+| `odr_tx` | 32,887 | – | – | – | – | – | not laid out under these constraints (passed on 4bef86b with 30% port delays) | – |
+| `odr_wcb_data_large` | 23,938 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_cpl_rdout` | 21,532 | 8,746.0 | 105.4 / 448.4 | -20.3 / -19.5 | 0 | 0 | fail on hold, first attempt under these constraints | e542924 |
+| `odr_rx_rd_place` | 14,952 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_rx_screen` | 1,037 | – | – | – | – | – | not laid out under these constraints (passed on 3be6267 with 30% port delays) | – |
+| `odr_rx_parse` | 7,231 | – | – | – | – | – | not laid out under these constraints (passed on 0acaa6d with 30% port delays) | – |
+| `odr_rx_dma` | 12,487 | 1,729.0 | 19.1 / 459.5 | 66.8 / 42.1 | 0 | 0 | pass | 6224998 |
+| `odr_rx_cplin` | 10,823 | – | – | – | – | – | not laid out under these constraints (passed on 0acaa6d with 30% port delays) | – |
+| `odr_rx_msi` | 3,091 | 461.0 | 294.3 / 633.2 | 50.0 / 36.3 | 0 | 0 | pass | e542924 |
+| `odr_rx_rd_queue` | 26,966 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_rx_rd_plan` | 7,534 | – | – | – | – | – | not laid out under these constraints (passed on 959766a with 30% port delays) | – |
+| `odr_rx_cpld_walk` | 26,791 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_rx_cpld_fetch` | 11,451 | – | – | – | – | – | not laid out under these constraints (passed on 0acaa6d with 30% port delays) | – |
+| `odr_rx_cpld_form` | 7,205 | 974.0 | 180.0 / 564.8 | 72.0 / 45.7 | 0 | 0 | pass | e542924 |
+| `odr_cpl_check` | 17,616 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_cpl_scan` | 9,285 | – | – | – | – | – | not laid out under these constraints (passed on c8ef4a4 with 30% port delays) | – |
+| `odr_cpl_tags` | 17,136 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_cpl_lists` | 3,698 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_cpl_intake` | 6,994 | – | – | – | – | – | not laid out under these constraints (passed on c8ef4a4 with 30% port delays) | – |
+| `odr_cpl_lookup` | 6,704 | 570.0 | 240.2 / 576.6 | 165.6 / 86.4 | 0 | 0 | pass | e542924 |
+| `odr_cpl_fence` | 13,824 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_cpl_select` | 7,927 | 723.0 | 197.0 / 504.0 | 81.6 / 52.3 | 0 | 0 | pass | e542924 |
+| `odr_cpl_wdone` | 2,241 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_cpl_report` | 501 | 84.0 | 764.8 / 860.6 | 15.4 / 22.4 | 0 | 0 | pass | e542924 |
+| `odr_cpl_hold` | 6,449 | – | – | – | – | – | not laid out under these constraints (passed on 959766a with 30% port delays) | – |
+| `odr_wcb_beat` | 3,606 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_wcb_doorbell` | 3,702 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_wcb_supersede` | 2,422 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_wcb_commit` | 1,739 | 205.0 | 4.4 / 501.8 | 46.7 / 34.7 | 0 | 0 | pass | e542924 |
+| `odr_wcb_data` | 30,690 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_wcb_barrier` | 616 | 91.0 | 381.3 / 686.7 | 43.0 / 34.1 | 0 | 0 | pass | e542924 |
+| `odr_wcb_lines` | 7,962 | – | – | – | – | – | not laid out under these constraints (passed on 0acaa6d with 30% port delays) | – |
+| `odr_wcb_desc` | 4,006 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_mmio_decode` | 6,801 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_mmio_bresp` | 8,275 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_mmio_rdec` | 5,838 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_mmio_rseg` | 7,862 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_contain` | 2,069 | 333.0 | 282.2 / 640.8 | 10.4 / 14.4 | 0 | 0 | pass | e542924 |
+| `odr_irq` | 562 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_rdret` | 18,333 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_regs` | 15,926 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_tick` | 210 | 28.0 | 436.6 / 712.1 | 60.1 / 42.1 | 0 | 0 | pass | e542924 |
 
-`make pnr` passes on 33 of these 43 units on logic that is the current
-design's. Rows of c8ef4a4, 4bef86b and 0acaa6d were laid out in this round, c8ef4a4
-with the RTL of this README and the other two with the same logic for those
-units.
-Rows of 959766a and 3a94dba are of a commit whose logic for that unit is the
-same, and the rows of e7dc7c4 and 3be6267 are of units whose logic has not
-changed since, apart from comments and named widths. The other 10 units
-have no finished layout of the current design, as the table says for each.
+`make pnr` passes on 10 of these 43 units under the current constraints, and
+`odr_cpl_rdout`, whose word queue doubled its cells, fails on hold by 20.3 ps
+at the slow corner and 19.5 ps at the fast one in its first attempt under
+them. The other 32 units have not been laid out under these constraints, and
+the table gives for each its earlier result with 30% port delays. Every row
+of this round was laid out on RTL whose logic for that unit is that of this
+README (e542924 and 6224998 differ only in `odr_cpl_check`, `odr_cpl_tags`,
+their parent `odr_cpl` and a comment of the completion interface).
 
-The detailed router needs 1 to 6 GB for the smaller units, 10 GB for
-`odr_cpl_rdout` and 13.3 GB for the transmit unit, whose route took 1 hour 58 minutes, and the route of the
-large build's line data path (`wcb_data_large`) peaked at 17.4 GB with 4
-threads. In this round the transmit unit was routed with 3 threads beside at
-most four smaller units with 2 threads each, two syntheses and a 2-core CI
-run. A unit of 6,700 to 11,500 cells took 27 to 82 minutes from synthesis to
-the checked route. Two smaller routes were stopped by the out-of-memory
-killer beside the transmit route (`odr_regs` at 5.7 GB and `odr_cpl_fence` at
-4.8 GB), and two more were paused in global route to keep memory for it.
+The detailed router needed up to 12 GB for `odr_cpl_rdout` in this round, and
+earlier, with 30% port delays, 13.3 GB for the transmit unit, whose route took
+1 hour 58 minutes, and 17.4 GB with 4 threads for the large build's line data
+path (`wcb_data_large`). In this round up to five routes of 2 threads each ran
+beside two syntheses and a test run, and two small routes were stopped once
+to keep memory for `odr_cpl_rdout`.
 
 The sub-modules that the splits added hold the following.
 
@@ -314,7 +317,10 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The small build misses the period before placement by 60.2 ps on 90 endpoints of `odr_cpl` (`make synth`). The failing path runs from a port's tag states through the list heads shown to the read return, the read return's selection and back into that port's list heads, about 1,900 ps of logic in one cycle. Its logic is unchanged from the design before, on which it had +33.4 ps, so the change of margin comes from the synthesis of the surrounding logic. A register between the read return's selection and the list update, or a selection made one cycle ahead, would close it. The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 33 of its 43 units on the current logic (table above). 10 units have no finished layout of the current design: their detailed routes did not fit in this machine's memory and time beside the transmit unit's route, and the table gives each one's furthest step. |
+| Layout | `make pnr` passes on 10 of its 43 units under the current constraints (table above), and `odr_cpl_rdout` fails on hold by 20.3 ps in its first attempt under them. The other 32 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB, and `odr_cpl_check` and `odr_cpl_tags`, whose logic changed. |
+| Paths through an input-to-output path of a unit are held to 1.5 periods after placement | Such a chain crosses three layouts, each of which gives it half the period, so it is held to one period only before placement, by `make synth`. The two units with no flop (`odr_cpl_lookup`, `odr_cpl_select`) hold only such paths, and `odr_cpl_rdout` has at least three (from `contained`, `wq_ready` and `free_valid`). The other units' input-to-output paths have not been listed. Registering these outputs would close it. |
+| Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
+| The reset tree is not timed as a whole | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay, but the tree from the block's pin to the units is timed nowhere, because `make synth` leaves the reset out while that tree is unbuffered. A reset register per unit would close it. |
 | A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
