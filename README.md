@@ -270,7 +270,9 @@ out.
 `make pnr` passes on 10 of these 43 units under the current constraints, and
 `odr_cpl_rdout`, whose word queue doubled its cells, fails on hold by 20.3 ps
 at the slow corner and 19.5 ps at the fast one in its first attempt under
-them. The other 32 units have not been laid out under these constraints, and
+them. Its failing paths run from the write-data inputs straight into the data
+pins of the reassembly RAM, whose clock arrives about 47 ps after that of the
+flop from which the port paths are timed, and which need 50 ps of hold. The other 32 units have not been laid out under these constraints, and
 the table gives for each its earlier result with 30% port delays. Every row
 of this round was laid out on RTL whose logic for that unit is that of this
 README (e542924 and 6224998 differ only in `odr_cpl_check`, `odr_cpl_tags`,
@@ -317,7 +319,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The small build misses the period before placement by 60.2 ps on 90 endpoints of `odr_cpl` (`make synth`). The failing path runs from a port's tag states through the list heads shown to the read return, the read return's selection and back into that port's list heads, about 1,900 ps of logic in one cycle. Its logic is unchanged from the design before, on which it had +33.4 ps, so the change of margin comes from the synthesis of the surrounding logic. A register between the read return's selection and the list update, or a selection made one cycle ahead, would close it. The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 10 of its 43 units under the current constraints (table above), and `odr_cpl_rdout` fails on hold by 20.3 ps in its first attempt under them. The other 32 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB, and `odr_cpl_check` and `odr_cpl_tags`, whose logic changed. |
+| Layout | `make pnr` passes on 10 of its 43 units under the current constraints (table above), and `odr_cpl_rdout` fails on hold by 20.3 ps in its first attempt under them, on its write-data inputs into the RAM macro (registering them or a hold margin for the macro units would close it). The other 32 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB, and `odr_cpl_check` and `odr_cpl_tags`, whose logic changed. |
 | Paths through an input-to-output path of a unit are held to 1.5 periods after placement | Such a chain crosses three layouts, each of which gives it half the period, so it is held to one period only before placement, by `make synth`. The two units with no flop (`odr_cpl_lookup`, `odr_cpl_select`) hold only such paths, and `odr_cpl_rdout` has at least three (from `contained`, `wq_ready` and `free_valid`). The other units' input-to-output paths have not been listed. Registering these outputs would close it. |
 | Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
 | The reset tree is not timed as a whole | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay, but the tree from the block's pin to the units is timed nowhere, because `make synth` leaves the reset out while that tree is unbuffered. A reset register per unit would close it. |
