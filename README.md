@@ -223,56 +223,56 @@ out.
 
 | Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets | Result | RTL commit |
 |---|---|---|---|---|---|---|---|---|
-| `odr_tx` | 32,887 | – | – | – | – | – | not laid out under these constraints (passed on 4bef86b with 30% port delays) | – |
-| `odr_wcb_data_large` | 23,938 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_tx` | 32,887 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_wcb_data_large` | 23,938 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_rdout` | 21,532 | 8,746.0 | 105.4 / 448.4 | -20.3 / -19.5 | 0 | 0 | fail on hold, first attempt under these constraints | e542924 |
 | `odr_rx_rd_place` | 14,952 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_rx_screen` | 1,037 | – | – | – | – | – | not laid out under these constraints (passed on 3be6267 with 30% port delays) | – |
-| `odr_rx_parse` | 7,231 | – | – | – | – | – | not laid out under these constraints (passed on 0acaa6d with 30% port delays) | – |
+| `odr_rx_screen` | 1,037 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_rx_parse` | 7,231 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_rx_dma` | 12,487 | 1,729.0 | 19.1 / 459.5 | 66.8 / 42.1 | 0 | 0 | pass | 6224998 |
-| `odr_rx_cplin` | 10,823 | – | – | – | – | – | not laid out under these constraints (passed on 0acaa6d with 30% port delays) | – |
+| `odr_rx_cplin` | 10,823 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_rx_msi` | 3,091 | 461.0 | 294.3 / 633.2 | 50.0 / 36.3 | 0 | 0 | pass | e542924 |
 | `odr_rx_rd_queue` | 26,966 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_rx_rd_plan` | 7,534 | – | – | – | – | – | not laid out under these constraints (passed on 959766a with 30% port delays) | – |
+| `odr_rx_rd_plan` | 7,534 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_rx_cpld_walk` | 26,791 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_rx_cpld_fetch` | 11,451 | – | – | – | – | – | not laid out under these constraints (passed on 0acaa6d with 30% port delays) | – |
+| `odr_rx_cpld_fetch` | 11,451 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_rx_cpld_form` | 7,205 | 974.0 | 180.0 / 564.8 | 72.0 / 45.7 | 0 | 0 | pass | e542924 |
 | `odr_cpl_check` | 17,616 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_cpl_scan` | 9,285 | – | – | – | – | – | not laid out under these constraints (passed on c8ef4a4 with 30% port delays) | – |
+| `odr_cpl_scan` | 9,285 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_tags` | 17,136 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_cpl_lists` | 3,698 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
-| `odr_cpl_intake` | 6,994 | – | – | – | – | – | not laid out under these constraints (passed on c8ef4a4 with 30% port delays) | – |
+| `odr_cpl_lists` | 3,698 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_cpl_intake` | 6,994 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_lookup` | 6,704 | 570.0 | 240.2 / 576.6 | 165.6 / 86.4 | 0 | 0 | pass | e542924 |
 | `odr_cpl_fence` | 13,824 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_select` | 7,927 | 723.0 | 197.0 / 504.0 | 81.6 / 52.3 | 0 | 0 | pass | e542924 |
-| `odr_cpl_wdone` | 2,241 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_cpl_wdone` | 2,241 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_report` | 501 | 84.0 | 764.8 / 860.6 | 15.4 / 22.4 | 0 | 0 | pass | e542924 |
-| `odr_cpl_hold` | 6,449 | – | – | – | – | – | not laid out under these constraints (passed on 959766a with 30% port delays) | – |
-| `odr_wcb_beat` | 3,606 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
-| `odr_wcb_doorbell` | 3,702 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
-| `odr_wcb_supersede` | 2,422 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_cpl_hold` | 6,449 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_wcb_beat` | 3,606 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_wcb_doorbell` | 3,702 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_wcb_supersede` | 2,422 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_wcb_commit` | 1,739 | 205.0 | 4.4 / 501.8 | 46.7 / 34.7 | 0 | 0 | pass | e542924 |
 | `odr_wcb_data` | 30,690 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_wcb_barrier` | 616 | 91.0 | 381.3 / 686.7 | 43.0 / 34.1 | 0 | 0 | pass | e542924 |
-| `odr_wcb_lines` | 7,962 | – | – | – | – | – | not laid out under these constraints (passed on 0acaa6d with 30% port delays) | – |
-| `odr_wcb_desc` | 4,006 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
-| `odr_mmio_decode` | 6,801 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_wcb_lines` | 7,962 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_wcb_desc` | 4,006 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_mmio_decode` | 6,801 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_mmio_bresp` | 8,275 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
-| `odr_mmio_rdec` | 5,838 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
-| `odr_mmio_rseg` | 7,862 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_mmio_bresp` | 8,275 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_mmio_rdec` | 5,838 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_mmio_rseg` | 7,862 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_contain` | 2,069 | 333.0 | 282.2 / 640.8 | 10.4 / 14.4 | 0 | 0 | pass | e542924 |
-| `odr_irq` | 562 | – | – | – | – | – | not laid out under these constraints (passed on e7dc7c4 with 30% port delays) | – |
+| `odr_irq` | 561 | 84.0 | 434.8 / 696.0 | 56.3 / 40.5 | 0 | 0 | pass | e542924 |
 | `odr_rdret` | 18,333 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_regs` | 15,926 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_tick` | 210 | 28.0 | 436.6 / 712.1 | 60.1 / 42.1 | 0 | 0 | pass | e542924 |
 
-`make pnr` passes on 10 of these 43 units under the current constraints, and
+`make pnr` passes on 11 of these 43 units under the current constraints, and
 `odr_cpl_rdout`, whose word queue doubled its cells, fails on hold by 20.3 ps
 at the slow corner and 19.5 ps at the fast one in its first attempt under
 them. Its failing paths run from the write-data inputs straight into the data
 pins of the reassembly RAM, whose clock arrives about 47 ps after that of the
-flop from which the port paths are timed, and which need 50 ps of hold. The other 32 units have not been laid out under these constraints, and
+flop from which the port paths are timed, and which need 50 ps of hold. The other 31 units have not been laid out under these constraints, and
 the table gives for each its earlier result with 30% port delays. Every row
 of this round was laid out on RTL whose logic for that unit is that of this
 README (e542924 and 6224998 differ only in `odr_cpl_check`, `odr_cpl_tags`,
@@ -319,7 +319,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The small build misses the period before placement by 60.2 ps on 90 endpoints of `odr_cpl` (`make synth`). The failing path runs from a port's tag states through the list heads shown to the read return, the read return's selection and back into that port's list heads, about 1,900 ps of logic in one cycle. Its logic is unchanged from the design before, on which it had +33.4 ps, so the change of margin comes from the synthesis of the surrounding logic. A register between the read return's selection and the list update, or a selection made one cycle ahead, would close it. The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 10 of its 43 units under the current constraints (table above), and `odr_cpl_rdout` fails on hold by 20.3 ps in its first attempt under them, on its write-data inputs into the RAM macro (registering them or a hold margin for the macro units would close it). The other 32 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB, and `odr_cpl_check` and `odr_cpl_tags`, whose logic changed. |
+| Layout | `make pnr` passes on 11 of its 43 units under the current constraints (table above), and `odr_cpl_rdout` fails on hold by 20.3 ps in its first attempt under them, on its write-data inputs into the RAM macro (registering them or a hold margin for the macro units would close it). The other 31 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB, and `odr_cpl_check` and `odr_cpl_tags`, whose logic changed. |
 | Paths through an input-to-output path of a unit are held to 1.5 periods after placement | Such a chain crosses three layouts, each of which gives it half the period, so it is held to one period only before placement, by `make synth`. The two units with no flop (`odr_cpl_lookup`, `odr_cpl_select`) hold only such paths, and `odr_cpl_rdout` has at least three (from `contained`, `wq_ready` and `free_valid`). The other units' input-to-output paths have not been listed. Registering these outputs would close it. |
 | Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
 | The reset tree is not timed as a whole | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay, but the tree from the block's pin to the units is timed nowhere, because `make synth` leaves the reset out while that tree is unbuffered. A reset register per unit would close it. |
