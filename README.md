@@ -323,6 +323,8 @@ with the same reason, so that CI passes while they remain visible.
 | Paths through an input-to-output path of a unit are held to 1.5 periods after placement | Such a chain crosses three layouts, each of which gives it half the period, so it is held to one period only before placement, by `make synth`. The two units with no flop (`odr_cpl_lookup`, `odr_cpl_select`) hold only such paths, and `odr_cpl_rdout` has at least three (from `contained`, `wq_ready` and `free_valid`). The other units' input-to-output paths have not been listed. Registering these outputs would close it. |
 | Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
 | The reset tree is not timed as a whole | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay, but the tree from the block's pin to the units is timed nowhere, because `make synth` leaves the reset out while that tree is unbuffered. A reset register per unit would close it. |
+| The specification's decode time of a host write | The Writes section says a write is decoded within 2 cycles of its AW handshake, but while 4 decoded writes of the slave wait for their W beats a later write waits longer (read in `odr_mmio_decode`, not tested). The meeting table's row for requests around a release states it. |
+| The specification's start of a line's hold deadline | The Write combining section counts a line's deadline from the placement of its opening beat, while the design and the reference model count it from that beat's handshake, 2 cycles earlier (read in `odr_wcb_beat`, not tested). |
 | A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
