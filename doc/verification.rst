@@ -478,7 +478,7 @@ with the TLP that cocotbext-pcie's ``Tlp`` encodes for one DW of zero data,
 byte count 1 and the lower address of the DW, whose bits 1:0 are 00.
 ``test_zero_length_upper_half`` covers lanes 4 to 7 and
 ``test_zero_length_lower_half`` lanes 0 to 3, on both builds.
-=======
+
 Short completions
 -----------------
 
