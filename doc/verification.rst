@@ -539,6 +539,81 @@ was released. It also fails if ``s_axi_rready`` falls or if no R beat after
 the first of its read met a receive beat. The test runs once per fixed seed
 on both builds (``-k read_stream``).
 
+Design review cases
+-------------------
+
+The tests in ``dv/tests/test_review_cases.py`` turn rows R54, R55, R60 to R62
+and R65 of ``doc/design_review.rst`` into top-level cases on port 0, and you
+run them on both builds with ``-k review_cases``. Except in
+``test_read_at_release``, the bench answers every MRd by hand, so each CplD,
+cut or whole, is built from the request with cocotbext-pcie's ``Tlp``. A cut
+CplD keeps its header and ends after 5 payload DWs, starting at DW4 so that
+it runs into a second beat. A fence is made by holding the B channel of the
+port's DMA master and sending an 8-DW MWr ahead of the completions. Every
+read's R beats are compared with the device's bytes or the error response.
+
+======================================  =====  =============================================
+Test                                    Row    Stimulus and expected outcome
+======================================  =====  =============================================
+``test_cut_copy_after_end``             R54    a 64-byte read ended by its whole CplD waits
+                                               for its fence, and a cut copy arrives 64
+                                               cycles later. OKAY with the device's bytes,
+                                               ``ERR_COUNT0`` and ``ERR_COUNT7`` at 1
+``test_cut_copy_in_shared_beat``        R54    the same, with the copy starting at DW4 of
+                                               the whole CplD's last beat, 2 cycles after
+                                               its first beat
+``test_cut_cpld_fails_check``           R54    the first CplD of a 128-byte read is cut and
+                                               has byte count 124, then both CplDs come
+                                               whole. OKAY with the device's bytes, both
+                                               counters at 1
+``test_trigger_set_at_cut_end``         R55    ``ERR_TRIGGER`` written from 0x6032 to 0x6033
+                                               with its access phase 2 and 1 cycles before,
+                                               in and 1 cycle after the last beat of a cut
+                                               final CplD. The error response, never OKAY,
+                                               and ``ERR_COUNT0`` at 1
+``test_trigger_cleared_at_cut_end``     R55    the same from 0x6033 to 0x6032
+``test_single_beats_beside_cplds``      R60    16 one-beat reads on 16 IDs released by the
+                                               fence while the CplDs of eight 256-byte reads
+                                               arrive at line rate. One R beat per cycle
+``test_segments_beside_short_cplds``    R61    eight 256-byte segments released while 48
+                                               4-byte CplDs arrive, one per beat. One R beat
+                                               per cycle
+``test_segments_beside_32_byte_cplds``  R62    eight 256-byte segments released while 40
+                                               32-byte CplDs arrive at line rate. One R beat
+                                               per cycle
+``test_read_at_release``                R65    a 64-byte read of ID 3 whose AR is accepted
+                                               3, 2, 1 and 0 cycles before a release takes
+                                               effect. One answer, the error response at 3
+                                               and the device's bytes at 0, and later reads
+                                               of ID 3 on both ports answered
+======================================  =====  =============================================
+
+The R54 cases also check that the port stays uncontained and that
+``TAG_STATUS`` returns to 0, and the two cut-copy cases check that the read
+is not answered while the fence waits. The R55 and R65 cases aim the register write or the AR from the offset that the
+previous attempt reached and fail if any offset is not reached in 6
+attempts. They log at each offset whether the port was contained or the
+request failed, or whether the read was forwarded. A contained port is
+released before the next attempt.
+
+The R rate cases release the fence in the cycle in which the other CplDs
+start, and they count the empty R cycles from the first to the last beat of
+the released reads, telling those inside a read from those between reads.
+They also fail if ``s_axi_rready`` falls, if no receive beat was taken in
+that span or if an error is counted. A missed figure is raised last, as
+``TargetMissed``. The figures are the same on both builds.
+
+===================================  ===========  ==============================
+Case                                 Target       Measured
+===================================  ===========  ==============================
+16 one-beat reads beside 256-byte    16 cycles    27 cycles, 11 empty cycles
+CplDs                                             between reads
+64 beats of 256-byte segments        64 cycles    87 cycles, 23 empty cycles at
+beside 4-byte CplDs                               6 of 7 segment boundaries
+64 beats of 256-byte segments        64 cycles    83 cycles, 19 empty cycles at
+beside 32-byte CplDs                              5 of 7 segment boundaries
+===================================  ===========  ==============================
+
 Error counting and logging
 --------------------------
 
