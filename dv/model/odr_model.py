@@ -1587,3 +1587,218 @@ class ReadModel:
 def config_target(tlp):
     target = int(tlp.completer_id)
     return target >> 8, (target >> 3) & 0x1F, target & 0x7, (tlp.address & 0xFFC) >> 2
+
+
+# Cycles from the last beat of a segment's final completion on the receive stream after which its data counts as
+# released for the R rate rule. This is a testbench assumption, because no latency of the receive path is specified.
+RELEASE_MARGIN = 64
+
+# Cycles between an AR and the end of a segment of its ID that the meeting count records
+MEET_WINDOW = 8
+MEET_DEPTH_TOP = 3
+
+# Cycles of R channel history given with a gap, and gaps given in the log
+HISTORY_CYCLES = 12
+GAPS_SHOWN = 12
+AR_NEAR_CYCLES = 2
+
+
+class ReadReturnWatch:
+    """The R rate rule and the meeting of a new read with the head of its ID's segment list, seen at the ports.
+
+    With RREADY high, an R beat must be taken in every cycle in which an ID's next segment has been released. A
+    segment counts as released RELEASE_MARGIN cycles after the last beat of its final completion.
+
+    A read's segments join its ID's list after its AR, and the head leaves the list as its last beat is handed to
+    the R output, both in cycles that the ports do not show. The watch therefore counts every AR that comes 0 to
+    MEET_WINDOW cycles before the last R beat of a segment of the same ID, by that offset and by the number of the
+    ID's segments, the ending one included, that were ahead of the new read at that beat.
+    """
+
+    def __init__(self, env, read_model, margin=RELEASE_MARGIN):
+        self.env = env
+        self.read_model = read_model
+        self.margin = margin
+        self.rready = env.dut.s_axi_rready
+        self.rvalid = env.dut.s_axi_rvalid
+        self.history = []
+        self.reads = []
+        self.ar_cycles = {}
+        self.queues = {}
+        self.beats = {}
+        self.segment_beats = {}
+        self.requests = {}
+        self.taken = {}
+        self.final = {}
+        self.recent = {}
+        self.meetings = {}
+        self.gaps = []
+        self.latency = []
+        self.rready_low = 0
+        self.rready_rise = None
+        self.handshake = None
+        self.handshake_id = None
+        self.ar_taken = None
+        self.was_ready = False
+        env.monitor.ar_listeners.append(self.ar)
+        env.monitor.r_listeners.append(self.r)
+        for device in read_model.devices:
+            device.request_listeners.append(self.request)
+        for monitor in read_model.rx_monitors:
+            monitor.listeners.append(self.received)
+        env.cycle_listeners.append(self.sample)
+
+    # Segment of every beat of a read, by the first byte of the beat
+    @staticmethod
+    def _beat_segments(read):
+        found = []
+        for first, _ in read.beat_ranges:
+            first = max(first, read.address)
+            found.append(next((segment for segment in read.segments
+                               if segment.axi_address <= first < segment.axi_address + segment.size), None))
+        return found
+
+    def ar(self, cycle, arid, address, length, size, burst):
+        read = self.read_model.reads[-1]
+        self.reads.append(read)
+        self.ar_cycles[id(read)] = cycle
+        self.ar_taken = (cycle, arid)
+        self.segment_beats[id(read)] = self._beat_segments(read)
+        self.beats[id(read)] = []
+        self.queues.setdefault(arid, []).append([read, 0])
+        recent = self.recent.setdefault(arid, [])
+        recent.append((cycle, read))
+
+    def request(self, port, request):
+        self.requests[(port, request.tlp.tag)] = request
+        self.taken[id(request)] = 0
+
+    def received(self, port, cycle, dws):
+        from odr_rx_monitor import completion_fields
+
+        fields = completion_fields(dws)
+        if fields is None:
+            return
+        request = self.requests.get((port, fields[0]))
+        if request is None:
+            return
+        self.taken[id(request)] += 1
+        if self.taken[id(request)] == len(request.completions):
+            self.final[id(request)] = cycle
+
+    def segment_released(self, segment):
+        if segment is None or segment.request is None:
+            return None
+        return self.final.get(id(segment.request))
+
+    def released(self, read):
+        """Cycle of the last final completion of a read's segments, or None while one is owed."""
+        cycles = [self.segment_released(segment) for segment in read.segments]
+        return None if not cycles or None in cycles else max(cycles)
+
+    def beats_of(self, read):
+        return self.beats[id(read)]
+
+    def r(self, cycle, rid, rdata, rresp, rlast):
+        self.handshake = cycle
+        self.handshake_id = rid
+        if self.gaps and self.gaps[-1]["next"] is None:
+            self.gaps[-1]["next"] = (cycle, rid)
+        queue = self.queues.get(rid)
+        if not queue:
+            return
+        entry = queue[0]
+        read, beat = entry
+        segments = self.segment_beats[id(read)]
+        self.beats[id(read)].append(cycle)
+        segment = segments[beat] if beat < len(segments) else None
+        if beat == 0 or segments[beat - 1] is not segment:
+            released = self.segment_released(segment)
+            if released is not None:
+                self.latency.append(cycle - released)
+
+        # Count the ARs just before the end of this segment by the segments ahead of them
+        if beat + 1 >= len(segments) or segments[beat + 1] is not segment:
+            self._meet(rid, cycle, queue)
+        entry[1] += 1
+        if entry[1] >= read.beats:
+            queue.pop(0)
+
+    def _meet(self, rid, cycle, queue):
+        recent = [(start, read) for start, read in self.recent.get(rid, []) if cycle - start <= MEET_WINDOW]
+        self.recent[rid] = recent
+        for start, new in recent:
+            ahead = 0
+            for read, beat in queue:
+                if read is new:
+                    break
+                segments = self.segment_beats[id(read)]
+                ahead += len({id(segment) for segment in segments[beat:]})
+            else:
+                continue
+            if ahead:
+                key = (min(ahead, MEET_DEPTH_TOP), cycle - start)
+                self.meetings[key] = self.meetings.get(key, 0) + 1
+
+    def sample(self, cycle):
+        if self.env.in_reset:
+            return
+        ready = bool(int(self.rready.value))
+        if not ready:
+            self.rready_low += 1
+        elif not self.was_ready:
+            self.rready_rise = cycle
+        self.was_ready = ready
+
+        # Keep the last cycles of the R channel for the report of a gap
+        taken = self.handshake_id if self.handshake == cycle else None
+        ar = self.ar_taken[1] if self.ar_taken is not None and self.ar_taken[0] == cycle else None
+        self.history = self.history[-(HISTORY_CYCLES - 1):] + [(cycle, ready, int(self.rvalid.value), taken, ar)]
+        if not ready or self.handshake == cycle:
+            return
+
+        # Note every ID whose next segment was released long enough ago
+        waiting = []
+        for rid, queue in sorted(self.queues.items()):
+            if not queue:
+                continue
+            read, beat = queue[0]
+            segments = self.segment_beats[id(read)]
+            released = self.segment_released(segments[beat] if beat < len(segments) else None)
+            if released is not None and cycle - released >= self.margin:
+                waiting.append((rid, read.label, beat, released))
+        if waiting:
+            near = any(entry[4] is not None for entry in self.history[-(AR_NEAR_CYCLES + 1):])
+            self.gaps.append(dict(cycle=cycle, waiting=waiting, recent=self._recent_text(), next=None, near=near))
+
+    def _recent_text(self):
+        return ", ".join(f"{cycle}:{'R' if ready else '-'}{'V' if valid else '-'}"
+                         + ("" if taken is None else f" R{taken}") + ("" if ar is None else f" AR{ar}")
+                         for cycle, ready, valid, taken, ar in self.history)
+
+    def report(self, log=None):
+        log = log or self.read_model.log
+        if self.latency:
+            log.info("first R beat of a segment %d to %d cycles after its final completion", min(self.latency),
+                     max(self.latency))
+        if self.meetings:
+            for depth in range(1, MEET_DEPTH_TOP + 1):
+                row = " ".join(f"{self.meetings.get((depth, offset), 0):4}" for offset in range(MEET_WINDOW + 1))
+                log.info("ARs 0 to %d cycles before a segment end with %s%d segment(s) of the ID ahead: %s",
+                         MEET_WINDOW, "at least " if depth == MEET_DEPTH_TOP else "", depth, row)
+        log.info("%d cycles with RREADY high, no R beat and a segment released %d or more cycles earlier, %d of them "
+                 "no more than %d cycles after an AR handshake", len(self.gaps), self.margin,
+                 sum(1 for gap in self.gaps if gap["near"]), AR_NEAR_CYCLES)
+        for gap in self.gaps[:GAPS_SHOWN]:
+            waiting = "; ".join(f"{label} beat {beat} released by cycle {released}"
+                                for _, label, beat, released in gap["waiting"])
+            log.error("cycle %d: no R beat with %s waiting, next R beat %s, R channel before it (cycle:RREADY RVALID, "
+                      "R<ID> taken, AR<ID> taken) %s", gap["cycle"], waiting, gap["next"], gap["recent"])
+
+    def check(self):
+        if self.gaps:
+            first = self.gaps[0]
+            _, label, beat, released = first["waiting"][0]
+            raise AssertionError(f"{len(self.gaps)} cycles with RREADY high and no R beat while a segment was "
+                                 f"released, first in cycle {first['cycle']} with {label} beat {beat} released by "
+                                 f"cycle {released}")
