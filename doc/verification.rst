@@ -539,6 +539,64 @@ was released. It also fails if ``s_axi_rready`` falls or if no R beat after
 the first of its read met a receive beat. The test runs once per fixed seed
 on both builds (``-k read_stream``).
 
+Read return chains
+------------------
+
+The tests in ``dv/tests/test_read_chain.py`` check how the read return
+chains the segments of one ID and shares the R channel among IDs. Every case
+runs at seeds 20240607, 11 and 12 on both builds (``-k read_chain``). Every R
+beat is checked against the device's data and the per-ID order by the read
+model. ``ReadReturnWatch`` in ``dv/model/odr_model.py`` also fails a test in
+any cycle in which ``s_axi_rready`` is high, no R beat is taken, and the next
+segment of some ID had its final completion taken 64 or more cycles earlier.
+The specification gives no time from the receive stream to the release of a
+segment, so the 64 cycles are a margin of the testbench.
+``test_chain_backlog`` and ``test_chain_head_last`` wait 100 cycles after the
+last completion of a group before they expect its beats without a gap.
+
+=============================  ==============================================  ================================
+Test                           Stimulus                                        Checks and coverage
+=============================  ==============================================  ================================
+``test_chain_backlog``         24 rounds with ``s_axi_rready`` low, each of    the first R beat in the first
+                               2 to 8 reads of one ID (4 IDs of 2 to 7 reads   cycle of ``s_axi_rready`` high,
+                               in every fourth round), all answered before     then one beat per cycle to the
+                               ``s_axi_rready`` rises. The reads are of one    last. At least 24 segments of
+                               beat, two beats in one segment, or two beats    one ID taken in the cycle after
+                               on each side of a 256-byte boundary.            the previous one, for each shape
+``test_chain_head_last``       24 rounds of 3 to 8 reads of one ID with        no beat ahead of the held read,
+                               ``s_axi_rready`` high. The head, and in half    then no gap from it to the next
+                               the rounds one later read, is held while the    held read, except before its
+                               others are answered newest first or shuffled.   own segments. At least 20 held
+                               Each held read is answered in turn.             reads returned with later reads
+                                                                               released before them
+``test_chain_join_at_head``    40 bursts of 2 to 8 reads of one ID, 0 to 8     every one of the 27 meeting
+                               cycles apart, then groups aimed so that a new   bins seen at least 3 times
+                               AR comes 0 to 8 cycles before the last beat of
+                               a segment with 1, 2, or 3 or more segments of
+                               its ID ahead of it
+``test_chain_all_ids``         2,000 reads of up to 192 bytes (8 beats below   all 16 IDs used, at least 200
+                               a size of 32 bytes) on all 16 IDs and           reads across a segment boundary,
+                               every port, ``s_axi_rready`` low in about a     and ``s_axi_rready`` low in
+                               fifth of the cycles, completions out of order   some cycles
+                               and split at the RCB
+=============================  ==============================================  ================================
+
+The cycle in which a new segment joins its ID's list and the cycle in which
+the head leaves it are inside the block. ``test_chain_join_at_head``
+therefore counts meetings at the ports. A meeting is an AR that comes 0 to 8
+cycles before the last R beat of a segment of the same ID, and it is binned
+by that offset and by the number of the ID's segments ahead of the new read
+at that beat, the ending one included. Because every offset from 0 to 8 is
+reached at every depth, a join in the cycle of a leave is reached for any
+latency of up to 8 cycles from the AR handshake to the join plus from the
+leave to the last R beat. A depth of one
+needs the new AR about one read latency after the previous AR of its ID, so
+the aimed groups take the latency of the previous group's head as their aim.
+
+When the watch finds a gap, the log gives every ID that was waiting with its
+release cycle, the next R beat, and the last 12 cycles of the R channel with
+the IDs of the R and AR handshakes.
+
 Error counting and logging
 --------------------------
 
