@@ -1600,7 +1600,6 @@ MEET_DEPTH_TOP = 3
 # Cycles of R channel history given with a gap, and gaps given in the log
 HISTORY_CYCLES = 12
 GAPS_SHOWN = 12
-AR_NEAR_CYCLES = 2
 
 
 class ReadReturnWatch:
@@ -1768,8 +1767,7 @@ class ReadReturnWatch:
             if released is not None and cycle - released >= self.margin:
                 waiting.append((rid, read.label, beat, released))
         if waiting:
-            near = any(entry[4] is not None for entry in self.history[-(AR_NEAR_CYCLES + 1):])
-            self.gaps.append(dict(cycle=cycle, waiting=waiting, recent=self._recent_text(), next=None, near=near))
+            self.gaps.append(dict(cycle=cycle, waiting=waiting, recent=self._recent_text(), next=None))
 
     def _recent_text(self):
         return ", ".join(f"{cycle}:{'R' if ready else '-'}{'V' if valid else '-'}"
@@ -1786,9 +1784,8 @@ class ReadReturnWatch:
                 row = " ".join(f"{self.meetings.get((depth, offset), 0):4}" for offset in range(MEET_WINDOW + 1))
                 log.info("ARs 0 to %d cycles before a segment end with %s%d segment(s) of the ID ahead: %s",
                          MEET_WINDOW, "at least " if depth == MEET_DEPTH_TOP else "", depth, row)
-        log.info("%d cycles with RREADY high, no R beat and a segment released %d or more cycles earlier, %d of them "
-                 "no more than %d cycles after an AR handshake", len(self.gaps), self.margin,
-                 sum(1 for gap in self.gaps if gap["near"]), AR_NEAR_CYCLES)
+        log.info("%d cycles with RREADY high, no R beat and a segment released %d or more cycles earlier",
+                 len(self.gaps), self.margin)
         for gap in self.gaps[:GAPS_SHOWN]:
             waiting = "; ".join(f"{label} beat {beat} released by cycle {released}"
                                 for _, label, beat, released in gap["waiting"])
