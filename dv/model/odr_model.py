@@ -1457,7 +1457,8 @@ class ReadModel:
         answer = request.answer
         if answer.late:
             return "either"
-        if answer.status != "SC" or answer.poison or answer.drop or answer.drop_all:
+        # A CplD that ends before its Length past its first beat fails its request, as a poisoned one does
+        if answer.status != "SC" or answer.poison or answer.short or answer.drop or answer.drop_all:
             return "error"
         return "data"
 

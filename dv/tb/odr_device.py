@@ -90,7 +90,11 @@ class CreditState:
 
 @dataclass
 class Answer:
-    """How the device answers one request: status, poisoned and dropped completions, delay."""
+    """How the device answers one request: status, poisoned and dropped completions, delay.
+
+    short maps a completion index to the payload DWs sent before its early end beat. The cut must run past the
+    first beat, because the receive path drops a TLP that ends in its first beat whole and fails nothing.
+    """
 
     status: str = "SC"
     delay: int = None
@@ -99,6 +103,7 @@ class Answer:
     drop_all: bool = False
     gaps: list = None
     late: bool = False
+    short: dict = field(default_factory=dict)
 
 
 @dataclass
@@ -710,9 +715,29 @@ class OdrDevice:
         last = all(item[1] != serial for item in self.cpl_queue)
         if last and self.outstanding.get(request.tlp.tag) is request:
             del self.outstanding[request.tlp.tag]
+        self.send_completion(request, index, cycle)
+
+    def send_completion(self, request, index, cycle, start=None):
+        """Hand one completion of a request to the receive stream, cut short where its answer says so."""
+        completion = request.completions[index]
+        cut = request.answer.short.get(index)
+        dws = None
+        if cut is not None:
+            header_dws = completion.get_header_size_dw()
+            dws = tlp_to_wire(completion)[:header_dws + cut]
         self.cpl_sent += 1
         request.sent_cycles.append(cycle)
-        self.completer.send(completion)
+        position = self.completer.send(completion, start=start, dws=dws)
+        if cut is not None and position + len(dws) <= DW_PER_BEAT:
+            self.error(f"cycle {cycle}: completion {index} of tag {request.tlp.tag:#04x} cut after {cut} payload DWs "
+                       f"ends in its first beat, which the receive path drops whole")
+        return position
+
+    def take_completions(self, request):
+        """Remove the queued completions of a request, for a test that sends them itself."""
+        taken = [entry for entry in self.cpl_queue if entry[4] is request]
+        self.cpl_queue = [entry for entry in self.cpl_queue if entry[4] is not request]
+        return [entry[2] for entry in taken]
 
     def release_completions(self):
         self.withhold_completions = False
