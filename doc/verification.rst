@@ -539,6 +539,60 @@ was released. It also fails if ``s_axi_rready`` falls or if no R beat after
 the first of its read met a receive beat. The test runs once per fixed seed
 on both builds (``-k read_stream``).
 
+Reassembly writes
+-----------------
+
+The tests in ``dv/tests/test_reassembly_write.py`` place CplDs on the receive
+stream back to back, so that writes into the reassembly buffer follow each
+other in consecutive cycles, while ``s_axi_rready`` is held high. In every
+test but ``test_reads_in_flight`` the bench takes each MRd from the device and
+builds its CplDs with cocotbext-pcie's ``Tlp``, with the byte count still to
+be returned and the lower address of the first byte, and queues them with no
+idle cycle between them. The read model checks the data and response of every
+R beat against the device's memory, and a test fails if ``s_axi_rready``
+falls. The runner lists each test at the seeds 20240607, 11 and 12, and you
+run them on both builds with ``-k reassembly_write``.
+
+================================  ==============================================
+Test                              Stimulus and checks
+================================  ==============================================
+``test_split_at_every_boundary``  reads from every DW of the first RCB block to
+                                  the end of the segment, and from seven odd
+                                  bytes to a random beat of 1, 4 or 32 bytes,
+                                  each answered once for every non-empty subset
+                                  of its RCB boundaries, at an RCB of 64 and of
+                                  128 bytes, four reads to a batch
+``test_final_cpld_read_out``      96 reads whose last DW is each DW of its
+                                  32-byte block, as a 1-DW read of byte beats,
+                                  the block alone, two blocks, or a final CplD
+                                  after an RCB split, with the final CplD at
+                                  DW0, DW4 or in a shared beat, sent right
+                                  after a non-final CplD of a second read and
+                                  right before a CplD of a third
+``test_reads_in_flight``          1,000 reads of 1 to 256 bytes, a tenth of them
+                                  whole segments, on 16 IDs and both ports with
+                                  32 in flight, answered by the devices out of
+                                  order and split at random RCB boundaries, with
+                                  0 to 3 idle cycles before every TLP start and
+                                  MWr, MRd, ERR_COR and vendor messages mixed in
+``test_short_cpld_before_good``   a 256-byte read answered in CplDs of 256,
+                                  128 + 128 or 64 + 128 + 64 bytes, one of them
+                                  cut at DW0 or DW4 just past its first beat,
+                                  at two random DWs and one DW short of its
+                                  Length, followed at once by a CplD of another
+                                  read for the same offsets of its segment
+================================  ==============================================
+
+``test_final_cpld_read_out`` logs the cycles from the end beat of each final
+CplD to the first R beat of its read. ``test_reads_in_flight`` runs at an RCB
+of 128 bytes at odd seeds. It also checks every MWr on the DMA master, the
+data of the CplDs that answer the MRds, ``ERR_STATUS`` against the message
+bits alone and ``TAG_STATUS`` at 0, and it fails if no CplD of 1 DW or of
+64 DWs was sent. ``test_short_cpld_before_good`` runs with ``ERR_TRIGGER`` at
+0x6032. Every beat of the cut read must be SLVERR with zero data, the other
+read must be exact, ``ERR_STATUS`` must hold the malformed bit alone after
+each case, and the port must stay open.
+
 Error counting and logging
 --------------------------
 
