@@ -169,7 +169,6 @@ class Bench:
 
 # Several CplDs of one read, split at legal boundaries and sent back to back
 BATCH_READS = 4
-DW_STARTS = range(0, 64, 4)
 BYTE_STARTS = (1, 2, 3, 0x3D, 0x42, 0x7F, 0x9E)
 
 
