@@ -22,6 +22,9 @@ READ_CHAIN_TESTS = [
 
 READ_CHAIN_CASES = [f"{name}-seed{seed}" for name in READ_CHAIN_TESTS for seed in READ_CHAIN_SEEDS]
 
+# The large build runs the first seed only, to keep its simulation time in bounds
+READ_CHAIN_LARGE_CASES = [f"{name}-seed{READ_CHAIN_SEEDS[0]}" for name in READ_CHAIN_TESTS]
+
 # The mark expects only the R rate to fail. Data, order and the counts of the same runs are still checked.
 READ_CHAIN_ISSUES = {}
 
@@ -39,6 +42,6 @@ def test_read_chain(testcase):
     run("small", "test_read_chain", testcase)
 
 
-@pytest.mark.parametrize("testcase", with_issues(READ_CHAIN_CASES, READ_CHAIN_ISSUES))
+@pytest.mark.parametrize("testcase", with_issues(READ_CHAIN_LARGE_CASES, READ_CHAIN_ISSUES))
 def test_read_chain_large(testcase):
     run("large", "test_read_chain", testcase)
