@@ -61,6 +61,12 @@ module odr_cpl_checker
     input logic                                      word_arrive,
     input logic                                      word_offer,
     input logic                                      word_room,
+    input logic                                      ram_read,
+    input logic       [          7:0]                ram_read_addr,
+    input logic                                      word_take,
+    input logic       [          7:0]                word_take_addr,
+    input logic                                      stage_word,
+    input logic       [          7:0]                stage_addr,
     input logic                                      npreq_valid,
     input logic                                      npreq_ready,
     input logic       [          7:0]                npreq_tag,
@@ -617,6 +623,17 @@ module odr_cpl_checker
   c_cpl_word_room :
   cover property (@(posedge clk) disable iff (!rst_n) !word_room);
 
+  // Read no word of the reassembly RAM that is taken from the write queue or staged for writing
+  // The stage writes a taken word in the next cycle, so a read of it in either cycle would return
+  // the old contents.
+  a_cpl_read_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_read |-> !(word_take && (word_take_addr == ram_read_addr)) &&
+      !(stage_word && (stage_addr == ram_read_addr)))
+  else $error("odr_cpl: RAM read of word %02x before its write", ram_read_addr);
+  c_cpl_read_staged :
+  cover property (@(posedge clk) disable iff (!rst_n) ram_read && word_take);
+
   // Hold a request until the transmit unit takes it
   a_cpl_npreq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -720,6 +737,12 @@ bind odr_cpl odr_cpl_checker #(
     .word_arrive      (u_rdout.read_wait_q),
     .word_offer       (u_rdout.u_word.in_valid),
     .word_room        (u_rdout.u_word.in_ready),
+    .ram_read         (u_rdout.read_go),
+    .ram_read_addr    ({u_rdout.load_tag_q, u_rdout.load_word_q}),
+    .word_take        (wq_valid && wq_ready && wq_word),
+    .word_take_addr   (wq_addr),
+    .stage_word       (u_rdout.stage_word_q),
+    .stage_addr       (u_rdout.stage_addr_q),
     .npreq_valid      (npreq.valid),
     .npreq_ready      (npreq.ready),
     .npreq_tag        (npreq.tag),

@@ -84,7 +84,9 @@ module odr_cpl_rdout
   // RAM
   logic                       prefer_read_q;
   logic                       write_go;
-  logic                       write_word;
+  logic                       stage_word_q;
+  logic      [           7:0] stage_addr_q;
+  logic      [    LINE_W-1:0] stage_data_q;
   logic                       read_go;
   logic                       ram_ce;
   logic      [           7:0] ram_addr;
@@ -192,7 +194,8 @@ module odr_cpl_rdout
   end
 
   // Share the RAM, alternating priority and favouring writes when their queue fills
-  // An entry that only ends a request needs no RAM access, so a read can go with it.
+  // A word taken from the queue is written in the next cycle, which no read can then use. An entry
+  // that only ends a request stages no word.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prefer_read_q <= 1'b0;
@@ -201,12 +204,32 @@ module odr_cpl_rdout
     end
   end
 
-  assign write_go   = wq_valid && (wq_urgent || !read_req || !prefer_read_q);
-  assign write_word = write_go && wq_word;
-  assign read_go    = read_req && !write_word;
-  assign wq_ready   = write_go;
-  assign ram_ce     = write_word || read_go;
-  assign ram_addr   = write_word ? wq_addr : {load_tag_q, load_word_q};
+  assign write_go = wq_valid && (wq_urgent || !read_req || !prefer_read_q);
+  assign wq_ready = write_go;
+
+  // Stage each taken word and write it in the next cycle
+  // The macro's data, address and write enable are driven from these flops, so that no input port
+  // reaches its pins. A segment's first read comes at least four cycles after its last word leaves
+  // the queue (fence push, fence pop, TAG_READY and selection, load), so every word it reads has
+  // been written.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_word_q <= 1'b0;
+    end else begin
+      stage_word_q <= write_go && wq_word;
+    end
+  end
+
+  // Hold the word and its address, not reset
+  always_ff @(posedge clk) begin
+    stage_addr_q <= wq_addr;
+    stage_data_q <= wq_data;
+  end
+
+  // Read only in a cycle that the staged write leaves free
+  assign read_go  = read_req && !stage_word_q;
+  assign ram_ce   = stage_word_q || read_go;
+  assign ram_addr = stage_word_q ? stage_addr_q : {load_tag_q, load_word_q};
 
   odr_spram #(
       .DEPTH(NP_TAGS * 4),
@@ -214,9 +237,9 @@ module odr_cpl_rdout
   ) u_ram (
       .clk  (clk),
       .ce   (ram_ce),
-      .we   (write_word),
+      .we   (stage_word_q),
       .addr (ram_addr),
-      .wdata(wq_data),
+      .wdata(stage_data_q),
       .rdata(ram_rdata)
   );
 
