@@ -1286,6 +1286,103 @@ async def test_read_rate_during_writes(dut):
     assert env.errors == [], f"unexpected errors {env.errors}"
 
 
+# Rounds of the test of a segment read behind its last word, and how many of them must take
+# that word from an urgent write queue
+BEHIND_ROUNDS = 12
+BEHIND_URGENT = 3
+
+
+def single_completion(env, req):
+    """Return the one completion of a request."""
+    return mrd_completions(env.rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                           req["last_be"], 64, 0)[0]
+
+
+@cocotb.test()
+async def test_read_behind_last_word(dut):
+    """A chained segment is selected as soon as its last word leaves a full write queue, and returns its data."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    rng = env.rng
+    cpl = dut.u_cpl
+    taken = {}
+    selected = {}
+    first_read = {}
+
+    # Note the cycle of every tag's last write queue entry, selection and first RAM read
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(cpl.wq_valid.value) and int(cpl.wq_ready.value) and int(cpl.wq_done.value):
+                taken[int(cpl.wq_done_idx.value)] = (env.cycle, int(cpl.wq_urgent.value))
+            if int(cpl.sel_fire.value):
+                selected[int(cpl.sel_tag.value)] = env.cycle
+            if int(cpl.u_rdout.read_go.value):
+                first_read.setdefault(int(cpl.u_rdout.load_tag_q.value), env.cycle)
+
+    cocotb.start_soon(watch())
+    reads = []
+    urgent_rounds = 0
+    for step in range(BEHIND_ROUNDS):
+        base = 0x400000 + 0x10000 * step
+        skip = step % 4
+        lead = 8 + step % 6
+        trail = 2 + step // 6
+
+        # Queue a read whose third segment is one beat, then single-beat reads of the same ID,
+        # which wait behind it
+        target = Read(1, base + 0x20 * skip, 5, 16 - skip)
+        fillers = [Read(1, base + 0x1000 + 0x100 * n + 0x20 * rng.randrange(8), 5, 0)
+                   for n in range(lead + trail)]
+        start = len(env.forwarded)
+        for read in [target] + fillers:
+            env.read(read)
+        count = len(target.segments) + len(fillers)
+        await env.wait_for(lambda: len(env.forwarded) == start + count and not env.sent_queue, 400,
+                           "the round's requests")
+        leading = env.forwarded[start:start + 2]
+        last = env.forwarded[start + 2]
+        others = env.forwarded[start + 3:start + count]
+
+        # Complete the first two segments, whose reads compete with the single-word completions
+        # behind them, and then the last segment among more of them
+        for req in leading:
+            for c in mrd_completions(rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                                     req["last_be"], 64, rng.randrange(3)):
+                env.send_completion(c)
+        for req in others[:lead]:
+            env.send_completion(single_completion(env, req))
+        env.send_completion(single_completion(env, last))
+        for req in others[lead:]:
+            env.send_completion(single_completion(env, req))
+        reads += [target] + fillers
+        total = sum(r.length + 1 for r in reads)
+        await env.wait_for(lambda: len(env.r_beats) >= total, 1000, "the round's R beats")
+
+        # Report how soon the last segment was selected and read after its last word
+        index = last["tag"] & 0x3F
+        cycle, urgent = taken[index]
+        urgent_rounds += urgent
+        dut._log.info("cpl: round %d, last word of tag %d taken in cycle %d with the write queue %s, "
+                      "selected %d and first read %d cycles later", step, index, cycle,
+                      "urgent" if urgent else "not urgent", selected[index] - cycle,
+                      first_read[index] - cycle)
+        assert selected[index] - cycle <= 2, \
+            f"round {step}: segment selected {selected[index] - cycle} cycles after its last word"
+        for req in env.forwarded[start:start + count]:
+            taken.pop(req["tag"] & 0x3F, None)
+            selected.pop(req["tag"] & 0x3F, None)
+            first_read.pop(req["tag"] & 0x3F, None)
+
+    await finish(env, reads)
+    check_reads(env, reads)
+    assert env.errors == [], f"unexpected errors {env.errors}"
+    dut._log.info("cpl: %d of %d rounds took the last word from an urgent write queue", urgent_rounds,
+                  BEHIND_ROUNDS)
+    assert urgent_rounds >= BEHIND_URGENT, \
+        f"only {urgent_rounds} rounds took the last word from an urgent write queue"
+
+
 @cocotb.test()
 async def test_cfg_write_meets_read_return(dut):
     """A configuration write's completion swept across a read's completion, one cycle at a time."""

@@ -29,6 +29,7 @@ TESTS = [
     "test_idle_waits_for_late_completion",
     "test_read_rate",
     "test_cfg_write_meets_read_return",
+    "test_read_behind_last_word",
     "test_duplicate_final",
     "test_poisoned_write_ends",
     "test_poisoned_read_waits",
