@@ -142,13 +142,15 @@ Checker                    Assertions  Main clauses
                                        every type at every TLP start, no NP or
                                        completion grant before its stamp, no start
                                        while blocked
-``odr_cpl_checker``        30          each tag owned once, generation advance on
+``odr_cpl_checker``        32          each tag owned once, generation advance on
                                        failure, reassembly address inside its slot,
                                        a timeout held until the completions of its
                                        timeout cycle are judged or for one scan, no
                                        completion applied after its timeout cycle,
                                        every data beat formed from a word already
-                                       read, no word read into a full word queue
+                                       read, no word read into a full word queue,
+                                       no RAM read of a word that is still being
+                                       written
 ``odr_rdret_checker``      7           R handshakes and per-ID return order
 ``odr_rx_checker``         47          receive handshakes except across a fall of
                                        ``link_up``, DMA handshakes, W beats per AW,
