@@ -6,6 +6,8 @@ the requirements and the plan only, worked concrete cases through it, and
 reported the faults they could show with a failing case. Each row below gives
 that case, its severity, the change made (or the reason for none) and the test
 or run that covers it. A row whose test has not been written yet says so.
+Rows R54 to R59, at the end of the last table, review in the same way the
+later change that makes a short CplD fail its request.
 
 .. list-table::
    :header-rows: 1
@@ -1288,4 +1290,104 @@ and the specification is left as it was until it is made.
        tag was given, so containment fails it while it waits, its generation
        advances in X + 2 and index 12 rests, although no completer can answer
        it. The cost of that rest is row R39.
+     - Not covered.
+   * - R54
+     - ``ERR_TRIGGER`` is 0x6032. A 64-byte read on index 5 (tag 0x05) is
+       ended by its whole CplD and waits for its fence behind an inbound MWr
+       whose BRESP is held. A copy of the CplD that ends after 5 of its 16
+       payload DWs then arrives. Its first beat comes after the request
+       stopped waiting, so it is unexpected by header and is applied to
+       nothing, but its last beat carries index 5 and generation 0, which the
+       request waiting for its fence still has, so the plan fails the read.
+       The same happens when the copy's first beat comes 2 cycles after that
+       of the whole CplD, so the screen takes it and the checks judge it after
+       the request ended, and when a cut CplD fails its byte-count check while
+       the read waits for its other CplDs. The specification fails only the request that a short
+       CplD was applied to, and drops one that fails its checks as it drops a
+       poisoned one, so each read must return the device's bytes with OKAY
+       and ``ERR_COUNT0`` and ``ERR_COUNT7`` must read 1. The plan answers it
+       with SLVERR. Index and generation cannot tell these copies apart,
+       because a cut final CplD whose last beat comes after its own judgement
+       must still fail its request, which has stopped waiting by then.
+     - wrong error answer
+     - Open. The RTL must fail a request only for a short CplD that the
+       checks applied to it. The last beat of a short CplD can come before or
+       after its judgement, so the tracker keeps the short mark and the
+       verdict with the completion and fails the request once it has both.
+       The specification already gives the outcome.
+     - Not covered. The tests of ``dv/tests/test_short_cpld.py`` and
+       ``test_cut_final`` and ``test_cut_nonfinal`` in ``dv/unit/cpl`` send
+       the whole CplD after the cut one, never a cut copy after the whole
+       one, and no test cuts a CplD that fails its checks.
+   * - R55
+     - ``ERR_TRIGGER`` is written from 0x6032 to 0x6033 with its access
+       phase in the cycle before the last beat of a cut final CplD. If the
+       tracker fails the request only while bit 0 is clear, and reads the
+       register in another cycle than the one in which the containment unit
+       judges the malformed error, neither unit fails the read. The port is
+       not contained, and the read returns OKAY with the received bytes and,
+       in the lanes that never arrived, the bytes that the slot's previous
+       read left in the RAM. The specification fails the request whatever
+       the mask holds.
+     - stale data on one reading
+     - Open. The proposal is that the tracker fails the request for every
+       short CplD applied to it, whatever ``ERR_TRIGGER`` holds. With bit 0
+       set, containment fails the request as well, and the read is still
+       answered once.
+     - Not covered. The tests of ``dv/tests/test_short_cpld.py`` keep
+       ``ERR_TRIGGER`` at 0x6032 throughout.
+   * - R56
+     - ``ERR_TRIGGER`` is 0x6032. A 256-byte read gets its only CplD cut
+       after 61 DWs. A 128-byte read gets a whole first CplD and a second one
+       cut after 5 DWs. Another 128-byte read gets a first CplD cut after 5
+       DWs and a whole second one. Each cut CplD is sent again whole at once.
+     - none
+     - None needed. Each cut CplD passes its checks and is applied. A final
+       one ends its request, which waits for its fence and is answered with
+       SLVERR on every beat, and its whole copy finds the tag not waiting, or
+       held if the screen took it, and is unexpected. The non-final one
+       advances the expected byte count to 64 and the address to 0x40 without
+       ending the request, so its whole copy fails the check and is
+       unexpected, and the read is answered with SLVERR after its second
+       CplD. In every case ``ERR_COUNT0`` and ``ERR_COUNT7`` read 1.
+     - ``dv/unit/cpl``: ``test_cut_final`` (the only CplD of a read) and
+       ``test_cut_nonfinal`` (the first of two) expect SLVERR and one
+       unexpected completion. ``test_short_final_cpld``,
+       ``test_short_first_of_two`` and ``test_short_middle_of_three`` accept
+       the read failed or the cut CplD dropped unapplied. No test cuts the
+       last CplD of a split read.
+   * - R57
+     - A 128-byte read gets its first CplD cut after 5 DWs and no other
+       CplD. In a second case the cut CplD has its first beat in T.
+     - none
+     - None needed. The cut CplD fails the request without ending it, so
+       its timeout is taken in T + 1, the read is answered once with SLVERR,
+       ``ERR_COUNT0`` and ``ERR_COUNT6`` read 1 and the index rests. A cut CplD
+       with its first beat in T is judged after T and holds the timeout,
+       which is taken at T + 64 with its error cycle in T + 65, and the read
+       is again answered once.
+     - Not covered.
+   * - R58
+     - ``ERR_TRIGGER`` is 0x6032. The only CplD of a 256-byte read has its
+       first beat before a software trigger in X and its early end 3 cycles
+       after X.
+     - none
+     - None needed. The CplD was received before containment, so the checks
+       judge it against the request as it stood at the end of X, and its
+       malformed error is counted and is logged only if the log is still
+       empty. Containment fails the request in any case, the read is
+       answered once with the error response, and ``DRAINED`` waits until the
+       CplD has left the checks. A short mark on it changes nothing.
+     - Not covered.
+   * - R59
+     - ``ERR_TRIGGER`` is 0x6032. The only CplD of a 64-byte read has Length
+       16 and ends 2 DWs after its payload. If the receive path hands on the
+       DWs of its Length, as it does for an MWr, the tracker sees every lane
+       enabled, so under the plan the CplD is applied and the read returns
+       OKAY, with ``ERR_COUNT0`` at 1. The
+       specification says what a CplD that ends early does, but not one that
+       ends late.
+     - unstated outcome
+     - Open. The text must give the outcome of a CplD that ends after its
+       Length.
      - Not covered.
