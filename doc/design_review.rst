@@ -6,8 +6,9 @@ the requirements and the plan only, worked concrete cases through it, and
 reported the faults they could show with a failing case. Each row below gives
 that case, its severity, the change made (or the reason for none) and the test
 or run that covers it. A row whose test has not been written yet says so.
-Rows R54 to R59, at the end of the last table, review in the same way the
-later change that makes a short CplD fail its request.
+Rows R54 to R62, at the end of the last table, review in the same way the
+later changes to short CplDs and to the word queue of the reassembly
+read-out.
 
 .. list-table::
    :header-rows: 1
@@ -1391,3 +1392,63 @@ and the specification is left as it was until it is made.
      - Open. The text must give the outcome of a CplD that ends after its
        Length.
      - Not covered.
+   * - R60
+     - 16 one-beat reads on 16 IDs, each at a 64-byte aligned address, are
+       released together when their fence passes, while the CplDs of 8 other
+       256-byte reads arrive at line rate. Each one-beat segment needs a RAM
+       read of its own, and a word waiting to be written takes every other
+       slot, so the 16 R beats take about 30 cycles. A segment that starts in
+       the upper half of a word, or ends in the lower half, pays a read for
+       one beat in the same way. The specification returns released segments at one R
+       beat per cycle, 16 cycles here.
+     - R rate below the specification
+     - Open. Either the RAM serves a read beside every write, for example as
+       two banks with each word written into the bank that the read leaves
+       free, as the line store of row 11 does, or the specification gives
+       the rate that the plan reaches, which is one R beat per cycle inside a
+       segment and, while words are written, one RAM read for every word
+       that gives a single beat.
+     - Not covered. ``test_read_rate`` writes no words while the reads
+       return, and ``test_read_rate_during_writes`` and
+       ``test_read_stream_random`` check only the beats inside a read.
+   * - R61
+     - A CplD stream at line rate asks for 0.40 word writes per cycle with
+       aligned 64-byte CplDs (2.5 beats each), 0.44 with 128-byte ones, 0.47
+       with 256-byte ones, 0.57 with a 96-byte CplD that starts at byte 32 of
+       a word, 0.67 with 32-byte CplDs and 1 with CplDs of up to 5 payload
+       DWs, one to a beat. A write every other cycle keeps up only with
+       aligned CplDs of 64 bytes or more. Eight released 256-byte segments
+       (64 R beats) wait with 5 words in the word queue when 48 4-byte reads
+       of the same port are answered back to back. The write queue fills at
+       half a word per cycle, turns urgent, and stays urgent while the stream
+       lasts, because writes then leave as fast as they arrive. The word
+       queue covers 10 beats of the urgent period, and the R channel is idle
+       for the rest, about 38 - 2U cycles for an urgent level of U words,
+       where the specification gives 64 beats in 64 cycles.
+     - R rate below the specification
+     - Open, with R60. A RAM that serves a read beside every write removes
+       both cases. Otherwise the specification must give the R rate while
+       completions are written, and the plan must give the write queue's
+       depth and urgent level, which set how long R can stop.
+     - Not covered. ``test_read_stream_random`` keeps the receive streams
+       busy but checks only the beats inside a read.
+   * - R62
+     - Released 8-beat segments follow one another while a word waits at
+       every write slot, as under 32-byte CplDs, and the current segment's
+       beats leave in cycles 0 to 7. A segment starts only with its 4 words
+       in the word queue, so the next segment's words are read into the one
+       spare entry and into the entries that beats 1, 3 and 5 free. Its last
+       word is read in cycle 6, or in cycle 7 when the write slots fall on
+       the even cycles, and must be in the queue for cycle 8. A word read in
+       cycle t is written into the queue at the end of t + 1 and can leave
+       in t + 2, so the next segment starts in cycle 8 on one phase of the
+       write slots and in cycle 9 on the other. A read path of 3 cycles (a
+       registered RAM address) loses a cycle or more between every two
+       segments.
+     - an empty R cycle between segments
+     - Open. The plan must give the latency of the read path. With 5
+       entries the rate holds only if the RAM output can leave as a beat in
+       the cycle after the read, and with 6 entries it holds for a path of
+       up to 3 cycles.
+     - Not covered. No test checks the cycles between segments while words
+       are written.
