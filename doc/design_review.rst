@@ -6,9 +6,9 @@ the requirements and the plan only, worked concrete cases through it, and
 reported the faults they could show with a failing case. Each row below gives
 that case, its severity, the change made (or the reason for none) and the test
 or run that covers it. A row whose test has not been written yet says so.
-Rows R54 to R62, at the end of the last table, review in the same way the
-later changes to short CplDs and to the word queue of the reassembly
-read-out.
+Rows R54 to R63, at the end of the last table, review in the same way the
+later changes to short CplDs and to the word queue and write stage of the
+reassembly read-out.
 
 .. list-table::
    :header-rows: 1
@@ -1452,3 +1452,24 @@ and the specification is left as it was until it is made.
        up to 3 cycles.
      - Not covered. No test checks the cycles between segments while words
        are written.
+   * - R63
+     - A one-word segment has its last word's write-queue handshake in n,
+       and the word reaches the RAM in n + 1. If the slot rule is applied at
+       the handshake, the write has the slot of n and a read is given
+       n + 1, in which the staged word is written, so the single port is
+       asked for a read and a write in one cycle. The same meeting comes at
+       every change from a write slot to a read slot and in the first cycle
+       after the write queue stops being urgent, when a segment selected
+       during the urgent period waits for its first read. If the rule is
+       applied at the RAM instead, but the segment counts as written from
+       the handshake, it can be selected and read in n, a read slot, before
+       its word is in the RAM, and its R beat carries the slot's older bytes
+       with OKAY.
+     - stale data or a lost word
+     - Open. The slot of cycle n + 1 must be decided in n, so that a
+       handshake in n takes the RAM in n + 1 and the urgent level is judged a
+       cycle ahead, and a segment must count as written only from the cycle
+       after its last word's handshake.
+     - Not covered. ``test_read_rate_during_writes`` checks the data of
+       segments released while other words are written, but no test places
+       a selection at the handshake of a segment's last word.
