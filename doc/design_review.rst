@@ -6,9 +6,9 @@ the requirements and the plan only, worked concrete cases through it, and
 reported the faults they could show with a failing case. Each row below gives
 that case, its severity, the change made (or the reason for none) and the test
 or run that covers it. A row whose test has not been written yet says so.
-Rows R54 to R63, at the end of the last table, review in the same way the
-later changes to short CplDs and to the word queue and write stage of the
-reassembly read-out.
+Rows R54 to R67, at the end of the last table, review in the same way the
+later changes to short CplDs, to the word queue and write stage of the
+reassembly read-out and to the read return lists.
 
 .. list-table::
    :header-rows: 1
@@ -1473,3 +1473,64 @@ and the specification is left as it was until it is made.
      - Not covered. ``test_read_rate_during_writes`` checks the data of
        segments released while other words are written, but no test places
        a selection at the handshake of a segment's last word.
+   * - R64
+     - The read return takes the head A of the list of ID 3 in n, and a new
+       segment B of ID 3 is appended in n. The list then holds B alone and B
+       must be the head in n + 1, but the second register that the pop moves
+       into the head is empty, and B goes where an append to a list of one
+       entry goes, into the second register. The list shows no head, B is
+       never returned, every later read of ID 3 waits behind it, and once ID
+       3 has 8 reads outstanding AR stops for every ID. With two entries (A
+       and B) and C appended, the pop moves B into the head and the second
+       register must take C, but a refill from the list storage reads the
+       link of B that the append writes only in that cycle, so C is lost or
+       a stale link is followed. With three or more entries nothing meets.
+     - hang, or a wrong segment returned
+     - Open. The rule must give each count. With no entry an append writes
+       the head. With one entry an append in the cycle of a pop also writes
+       the head. With two, the head takes the second register and the second
+       register takes the append. With more, the second register is refilled
+       from the list and the append goes to the tail.
+     - Not covered.
+   * - R65
+     - The release of a port takes effect in R, and a read of ID 3 to the
+       port has its AR handshake in R - 2, which the meeting table allows to
+       be answered with the error response or forwarded. It is decoded in
+       R - 1, while the port is still contained, so it is answered with the
+       error response and its segment is appended to the list of ID 3 in
+       R - 1 or R. The flush in R clears it, the read is never answered, and
+       the reads of ID 3 on every port wait behind it. A flush at the trigger
+       would likewise drop every read listed then, which containment must
+       answer.
+     - hang
+     - Open. A drained port holds nothing in its lists but such reads, so
+       the release must keep the entries appended from R - 2 to R, or the
+       slave must hold a read decoded for the port in those cycles and append
+       it after the flush. Containment must not flush the lists.
+     - Not covered. No test places a read's AR handshake in the cycles
+       before a release takes effect.
+   * - R66
+     - The list of ID 3 holds A, being returned, and B in the second
+       register. B's data is released, or a trigger or a short CplD fails it,
+       while it sits in the register. If the register keeps a copy of B's
+       ready and failed state from the cycle in which B entered it, the pop
+       moves a stale state into the head. B and every later read of ID 3 are
+       then never answered, and in containment the port never drains, or B is
+       returned with OKAY and the bytes in the RAM.
+     - hang or stale data on one reading
+     - Open. The register must hold only which segment is second, with its
+       state read from the request in every cycle, or every update of that
+       state must also write the copy.
+     - ``test_read_rate`` releases 8 single-beat reads of one ID at once,
+       and ``test_read_answer_latency_load`` fails several reads of each ID
+       by containment, so both must keep passing. A short CplD on a second
+       entry is not covered.
+   * - R67
+     - Eight released one-beat segments of ID 3 return with ``s_axi_rready``
+       high.
+     - none
+     - None needed. The read return takes A in n, the pop puts B into the
+       head for n + 1 and refills the second register from the list in the
+       same cycle, so B is taken in n + 1, and one beat per cycle holds.
+     - ``test_read_rate`` (single-beat reads of one ID and of two IDs), which
+       must keep passing.
