@@ -6,6 +6,9 @@ the requirements and the plan only, worked concrete cases through it, and
 reported the faults they could show with a failing case. Each row below gives
 that case, its severity, the change made (or the reason for none) and the test
 or run that covers it. A row whose test has not been written yet says so.
+Rows R54 to R67, at the end of the last table, review in the same way the
+later changes to short CplDs, to the word queue and write stage of the
+reassembly read-out and to the read return lists.
 
 .. list-table::
    :header-rows: 1
@@ -1289,3 +1292,245 @@ and the specification is left as it was until it is made.
        advances in X + 2 and index 12 rests, although no completer can answer
        it. The cost of that rest is row R39.
      - Not covered.
+   * - R54
+     - ``ERR_TRIGGER`` is 0x6032. A 64-byte read on index 5 (tag 0x05) is
+       ended by its whole CplD and waits for its fence behind an inbound MWr
+       whose BRESP is held. A copy of the CplD that ends after 5 of its 16
+       payload DWs then arrives. Its first beat comes after the request
+       stopped waiting, so it is unexpected by header and is applied to
+       nothing, but its last beat carries index 5 and generation 0, which the
+       request waiting for its fence still has, so the plan fails the read.
+       The same happens when the copy's first beat comes 2 cycles after that
+       of the whole CplD, so the screen takes it and the checks judge it after
+       the request ended, and when a cut CplD fails its byte-count check while
+       the read waits for its other CplDs. The specification fails only the request that a short
+       CplD was applied to, and drops one that fails its checks as it drops a
+       poisoned one, so each read must return the device's bytes with OKAY
+       and ``ERR_COUNT0`` and ``ERR_COUNT7`` must read 1. The plan answers it
+       with SLVERR. Index and generation cannot tell these copies apart,
+       because a cut final CplD whose last beat comes after its own judgement
+       must still fail its request, which has stopped waiting by then.
+     - wrong error answer
+     - Open. The RTL must fail a request only for a short CplD that the
+       checks applied to it. The last beat of a short CplD can come before or
+       after its judgement, so the tracker keeps the short mark and the
+       verdict with the completion and fails the request once it has both.
+       The specification already gives the outcome.
+     - Not covered. The tests of ``dv/tests/test_short_cpld.py`` and
+       ``test_cut_final`` and ``test_cut_nonfinal`` in ``dv/unit/cpl`` send
+       the whole CplD after the cut one, never a cut copy after the whole
+       one, and no test cuts a CplD that fails its checks.
+   * - R55
+     - ``ERR_TRIGGER`` is written from 0x6032 to 0x6033 with its access
+       phase in the cycle before the last beat of a cut final CplD. If the
+       tracker fails the request only while bit 0 is clear, and reads the
+       register in another cycle than the one in which the containment unit
+       judges the malformed error, neither unit fails the read. The port is
+       not contained, and the read returns OKAY with the received bytes and,
+       in the lanes that never arrived, the bytes that the slot's previous
+       read left in the RAM. The specification fails the request whatever
+       the mask holds.
+     - stale data on one reading
+     - Open. The proposal is that the tracker fails the request for every
+       short CplD applied to it, whatever ``ERR_TRIGGER`` holds. With bit 0
+       set, containment fails the request as well, and the read is still
+       answered once.
+     - Not covered. The tests of ``dv/tests/test_short_cpld.py`` keep
+       ``ERR_TRIGGER`` at 0x6032 throughout.
+   * - R56
+     - ``ERR_TRIGGER`` is 0x6032. A 256-byte read gets its only CplD cut
+       after 61 DWs. A 128-byte read gets a whole first CplD and a second one
+       cut after 5 DWs. Another 128-byte read gets a first CplD cut after 5
+       DWs and a whole second one. Each cut CplD is sent again whole at once.
+     - none
+     - None needed. Each cut CplD passes its checks and is applied. A final
+       one ends its request, which waits for its fence and is answered with
+       SLVERR on every beat, and its whole copy finds the tag not waiting, or
+       held if the screen took it, and is unexpected. The non-final one
+       advances the expected byte count to 64 and the address to 0x40 without
+       ending the request, so its whole copy fails the check and is
+       unexpected, and the read is answered with SLVERR after its second
+       CplD. In every case ``ERR_COUNT0`` and ``ERR_COUNT7`` read 1.
+     - ``dv/unit/cpl``: ``test_cut_final`` (the only CplD of a read) and
+       ``test_cut_nonfinal`` (the first of two) expect SLVERR and one
+       unexpected completion. ``test_short_final_cpld``,
+       ``test_short_first_of_two`` and ``test_short_middle_of_three`` accept
+       the read failed or the cut CplD dropped unapplied. No test cuts the
+       last CplD of a split read.
+   * - R57
+     - A 128-byte read gets its first CplD cut after 5 DWs and no other
+       CplD. In a second case the cut CplD has its first beat in T.
+     - none
+     - None needed. The cut CplD fails the request without ending it, so
+       its timeout is taken in T + 1, the read is answered once with SLVERR,
+       ``ERR_COUNT0`` and ``ERR_COUNT6`` read 1 and the index rests. A cut CplD
+       with its first beat in T is judged after T and holds the timeout,
+       which is taken at T + 64 with its error cycle in T + 65, and the read
+       is again answered once.
+     - Not covered.
+   * - R58
+     - ``ERR_TRIGGER`` is 0x6032. The only CplD of a 256-byte read has its
+       first beat before a software trigger in X and its early end 3 cycles
+       after X.
+     - none
+     - None needed. The CplD was received before containment, so the checks
+       judge it against the request as it stood at the end of X, and its
+       malformed error is counted and is logged only if the log is still
+       empty. Containment fails the request in any case, the read is
+       answered once with the error response, and ``DRAINED`` waits until the
+       CplD has left the checks. A short mark on it changes nothing.
+     - Not covered.
+   * - R59
+     - ``ERR_TRIGGER`` is 0x6032. The only CplD of a 64-byte read has Length
+       16 and ends 2 DWs after its payload. If the receive path hands on the
+       DWs of its Length, as it does for an MWr, the tracker sees every lane
+       enabled, so under the plan the CplD is applied and the read returns
+       OKAY, with ``ERR_COUNT0`` at 1. The
+       specification says what a CplD that ends early does, but not one that
+       ends late.
+     - unstated outcome
+     - Open. The text must give the outcome of a CplD that ends after its
+       Length.
+     - Not covered.
+   * - R60
+     - 16 one-beat reads on 16 IDs, each at a 64-byte aligned address, are
+       released together when their fence passes, while the CplDs of 8 other
+       256-byte reads arrive at line rate. Each one-beat segment needs a RAM
+       read of its own, and a word waiting to be written takes every other
+       slot, so the 16 R beats take about 30 cycles. A segment that starts in
+       the upper half of a word, or ends in the lower half, pays a read for
+       one beat in the same way. The specification returns released segments at one R
+       beat per cycle, 16 cycles here.
+     - R rate below the specification
+     - Open. Either the RAM serves a read beside every write, for example as
+       two banks with each word written into the bank that the read leaves
+       free, as the line store of row 11 does, or the specification gives
+       the rate that the plan reaches, which is one R beat per cycle inside a
+       segment and, while words are written, one RAM read for every word
+       that gives a single beat.
+     - Not covered. ``test_read_rate`` writes no words while the reads
+       return, and ``test_read_rate_during_writes`` and
+       ``test_read_stream_random`` check only the beats inside a read.
+   * - R61
+     - A CplD stream at line rate asks for 0.40 word writes per cycle with
+       aligned 64-byte CplDs (2.5 beats each), 0.44 with 128-byte ones, 0.47
+       with 256-byte ones, 0.57 with a 96-byte CplD that starts at byte 32 of
+       a word, 0.67 with 32-byte CplDs and 1 with CplDs of up to 5 payload
+       DWs, one to a beat. A write every other cycle keeps up only with
+       aligned CplDs of 64 bytes or more. Eight released 256-byte segments
+       (64 R beats) wait with 5 words in the word queue when 48 4-byte reads
+       of the same port are answered back to back. The write queue fills at
+       half a word per cycle, turns urgent, and stays urgent while the stream
+       lasts, because writes then leave as fast as they arrive. The word
+       queue covers 10 beats of the urgent period, and the R channel is idle
+       for the rest, about 38 - 2U cycles for an urgent level of U words,
+       where the specification gives 64 beats in 64 cycles.
+     - R rate below the specification
+     - Open, with R60. A RAM that serves a read beside every write removes
+       both cases. Otherwise the specification must give the R rate while
+       completions are written, and the plan must give the write queue's
+       depth and urgent level, which set how long R can stop.
+     - Not covered. ``test_read_stream_random`` keeps the receive streams
+       busy but checks only the beats inside a read.
+   * - R62
+     - Released 8-beat segments follow one another while a word waits at
+       every write slot, as under 32-byte CplDs, and the current segment's
+       beats leave in cycles 0 to 7. A segment starts only with its 4 words
+       in the word queue, so the next segment's words are read into the one
+       spare entry and into the entries that beats 1, 3 and 5 free. Its last
+       word is read in cycle 6, or in cycle 7 when the write slots fall on
+       the even cycles, and must be in the queue for cycle 8. A word read in
+       cycle t is written into the queue at the end of t + 1 and can leave
+       in t + 2, so the next segment starts in cycle 8 on one phase of the
+       write slots and in cycle 9 on the other. A read path of 3 cycles (a
+       registered RAM address) loses a cycle or more between every two
+       segments.
+     - an empty R cycle between segments
+     - Open. The plan must give the latency of the read path. With 5
+       entries the rate holds only if the RAM output can leave as a beat in
+       the cycle after the read, and with 6 entries it holds for a path of
+       up to 3 cycles.
+     - Not covered. No test checks the cycles between segments while words
+       are written.
+   * - R63
+     - A one-word segment has its last word's write-queue handshake in n,
+       and the word reaches the RAM in n + 1. If the slot rule is applied at
+       the handshake, the write has the slot of n and a read is given
+       n + 1, in which the staged word is written, so the single port is
+       asked for a read and a write in one cycle. The same meeting comes at
+       every change from a write slot to a read slot and in the first cycle
+       after the write queue stops being urgent, when a segment selected
+       during the urgent period waits for its first read. If the rule is
+       applied at the RAM instead, but the segment counts as written from
+       the handshake, it can be selected and read in n, a read slot, before
+       its word is in the RAM, and its R beat carries the slot's older bytes
+       with OKAY.
+     - stale data or a lost word
+     - Open. The slot of cycle n + 1 must be decided in n, so that a
+       handshake in n takes the RAM in n + 1 and the urgent level is judged a
+       cycle ahead, and a segment must count as written only from the cycle
+       after its last word's handshake.
+     - Not covered. ``test_read_rate_during_writes`` checks the data of
+       segments released while other words are written, but no test places
+       a selection at the handshake of a segment's last word.
+   * - R64
+     - The read return takes the head A of the list of ID 3 in n, and a new
+       segment B of ID 3 is appended in n. The list then holds B alone and B
+       must be the head in n + 1, but the second register that the pop moves
+       into the head is empty, and B goes where an append to a list of one
+       entry goes, into the second register. The list shows no head, B is
+       never returned, every later read of ID 3 waits behind it, and once ID
+       3 has 8 reads outstanding AR stops for every ID. With two entries (A
+       and B) and C appended, the pop moves B into the head and the second
+       register must take C, but a refill from the list storage reads the
+       link of B that the append writes only in that cycle, so C is lost or
+       a stale link is followed. With three or more entries nothing meets.
+     - hang, or a wrong segment returned
+     - Open. The rule must give each count. With no entry an append writes
+       the head. With one entry an append in the cycle of a pop also writes
+       the head. With two, the head takes the second register and the second
+       register takes the append. With more, the second register is refilled
+       from the list and the append goes to the tail.
+     - Not covered.
+   * - R65
+     - The release of a port takes effect in R, and a read of ID 3 to the
+       port has its AR handshake in R - 2, which the meeting table allows to
+       be answered with the error response or forwarded. It is decoded in
+       R - 1, while the port is still contained, so it is answered with the
+       error response and its segment is appended to the list of ID 3 in
+       R - 1 or R. The flush in R clears it, the read is never answered, and
+       the reads of ID 3 on every port wait behind it. A flush at the trigger
+       would likewise drop every read listed then, which containment must
+       answer.
+     - hang
+     - Open. A drained port holds nothing in its lists but such reads, so
+       the release must keep the entries appended from R - 2 to R, or the
+       slave must hold a read decoded for the port in those cycles and append
+       it after the flush. Containment must not flush the lists.
+     - Not covered. No test places a read's AR handshake in the cycles
+       before a release takes effect.
+   * - R66
+     - The list of ID 3 holds A, being returned, and B in the second
+       register. B's data is released, or a trigger or a short CplD fails it,
+       while it sits in the register. If the register keeps a copy of B's
+       ready and failed state from the cycle in which B entered it, the pop
+       moves a stale state into the head. B and every later read of ID 3 are
+       then never answered, and in containment the port never drains, or B is
+       returned with OKAY and the bytes in the RAM.
+     - hang or stale data on one reading
+     - Open. The register must hold only which segment is second, with its
+       state read from the request in every cycle, or every update of that
+       state must also write the copy.
+     - ``test_read_rate`` releases 8 single-beat reads of one ID at once,
+       and ``test_read_answer_latency_load`` fails several reads of each ID
+       by containment, so both must keep passing. A short CplD on a second
+       entry is not covered.
+   * - R67
+     - Eight released one-beat segments of ID 3 return with ``s_axi_rready``
+       high.
+     - none
+     - None needed. The read return takes A in n, the pop puts B into the
+       head for n + 1 and refills the second register from the list in the
+       same cycle, so B is taken in n + 1, and one beat per cycle holds.
+     - ``test_read_rate`` (single-beat reads of one ID and of two IDs), which
+       must keep passing.
