@@ -1310,16 +1310,15 @@ and the specification is left as it was until it is made.
        with SLVERR. Index and generation cannot tell these copies apart,
        because a cut final CplD whose last beat comes after its own judgement
        must still fail its request, which has stopped waiting by then.
-     - wrong error answer
-     - Open. The RTL must fail a request only for a short CplD that the
-       checks applied to it. The last beat of a short CplD can come before or
-       after its judgement, so the tracker keeps the short mark and the
-       verdict with the completion and fails the request once it has both.
-       The specification already gives the outcome.
-     - Not covered. The tests of ``dv/tests/test_short_cpld.py`` and
-       ``test_cut_final`` and ``test_cut_nonfinal`` in ``dv/unit/cpl`` send
-       the whole CplD after the cut one, never a cut copy after the whole
-       one, and no test cuts a CplD that fails its checks.
+     - none in the design (wrong error answer under the plan's wording)
+     - None needed. The tracker follows a completion's beats into its slot
+       only when the checks applied it at its first beat, and only such a
+       completion names its request by its last beat, so a copy that was not
+       applied, or one that failed its checks, fails nothing.
+     - ``test_review_cases``: ``test_cut_copy_after_end``,
+       ``test_cut_copy_in_shared_beat`` and ``test_cut_cpld_fails_check``, on
+       both builds, return the device's bytes with OKAY and count one
+       unexpected completion and one malformed TLP.
    * - R55
      - ``ERR_TRIGGER`` is written from 0x6032 to 0x6033 with its access
        phase in the cycle before the last beat of a cut final CplD. If the
@@ -1330,13 +1329,15 @@ and the specification is left as it was until it is made.
        in the lanes that never arrived, the bytes that the slot's previous
        read left in the RAM. The specification fails the request whatever
        the mask holds.
-     - stale data on one reading
-     - Open. The proposal is that the tracker fails the request for every
-       short CplD applied to it, whatever ``ERR_TRIGGER`` holds. With bit 0
-       set, containment fails the request as well, and the read is still
-       answered once.
-     - Not covered. The tests of ``dv/tests/test_short_cpld.py`` keep
-       ``ERR_TRIGGER`` at 0x6032 throughout.
+     - none in the design (stale data under one reading of the plan)
+     - None needed. The tracker fails the request for every short CplD
+       applied to it, whatever ``ERR_TRIGGER`` holds, and with bit 0 set the
+       malformed error contains the port as well.
+     - ``test_review_cases``: ``test_trigger_set_at_cut_end`` and
+       ``test_trigger_cleared_at_cut_end`` place the register write at four
+       offsets around the cut CplD's last beat on both builds. At each offset
+       the port was contained or the request failed, and the read never
+       returned OKAY.
    * - R56
      - ``ERR_TRIGGER`` is 0x6032. A 256-byte read gets its only CplD cut
        after 61 DWs. A 128-byte read gets a whole first CplD and a second one
@@ -1408,9 +1409,9 @@ and the specification is left as it was until it is made.
        the rate that the plan reaches, which is one R beat per cycle inside a
        segment and, while words are written, one RAM read for every word
        that gives a single beat.
-     - Not covered. ``test_read_rate`` writes no words while the reads
-       return, and ``test_read_rate_during_writes`` and
-       ``test_read_stream_random`` check only the beats inside a read.
+     - ``test_review_cases[test_single_beats_beside_cplds]``, on both
+       builds: 27 cycles, with 11 empty R cycles between the reads, and 17
+       cycles with no CplDs arriving. Listed in the README as a known miss.
    * - R61
      - A CplD stream at line rate asks for 0.40 word writes per cycle with
        aligned 64-byte CplDs (2.5 beats each), 0.44 with 128-byte ones, 0.47
@@ -1430,8 +1431,10 @@ and the specification is left as it was until it is made.
        both cases. Otherwise the specification must give the R rate while
        completions are written, and the plan must give the write queue's
        depth and urgent level, which set how long R can stop.
-     - Not covered. ``test_read_stream_random`` keeps the receive streams
-       busy but checks only the beats inside a read.
+     - ``test_review_cases[test_segments_beside_short_cplds]``, on both
+       builds: 87 cycles, with 23 empty R cycles in runs of up to 4 at the
+       segment boundaries and none inside a segment, so R does not stop for
+       the whole urgent period. Listed in the README as a known miss.
    * - R62
      - Released 8-beat segments follow one another while a word waits at
        every write slot, as under 32-byte CplDs, and the current segment's
@@ -1450,8 +1453,11 @@ and the specification is left as it was until it is made.
        entries the rate holds only if the RAM output can leave as a beat in
        the cycle after the read, and with 6 entries it holds for a path of
        up to 3 cycles.
-     - Not covered. No test checks the cycles between segments while words
-       are written.
+     - ``test_review_cases[test_segments_beside_32_byte_cplds]``, on both
+       builds: 83 cycles for 64 beats, with runs of up to 4 empty R cycles at
+       5 of the 7 segment boundaries. A copy of the design with an 8-entry
+       word queue gave the same figures, so the depth is not what sets them.
+       Listed in the README as a known miss.
    * - R63
      - A one-word segment has its last word's write-queue handshake in n,
        and the word reaches the RAM in n + 1. If the slot rule is applied at
@@ -1466,13 +1472,21 @@ and the specification is left as it was until it is made.
        its word is in the RAM, and its R beat carries the slot's older bytes
        with OKAY.
      - stale data or a lost word
-     - Open. The slot of cycle n + 1 must be decided in n, so that a
-       handshake in n takes the RAM in n + 1 and the urgent level is judged a
-       cycle ahead, and a segment must count as written only from the cycle
-       after its last word's handshake.
-     - Not covered. ``test_read_rate_during_writes`` checks the data of
-       segments released while other words are written, but no test places
-       a selection at the handshake of a segment's last word.
+     - Fixed. The slot is still decided at the handshake, and a word taken
+       in n is written from the stage register in n + 1, in which a read
+       waits, so the port is never asked for two accesses and reads keep
+       every other slot. A segment's first read comes at least four cycles
+       after its last word leaves the queue (fence push, fence pop,
+       ``TAG_READY`` with the selection, and the load), so it never sees a
+       word that is not yet written. The assertion ``a_cpl_read_staged``
+       holds that no read is made of a word address that is taken or
+       staged.
+     - ``test_read_behind_last_word`` in ``dv/unit/cpl`` selects the segment
+       as early as the tag table allows, with the last word taken from an
+       urgent queue in 4 of 12 rounds, and checks its data. Its first read
+       came 4 cycles after the last word in 3 rounds.
+       ``test_reassembly_write`` reads out final CplDs at every DW lane on
+       both builds.
    * - R64
      - The read return takes the head A of the list of ID 3 in n, and a new
        segment B of ID 3 is appended in n. The list then holds B alone and B
@@ -1502,13 +1516,17 @@ and the specification is left as it was until it is made.
        the reads of ID 3 on every port wait behind it. A flush at the trigger
        would likewise drop every read listed then, which containment must
        answer.
-     - hang
-     - Open. A drained port holds nothing in its lists but such reads, so
-       the release must keep the entries appended from R - 2 to R, or the
-       slave must hold a read decoded for the port in those cycles and append
-       it after the flush. Containment must not flush the lists.
-     - Not covered. No test places a read's AR handshake in the cycles
-       before a release takes effect.
+     - none in the design (a hang under the plan's wording)
+     - None needed. A read decoded while its port is contained is answered
+       by the read return on its own and is never appended to the port's
+       lists, so the flush at the release has nothing of it to clear.
+     - ``test_review_cases[test_read_at_release]`` places the AR 0 to 3
+       cycles before the release takes effect on both builds. 3 cycles
+       before, the read is answered with the error response, and 2 to 0
+       cycles before it is forwarded and returns the device's data, once
+       each time, and later reads of its ID on both ports are answered. A
+       read whose decode is delayed by requests ahead of it in the slave is
+       not covered.
    * - R66
      - The list of ID 3 holds A, being returned, and B in the second
        register. B's data is released, or a trigger or a short CplD fails it,
