@@ -200,6 +200,7 @@ module odr_cpl_formal
         .tag_link    (u_cpl.u_lists.link_q),
         .list_valid  (u_cpl.list_valid_q),
         .list_head   (u_cpl.list_head_q),
+        .list_next   (u_cpl.u_lists.list_next_q),
         .list_tail   (u_cpl.u_lists.list_tail_q),
         .alloc       (u_cpl.alloc),
         .alloc_idx   (u_cpl.alloc_idx),

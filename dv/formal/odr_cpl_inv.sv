@@ -25,6 +25,7 @@ module odr_cpl_inv
     input logic      [   TAG_W-1:0] tag_link   [TAGS],
     input logic      [ AXI_IDS-1:0] list_valid,
     input logic      [   TAG_W-1:0] list_head  [AXI_IDS],
+    input logic      [   TAG_W-1:0] list_next  [AXI_IDS],
     input logic      [   TAG_W-1:0] list_tail  [AXI_IDS],
     input logic                     alloc,
     input logic      [   TAG_W-1:0] alloc_idx,
@@ -315,7 +316,8 @@ module odr_cpl_inv
                               !listed_q[list_tail[id]] ||
                               (CNT_W'(dist_q[list_tail[id]]) != list_count_q[id] - 1'b1) ||
                               (tag_id[list_head[id]] != AXI_ID_W'(id)) ||
-                              (tag_id[list_tail[id]] != AXI_ID_W'(id))));
+                              (tag_id[list_tail[id]] != AXI_ID_W'(id)))) ||
+          ((list_count_q[id] > CNT_W'(1)) && (list_next[id] != tag_link[list_head[id]]));
     end
   end
 

@@ -23,11 +23,14 @@ module odr_cpl_lists
 
   logic [AXI_IDS-1:0] list_valid_q;
   logic [  TAG_W-1:0] list_head_q  [AXI_IDS];
+  logic [  TAG_W-1:0] list_next_q  [AXI_IDS];
   logic [  TAG_W-1:0] list_tail_q  [AXI_IDS];
   logic [  TAG_W-1:0] link_q       [   TAGS];
+  logic [  TAG_W-1:0] next_link    [AXI_IDS];
   logic [AXI_IDS-1:0] list_append;
   logic [AXI_IDS-1:0] list_pop;
   logic [AXI_IDS-1:0] list_last;
+  logic [AXI_IDS-1:0] list_pair;
 
   assign head_valid = list_valid_q;
   assign head_idx   = list_head_q;
@@ -38,6 +41,8 @@ module odr_cpl_lists
       list_append[i] = append_valid && (append_id == AXI_ID_W'(i));
       list_pop[i]    = pop_valid && (pop_id == AXI_ID_W'(i));
       list_last[i]   = list_head_q[i] == list_tail_q[i];
+      list_pair[i]   = list_next_q[i] == list_tail_q[i];
+      next_link[i]   = link_q[list_next_q[i]];
     end
   end
 
@@ -55,14 +60,29 @@ module odr_cpl_lists
     end
   end
 
+  // Move the head and its link on a pop
+  // list_next_q holds the link of the head while the list has two entries or more, so that a
+  // pop takes both from registers. The lookup of the third entry uses registers only, and
+  // with two entries the new second entry is the one being appended, if any.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < AXI_IDS; i++) begin
+      if (list_pop[i]) begin
+        list_head_q[i] <= list_last[i] ? append_idx : list_next_q[i];
+        list_next_q[i] <= list_pair[i] ? append_idx : next_link[i];
+      end else if (list_append[i]) begin
+        if (!list_valid_q[i]) begin
+          list_head_q[i] <= append_idx;
+        end
+        if (list_last[i]) begin
+          list_next_q[i] <= append_idx;
+        end
+      end
+    end
+  end
+
   // Link each new segment behind the tail
   always_ff @(posedge clk) begin
     for (int i = 0; i < AXI_IDS; i++) begin
-      if (list_append[i] && (!list_valid_q[i] || (list_pop[i] && list_last[i]))) begin
-        list_head_q[i] <= append_idx;
-      end else if (list_pop[i]) begin
-        list_head_q[i] <= link_q[list_head_q[i]];
-      end
       if (list_append[i]) begin
         list_tail_q[i] <= append_idx;
       end
