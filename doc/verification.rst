@@ -149,6 +149,9 @@ Checker                    Assertions  Main clauses
                                        completion applied after its timeout cycle,
                                        every data beat formed from a word already
                                        read, no word read into a full word queue
+``odr_cpl_lists_checker``  1           the copy of each list head's link, against the
+                                       link itself, whenever the list holds two or
+                                       more segments
 ``odr_rdret_checker``      7           R handshakes and per-ID return order
 ``odr_rx_checker``         47          receive handshakes except across a fall of
                                        ``link_up``, DMA handshakes, W beats per AW,

@@ -80,6 +80,7 @@ SOURCES = [
     "rtl/cpl/odr_rdret.sv",
     "dv/checkers/odr_lib_checkers.sv",
     "dv/checkers/odr_cpl_checker.sv",
+    "dv/checkers/odr_cpl_lists_checker.sv",
     "dv/checkers/odr_rdret_checker.sv",
     "dv/unit/cpl/tb_cpl.sv",
 ]
