@@ -1189,6 +1189,83 @@ async def test_read_rate(dut):
     assert env.errors == [], f"unexpected errors {env.errors}"
 
 
+# Sizes of the list in the cycle of a pop, named for the list turns that a same-cycle append meets
+TURNS = {1: "one entry popped", 2: "two entries popped", 3: "three or more popped"}
+
+
+@cocotb.test()
+async def test_list_turns(dut):
+    """Appends to one ID's segment list in the cycle of each kind of pop, checked by the R beats per ID."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    lists = dut.u_cpl.u_lists
+    rid = 7
+    seen = {"append to an empty list": 0, "append to one entry": 0, **{name: 0 for name in TURNS.values()}}
+    count = [0]
+
+    async def watch_list():
+        while True:
+            await FallingEdge(dut.clk)
+            append = int(lists.append_valid.value) and int(lists.append_id.value) == rid
+            pop = int(lists.pop_valid.value) and int(lists.pop_id.value) == rid
+            if append and pop:
+                seen[TURNS[min(count[0], 3)]] += 1
+            elif append and count[0] == 0:
+                seen["append to an empty list"] += 1
+            elif append and count[0] == 1:
+                seen["append to one entry"] += 1
+            count[0] += int(bool(append)) - int(bool(pop))
+
+    cocotb.start_soon(watch_list())
+    reads = []
+    addr = 0x340000
+    fence = 0
+    for held in range(1, 5):
+        for delay in range(12):
+            fence += 1
+
+            # Hold single-beat reads of the ID behind a write fence
+            plan = []
+            for _ in range(held):
+                plan.append(Read(rid, addr, 5, 0))
+                addr += 0x100
+            start = len(env.forwarded)
+            for read in plan:
+                env.read(read)
+            await env.wait_for(lambda: len(env.forwarded) == start + held, 400, "the held requests")
+            for req in env.forwarded[start:]:
+                for cpl in mrd_completions(env.rng, req["tag"], req["addr"], req["len"], req["first_be"],
+                                           req["last_be"], 64, 0):
+                    cpl.wr_fence = fence
+                    env.send_completion(cpl)
+            await env.wait_for(lambda: not env.cpl_queue and not env.received and env.cpl_stream is None, 400,
+                               "the held completions")
+            await env.cycles(20)
+
+            # Release them and append another read of the ID while they are popped
+            extra = Read(rid, addr, 5, 0)
+            addr += 0x100
+            env.bresp_count = fence
+            await env.cycles(delay)
+            start = len(env.forwarded)
+            env.read(extra)
+            await env.wait_for(lambda: len(env.forwarded) == start + 1, 400, "the appended request")
+            for cpl in mrd_completions(env.rng, env.forwarded[start]["tag"], env.forwarded[start]["addr"],
+                                       env.forwarded[start]["len"], env.forwarded[start]["first_be"],
+                                       env.forwarded[start]["last_be"], 64, 0):
+                env.send_completion(cpl)
+            reads += plan + [extra]
+            total = sum(r.length + 1 for r in reads)
+            await env.wait_for(lambda: len(env.r_beats) >= total, 600, "the R beats")
+        dut._log.info("cpl: %d held reads released, list turns so far %s", held, seen)
+
+    await finish(env, reads)
+    check_reads(env, reads)
+    assert env.errors == [], f"unexpected errors {env.errors}"
+    missed = [name for name, hits in seen.items() if not hits]
+    assert not missed, f"list turns never met: {missed}"
+
+
 # Reads per round of the burst held behind a write fence, and of the reads whose completions are
 # written while the burst returns
 RATE_BURST = 12
