@@ -28,6 +28,7 @@ TESTS = [
     "test_contain_release",
     "test_idle_waits_for_late_completion",
     "test_read_rate",
+    "test_list_turns",
     "test_cfg_write_meets_read_return",
     "test_read_behind_last_word",
     "test_duplicate_final",
@@ -81,6 +82,7 @@ SOURCES = [
     "rtl/cpl/odr_rdret.sv",
     "dv/checkers/odr_lib_checkers.sv",
     "dv/checkers/odr_cpl_checker.sv",
+    "dv/checkers/odr_cpl_lists_checker.sv",
     "dv/checkers/odr_rdret_checker.sv",
     "dv/unit/cpl/tb_cpl.sv",
 ]
