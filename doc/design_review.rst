@@ -1500,12 +1500,19 @@ and the specification is left as it was until it is made.
        link of B that the append writes only in that cycle, so C is lost or
        a stale link is followed. With three or more entries nothing meets.
      - hang, or a wrong segment returned
-     - Open. The rule must give each count. With no entry an append writes
-       the head. With one entry an append in the cycle of a pop also writes
-       the head. With two, the head takes the second register and the second
-       register takes the append. With more, the second register is refilled
-       from the list and the append goes to the tail.
-     - Not covered.
+     - Fixed as the rule for each count. With no entry an append writes
+       the head. With one entry an append writes the second register, or,
+       in the cycle of a pop, the head. With two, a pop moves the second
+       register into the head and the append, if any, into the second
+       register. With more, the pop refills the second register from the
+       link of the old second entry, which the append does not write, and
+       the append goes to the tail. The assertion ``a_cpl_list_next`` holds
+       the register equal to the head's link whenever the list holds two
+       entries or more.
+     - ``test_list_turns`` in ``dv/unit/cpl`` appends a read 0 to 11 cycles
+       after a fence releases 1 to 4 reads of one ID, and requires each case
+       to occur: at seed 1 a pop met an append on one entry 4 times, on two
+       entries 3 times and on three or more 3 times.
    * - R65
      - The release of a port takes effect in R, and a read of ID 3 to the
        port has its AR handshake in R - 2, which the meeting table allows to
@@ -1535,14 +1542,12 @@ and the specification is left as it was until it is made.
        moves a stale state into the head. B and every later read of ID 3 are
        then never answered, and in containment the port never drains, or B is
        returned with OKAY and the bytes in the RAM.
-     - hang or stale data on one reading
-     - Open. The register must hold only which segment is second, with its
-       state read from the request in every cycle, or every update of that
-       state must also write the copy.
-     - ``test_read_rate`` releases 8 single-beat reads of one ID at once,
-       and ``test_read_answer_latency_load`` fails several reads of each ID
-       by containment, so both must keep passing. A short CplD on a second
-       entry is not covered.
+     - none in the design
+     - None needed. The second register holds only the index of the
+       segment. Whether the head is ready or failed is read from the tag
+       table in every cycle, for whichever segment is the head.
+     - ``test_read_rate`` and ``test_read_answer_latency_load`` still pass.
+       A short CplD on a second entry is not covered.
    * - R67
      - Eight released one-beat segments of ID 3 return with ``s_axi_rready``
        high.
@@ -1550,5 +1555,6 @@ and the specification is left as it was until it is made.
      - None needed. The read return takes A in n, the pop puts B into the
        head for n + 1 and refills the second register from the list in the
        same cycle, so B is taken in n + 1, and one beat per cycle holds.
-     - ``test_read_rate`` (single-beat reads of one ID and of two IDs), which
-       must keep passing.
+     - ``test_read_rate`` in ``dv/unit/cpl`` (single-beat reads of one ID
+       and of two IDs) and ``test_read_chain[test_chain_backlog]`` on both
+       builds, which finds no empty R cycle.
