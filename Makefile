@@ -9,7 +9,7 @@ BUILDS := small large
 # Keep the compiler cache of the simulation builds in the build folder, so that an empty HOME works
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage model formal synth pnr gate mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage model formal synth pnr through gate mutants clean
 
 all: lint elab test
 
@@ -100,6 +100,17 @@ pnr:
 	  echo "pnr: reading the figures of $$u"; \
 	  $(PNR_MAKE) ODR_UNIT=$$u WORK_HOME=$$work RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl run > $$work.report.log 2>&1 || { tail -20 $$work.report.log; echo "pnr: $$u FAIL in the report"; status=1; continue; }; \
 	  $(PYTHON) syn/pnr_check.py $$u $$work.report.log $$work/reports/asap7/odr_$$u/base/5_route_drc.rpt || status=1; \
+	done; exit $$status
+
+# Synthesize each unit as make pnr does and list its input-to-output paths at the slow corner
+through:
+	@test -n "$(FLOW_HOME)" || { echo "through: FLOW_HOME is not set"; exit 1; }
+	@status=0; for u in $(PNR_UNITS); do \
+	  work=$(abspath $(BUILD))/through/$$u; mkdir -p $$work; \
+	  echo "through: synthesizing $$u"; \
+	  $(PNR_MAKE) ODR_UNIT=$$u WORK_HOME=$$work synth > $$work.synth.log 2>&1 || { tail -20 $$work.synth.log; echo "through: $$u FAIL in synthesis"; status=1; continue; }; \
+	  $(PNR_MAKE) ODR_UNIT=$$u WORK_HOME=$$work RUN_SCRIPT=$(CURDIR)/syn/through.tcl run > $$work.timing.log 2>&1 || { tail -20 $$work.timing.log; echo "through: $$u FAIL in timing"; status=1; continue; }; \
+	  grep '^through: ' $$work.timing.log; \
 	done; exit $$status
 
 # Netlist of the small build from make synth
