@@ -30,10 +30,10 @@ READ_CHAIN_ISSUES = {}
 
 READ_CHAIN_SMALL_ISSUES = {
     f"test_chain_all_ids-seed{seed}": known_target_miss(
-        "the small build leaves 4 to 6 R cycles empty with RREADY high while another ID's segment is released, as "
-        "the R channel passes to the next ID after a segment of one or two beats. The large build shows none under "
-        "the same traffic, and the cause has not been traced in the RTL")
-    for seed in READ_CHAIN_SEEDS
+        "the small build leaves 3 to 5 R cycles empty with RREADY high while another ID's segment is released, as "
+        "the R channel passes to the next ID after a segment of one or two beats (seeds 11 and 12, seed 20240607 "
+        "passes). The large build shows none under the same traffic, and the cause has not been traced in the RTL")
+    for seed in (11, 12)
 }
 
 
