@@ -321,9 +321,11 @@ with the same reason, so that CI passes while they remain visible.
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The small build misses the period before placement by 60.2 ps on 90 endpoints of `odr_cpl` (`make synth`). The failing path runs from a port's tag states through the list heads shown to the read return, the read return's selection and back into that port's list heads, about 1,900 ps of logic in one cycle. Its logic is unchanged from the design before, on which it had +33.4 ps, so the change of margin comes from the synthesis of the surrounding logic. A register between the read return's selection and the list update, or a selection made one cycle ahead, would close it. The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
 | Layout | `make pnr` passes on 11 of its 43 units under the current constraints (table above), and `odr_cpl_rdout` fails on hold by 20.3 ps in its first attempt under them, on its write-data inputs into the RAM macro (registering them or a hold margin for the macro units would close it). The other 31 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB, and `odr_cpl_check` and `odr_cpl_tags`, whose logic changed. |
-| Paths through an input-to-output path of a unit are held to 1.5 periods after placement | Such a chain crosses three layouts, each of which gives it half the period, so it is held to one period only before placement, by `make synth`. The two units with no flop (`odr_cpl_lookup`, `odr_cpl_select`) hold only such paths, and `odr_cpl_rdout` has at least three (from `contained`, `wq_ready` and `free_valid`). The other units' input-to-output paths have not been listed. Registering these outputs would close it. |
+| Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`), and 114 of their 136 output buses lie on a chain between flops of two other units. Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Of the 37 distinct worst chains, 17 pass through 2 such paths, 14 through 3 and 6 through 4 (from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment). Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
 | The reset tree is not timed as a whole | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay, but the tree from the block's pin to the units is timed nowhere, because `make synth` leaves the reset out while that tree is unbuffered. A reset register per unit would close it. |
+| Released reads return below one R beat per cycle while completions are written (`test_review_cases[test_single_beats_beside_cplds]`, `[test_segments_beside_short_cplds]` and `[test_segments_beside_32_byte_cplds]` on both builds, `test_read_chain[test_chain_all_ids]` at seeds 11 and 12 on the small build) | 16 one-beat reads on 16 IDs take 27 cycles beside 256-byte CplDs at line rate, against 16 (17 with no CplDs arriving), and the 64 beats of eight 256-byte segments take 87 cycles beside 4-byte CplDs and 83 beside 32-byte CplDs, with runs of up to 4 empty cycles at segment boundaries and none inside a segment. A one-beat segment needs a read of the port's single-port reassembly RAM of its own, and reads get every other slot while completion words wait (design review rows R60 to R62). A copy of the design with an 8-entry word queue gave the same figures. Under 2,000 mixed reads the small build leaves 3 and 5 R cycles empty at two of three seeds as R passes to the next ID after a short segment, the large build none, and that cause has not been traced in the RTL. |
+| The outcome of a CplD that ends after its Length | The specification states what a CplD that ends before its Length does, but not one that ends after it (design review row R59), and that case is not tested. |
 | The specification's decode time of a host write | The Writes section says a write is decoded within 2 cycles of its AW handshake, but while 4 decoded writes of the slave wait for their W beats a later write waits longer (read in `odr_mmio_decode`, not tested). The meeting table's row for requests around a release states it. |
 | The specification's start of a line's hold deadline | The Write combining section counts a line's deadline from the placement of its opening beat, while the design and the reference model count it from that beat's handshake, 2 cycles earlier (read in `odr_wcb_beat`, not tested). |
 | A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
