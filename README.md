@@ -168,6 +168,11 @@ test_random_reads_mix`.
 | DMA reads outstanding on one port with R held, 70 MRds of 256 bytes | 64 | 64 | `make test` (`test_inbound_edges[test_dma_reads_outstanding]`) |
 | Single-beat read segments of one AXI ID, R beats per cycle | reported | 1.00 | `make test` (`dv/unit/cpl`, `test_read_rate`) |
 | Released read segments of 2 to 8 beats on several IDs while other completions are written, R beats inside a segment | one per cycle | no empty cycle, 4 rounds at each of 3 seeds in the unit test and 480 reads at each of 3 seeds on both builds | `make test` (`dv/unit/cpl` `test_read_rate_during_writes`, `test_read_stream`) |
+| 16 released one-beat reads on 16 IDs beside the CplDs of eight 256-byte reads at line rate, cycles for the R beats | 16 | 27 on both builds (known miss) | `make test` (`test_review_cases[test_single_beats_beside_cplds]`) |
+| Eight released 256-byte segments (64 R beats) beside 48 4-byte CplDs, one per beat, cycles | 64 | 87 on both builds, runs of up to 4 empty cycles at 6 of the 7 segment boundaries (known miss) | `make test` (`test_review_cases[test_segments_beside_short_cplds]`) |
+| Eight released 256-byte segments of 8 IDs beside 32-byte CplDs at line rate, cycles | 64 | 83 on both builds, runs of up to 4 empty cycles at 5 of the 7 segment boundaries (known miss) | `make test` (`test_review_cases[test_segments_beside_32_byte_cplds]`) |
+| One ID's released reads of 1 or 2 beats behind a low RREADY, R beats once RREADY rises | one per cycle from the first cycle | no empty cycle, 24 rounds at each of 3 seeds on the small build and 1 on the large | `make test` (`test_read_chain[test_chain_backlog]`) |
+| 2,000 mixed reads on 16 IDs across 256-byte segments with random RREADY, empty R cycles with RREADY high and a segment released | none | none on the large build and at seed 20240607 on the small build, 3 and 5 at seeds 11 and 12 on the small build (known miss) | `make test` (`test_read_chain[test_chain_all_ids]`) |
 | RTL lines covered, per unit | 90% | 99.6% (`mmio`) to 100%, 99.9% over all units, `top` has no points | `make coverage` |
 | RTL branches covered, per unit | 90% | 100% in every unit | `make coverage` |
 | Testbench cover point bins hit | every bin | every bin of 29 groups | `make coverage` |
