@@ -231,9 +231,9 @@ out.
 |---|---|---|---|---|---|---|---|---|
 | `odr_tx` | 32,887 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_wcb_data_large` | 23,938 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_cpl_rdout` | 21,532 | 8,746.0 | 105.4 / 448.4 | -20.3 / -19.5 | 0 | 0 | fail on hold, first attempt under these constraints | e542924 |
+| `odr_cpl_rdout` | 21,532 | 8,746.0 | 105.4 / 448.4 | -20.3 / -19.5 | 0 | 0 | fail on hold in the first attempt under these constraints, on the RTL before its RAM write was registered (not laid out since) | e542924 |
 | `odr_rx_rd_place` | 14,952 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_rx_screen` | 1,037 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_rx_screen` | 1,023 | 108.0 | 96.8 / 533.8 | 31.6 / 28.1 | 0 | 0 | pass | 4844dd2 |
 | `odr_rx_parse` | 7,231 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_rx_dma` | 12,487 | 1,729.0 | 19.1 / 459.5 | 66.8 / 42.1 | 0 | 0 | pass | 6224998 |
 | `odr_rx_cplin` | 10,823 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
@@ -243,7 +243,7 @@ out.
 | `odr_rx_cpld_walk` | 26,791 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_rx_cpld_fetch` | 11,451 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_rx_cpld_form` | 7,205 | 974.0 | 180.0 / 564.8 | 72.0 / 45.7 | 0 | 0 | pass | e542924 |
-| `odr_cpl_check` | 17,616 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_cpl_check` | 17,719 | 2,626.0 | 50.6 / 471.3 | 31.6 / 28.1 | 0 | 0 | pass | 4844dd2 |
 | `odr_cpl_scan` | 9,285 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_tags` | 17,136 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_lists` | 3,698 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
@@ -251,17 +251,17 @@ out.
 | `odr_cpl_lookup` | 6,704 | 570.0 | 240.2 / 576.6 | 165.6 / 86.4 | 0 | 0 | pass | e542924 |
 | `odr_cpl_fence` | 13,824 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_select` | 7,927 | 723.0 | 197.0 / 504.0 | 81.6 / 52.3 | 0 | 0 | pass | e542924 |
-| `odr_cpl_wdone` | 2,241 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_cpl_wdone` | 2,238 | 193.0 | 512.7 / 746.6 | 52.8 / 38.8 | 0 | 0 | pass | 4844dd2 |
 | `odr_cpl_report` | 501 | 84.0 | 764.8 / 860.6 | 15.4 / 22.4 | 0 | 0 | pass | e542924 |
 | `odr_cpl_hold` | 6,449 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_wcb_beat` | 3,606 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_wcb_doorbell` | 3,702 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_wcb_supersede` | 2,422 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_wcb_beat` | 3,609 | 546.0 | 113.4 / 535.9 | 47.5 / 36.4 | 0 | 0 | pass | 4844dd2 |
+| `odr_wcb_doorbell` | 3,701 | 500.0 | 114.2 / 552.9 | 94.2 / 51.0 | 0 | 0 | pass | 4844dd2 |
+| `odr_wcb_supersede` | 2,424 | 219.0 | 74.5 / 542.9 | 59.6 / 41.8 | 0 | 0 | pass | 4844dd2 |
 | `odr_wcb_commit` | 1,739 | 205.0 | 4.4 / 501.8 | 46.7 / 34.7 | 0 | 0 | pass | e542924 |
 | `odr_wcb_data` | 30,690 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_wcb_barrier` | 616 | 91.0 | 381.3 / 686.7 | 43.0 / 34.1 | 0 | 0 | pass | e542924 |
 | `odr_wcb_lines` | 7,962 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_wcb_desc` | 4,006 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_wcb_desc` | 4,011 | 423.0 | 332.1 / 658.5 | 62.8 / 44.6 | 0 | 0 | pass | 4844dd2 |
 | `odr_mmio_decode` | 6,801 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_mmio_bresp` | 8,275 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
@@ -273,16 +273,15 @@ out.
 | `odr_regs` | 15,926 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_tick` | 210 | 28.0 | 436.6 / 712.1 | 60.1 / 42.1 | 0 | 0 | pass | e542924 |
 
-`make pnr` passes on 11 of these 43 units under the current constraints, and
-`odr_cpl_rdout`, whose word queue doubled its cells, fails on hold by 20.3 ps
-at the slow corner and 19.5 ps at the fast one in its first attempt under
-them. Its failing paths run from the write-data inputs straight into the data
-pins of the reassembly RAM, whose clock arrives about 47 ps after that of the
-flop from which the port paths are timed, and which need 50 ps of hold. The other 31 units have not been laid out under these constraints, and
-the table gives for each its earlier result with 30% port delays. Every row
-of this round was laid out on RTL whose logic for that unit is that of this
-README (e542924 and 6224998 differ only in `odr_cpl_check`, `odr_cpl_tags`,
-their parent `odr_cpl` and a comment of the completion interface).
+`make pnr` passes on 18 of these 43 units under the current constraints.
+`odr_cpl_rdout` failed on hold by 20.3 ps at the slow corner and 19.5 ps at
+the fast one in its first attempt under them, on paths from the write-data
+inputs straight into the data pins of the reassembly RAM, whose clock arrives
+about 47 ps after that of the flop from which the port paths are timed and
+which need 50 ps of hold. Its RAM write (data, address and enable) is now
+registered inside the unit, and that RTL has not been laid out. The other 24
+units have not been laid out under these constraints. Every pass row was laid
+out on RTL whose logic for that unit is that of this README.
 
 The detailed router needed up to 12 GB for `odr_cpl_rdout` in this round, and
 earlier, with 30% port delays, 13.3 GB for the transmit unit, whose route took
