@@ -324,7 +324,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Timing at 533 MHz | The small build misses the period before placement by 60.2 ps on 90 endpoints of `odr_cpl` (`make synth`). The failing path runs from a port's tag states through the list heads shown to the read return, the read return's selection and back into that port's list heads, about 1,900 ps of logic in one cycle. Its logic is unchanged from the design before, on which it had +33.4 ps, so the change of margin comes from the synthesis of the surrounding logic. A register between the read return's selection and the list update, or a selection made one cycle ahead, would close it. The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 11 of its 43 units under the current constraints (table above), and `odr_cpl_rdout` fails on hold by 20.3 ps in its first attempt under them, on its write-data inputs into the RAM macro (registering them or a hold margin for the macro units would close it). The other 31 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB, and `odr_cpl_check` and `odr_cpl_tags`, whose logic changed. |
+| Layout | `make pnr` passes on 18 of its 43 units under the current constraints (table above). `odr_cpl_rdout` failed on hold in its first attempt under them, and its RTL with the registered RAM write has not been laid out. The other 24 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`), and 114 of their 136 output buses lie on a chain between flops of two other units. Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Of the 37 distinct worst chains, 17 pass through 2 such paths, 14 through 3 and 6 through 4 (from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment). Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
 | The reset tree is not timed as a whole | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay, but the tree from the block's pin to the units is timed nowhere, because `make synth` leaves the reset out while that tree is unbuffered. A reset register per unit would close it. |
