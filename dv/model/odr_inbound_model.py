@@ -233,6 +233,24 @@ class InboundModel:
         return bytes(self.memory.get(address + index, 0) for index in range(length))
 
 
+# Host read completions by the DW count received
+def completion_outcome(tlp, dw_count, start=0):
+    """How the receive path and the completion checks take a CplD of dw_count DWs that starts at DW start.
+
+    A CplD that ends in its first beat with a wrong DW count is dropped there. A longer one that ends before its
+    Length fails the request that it is applied to, and one that ends after its Length is applied with the DWs of
+    its Length and the DWs past them discarded (kind "trimmed").
+    """
+    expected = tlp.get_header_size_dw() + tlp.length + int(tlp.td)
+    if dw_count == expected:
+        return Outcome("completion")
+    if start + dw_count <= BEAT_DWS:
+        return Outcome("malformed", errors={ERR_MALFORMED})
+    if dw_count < expected:
+        return Outcome("failed", errors={ERR_MALFORMED})
+    return Outcome("trimmed", errors={ERR_MALFORMED})
+
+
 # Completions of inbound DMA reads
 RCB_BYTES = (64, 128)
 
