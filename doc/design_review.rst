@@ -1389,10 +1389,20 @@ and the specification is left as it was until it is made.
        OKAY, with ``ERR_COUNT0`` at 1. The
        specification says what a CplD that ends early does, but not one that
        ends late.
-     - unstated outcome
-     - Open. The text must give the outcome of a CplD that ends after its
-       Length.
-     - Not covered.
+     - none in the design (outcome unstated in the specification)
+     - None needed in the design. The receive parser forwards only the DWs of
+       the Length, and the DMA write engine gives a CplD the beats of its
+       Length, so no DW past it reaches the reassembly buffer and the next
+       TLP is parsed from its own start beat. The CplD is applied, the read
+       returns the device's bytes with OKAY and ``ERR_COUNT0`` reads 1. The
+       Inbound path section of the specification gives this outcome and
+       that of the reset trigger mask, under which the port is contained at
+       the last beat and a read not yet answered fails.
+     - ``test_long_cpld``: ``test_long_cpld_masked`` and
+       ``test_long_cpld_contains``, with 2 and 9 DWs past the Length at DW0
+       and DW4, each followed by an MWr and another read's CplD, and
+       ``test_long_cpld_end_held`` on the small build,
+       ``test_long_cpld_nine_past_at_dw0`` on the large build.
    * - R60
      - 16 one-beat reads on 16 IDs, each at a 64-byte aligned address, are
        released together when their fence passes, while the CplDs of 8 other

@@ -737,7 +737,11 @@ was applied to, as a poisoned CplD does, so the read is answered with the error 
 and never with bytes of the TLPs that followed it. A final CplD ends the request, and a
 non-final one leaves it waiting for its other completions. Because the request no longer
 expects the bytes of the short CplD, the same CplD sent again whole is an unexpected
-completion (code 7). A malformed TLP of a non-posted type
+completion (code 7). A longer CplD that ends after its Length is judged and applied as a whole
+CplD with the DWs past its Length discarded, so its read returns the CplD's bytes with OKAY. It
+is still reported as malformed (code 0) at its last beat, and when that error contains the
+port, a read not yet answered by then fails with the port's other requests. A
+malformed TLP of a non-posted type
 still pulses ``rx_np_release``, so the link partner's credit is not lost. The
 type is taken from the Type field alone, for a TLP without a prefix: memory reads (Type 00000 or 00001
 without data), I/O and configuration requests and the atomic operations
