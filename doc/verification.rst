@@ -529,6 +529,44 @@ contained, ``TAG_STATUS`` is 0 and the MWr is written in full on the DMA
 master. The timeout runs at 250 ticks of 8 cycles, so a read that nothing
 ends fails its case by timeout rather than hanging the test.
 
+Long completions
+----------------
+
+The tests in ``dv/tests/test_long_cpld.py`` issue two 64-byte host reads on
+port 0 for each case, the first at offset 0xC0 of its 256-byte range, and the
+bench answers both by hand. The first read's only CplD (Length 16, byte count
+64) has ``rx_eop`` after 2 or 9 random DWs that follow its payload. It starts at
+DW0 or DW4 and is followed at once by a 32-DW MWr and then by the other read's
+whole CplD, so the MWr starts in the long CplD's last beat in two of the four
+shapes and in the next beat in the other two. You run the tests on both builds
+with ``-k long_cpld``.
+
+===================================  ===============  ========================================
+Test                                 ``ERR_TRIGGER``  Cases
+===================================  ===============  ========================================
+``test_long_cpld_masked``            0x6032           2 and 9 extra DWs, each at DW0 and DW4
+``test_long_cpld_contains``          0x6033           the same four
+``test_long_cpld_end_held``          0x6033           9 extra DWs at DW0, with the last beat
+                                                      and everything after it held back until
+                                                      the first read is answered
+``test_long_cpld_nine_past_at_dw0``  0x6032           9 extra DWs at DW0, on the large build
+                                                      only
+===================================  ===============  ========================================
+
+The outcome of the long CplD comes from ``completion_outcome`` in
+``dv/model/odr_inbound_model.py``, the error counters, status and log from
+``ErrorModel`` with the malformed error at the long CplD's last beat, and the
+MWr's bytes from ``InboundModel``. With the malformed error masked, both
+reads must return the device's bytes with OKAY, the MWr must be written in
+full, ``ERR_COUNT0`` must be 1 and every other counter 0, ``ERR_LOG`` must
+hold code 0 with the long CplD's header, and the port must end uncontained
+with ``TAG_STATUS`` 0. With the reset mask the port is contained from the
+cycle after that last beat. Both reads must then get SLVERR, the MWr must
+leave the DMA memory unchanged and the counters and log must be the same, and
+the port is released before the next case. A read answered before the last
+beat must return the device's bytes with OKAY, and ``test_long_cpld_end_held``
+requires its read to be answered so.
+
 Read return stream
 ------------------
 
