@@ -329,7 +329,6 @@ with the same reason, so that CI passes while they remain visible.
 | Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
 | The reset tree is not timed as a whole | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay, but the tree from the block's pin to the units is timed nowhere, because `make synth` leaves the reset out while that tree is unbuffered. A reset register per unit would close it. |
 | Released reads return below one R beat per cycle while completions are written (`test_review_cases[test_single_beats_beside_cplds]`, `[test_segments_beside_short_cplds]` and `[test_segments_beside_32_byte_cplds]` on both builds, `test_read_chain[test_chain_all_ids]` at seeds 11 and 12 on the small build) | 16 one-beat reads on 16 IDs take 27 cycles beside 256-byte CplDs at line rate, against 16 (17 with no CplDs arriving), and the 64 beats of eight 256-byte segments take 87 cycles beside 4-byte CplDs and 83 beside 32-byte CplDs, with runs of up to 4 empty cycles at segment boundaries and none inside a segment. A one-beat segment needs a read of the port's single-port reassembly RAM of its own, and reads get every other slot while completion words wait (design review rows R60 to R62). A copy of the design with an 8-entry word queue gave the same figures. Under 2,000 mixed reads the small build leaves 3 and 5 R cycles empty at two of three seeds as R passes to the next ID after a short segment, the large build none, and that cause has not been traced in the RTL. |
-| The outcome of a CplD that ends after its Length | The specification states what a CplD that ends before its Length does, but not one that ends after it (design review row R59), and that case is not tested. |
 | The specification's decode time of a host write | The Writes section says a write is decoded within 2 cycles of its AW handshake, but while 4 decoded writes of the slave wait for their W beats a later write waits longer (read in `odr_mmio_decode`, not tested). The meeting table's row for requests around a release states it. |
 | The specification's start of a line's hold deadline | The Write combining section counts a line's deadline from the placement of its opening beat, while the design and the reference model count it from that beat's handshake, 2 cycles earlier (read in `odr_wcb_beat`, not tested). |
 | A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
