@@ -73,8 +73,8 @@ parameters of `odr_top`.
   lines have left kept as reached while its request waits for the transmit
   unit, completion
   checks by request type, poisoned, UR, CA and CRS handling, a CplD that
-  ends before its Length failing its request, a 16 KiB
-  reassembly buffer in one 256 x 512 RAM, completion timeout in microsecond
+  ends before its Length failing its request and one that ends after it
+  applied with the DWs of its Length, a 16 KiB reassembly buffer in one 256 x 512 RAM, completion timeout in microsecond
   ticks with a completion received by its timeout cycle applied first, and
   release of read data behind earlier inbound writes and MSI-X writes.
 - Inbound path: parsing at one beat per cycle with TLPs starting at DW0 or
