@@ -183,30 +183,30 @@ test_random_reads_mix`.
 | A tag index rests only after its own timeout, and no index rests after a contained cycle, 8-tag tracker | proof | proved by k-induction of length 2 (`cpl_rest_rule`) | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
-| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | -60.2 ps (known miss, from the tag states of port 0 through the read return into that port's list heads), 90 failing endpoints, all in `odr_cpl` (725,735 cells, 120,663 um2) | `make synth` (`SYNTH_BUILDS=small`) |
-| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +84.5 ps (from the `tx.ready` input through the transmit unit's credit refund), no failing endpoint, +139.6 ps in `odr_contain` and +131.4 ps in `odr_wcb`, 342,239 cells, 62,923 um2 | `make synth` (`SYNTH_BUILDS=large`) |
-| Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +34.6 ps (from port 4 through the read return back into that port), no failing endpoint at the top, 2,961,464 cells and 533,360 um2, of which 8 × 342,239 cells and 8 × 62,923 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
+| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +158.7 ps (from `rx_sop_pos` into port 1's containment unit), no failing endpoint, 750,699 cells, 123,152.7 um2 | `make synth` (`SYNTH_BUILDS=small`) |
+| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +70.9 ps (from the `tx.ready` input through the transmit unit's credit refund), no failing endpoint, +138.8 ps in `odr_contain` and +177.0 ps in `odr_wcb`, 354,340 cells, 64,197.7 um2 | `make synth` (`SYNTH_BUILDS=large`) |
+| Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +57.7 ps (from the `tx_ready` input of port 0 into that port), no failing endpoint at the top, 3,058,272 cells and 543,561 um2, of which 8 × 354,340 cells and 8 × 64,198 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
 | Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (6224998) | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 
 Cells, area and worst setup slack per unit of the small build, from `make
-synth` (`SYNTH_BUILDS=small`) on 6224998, whose RTL is that of this README,
+synth` (`SYNTH_BUILDS=small`) on 917843f, whose RTL is that of this README,
 with both ports' units added together:
 
 | Unit | Cells | Area (um2) | Worst slack (ps) |
 |---|---|---|---|
-| `odr_rx` | 259,082 | 46,071.0 | 343.6 |
-| `odr_cpl` | 215,682 | 39,791.6 | -60.2 |
-| `odr_wcb` | 100,355 | 14,183.2 | 409.6 |
-| `odr_tx` | 66,932 | 9,035.7 | 167.1 |
-| `odr_mmio` | 46,904 | 6,403.5 | 720.8 |
-| `odr_rdret` | 17,963 | 2,324.7 | 749.2 |
+| `odr_rx` | 259,237 | 46,031.3 | 404.3 |
+| `odr_cpl` | 239,922 | 42,287.0 | 358.2 |
+| `odr_wcb` | 100,974 | 14,238.4 | 473.4 |
+| `odr_tx` | 67,040 | 9,029.9 | 167.1 |
+| `odr_mmio` | 46,916 | 6,398.7 | 709.4 |
+| `odr_rdret` | 17,793 | 2,313.9 | 748.6 |
 | `odr_regs` | 16,045 | 2,261.8 | 860.3 |
-| `odr_contain` | 2,264 | 501.4 | 107.4 |
-| `odr_irq` | 280 | 61.9 | 1,007.2 |
-| `odr_tick` | 203 | 26.8 | 1,199.5 |
-| top level | 25 | 1.8 | 841.4 |
+| `odr_contain` | 2,264 | 501.4 | 158.7 |
+| `odr_irq` | 280 | 61.9 | 1,007.4 |
+| `odr_tick` | 203 | 26.8 | 1,199.8 |
+| top level | 25 | 1.8 | 796.9 |
 
 Layouts from `make pnr`, each unit or sub-module on its own at the small
 build's sizes, from one config (`syn/pnr.mk`) and SDC (`syn/pnr.sdc`). Every
@@ -323,7 +323,7 @@ with the same reason, so that CI passes while they remain visible.
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
-| Timing at 533 MHz | The small build misses the period before placement by 60.2 ps on 90 endpoints of `odr_cpl` (`make synth`). The failing path runs from a port's tag states through the list heads shown to the read return, the read return's selection and back into that port's list heads, about 1,900 ps of logic in one cycle. Its logic is unchanged from the design before, on which it had +33.4 ps, so the change of margin comes from the synthesis of the surrounding logic. A register between the read return's selection and the list update, or a selection made one cycle ahead, would close it. The synthesis figures are pre-placement, with the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
+| Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
 | Layout | `make pnr` passes on 18 of its 43 units under the current constraints (table above). `odr_cpl_rdout` failed on hold in its first attempt under them, and its RTL with the registered RAM write has not been laid out. The other 24 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`), and 114 of their 136 output buses lie on a chain between flops of two other units. Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Of the 37 distinct worst chains, 17 pass through 2 such paths, 14 through 3 and 6 through 4 (from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment). Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
