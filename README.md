@@ -186,7 +186,7 @@ test_random_reads_mix`.
 | Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +158.7 ps (from `rx_sop_pos` into port 1's containment unit), no failing endpoint, 750,699 cells, 123,152.7 um2 | `make synth` (`SYNTH_BUILDS=small`) |
 | Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +70.9 ps (from the `tx.ready` input through the transmit unit's credit refund), no failing endpoint, +138.8 ps in `odr_contain` and +177.0 ps in `odr_wcb`, 354,340 cells, 64,197.7 um2 | `make synth` (`SYNTH_BUILDS=large`) |
 | Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +57.7 ps (from the `tx_ready` input of port 0 into that port), no failing endpoint at the top, 3,058,272 cells and 543,561 um2, of which 8 × 354,340 cells and 8 × 64,198 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
-| Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (6224998) | `make gate` |
+| Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (917843f) | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 
