@@ -1106,8 +1106,11 @@ async def test_timeout_cycle_sweep(dut):
     dut._log.info("cpl: 18 trials around the timeout cycle checked")
 
 
-async def fenced_burst(env, plan, fence):
-    """Hold a burst of reads behind a write fence, release it and return its R beats."""
+async def fenced_burst(env, plan, fence, rready_low=0):
+    """Hold a burst of reads behind a write fence, release it and return its R beats.
+
+    rready_low keeps RREADY low for that many cycles after the release, so that the read-out fills up.
+    """
     start = len(env.forwarded)
     first = len(env.r_beats)
     for read, forwarded in plan:
@@ -1131,7 +1134,13 @@ async def fenced_burst(env, plan, fence):
     assert early == 0, f"{early} R beats left before their write fence"
 
     # Release the fence and collect the burst
+    rate = env.rready_rate
+    if rready_low:
+        env.rready_rate = 0.0
     env.bresp_count = fence
+    if rready_low:
+        await env.cycles(rready_low)
+        env.rready_rate = rate
     total = first + sum(read.length + 1 for read, _ in plan)
     await env.wait_for(lambda: len(env.r_beats) >= total, 400, "the R beats")
     return env.r_beats[first:total]
@@ -1185,6 +1194,32 @@ async def test_read_rate(dut):
         dut._log.info("cpl: %s, %d R beats in %d cycles, %.2f beats per cycle", name,
                       len(beats), span, len(beats) / span)
         assert span == len(beats), f"{name}: {len(beats)} R beats took {span} cycles"
+    await env.wait_for(lambda: int(dut.tags_used.value) == 0, 200, "tags to return")
+    assert env.errors == [], f"unexpected errors {env.errors}"
+
+
+# Cycles of low RREADY that let the read-out fill before the burst is taken
+LONG_BEHIND_SHORT_HOLD = 40
+
+
+@cocotb.test()
+async def test_read_rate_long_behind_short(dut):
+    """Segments of four words behind one-beat segments of their ID return a beat per cycle once R is taken."""
+    env = Tracker(dut, seed=seed(), auto_complete=False)
+    await env.start()
+    base = 0xD0000
+
+    # Seven 32-byte beats from the start of a 256-byte block read four words, one beat reads one
+    lengths = [6, 0, 0, 6, 0, 0, 6, 0]
+    plan = [(Read(3, base + 0x100 * n, 5, length), True) for n, length in enumerate(lengths)]
+    dut._log.info("cpl: %d reads of 7 and 1 beats behind a write fence, RREADY low for %d cycles after it",
+                  len(plan), LONG_BEHIND_SHORT_HOLD)
+    beats = await fenced_burst(env, plan, 1, rready_low=LONG_BEHIND_SHORT_HOLD)
+    check_burst(beats, plan)
+    span = beats[-1]["cycle"] - beats[0]["cycle"] + 1
+    gaps = [later["cycle"] for earlier, later in zip(beats, beats[1:]) if later["cycle"] != earlier["cycle"] + 1]
+    dut._log.info("cpl: %d R beats in %d cycles, gaps before the beats of cycles %s", len(beats), span, gaps)
+    assert span == len(beats), f"{len(beats)} R beats took {span} cycles, gaps before cycles {gaps}"
     await env.wait_for(lambda: int(dut.tags_used.value) == 0, 200, "tags to return")
     assert env.errors == [], f"unexpected errors {env.errors}"
 

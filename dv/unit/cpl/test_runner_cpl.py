@@ -28,6 +28,7 @@ TESTS = [
     "test_contain_release",
     "test_idle_waits_for_late_completion",
     "test_read_rate",
+    "test_read_rate_long_behind_short",
     "test_list_turns",
     "test_cfg_write_meets_read_return",
     "test_read_behind_last_word",
