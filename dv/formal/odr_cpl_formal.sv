@@ -84,6 +84,7 @@ module odr_cpl_formal
   logic [TAG_IDX_W:0] tags_used;
   logic [TAG_IDX_W+1:0] beat_meta[4];
   logic [TAG_IDX_W:0] wq_meta[4];
+  logic [TAG_IDX_W-1:0] park_tags[4];
 
   // Settings
   // The timeout is 0 or 1 microsecond, and the free tick places it anywhere after the send.
@@ -181,6 +182,7 @@ module odr_cpl_formal
     for (int entry = 0; entry < 4; entry++) begin
       beat_meta[entry] = u_cpl.u_rdout.u_beat.mem[entry][TAG_IDX_W+1:0];
       wq_meta[entry] = u_cpl.u_check.u_wq.mem[entry][2*UP_FENCE_W+:TAG_IDX_W+1];
+      park_tags[entry] = u_cpl.u_rdout.u_park.mem[entry][1+$bits(rd_shape_t)+:TAG_IDX_W];
     end
   end
 
@@ -234,6 +236,9 @@ module odr_cpl_formal
         .sel_mem     (u_cpl.u_rdout.u_sel.mem),
         .load_valid  (u_cpl.u_rdout.load_valid_q),
         .load_tag    (u_cpl.u_rdout.load_tag_q),
+        .park_count  (u_cpl.u_rdout.u_park.count),
+        .park_rd_ptr (u_cpl.u_rdout.u_park.rd_ptr),
+        .park_tags   (park_tags),
         .gen_valid   (u_cpl.u_rdout.gen_valid_q),
         .gen_tag     (u_cpl.u_rdout.gen_tag_q),
         .beat_count  (u_cpl.u_rdout.u_beat.count),

@@ -7,6 +7,7 @@ module odr_cpl_inv
     parameter  int TAGS       = 8,
     parameter  int IDS        = 2,
     parameter  int SEL_DEPTH  = 2,
+    parameter  int PARK_DEPTH = 4,
     parameter  int BEAT_DEPTH = 4,
     parameter  int WQ_DEPTH   = 4,
     localparam int TAG_W      = $clog2(TAGS),
@@ -69,6 +70,9 @@ module odr_cpl_inv
     input logic [TAG_IDX_W-1:0]            sel_mem     [SEL_DEPTH],
     input logic                            load_valid,
     input logic [TAG_IDX_W-1:0]            load_tag,
+    input logic [$clog2(PARK_DEPTH+1)-1:0] park_count,
+    input logic [$clog2(PARK_DEPTH)-1:0]   park_rd_ptr,
+    input logic [TAG_IDX_W-1:0]            park_tags   [PARK_DEPTH],
     input logic                            gen_valid,
     input logic [TAG_IDX_W-1:0]            gen_tag,
     input logic [$clog2(BEAT_DEPTH+1)-1:0] beat_count,
@@ -246,6 +250,13 @@ module odr_cpl_inv
           holders = holders + 1'b1;
         end
       end
+      for (int entry = 0; entry < PARK_DEPTH; entry++) begin
+        logic [$clog2(PARK_DEPTH)-1:0] offset;
+        offset = $clog2(PARK_DEPTH)'(entry) - park_rd_ptr;
+        if ((32'(offset) < 32'(park_count)) && (park_tags[entry] == TAG_IDX_W'(tag))) begin
+          holders = holders + 1'b1;
+        end
+      end
       for (int entry = 0; entry < BEAT_DEPTH; entry++) begin
         logic [$clog2(BEAT_DEPTH)-1:0] offset;
         offset = $clog2(BEAT_DEPTH)'(entry) - beat_rd_ptr;
@@ -287,6 +298,13 @@ module odr_cpl_inv
       logic [$clog2(SEL_DEPTH)-1:0] offset;
       offset = $clog2(SEL_DEPTH)'(entry) - sel_rd_ptr;
       if ((32'(offset) < 32'(sel_count)) && (32'(sel_mem[entry]) >= TAGS)) begin
+        bad_wide = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < PARK_DEPTH; entry++) begin
+      logic [$clog2(PARK_DEPTH)-1:0] offset;
+      offset = $clog2(PARK_DEPTH)'(entry) - park_rd_ptr;
+      if ((32'(offset) < 32'(park_count)) && (32'(park_tags[entry]) >= TAGS)) begin
         bad_wide = 1'b1;
       end
     end

@@ -39,6 +39,7 @@ module odr_cpl_rdout
 
   localparam int SEL_DEPTH = 2;
   localparam int WORD_DEPTH = 5;
+  localparam int PARK_DEPTH = WORD_DEPTH - 1;
   localparam int BEAT_DEPTH = 4;
   localparam int BEAT_W = DATA_W + 2 + 1 + 1 + TAG_IDX_W;
   localparam int WORD_CNT_W = $clog2(WORD_DEPTH + 1);
@@ -66,7 +67,19 @@ module odr_cpl_rdout
   logic                       word_room;
   logic                       read_req;
 
+  // Fetched segments waiting for the generator
+  logic                       load_ready;
+  logic                       load_direct;
+  logic                       park_push;
+  logic                       park_room;
+  logic                       park_valid;
+  logic      [ TAG_IDX_W-1:0] park_tag;
+  rd_shape_t                  park_shape;
+  logic                       park_failed;
+
   // Beat generator
+  logic                       gen_free;
+  logic                       gen_take;
   logic                       gen_valid_q;
   logic      [ TAG_IDX_W-1:0] gen_tag_q;
   logic                       gen_failed_q;
@@ -159,7 +172,34 @@ module odr_cpl_rdout
   assign word_room = (32'(word_count) + 32'(read_wait_q)) < WORD_DEPTH;
   assign read_req = load_valid_q && !load_fetched_q && word_room;
   assign load_done = load_fetched_q || (read_go && (load_word_q == load_last_word_q));
-  assign load_take = load_valid_q && load_done && (!gen_valid_q || issue_last);
+  assign load_ready = load_valid_q && load_done;
+  assign load_take = load_direct || park_push;
+
+  // Park fetched segments while the generator is busy
+  // The load stage then fetches ahead during the current segment's beats, so that a segment of
+  // three or four words behind short ones has all its words when the generator reaches it. Every
+  // parked segment but a failed one holds a word in the word queue, so with one entry fewer the
+  // park queue leaves the word queue to bound the lead.
+  assign gen_free    = !gen_valid_q || issue_last;
+  assign load_direct = load_ready && !park_valid && gen_free;
+  assign park_push   = load_ready && !load_direct && park_room;
+  assign gen_take    = gen_free && (park_valid || load_ready);
+
+  odr_fifo #(
+      .WIDTH(TAG_IDX_W + 1 + $bits(rd_shape_t)),
+      .DEPTH(PARK_DEPTH)
+  ) u_park (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (park_push),
+      .in_ready (park_room),
+      .in_data  ({load_tag_q, load_failed_q, load_shape_q}),
+      .out_valid(park_valid),
+      .out_ready(park_valid && gen_free),
+      .out_data ({park_tag, park_failed, park_shape}),
+      .count    ()
+  );
 
   // Issue one beat per cycle while the beat queue has room
   assign size_bytes = 8'd1 << gen_size_q;
@@ -172,7 +212,7 @@ module odr_cpl_rdout
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       gen_valid_q <= 1'b0;
-    end else if (load_take) begin
+    end else if (gen_take) begin
       gen_valid_q <= 1'b1;
     end else if (issue_last) begin
       gen_valid_q <= 1'b0;
@@ -180,7 +220,14 @@ module odr_cpl_rdout
   end
 
   always_ff @(posedge clk) begin
-    if (load_take) begin
+    if (gen_take && park_valid) begin
+      gen_tag_q    <= park_tag;
+      gen_failed_q <= park_failed;
+      gen_addr_q   <= park_shape.addr;
+      gen_size_q   <= park_shape.size;
+      gen_left_q   <= park_shape.beats_m1;
+      gen_rlast_q  <= park_shape.rlast;
+    end else if (gen_take) begin
       gen_tag_q    <= load_tag_q;
       gen_failed_q <= load_failed_q;
       gen_addr_q   <= load_shape_q.addr;
