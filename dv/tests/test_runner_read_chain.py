@@ -7,7 +7,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from test_runner import SWEEP, RANDOM_SEEDS, known_target_miss, run, with_issues  # noqa: E402
+from test_runner import SWEEP, RANDOM_SEEDS, run, with_issues  # noqa: E402
 
 # Seeds of every case, replaced by ODR_SEEDS in a sweep
 READ_CHAIN_SEEDS = RANDOM_SEEDS if SWEEP else (20240607, 11, 12)
@@ -25,19 +25,11 @@ READ_CHAIN_CASES = [f"{name}-seed{seed}" for name in READ_CHAIN_TESTS for seed i
 # The large build runs the first seed only, to keep its simulation time in bounds
 READ_CHAIN_LARGE_CASES = [f"{name}-seed{READ_CHAIN_SEEDS[0]}" for name in READ_CHAIN_TESTS]
 
-# The mark expects only the R rate to fail. Data, order and the counts of the same runs are still checked.
+# Known issues of the read chain cases
 READ_CHAIN_ISSUES = {}
 
-READ_CHAIN_SMALL_ISSUES = {
-    f"test_chain_all_ids-seed{seed}": known_target_miss(
-        "the small build leaves 3 to 5 R cycles empty with RREADY high while another ID's segment is released, as "
-        "the R channel passes to the next ID after a segment of one or two beats (seeds 11 and 12, seed 20240607 "
-        "passes). The large build shows none under the same traffic, and the cause has not been traced in the RTL")
-    for seed in (11, 12)
-}
 
-
-@pytest.mark.parametrize("testcase", with_issues(READ_CHAIN_CASES, READ_CHAIN_SMALL_ISSUES))
+@pytest.mark.parametrize("testcase", with_issues(READ_CHAIN_CASES, READ_CHAIN_ISSUES))
 def test_read_chain(testcase):
     run("small", "test_read_chain", testcase)
 
