@@ -1410,7 +1410,7 @@ and the specification is left as it was until it is made.
        segment and, while words are written, one RAM read for every word
        that gives a single beat.
      - ``test_review_cases[test_single_beats_beside_cplds]``, on both
-       builds: 27 cycles, with 11 empty R cycles between the reads, and 17
+       builds: 26 cycles, with 10 empty R cycles between the reads, and 17
        cycles with no CplDs arriving. Listed in the README as a known miss.
    * - R61
      - A CplD stream at line rate asks for 0.40 word writes per cycle with
@@ -1432,7 +1432,7 @@ and the specification is left as it was until it is made.
        completions are written, and the plan must give the write queue's
        depth and urgent level, which set how long R can stop.
      - ``test_review_cases[test_segments_beside_short_cplds]``, on both
-       builds: 87 cycles, with 23 empty R cycles in runs of up to 4 at the
+       builds: 88 cycles, with 24 empty R cycles in runs of up to 4 at the
        segment boundaries and none inside a segment, so R does not stop for
        the whole urgent period. Listed in the README as a known miss.
    * - R62
@@ -1454,7 +1454,7 @@ and the specification is left as it was until it is made.
        the cycle after the read, and with 6 entries it holds for a path of
        up to 3 cycles.
      - ``test_review_cases[test_segments_beside_32_byte_cplds]``, on both
-       builds: 83 cycles for 64 beats, with runs of up to 4 empty R cycles at
+       builds: 84 cycles for 64 beats, with runs of up to 4 empty R cycles at
        5 of the 7 segment boundaries. A copy of the design with an 8-entry
        word queue gave the same figures, so the depth is not what sets them.
        Listed in the README as a known miss.

@@ -609,11 +609,11 @@ that span or if an error is counted. A missed figure is raised last, as
 ===================================  ===========  ==============================
 Case                                 Target       Measured
 ===================================  ===========  ==============================
-16 one-beat reads beside 256-byte    16 cycles    27 cycles, 11 empty cycles
+16 one-beat reads beside 256-byte    16 cycles    26 cycles, 10 empty cycles
 CplDs                                             between reads
-64 beats of 256-byte segments        64 cycles    87 cycles, 23 empty cycles at
+64 beats of 256-byte segments        64 cycles    88 cycles, 24 empty cycles at
 beside 4-byte CplDs                               6 of 7 segment boundaries
-64 beats of 256-byte segments        64 cycles    83 cycles, 19 empty cycles at
+64 beats of 256-byte segments        64 cycles    84 cycles, 20 empty cycles at
 beside 32-byte CplDs                              5 of 7 segment boundaries
 ===================================  ===========  ==============================
 
