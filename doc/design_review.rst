@@ -1420,8 +1420,8 @@ and the specification is left as it was until it is made.
        segment and, while words are written, one RAM read for every word
        that gives a single beat.
      - ``test_review_cases[test_single_beats_beside_cplds]``, on both
-       builds: 26 cycles, with 10 empty R cycles between the reads, and 17
-       cycles with no CplDs arriving. Listed in the README as a known miss.
+       builds: 26 cycles, with 10 empty R cycles between the reads. Listed in
+       the README as a known miss.
    * - R61
      - A CplD stream at line rate asks for 0.40 word writes per cycle with
        aligned 64-byte CplDs (2.5 beats each), 0.44 with 128-byte ones, 0.47
@@ -1465,9 +1465,9 @@ and the specification is left as it was until it is made.
        up to 3 cycles.
      - ``test_review_cases[test_segments_beside_32_byte_cplds]``, on both
        builds: 84 cycles for 64 beats, with runs of up to 4 empty R cycles at
-       5 of the 7 segment boundaries. A copy of the design with an 8-entry
-       word queue gave the same figures, so the depth is not what sets them.
-       Listed in the README as a known miss.
+       5 of the 7 segment boundaries. Before the read-out parked fetched
+       segments, a copy with an 8-entry word queue gave the same figures as
+       the 5-entry queue. Listed in the README as a known miss.
    * - R63
      - A one-word segment has its last word's write-queue handshake in n,
        and the word reaches the RAM in n + 1. If the slot rule is applied at
