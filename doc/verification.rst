@@ -452,7 +452,8 @@ A round whose port cannot be released resets the block, so that the rounds
 after it still run. Note that the cocotbext-axi ``AxiRam`` checks WLAST
 itself, so a burst whose WLAST is missing ends the test in that round.
 
-====================================  =======================================Test                                  Stimulus
+====================================  ==============================================
+Test                                  Stimulus
 ====================================  ==============================================
 ``test_case_a_link_down``             two CplDs of one read, ``link_up`` low in the
                                       cycle after the shared beat
@@ -595,8 +596,10 @@ it runs into a second beat. A fence is made by holding the B channel of the
 port's DMA master and sending an 8-DW MWr ahead of the completions. Every
 read's R beats are compared with the device's bytes or the error response.
 
-======================================  =====  ======================================Test                                    Row    Stimulus and expected outcome
-======================================  =====  ======================================``test_cut_copy_after_end``             R54    a 64-byte read ended by its whole CplD waits
+======================================  =====  =============================================
+Test                                    Row    Stimulus and expected outcome
+======================================  =====  =============================================
+``test_cut_copy_after_end``             R54    a 64-byte read ended by its whole CplD waits
                                                for its fence, and a cut copy arrives 64
                                                cycles later. OKAY with the device's bytes,
                                                ``ERR_COUNT0`` and ``ERR_COUNT7`` at 1
