@@ -184,30 +184,30 @@ test_random_reads_mix`.
 | A tag index rests only after its own timeout, and no index rests after a contained cycle, 8-tag tracker | proof | proved by k-induction of length 2 (`cpl_rest_rule`) | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
-| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +158.7 ps (from `rx_sop_pos` into port 1's containment unit), no failing endpoint, 750,699 cells, 123,152.7 um2 | `make synth` (`SYNTH_BUILDS=small`) |
-| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +70.9 ps (from the `tx.ready` input through the transmit unit's credit refund), no failing endpoint, +138.8 ps in `odr_contain` and +177.0 ps in `odr_wcb`, 354,340 cells, 64,197.7 um2 | `make synth` (`SYNTH_BUILDS=large`) |
-| Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +57.7 ps (from the `tx_ready` input of port 0 into that port), no failing endpoint at the top, 3,058,272 cells and 543,561 um2, of which 8 × 354,340 cells and 8 × 64,198 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
+| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +76.1 ps (from `rx_sop_pos` into port 1's containment unit), no failing endpoint, 750,215 cells, 123,327.9 um2 | `make synth` (`SYNTH_BUILDS=small`) |
+| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +86.3 ps (from the `rx.sop_pos` input into the containment unit), no failing endpoint, +131.7 ps in `odr_wcb` and +134.7 ps in `odr_tx`, 353,835 cells, 64,306.8 um2 | `make synth` (`SYNTH_BUILDS=large`) |
+| Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +74.9 ps (from the `rx_sop_pos` input of port 0 into that port), no failing endpoint at the top, 3,054,232 cells and 544,433 um2, of which 8 × 353,835 cells and 8 × 64,307 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
 | Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (917843f) | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 
 Cells, area and worst setup slack per unit of the small build, from `make
-synth` (`SYNTH_BUILDS=small`) on 917843f, whose RTL is that of this README,
+synth` (`SYNTH_BUILDS=small`) on db1a777, whose RTL is that of this README,
 with both ports' units added together:
 
 | Unit | Cells | Area (um2) | Worst slack (ps) |
 |---|---|---|---|
-| `odr_rx` | 259,237 | 46,031.3 | 404.3 |
-| `odr_cpl` | 239,922 | 42,287.0 | 358.2 |
-| `odr_wcb` | 100,974 | 14,238.4 | 473.4 |
-| `odr_tx` | 67,040 | 9,029.9 | 167.1 |
-| `odr_mmio` | 46,916 | 6,398.7 | 709.4 |
-| `odr_rdret` | 17,793 | 2,313.9 | 748.6 |
+| `odr_rx` | 258,497 | 46,044.3 | 339.3 |
+| `odr_cpl` | 240,599 | 42,462.6 | 344.4 |
+| `odr_wcb` | 100,643 | 14,213.0 | 417.4 |
+| `odr_tx` | 66,832 | 9,030.3 | 167.1 |
+| `odr_mmio` | 46,941 | 6,406.0 | 710.6 |
+| `odr_rdret` | 17,886 | 2,318.2 | 719.2 |
 | `odr_regs` | 16,045 | 2,261.8 | 860.3 |
-| `odr_contain` | 2,264 | 501.4 | 158.7 |
+| `odr_contain` | 2,264 | 501.4 | 76.1 |
 | `odr_irq` | 280 | 61.9 | 1,007.4 |
-| `odr_tick` | 203 | 26.8 | 1,199.8 |
-| top level | 25 | 1.8 | 796.9 |
+| `odr_tick` | 203 | 26.8 | 1,199.7 |
+| top level | 25 | 1.8 | 820.1 |
 
 Layouts from `make pnr`, each unit or sub-module on its own at the small
 build's sizes, from one config (`syn/pnr.mk`) and SDC (`syn/pnr.sdc`). Every
