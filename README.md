@@ -280,16 +280,19 @@ the fast one in its first attempt under them, on paths from the write-data
 inputs straight into the data pins of the reassembly RAM, whose clock arrives
 about 47 ps after that of the flop from which the port paths are timed and
 which need 50 ps of hold. Its RAM write (data, address and enable) is now
-registered inside the unit, and that RTL has not been laid out. The other 24
+registered inside the unit, and it parks fetched segments for the beat
+generator. That RTL has not been laid out. The other 24
 units have not been laid out under these constraints. Every pass row was laid
 out on RTL whose logic for that unit is that of this README.
 
-The detailed router needed up to 12 GB for `odr_cpl_rdout` in this round, and
-earlier, with 30% port delays, 13.3 GB for the transmit unit, whose route took
-1 hour 58 minutes, and 17.4 GB with 4 threads for the large build's line data
-path (`wcb_data_large`). In this round up to five routes of 2 threads each ran
-beside two syntheses and a test run, and two small routes were stopped once
-to keep memory for `odr_cpl_rdout`.
+The detailed router of `odr_cpl_rdout` reached 12 GB in its first layout
+under these constraints. Its second layout, of the RTL with the registered RAM
+write (0fc7ac6), was ended by the kernel's out-of-memory killer in detailed
+route at 13.8 GB with 4 threads, beside a `.ci/run`, two syntheses and a
+smaller route, so it gives no figure. With 30% port delays the transmit unit's
+route took 13.3 GB and 1 hour 58 minutes, and the large build's line data path
+(`wcb_data_large`) 17.4 GB with 4 threads. Routes of more than 4 GB are run one
+at a time.
 
 The sub-modules that the splits added hold the following.
 
