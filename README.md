@@ -248,13 +248,13 @@ out.
 | `odr_cpl_scan` | 9,285 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_tags` | 17,136 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_lists` | 3,698 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_cpl_intake` | 6,994 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_cpl_intake` | 7,166 | 918.0 | 23.9 / 502.0 | 48.8 / 36.5 | 0 | 0 | pass | 4844dd2 |
 | `odr_cpl_lookup` | 6,704 | 570.0 | 240.2 / 576.6 | 165.6 / 86.4 | 0 | 0 | pass | e542924 |
 | `odr_cpl_fence` | 13,824 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_select` | 7,927 | 723.0 | 197.0 / 504.0 | 81.6 / 52.3 | 0 | 0 | pass | e542924 |
 | `odr_cpl_wdone` | 2,238 | 193.0 | 512.7 / 746.6 | 52.8 / 38.8 | 0 | 0 | pass | 4844dd2 |
 | `odr_cpl_report` | 501 | 84.0 | 764.8 / 860.6 | 15.4 / 22.4 | 0 | 0 | pass | e542924 |
-| `odr_cpl_hold` | 6,449 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_cpl_hold` | 6,458 | 853.0 | 166.9 / 587.8 | 18.1 / 21.4 | 0 | 0 | pass | 4844dd2 |
 | `odr_wcb_beat` | 3,609 | 546.0 | 113.4 / 535.9 | 47.5 / 36.4 | 0 | 0 | pass | 4844dd2 |
 | `odr_wcb_doorbell` | 3,701 | 500.0 | 114.2 / 552.9 | 94.2 / 51.0 | 0 | 0 | pass | 4844dd2 |
 | `odr_wcb_supersede` | 2,424 | 219.0 | 74.5 / 542.9 | 59.6 / 41.8 | 0 | 0 | pass | 4844dd2 |
@@ -263,10 +263,10 @@ out.
 | `odr_wcb_barrier` | 616 | 91.0 | 381.3 / 686.7 | 43.0 / 34.1 | 0 | 0 | pass | e542924 |
 | `odr_wcb_lines` | 7,962 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_wcb_desc` | 4,011 | 423.0 | 332.1 / 658.5 | 62.8 / 44.6 | 0 | 0 | pass | 4844dd2 |
-| `odr_mmio_decode` | 6,801 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_mmio_decode` | 6,804 | 1,006.0 | 333.5 / 647.8 | 33.8 / 27.7 | 0 | 0 | pass | 4844dd2 |
 | `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_mmio_bresp` | 8,275 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_mmio_rdec` | 5,838 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_mmio_rdec` | 5,851 | 825.0 | 86.5 / 536.4 | 41.2 / 31.9 | 0 | 0 | pass | 4844dd2 |
 | `odr_mmio_rseg` | 7,862 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_contain` | 2,069 | 333.0 | 282.2 / 640.8 | 10.4 / 14.4 | 0 | 0 | pass | e542924 |
 | `odr_irq` | 561 | 84.0 | 434.8 / 696.0 | 56.3 / 40.5 | 0 | 0 | pass | e542924 |
@@ -274,14 +274,14 @@ out.
 | `odr_regs` | 15,926 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_tick` | 210 | 28.0 | 436.6 / 712.1 | 60.1 / 42.1 | 0 | 0 | pass | e542924 |
 
-`make pnr` passes on 18 of these 43 units under the current constraints.
+`make pnr` passes on 22 of these 43 units under the current constraints.
 `odr_cpl_rdout` failed on hold by 20.3 ps at the slow corner and 19.5 ps at
 the fast one in its first attempt under them, on paths from the write-data
 inputs straight into the data pins of the reassembly RAM, whose clock arrives
 about 47 ps after that of the flop from which the port paths are timed and
 which need 50 ps of hold. Its RAM write (data, address and enable) is now
 registered inside the unit, and it parks fetched segments for the beat
-generator. That RTL has not been laid out. The other 24
+generator. That RTL has not been laid out. The other 20
 units have not been laid out under these constraints. Every pass row was laid
 out on RTL whose logic for that unit is that of this README.
 
@@ -328,7 +328,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 18 of its 43 units under the current constraints (table above). `odr_cpl_rdout` failed on hold in its first attempt under them, and its RTL with the registered RAM write has not been laid out. The other 24 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
+| Layout | `make pnr` passes on 22 of its 43 units under the current constraints (table above). `odr_cpl_rdout` failed on hold in its first attempt under them, its second layout was ended by the out-of-memory killer, and its current RTL has not been laid out. The other 20 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`), and 114 of their 136 output buses lie on a chain between flops of two other units. Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Of the 37 distinct worst chains, 17 pass through 2 such paths, 14 through 3 and 6 through 4 (from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment). Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
 | The reset tree is not timed as a whole | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay, but the tree from the block's pin to the units is timed nowhere, because `make synth` leaves the reset out while that tree is unbuffered. A reset register per unit would close it. |
