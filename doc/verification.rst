@@ -1587,7 +1587,7 @@ Results
 ~~~~~~~
 
 These figures come from the ``make test`` and ``make coverage`` steps of one
-run of ``.ci/run``, with 510 tests passed and 4 known issues.
+run of ``.ci/run``, with 561 tests passed and 10 known issues.
 
 =========  ==================  ==================
 Unit       Lines               Branches
@@ -1595,7 +1595,7 @@ Unit       Lines               Branches
 mmio       518 of 520, 99.6%   118 of 118, 100%
 wcb        353 of 353, 100%    96 of 96, 100%
 tx         569 of 569, 100%    212 of 212, 100%
-cpl        622 of 622, 100%    234 of 234, 100%
+cpl        645 of 645, 100%    244 of 244, 100%
 rx         738 of 739, 99.9%   280 of 280, 100%
 contain    88 of 88, 100%      22 of 22, 100%
 regs       199 of 199, 100%    38 of 38, 100%
@@ -1668,7 +1668,7 @@ except those in the table of covers that never fire below. The report reads
 that table from this file as well. It fails when the table is missing or
 cannot be parsed, when a cover of the table was reached and when a cover of
 the table is not in the data, so the table names exactly the covers that
-never fire. In the run above 283 of 288 were reached. The assertions of the
+never fire. In the run above 285 of 290 were reached. The assertions of the
 five are still evaluated on every cycle in which their antecedent holds.
 
 Several covers are reached only by the directed tests of

@@ -129,22 +129,24 @@ placed in `build/ccache`. The evaluation code and the Verilator runtime are
 compiled at `-O2`, and the code that runs once is left at `-O0`. The mutation
 copies are built without coverage counts, after one build of the unmutated
 design, so that each copy compiles only the generated files that its fault
-changes. A run of `.ci/run` in a fresh clone with an empty HOME passed on the
-current design (514 tests) in 72 minutes (4,320 s) on 8 cores that also
-carried four layout routes and two syntheses. Its time on 2 cores was not
-measured on this design. Held to 2 cores with `taskset -c 0,1`, it passed in
-70 minutes (4,190 s) on the design before (466 tests). The table gives these
-runs and the first 2-core runs, made on an earlier design (368 tests), before
-and after the build sharing and the side runs above:
+changes. A run of `.ci/run` in a fresh clone with an empty HOME, held to 2
+cores with `taskset -c 0,1` while layouts and syntheses ran on the other six,
+took 86 minutes (5,144 s) on the current design (571 tests), about 72% of a
+two-hour limit. Every target passed but `make mutants`, in which m07 could not
+be applied because its line of `odr_cpl_rdout` had changed. Its row now
+mutates the same guard in its new form, and that row alone was killed when
+run again. The table gives this run, the 2-core run on the design before (466
+tests) and the first 2-core runs, made on an earlier design (368 tests),
+before and after the build sharing and the side runs above:
 
-| Target | 2 cores, before (s) | 2 cores, after (s) | 2 cores, 466 tests (s) | 8 cores shared, current design (s) |
+| Target | 2 cores, before (s) | 2 cores, after (s) | 2 cores, 466 tests (s) | 2 cores, current design (s) |
 |---|---|---|---|---|
-| `make lint` | 26 | 53, beside `make test` | 75, beside `make test` | 282, beside `make test` |
-| `make elab` | 141 | 301, beside `make test` | 382, beside `make test` | 1,213, beside `make test` |
-| `make test` | 1,952 (368 passed, 3 listed known issues) | 1,880 (368 passed, 3 listed known issues) | 2,682 (466 passed, 3 listed known issues) | 3,322 (510 passed, 4 listed known issues) |
-| `make coverage` | 10 | 8 | 10 | 15 |
-| `make formal` | 325 | 1,443, beside `make mutants` | 1,492, beside `make mutants` | 966, beside `make mutants` |
-| `make mutants` | 3,563 (28 killed, 2 waived) | 1,131 (28 killed, 2 waived, 1,824 s of processor time) | 1,475 (28 killed, 2 waived, 2,064 s of processor time) | 673 (28 killed, 2 waived, 2,934 s of processor time) |
+| `make lint` | 26 | 53, beside `make test` | 75, beside `make test` | 74, beside `make test` |
+| `make elab` | 141 | 301, beside `make test` | 382, beside `make test` | 411, beside `make test` |
+| `make test` | 1,952 (368 passed, 3 listed known issues) | 1,880 (368 passed, 3 listed known issues) | 2,682 (466 passed, 3 listed known issues) | 3,440 (561 passed, 10 listed known issues) |
+| `make coverage` | 10 | 8 | 10 | 18 |
+| `make formal` | 325 | 1,443, beside `make mutants` | 1,492, beside `make mutants` | 1,576, beside `make mutants` |
+| `make mutants` | 3,563 (28 killed, 2 waived) | 1,131 (28 killed, 2 waived, 1,824 s of processor time) | 1,475 (28 killed, 2 waived, 2,064 s of processor time) | 1,677 (27 killed, 2 waived, m07 not applied, 2,133 s of processor time) |
 
 Random and reset tests can be run at other seeds outside CI with
 `ODR_SEEDS`, for example `ODR_SEEDS=1-20 python3 -m pytest -n 2 -k
@@ -177,7 +179,7 @@ test_random_reads_mix`.
 | RTL lines covered, per unit | 90% | 99.6% (`mmio`) to 100%, 99.9% over all units, `top` has no points | `make coverage` |
 | RTL branches covered, per unit | 90% | 100% in every unit | `make coverage` |
 | Testbench cover point bins hit | every bin | every bin of 29 groups | `make coverage` |
-| Checker cover properties reached | every cover | 283 of 288 (5 never fire, each with its reason in `doc/verification.rst`) | `make coverage` |
+| Checker cover properties reached | every cover | 285 of 290 (5 never fire, each with its reason in `doc/verification.rst`) | `make coverage` |
 | Supersede never reorders surviving writes, 4-line buffer | proof | proved by k-induction of length 8 | `make formal` |
 | A committed live line with both readies high, 4-line buffer | bounded wait | sent within 5 cycles, proved in the same task | `make formal` |
 | Each tag owned once and never twice on the free list, also across a release, and given out only when no completion taken for it waits to be judged and its index does not rest, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
@@ -339,5 +341,5 @@ with the same reason, so that CI passes while they remain visible.
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
 | Gate-level test | It runs under Icarus, because Verilator ran out of memory compiling the netlist. The wrapper drives the harness inputs low before the environment starts, because Icarus reads undriven inputs as X at time 0. |
-| Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 5 of the 288 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). `make coverage` reads that list and fails on any other cover that never fires. |
+| Line and branch coverage measure little of the control logic | Most decisions are continuous assignments, which carry no line or branch point, and expression coverage is not collected. 5 of the 290 checker cover properties never fire in the suite, so their assertions pass without being tested in those cases (listed in `doc/verification.rst`). `make coverage` reads that list and fails on any other cover that never fires. |
 | Mutants m09 and m18 are waived | Both are argued equivalent at the outputs and not proved. eqy did not finish partitioning the flattened small build in 11 minutes. The reasons are in `dv/mutants/mutants.tsv`. |
