@@ -185,7 +185,7 @@ test_random_reads_mix`.
 | Each tag owned once and never twice on the free list, also across a release, and given out only when no completion taken for it waits to be judged and its index does not rest, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
 | A tag index rests only after its own timeout, and no index rests after a contained cycle, 8-tag tracker | proof | proved by k-induction of length 2 (`cpl_rest_rule`) | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
-| Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
+| Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed (m07 in a run of its own row after its line moved, the other 27 in the CI run), 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
 | Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +76.1 ps (from `rx_sop_pos` into port 1's containment unit), no failing endpoint, 750,215 cells, 123,327.9 um2 | `make synth` (`SYNTH_BUILDS=small`) |
 | Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +86.3 ps (from the `rx.sop_pos` input into the containment unit), no failing endpoint, +131.7 ps in `odr_wcb` and +134.7 ps in `odr_tx`, 353,835 cells, 64,306.8 um2 | `make synth` (`SYNTH_BUILDS=large`) |
 | Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +74.9 ps (from the `rx_sop_pos` input of port 0 into that port), no failing endpoint at the top, 3,054,232 cells and 544,433 um2, of which 8 × 353,835 cells and 8 × 64,307 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
