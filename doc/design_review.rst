@@ -1413,12 +1413,11 @@ and the specification is left as it was until it is made.
        one beat in the same way. The specification returns released segments at one R
        beat per cycle, 16 cycles here.
      - R rate below the specification
-     - Open. Either the RAM serves a read beside every write, for example as
-       two banks with each word written into the bank that the read leaves
-       free, as the line store of row 11 does, or the specification gives
-       the rate that the plan reaches, which is one R beat per cycle inside a
-       segment and, while words are written, one RAM read for every word
-       that gives a single beat.
+     - The specification gives the bound that holds while completion data
+       is written (4w - 1 empty R cycles before a segment of w words). A RAM
+       that serves a read beside every write, for example as two banks with
+       each word written into the bank that the read leaves free, as the
+       line store of row 11 does, would give one R beat per cycle.
      - ``test_review_cases[test_single_beats_beside_cplds]``, on both
        builds: 26 cycles, with 10 empty R cycles between the reads. Listed in
        the README as a known miss.
@@ -1437,10 +1436,8 @@ and the specification is left as it was until it is made.
        for the rest, about 38 - 2U cycles for an urgent level of U words,
        where the specification gives 64 beats in 64 cycles.
      - R rate below the specification
-     - Open, with R60. A RAM that serves a read beside every write removes
-       both cases. Otherwise the specification must give the R rate while
-       completions are written, and the plan must give the write queue's
-       depth and urgent level, which set how long R can stop.
+     - As R60. The specification gives the bound that holds, and a RAM that
+       serves a read beside every write would remove both cases.
      - ``test_review_cases[test_segments_beside_short_cplds]``, on both
        builds: 88 cycles, with 24 empty R cycles in runs of up to 4 at the
        segment boundaries and none inside a segment, so R does not stop for
@@ -1459,10 +1456,9 @@ and the specification is left as it was until it is made.
        registered RAM address) loses a cycle or more between every two
        segments.
      - an empty R cycle between segments
-     - Open. The plan must give the latency of the read path. With 5
-       entries the rate holds only if the RAM output can leave as a beat in
-       the cycle after the read, and with 6 entries it holds for a path of
-       up to 3 cycles.
+     - As R60, whose bound covers this gap. With 5 entries the rate holds
+       only if the RAM output can leave as a beat in the cycle after the
+       read, and with 6 entries it holds for a path of up to 3 cycles.
      - ``test_review_cases[test_segments_beside_32_byte_cplds]``, on both
        builds: 84 cycles for 64 beats, with runs of up to 4 empty R cycles at
        5 of the 7 segment boundaries. Before the read-out parked fetched

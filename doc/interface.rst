@@ -299,13 +299,15 @@ AW of another ID then waits one cycle. ``s_axi_wready`` is high only while an
 accepted AW still owes W beats.
 
 A write is forwarded or answered locally according to its decode, which takes
-place within 2 cycles of its AW handshake. A write decoded while its port is
+place 2 cycles after its AW handshake or, while 4 decoded writes of the slave
+still owe W beats, 2 cycles after the W handshake of the last beat of the
+oldest of them, whichever is later. A write decoded while its port is
 contained is answered with the error response and never reaches the buffer. A
-forwarded write is answered with the error response when its port is
-contained in the cycle in which its last beat enters the buffer. A barrier
-that containment discards from the buffer is answered with the error
-response. A configuration write whose W beat arrives while its port is
-contained is answered with the error response and is not sent.
+forwarded write is answered with the error response when its port is contained
+in the cycle in which its last beat enters the buffer. A barrier that
+containment discards from the buffer is answered with the error response. A
+configuration write whose W beat arrives while its port is contained is
+answered with the error response and is not sent.
 
 Reads and configuration accesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -337,13 +339,19 @@ buffer, and it is sent only after every line older than that point has been
 sent. Once those lines have been sent and it has credit, it takes its turn on
 the stream however many later lines have been sent while it waited. R data of
 one read is returned in address order, and the R beats of one segment are
-consecutive. Reads of different IDs can interleave at
-segment boundaries, shared evenly among IDs whose next segment is
-ready, and reads of one ID return in AR order across all ports. With
-``s_axi_rready`` high, segments whose data has been released return one R
-beat per cycle, whether they belong to one ID or to several. A failed segment
-returns the error response on each of its beats, with zero data for SLVERR.
-The DW of a configuration read is returned on every DW lane of its R beat.
+consecutive. Reads of different IDs can interleave at segment boundaries,
+shared evenly among IDs whose next segment is ready, and reads of one ID
+return in AR order across all ports. With ``s_axi_rready`` high, released
+segments of a port, whether they belong to one ID or to several, follow each
+other with at most w - 1 empty R cycles before a segment whose bytes lie in w
+64-byte words. From the cycle in which a CplD beat of the port is taken on its
+receive stream until 27 cycles after the last such beat, the bound is 4w - 1
+cycles, because completion data written into the port's reassembly buffer
+takes the buffer's read slots. A TLP received among those CplDs that waits in
+the receive path (for the DMA master, ``msi_ready`` or the NP queue) moves the
+end of that window later by as long as it waits. A failed segment returns the
+error response on each of its beats, with zero data for SLVERR. The DW of a
+configuration read is returned on every DW lane of its R beat.
 
 =====================================  ======================================
 Resource                               Limit
@@ -608,31 +616,31 @@ keeps merging. Whether a beat merges is decided when the buffer takes it, and
 a commit of the open line that meets a merging beat on its way takes effect
 after the merge, at most 2 cycles later.
 
-A line's deadline is ``WCB_HOLD`` cycles after the beat that opened it was
-placed in the buffer. The line takes the value of ``WCB_HOLD`` in the cycle
-in which the buffer took that beat, so a later change of the register leaves
-open lines alone. A line that a multi-beat write is still filling is not
-committed by its deadline before that write's last beat has been placed. The
-line is committed no later than 8 cycles after the later of the two, which
-bounds how long a write is held. From the cycle a line reaches its deadline, a
-new write does not merge into it and opens a line of its own, so that writes
-arriving back to back cannot hold a line past that bound. A write that follows
-one still on its way to open a younger line merges into the younger line as
-usual. A write enters the buffer with its last beat,
+A line's deadline is ``WCB_HOLD`` cycles after the cycle in which the buffer
+took the beat that opened it, which is 2 cycles before that beat is placed.
+The line takes the value of ``WCB_HOLD`` in the same cycle, so a later change
+of the register leaves open lines alone. A line that a multi-beat write is
+still filling is not committed by its deadline before that write's last beat
+has been placed. The line is committed no later than 8 cycles after the later
+of the two, which bounds how long a write is held. From the cycle a line
+reaches its deadline, a new write does not merge into it and opens a line of
+its own, so that writes arriving back to back cannot hold a line past that
+bound. A write that follows one still on its way to open a younger line merges
+into the younger line as usual. A write enters the buffer with its last beat,
 and a line can therefore be committed less than ``WCB_HOLD`` cycles after the
-entry of a multi-beat write that it holds. A committed line starts on the transmit stream
-within 16 cycles, not counting cycles in which the stream is busy or stalled
-by ``tx_ready``, and each time the port runs short of posted credits the
-line can start up to 16 cycles after the credits return. A write enters its port's
-buffer within 8 cycles of its W handshake unless it waits for a free line.
-It waits while its port's ring is full, and because the W channel keeps AXI
-order, a write to another port can wait behind it once that port's input
-queue in the slave is full. A write that opens more lines than are free
-enters line by line as older lines leave, and each line that it opens counts
-its deadline from the placement of the beat that opened it. A
-superseding write gives its own line the earlier of the two lines' deadlines,
-so a doorbell that is rung continuously is still sent within the hold limit of
-its first pending value.
+entry of a multi-beat write that it holds. A committed line starts on the
+transmit stream within 16 cycles, not counting cycles in which the stream is
+busy or stalled by ``tx_ready``, and each time the port runs short of posted
+credits the line can start up to 16 cycles after the credits return. A write
+enters its port's buffer within 8 cycles of its W handshake unless it waits
+for a free line. It waits while its port's ring is full, and because the W
+channel keeps AXI order, a write to another port can wait behind it once that
+port's input queue in the slave is full. A write that opens more lines than
+are free enters line by line as older lines leave, and each line that it opens
+counts its deadline from the cycle in which the buffer takes the beat that
+opened it. A superseding write gives its own line the earlier of the two
+lines' deadlines, so a doorbell that is rung continuously is still sent within
+the hold limit of its first pending value.
 
 Doorbell supersede
 ~~~~~~~~~~~~~~~~~~
@@ -924,28 +932,28 @@ beat after the trigger, so the 64 cycles hold for up to 55 owed beats.
 
 The trigger cycle is the cycle in which a unit detects the error (the last
 receive beat of the TLP at fault, or the handshake of an error response on the
-DMA master), the access phase of the ``CONTAIN_CTRL`` write that sets
-TRIGGER, or the first cycle in which ``link_up`` is sampled low.
+DMA master), the access phase of the ``CONTAIN_CTRL`` write that sets TRIGGER,
+or the first cycle in which ``link_up`` is sampled low.
 ``CONTAIN_STATUS.CONTAINED`` is set from the first cycle after the trigger.
 Every W beat first offered on the DMA master from that cycle on has
 ``m_axi_wstrb`` zero, and a beat already offered keeps its payload until
-``m_axi_wready``, as AXI requires. From the same cycle every R beat of the port's reads is answered
-with the containment response, including the remaining beats of a segment in
-progress, except for the at most two beats already in the slave's R output
-stage, which keep their data and response. A DMA AR already offered completes
-its handshake, and a CplD already being formed is finished with zero data and
-``tx_nullify``. An MSI-X write already offered completes its handshake. Of the
-port's MSI-X writes not yet offered in the trigger cycle, at most the oldest is
-still offered, from the first cycle after the trigger on, and completes its
-handshake. The others are discarded. Host writes whose AW handshake is within 2 cycles of
-the trigger can still be answered OKAY, because a bufferable write is answered
-once it is in the buffer. Completions received in containment are dropped
-without a report, and every other TLP received in containment is dropped
-after its errors are reported. A completion received in containment is never
-taken for a tag, so it neither holds an index nor keeps the port from
-draining. A further trigger while contained sets its
-status bit, is counted and is logged if the log is empty, and changes nothing
-else.
+``m_axi_wready``, as AXI requires. From the same cycle every R beat of the
+port's reads is answered with the containment response, including the
+remaining beats of a segment in progress, except for the at most two beats
+already in the slave's R output stage, which keep their data and response. A
+DMA AR already offered completes its handshake, and a CplD already being
+formed is finished with zero data and ``tx_nullify``. An MSI-X write already
+offered completes its handshake. Of the port's MSI-X writes not yet offered in
+the trigger cycle, at most the oldest is still offered, from the first cycle
+after the trigger on, and completes its handshake. The others are discarded. A
+bufferable host write whose last beat entered the buffer in the trigger cycle
+or earlier can still be answered OKAY after it, because a bufferable write is
+answered once it is in the buffer. Completions received in containment are
+dropped without a report, and every other TLP received in containment is
+dropped after its errors are reported. A completion received in containment is
+never taken for a tag, so it neither holds an index nor keeps the port from
+draining. A further trigger while contained sets its status bit, is counted
+and is logged if the log is empty, and changes nothing else.
 
 A completion received before containment, with its first beat in the trigger
 cycle or earlier, is reported for every error it has, including one that the
@@ -1018,16 +1026,22 @@ is empty, so every request that was queued gets its ``rx_np_release`` pulse
 before a release clears the queue. Beats received in containment do not keep
 the port from draining.
 
-Release needs the link up, the port drained, and two register writes in
-order: ``CONTAIN_CTRL.ARM``, then ``CONTAIN_CTRL.RELEASE``. ARM is accepted only while the port is contained.
-Every RELEASE write clears ARMED, and a RELEASE without ARMED, with the link
-down or with the port not drained is ignored, so software must write ARM
-again. A write with ARM and RELEASE both set is judged on ARMED before the
-write. Release takes effect in the second cycle after the access phase of the
-RELEASE write, and a trigger in the cycle of the RELEASE write or the cycle
-after it keeps the port contained. Release returns the port's queues,
-buffers and tags to their reset state, restarts tag allocation at index 0,
-and keeps logs, error status, configuration, credit state and tag
+Release needs the link up, the port drained, and two register writes in order:
+``CONTAIN_CTRL.ARM``, then ``CONTAIN_CTRL.RELEASE``. ARM is accepted only
+while the port is contained. Every RELEASE write clears ARMED, and a RELEASE
+without ARMED, with the link down or with the port not drained is ignored, so
+software must write ARM again. A write with ARM and RELEASE both set is judged
+on ARMED before the write. Release takes effect in the second cycle after the
+access phase of the RELEASE write, and a trigger in the cycle of the RELEASE
+write or the cycle after it keeps the port contained. The port is judged
+drained in the access phase of the RELEASE write. A host request of the port
+counts from its decode to its answer, so a RELEASE whose access phase comes 2
+to 8 cycles after the AR handshake of a one-beat read of the port, or 2 to 6
+cycles after the AW handshake of a one-beat write with its W beat, is ignored
+when the R beat or B is taken at once. Back-pressure, further beats and
+requests ahead in the slave move that window later. Release returns the port's
+queues, buffers and tags to their reset state, restarts tag allocation at
+index 0, and keeps logs, error status, configuration, credit state and tag
 generations. MSI-X writes that containment discarded are never sent, and no
 read received after the release waits for them. An MSI-X write that
 containment kept is offered until ``msi_ready``, also after the release, and

@@ -619,9 +619,9 @@ Test                                    Row    Stimulus and expected outcome
 ``test_single_beats_beside_cplds``      R60    16 one-beat reads on 16 IDs released by the
                                                fence while the CplDs of eight 256-byte reads
                                                arrive at line rate. One R beat per cycle
-``test_segments_beside_short_cplds``    R61    eight 256-byte segments released while 48
-                                               4-byte CplDs arrive, one per beat. One R beat
-                                               per cycle
+``test_segments_beside_short_cplds``    R61    eight 256-byte segments released while the
+                                               32-byte CplDs of 48 4-byte reads arrive at
+                                               line rate. One R beat per cycle
 ``test_segments_beside_32_byte_cplds``  R62    eight 256-byte segments released while 40
                                                32-byte CplDs arrive at line rate. One R beat
                                                per cycle
@@ -653,7 +653,7 @@ Case                                 Target       Measured
 16 one-beat reads beside 256-byte    16 cycles    26 cycles, 10 empty cycles
 CplDs                                             between reads
 64 beats of 256-byte segments        64 cycles    88 cycles, 24 empty cycles at
-beside 4-byte CplDs                               6 of 7 segment boundaries
+beside CplDs of 4-byte reads                      6 of 7 segment boundaries
 64 beats of 256-byte segments        64 cycles    84 cycles, 20 empty cycles at
 beside 32-byte CplDs                              5 of 7 segment boundaries
 ===================================  ===========  ==============================
@@ -1824,7 +1824,7 @@ Test                   Stimulus and checks
                        cut the same way and then sent whole, the read unanswered
                        and its tag held for 60 cycles, then answered with SLVERR
                        after the second CplD, and the whole copy unexpected
-``test_cut_one_beat``   reads whose first CplD takes one beat at the tracker (8 DWs
+``test_cut_one_beat``  reads whose first CplD takes one beat at the tracker (8 DWs
                        cut after 3 or 7, 4 DWs on lane 4 cut after 1 or 3, and the
                        first 8 DWs of a 224-byte read cut after 5), the same checks
 ``test_exact_lanes``   reads split at RCB multiples whose CplDs enable exactly

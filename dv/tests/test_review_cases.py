@@ -559,7 +559,7 @@ async def test_single_beats_beside_cplds(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_segments_beside_short_cplds(dut):
     await released_beside_stream(dut, [(arid, 256) for arid in range(8)], [(arid % 8, 4) for arid in range(48)],
-                                 "8 released 256-byte segments beside 48 4-byte CplDs")
+                                 "8 released 256-byte segments beside the CplDs of 48 4-byte reads")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")

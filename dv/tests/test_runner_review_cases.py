@@ -29,8 +29,8 @@ REVIEW_ISSUES = {
         "16 released one-beat reads on 16 IDs return in 26 cycles against 16 while the CplDs of eight 256-byte reads "
         "arrive at line rate, with 10 empty R cycles between the reads"),
     "test_segments_beside_short_cplds": known_target_miss(
-        "eight released 256-byte segments (64 R beats) return in 88 cycles against 64 while 48 4-byte CplDs of the "
-        "same port arrive one per beat, with 24 empty R cycles in runs of 4 at 6 of the 7 segment "
+        "eight released 256-byte segments (64 R beats) return in 88 cycles against 64 while the 32-byte CplDs of 48 "
+        "4-byte reads of the same port arrive at line rate, with 24 empty R cycles in runs of 4 at 6 of the 7 segment "
         "boundaries and none inside a segment"),
     "test_segments_beside_32_byte_cplds": known_target_miss(
         "eight released 256-byte segments of 8 IDs return in 84 cycles against 64 while 32-byte CplDs arrive at line "

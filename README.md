@@ -172,7 +172,7 @@ test_random_reads_mix`.
 | Segments of four words behind one-beat segments of one ID, released behind a low RREADY, R beats once RREADY rises | one per cycle | 26 beats in 26 cycles | `make test` (`dv/unit/cpl`, `test_read_rate_long_behind_short`) |
 | Released read segments of 2 to 8 beats on several IDs while other completions are written, R beats inside a segment | one per cycle | no empty cycle, 4 rounds at each of 3 seeds in the unit test and 480 reads at each of 3 seeds on both builds | `make test` (`dv/unit/cpl` `test_read_rate_during_writes`, `test_read_stream`) |
 | 16 released one-beat reads on 16 IDs beside the CplDs of eight 256-byte reads at line rate, cycles for the R beats | 16 | 26 on both builds (known miss) | `make test` (`test_review_cases[test_single_beats_beside_cplds]`) |
-| Eight released 256-byte segments (64 R beats) beside 48 4-byte CplDs, one per beat, cycles | 64 | 88 on both builds, runs of 4 empty cycles at 6 of the 7 segment boundaries (known miss) | `make test` (`test_review_cases[test_segments_beside_short_cplds]`) |
+| Eight released 256-byte segments (64 R beats) beside the 32-byte CplDs of 48 4-byte reads, whose bytes run to the end of their beat, cycles | 64 | 88 on both builds, runs of 4 empty cycles at 6 of the 7 segment boundaries (known miss) | `make test` (`test_review_cases[test_segments_beside_short_cplds]`) |
 | Eight released 256-byte segments of 8 IDs beside 32-byte CplDs at line rate, cycles | 64 | 84 on both builds, runs of 4 empty cycles at 5 of the 7 segment boundaries (known miss) | `make test` (`test_review_cases[test_segments_beside_32_byte_cplds]`) |
 | One ID's released reads of 1 or 2 beats behind a low RREADY, R beats once RREADY rises | one per cycle from the first cycle | no empty cycle, 24 rounds at each of 3 seeds on the small build and 1 on the large | `make test` (`test_read_chain[test_chain_backlog]`) |
 | 2,000 mixed reads on 16 IDs across 256-byte segments with random RREADY, empty R cycles with RREADY high and a segment released | none | none, at 3 seeds on the small build and 1 on the large | `make test` (`test_read_chain[test_chain_all_ids]`) |
@@ -334,9 +334,7 @@ with the same reason, so that CI passes while they remain visible.
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`), and 114 of their 136 output buses lie on a chain between flops of two other units. Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Of the 37 distinct worst chains, 17 pass through 2 such paths, 14 through 3 and 6 through 4 (from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment). Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
 | The reset tree is not timed as a whole | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay, but the tree from the block's pin to the units is timed nowhere, because `make synth` leaves the reset out while that tree is unbuffered. A reset register per unit would close it. |
-| Released reads return below one R beat per cycle while completions are written (`test_review_cases[test_single_beats_beside_cplds]`, `[test_segments_beside_short_cplds]` and `[test_segments_beside_32_byte_cplds]` on both builds) | 16 one-beat reads on 16 IDs take 26 cycles beside 256-byte CplDs at line rate, against 16, and the 64 beats of eight 256-byte segments take 88 cycles beside 4-byte CplDs and 84 beside 32-byte CplDs, with runs of 4 empty cycles at segment boundaries and none inside a segment. A one-beat segment needs a read of the port's single-port reassembly RAM of its own, and reads get every other slot while completion words wait (design review rows R60 to R62). |
-| The specification's decode time of a host write | The Writes section says a write is decoded within 2 cycles of its AW handshake, but while 4 decoded writes of the slave wait for their W beats a later write waits longer (read in `odr_mmio_decode`, not tested). The meeting table's row for requests around a release states it. |
-| The specification's start of a line's hold deadline | The Write combining section counts a line's deadline from the placement of its opening beat, while the design and the reference model count it from that beat's handshake, 2 cycles earlier (read in `odr_wcb_beat`, not tested). |
+| Released reads return below one R beat per cycle while completions are written (`test_review_cases[test_single_beats_beside_cplds]`, `[test_segments_beside_short_cplds]` and `[test_segments_beside_32_byte_cplds]` on both builds) | 16 one-beat reads on 16 IDs take 26 cycles beside 256-byte CplDs at line rate, against 16, and the 64 beats of eight 256-byte segments take 88 cycles beside the 32-byte CplDs of 48 4-byte reads and 84 beside those of 40 32-byte reads, with runs of 4 empty cycles at segment boundaries and none inside a segment. A one-beat segment needs a read of the port's single-port reassembly RAM of its own, and reads get every other slot while completion words wait (design review rows R60 to R62). The specification gives the bound that holds, 4w - 1 empty cycles before a segment of w 64-byte words while CplD data of the port is written. |
 | A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
