@@ -52,6 +52,11 @@ odr_macro_units := wcb_data_large cpl_rdout rx_rd_place
 ifneq ($(filter $(ODR_UNIT),$(odr_macro_units)),)
 export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 25
+
+# Repair hold with 60 ps to spare, because the flow repairs it at the slow corner only, and a
+# flop that drives a macro data pin has about 25 ps less hold slack at the fast corner, where
+# its clock-to-output time halves while the macro keeps its flat 50 ps hold
+export HOLD_SLACK_MARGIN = 60
 endif
 
 # Spread the transmit unit, whose 256-bit beat multiplexers left the detailed router with a
