@@ -220,7 +220,7 @@ straight to an output is given half the period of its own. Port paths are
 launched and captured at the clock pin of one of the unit's own flops, hold
 is timed with a minimum input delay of 25 ps and a minimum output delay of 0,
 every input is driven by a `BUFx2_ASAP7_75t_R` and every output carries
-2 fF. Units with RAM macros take a 10 um halo and 25% utilization, the
+2 fF. Units with RAM macros take a 10 um halo, 25% utilization and a hold repair margin of 60 ps, the
 transmit unit 25% utilization and a placement density of 0.45,
 `odr_cpl_tags`, whose 4,020 ports need a longer die edge than 40% gives, 25%
 utilization, and `odr_cpl_lookup` 15%. The receive, completion,
@@ -234,7 +234,7 @@ out.
 |---|---|---|---|---|---|---|---|---|
 | `odr_tx` | 32,887 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_wcb_data_large` | 23,938 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_cpl_rdout` | 21,532 | 8,746.0 | 105.4 / 448.4 | -20.3 / -19.5 | 0 | 0 | fail on hold in the first attempt under these constraints, on the RTL before its RAM write was registered (not laid out since) | e542924 |
+| `odr_cpl_rdout` | 22,637 | 9,049.0 | 118.7 / 458.0 | 4.9 / -19.3 | 0 | 0 | fail on hold at the fast corner in the second attempt under these constraints (before the hold margin of macro units) | 6a01625 |
 | `odr_rx_rd_place` | 14,952 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_rx_screen` | 1,023 | 108.0 | 96.8 / 533.8 | 31.6 / 28.1 | 0 | 0 | pass | 4844dd2 |
 | `odr_rx_parse` | 7,231 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
@@ -282,9 +282,15 @@ the fast one in its first attempt under them, on paths from the write-data
 inputs straight into the data pins of the reassembly RAM, whose clock arrives
 about 47 ps after that of the flop from which the port paths are timed and
 which need 50 ps of hold. Its RAM write (data, address and enable) is now
-registered inside the unit, and it parks fetched segments for the beat
-generator. That RTL has not been laid out. The other 19
-units have not been laid out under these constraints. Every pass row was laid
+registered inside the unit. In its second attempt, on the current RTL, the
+paths from those write flops into the RAM's data pins failed hold by 19.3 ps
+at the fast corner and passed with 4.9 ps at the slow one. The flow repairs
+hold at the slow corner only, and at the fast corner the flop's
+clock-to-output time halves (51 ps against 105 ps) while the RAM keeps its
+50 ps hold and its clock pin arrives 22 ps after the flop's. Units with RAM
+macros now repair hold with a margin of 60 ps (`HOLD_SLACK_MARGIN` in
+`syn/pnr.mk`). The other 19 units have not been laid out under these
+constraints. Every pass row was laid
 out on RTL whose logic for that unit is that of this README.
 
 The detailed router of `odr_cpl_rdout` reached 12 GB in its first layout
@@ -330,7 +336,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 23 of its 43 units under the current constraints (table above). `odr_cpl_rdout` failed on hold in its first attempt under them, its second layout was ended by the out-of-memory killer, and its current RTL has not been laid out. The other 19 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
+| Layout | `make pnr` passes on 23 of its 43 units under the current constraints (table above). `odr_cpl_rdout` failed on hold at the fast corner in both attempts under them (best -19.3 ps, on the current RTL), before units with RAM macros repaired hold with a margin. The other 19 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`), and 114 of their 136 output buses lie on a chain between flops of two other units. Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Of the 37 distinct worst chains, 17 pass through 2 such paths, 14 through 3 and 6 through 4 (from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment). Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
 | The reset tree is not timed as a whole | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay, but the tree from the block's pin to the units is timed nowhere, because `make synth` leaves the reset out while that tree is unbuffered. A reset register per unit would close it. |
