@@ -294,10 +294,11 @@ constraints. Every pass row was laid
 out on RTL whose logic for that unit is that of this README.
 
 The detailed router of `odr_cpl_rdout` reached 12 GB in its first layout
-under these constraints. Its second layout, of the RTL with the registered RAM
-write (0fc7ac6), was ended by the kernel's out-of-memory killer in detailed
-route at 13.8 GB with 4 threads, beside a `.ci/run`, two syntheses and a
-smaller route, so it gives no figure. With 30% port delays the transmit unit's
+under these constraints and 12.5 GB with 3 threads in its second. A layout
+between the two, of the RTL with the registered RAM write (0fc7ac6), was ended
+by the kernel's out-of-memory killer in detailed route at 13.8 GB with 4
+threads, beside a `.ci/run`, two syntheses and a smaller route, so it gives no
+figure and is not counted as an attempt. With 30% port delays the transmit unit's
 route took 13.3 GB and 1 hour 58 minutes, and the large build's line data path
 (`wcb_data_large`) 17.4 GB with 4 threads. Routes of more than 4 GB are run one
 at a time.
