@@ -9,7 +9,7 @@ BUILDS := small large
 # Keep the compiler cache of the simulation builds in the build folder, so that an empty HOME works
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage model formal synth pnr through gate mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage model formal synth pnr through blocksta gate mutants clean
 
 all: lint elab test
 
@@ -112,6 +112,36 @@ through:
 	  $(PNR_MAKE) ODR_UNIT=$$u WORK_HOME=$$work RUN_SCRIPT=$(CURDIR)/syn/through.tcl run > $$work.timing.log 2>&1 || { tail -20 $$work.timing.log; echo "through: $$u FAIL in timing"; status=1; continue; }; \
 	  grep '^through: ' $$work.timing.log; \
 	done; exit $$status
+
+# Time the small build across the unit layouts of make pnr, with the parents mapped as glue
+# around one black box per laid-out module. PNR_RESULTS holds a folder per unit as make pnr
+# writes them, and a % in it stands for the unit name.
+PNR_RESULTS ?= $(abspath $(BUILD))/pnr
+BLOCKSTA = $(abspath $(BUILD))/blocksta
+blocksta_units = $(filter-out wcb_data_large,$(PNR_UNITS))
+blocksta_renamed := $(shell sed -n 's/^odr_module_\([a-z_]*\) := \(odr_[a-z_]*\)$$/\1=\2/p' syn/pnr.mk)
+blocksta_module = $(or $(patsubst $(1)=%,%,$(filter $(1)=%,$(blocksta_renamed))),odr_$(1))
+blocksta_layout = $(if $(findstring %,$(PNR_RESULTS)),$(subst %,$(1),$(PNR_RESULTS)),$(PNR_RESULTS)/$(1))/results/asap7/odr_$(1)/base
+blocksta_glue = $(BLOCKSTA)/glue/results/asap7/odr_glue/base/1_2_yosys.v
+BLOCKSTA_MAKE = $(FLOW_MAKE) ODR_BUILD=small DESIGN_NICKNAME=odr_glue WORK_HOME=$(BLOCKSTA)/glue \
+  SYNTH_KEEP_MODULES= SYNTH_SLANG_ARGS=--allow-toplevel-iface-ports \
+  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blocksta_glue.tcl ODR_STUB_DIR=$(BLOCKSTA)/stubs \
+  ODR_BLOCK_MODULES="$(foreach unit,$(blocksta_units),$(call blocksta_module,$(unit)))"
+
+blocksta:
+	@test -n "$(FLOW_HOME)" || { echo "blocksta: FLOW_HOME is not set"; exit 1; }
+	@command -v sta > /dev/null || { echo "blocksta: OpenSTA (sta) is not on the PATH"; exit 1; }
+	@rm -rf $(BLOCKSTA); mkdir -p $(BLOCKSTA)
+	@echo "blocksta: mapping the glue of the small build around $(words $(blocksta_units)) unit black boxes"
+	@$(BLOCKSTA_MAKE) $(blocksta_glue) > $(BLOCKSTA)/glue.log 2>&1 || { tail -20 $(BLOCKSTA)/glue.log; echo "blocksta: FAIL in the glue synthesis"; exit 1; }
+	@echo "blocksta: $$(grep -c '^blocksta: .* black box for' $(BLOCKSTA)/glue.log) modules made black boxes, netlist $(blocksta_glue)"
+	@echo "blocksta: timing the block at both corners"
+	@$(BLOCKSTA_MAKE) OPENROAD_EXE=$$(command -v sta) RUN_SCRIPT=$(CURDIR)/syn/blocksta.tcl \
+	  ODR_GLUE=$(blocksta_glue) ODR_BLOCK_SDC=$(BLOCKSTA)/block.sdc \
+	  ODR_LAYOUTS="$(foreach unit,$(blocksta_units),$(unit) $(call blocksta_module,$(unit)) $(call blocksta_layout,$(unit)))" \
+	  run 2>&1 | tee $(BLOCKSTA)/sta.log | grep --line-buffered '^blocksta: '; status=$${PIPESTATUS[0]}; \
+	  grep -qE '^blocksta: (PASS|FAIL)' $(BLOCKSTA)/sta.log || { tail -20 $(BLOCKSTA)/sta.log; echo "blocksta: FAIL in the timing run"; exit 1; }; \
+	  exit $$status
 
 # Netlist of the small build from make synth
 GATE_NETLIST ?= $(abspath $(BUILD))/syn/small/results/asap7/odr_small/base/1_2_yosys.v
