@@ -144,18 +144,91 @@ close $handle
 read_sdc $::env(ODR_BLOCK_SDC)
 set_propagated_clock [all_clocks]
 
-# Read the parasitics of each routed instance
-set routed_instances {}
-foreach instance $instances {
-  if {$unit_of($instance) in $laid_out} {
-    read_spef -path $instance $base_of($unit_of($instance))/6_final.spef
-    lappend routed_instances $instance
+# Escape a name for SPEF, leaving the bus index of a port
+proc spef_name {name {bus 0}} {
+  set index {}
+  if {$bus} {
+    regexp {^(.*)(\[\d+\])$} $name -> name index
   }
+  return "[regsub -all {[^A-Za-z0-9_]} $name {\\&}]$index"
+}
+
+# Name a pin as a SPEF node
+proc spef_node {pin} {
+  set name [get_full_name $pin]
+  set slash [string last / $name]
+  if {$slash < 0} {
+    return [spef_name $name 1]
+  }
+  return "[spef_name [string range $name 0 [expr {$slash - 1}]]]:[spef_name [string range $name [expr {$slash + 1}] end] 1]"
+}
+
+# Join the pins of every top net that reaches a routed instance with 1 mOhm resistors. OpenSTA adds
+# each unit's piece of such a net to the top net, and the piece is timed from the driver only if a
+# resistor reaches its port node. The top is not placed, so nothing else is added.
+set routed_instances {}
+set routed_cells {}
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  if {[info exists unit_of($name)] && $unit_of($name) in $laid_out} {
+    lappend routed_instances $name
+    lappend routed_cells $cell
+  }
+}
+foreach cell $routed_cells {
+  foreach pin [get_pins -of_objects $cell] {
+    foreach net [get_nets -of_objects $pin] {
+      set top_nets_by_name([get_full_name $net]) $net
+    }
+  }
+}
+set spef [file rootname $::env(ODR_BLOCK_SDC)].spef
+set handle [open $spef w]
+puts $handle "*SPEF \"ieee 1481-1999\"\n*DESIGN \"odr_top\"\n*DATE \"\"\n*VENDOR \"\"\n*PROGRAM \"blocksta\""
+puts $handle "*VERSION \"\"\n*DESIGN_FLOW \"PIN_CAP NONE\"\n*DIVIDER /\n*DELIMITER :\n*BUS_DELIMITER \[\]"
+puts $handle "*T_UNIT 1 NS\n*C_UNIT 1 PF\n*R_UNIT 1 OHM\n*L_UNIT 1 HENRY\n"
+set joined 0
+foreach name [lsort [array names top_nets_by_name]] {
+  set net $top_nets_by_name($name)
+  set driver {}
+  set others {}
+  foreach port [get_ports -quiet -of_objects $net] {
+    set direction [get_property $port direction]
+    if {$direction eq "input"} {
+      set driver [spef_name [get_full_name $port] 1]
+    } else {
+      lappend others [spef_name [get_full_name $port] 1]
+    }
+  }
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {[get_property $pin direction] eq "output" && $driver eq {}} {
+      set driver [spef_node $pin]
+    } else {
+      lappend others [spef_node $pin]
+    }
+  }
+  if {$driver eq {} || ![llength $others]} {
+    continue
+  }
+  puts $handle "*D_NET [spef_name $name 1] 0\n*RES"
+  set count 0
+  foreach node $others {
+    puts $handle "[incr count] $driver $node 0.001"
+  }
+  puts $handle "*END\n"
+  incr joined
+}
+close $handle
+read_spef $spef
+progress "$joined top nets joined"
+
+# Read the parasitics of each routed instance
+foreach instance $routed_instances {
+  read_spef -path $instance $base_of($unit_of($instance))/6_final.spef
 }
 progress "parasitics read for [llength $routed_instances] instances"
 puts "blocksta: wires of the glue and between units have no parasitics, because the top is not placed"
-puts "blocksta: a net that enters a unit through a port, its clock and reset among them, is timed without"
-puts "blocksta: the unit's own wire from that port, because the parasitics are read onto the unit's inner nets"
+puts "blocksta: the routed pieces of each net between units are joined at the unit ports"
 
 # Count endpoints per pair of instances
 proc note_pairs {ends} {
@@ -192,10 +265,8 @@ proc note_pairs {ends} {
 # Take every pin on the boundary of a routed instance, so that the paths between instances are
 # found even where a path inside the endpoint's own unit is worse
 set boundary {}
-foreach cell [get_cells *] {
-  if {[get_full_name $cell] in $routed_instances} {
-    lappend boundary {*}[get_pins -of_objects $cell]
-  }
+foreach cell $routed_cells {
+  lappend boundary {*}[get_pins -of_objects $cell]
 }
 puts "blocksta: [llength $boundary] boundary pins on the routed instances"
 

@@ -118,7 +118,7 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 | `make synth` | OpenROAD flow synthesis on ASAP7 and pre-placement timing at the slow corner of the `small` or `large` build (`SYNTH_BUILDS`), with cells, area and worst slack per unit. The large build is timed by port: `odr_port` is synthesized on its own with the large build's parameters and the same port delays, and its OpenSTA timing model stands for each of the eight ports when the top is timed (outside CI, needs `FLOW_HOME`) |
 | `make pnr` | the stock OpenROAD flow on the units named in `PNR_UNITS`, each as its own layout from `syn/pnr.mk` and `syn/pnr.sdc`, with a check of slack at both corners, router DRC and unrouted nets (outside CI) |
 | `make through` | the input-to-output paths of each unit in `PNR_UNITS`, synthesized as `make pnr` synthesizes it and timed at the slow corner before placement, with one line per output bus giving the bits reached, the worst delay from the input port and the input buses that reach it (outside CI, needs `FLOW_HOME`) |
-| `make blocksta` | OpenSTA timing of the small build at both corners across the unit layouts of `make pnr`, which are read from `PNR_RESULTS` (`build/pnr` by default, with `%` standing for the unit name if you give a pattern). The parents are mapped to cells around a black box for each laid-out module, each instance is given its unit's routed netlist and parasitics, and the top constraints are applied with the reset timed and clocks propagated. It reports worst setup and hold slack, failing endpoints and the worst paths between instances, the glue and the block's ports. Wires outside the units carry no parasitics, and a net that enters a unit is timed without that unit's wire from its port. A unit without a layout is timed as an empty black box and fails the target (outside CI, needs `FLOW_HOME`) |
+| `make blocksta` | OpenSTA timing of the small build at both corners across the unit layouts of `make pnr`, which are read from `PNR_RESULTS` (`build/pnr` by default, with `%` standing for the unit name if you give a pattern). The parents are mapped to cells around a black box for each laid-out module, each instance is given its unit's routed netlist and parasitics, and the top constraints are applied with the reset timed and clocks propagated. It reports worst setup and hold slack, failing endpoints and the worst paths between instances, the glue and the block's ports. The routed pieces of a net between units are joined at the unit ports, and wires outside the units carry no parasitics. A unit without a layout is timed as an empty black box and fails the target (outside CI, needs `FLOW_HOME`) |
 | `make gate` | the small build's netlist from `make synth` under Icarus, started from X, with a reset check of every control output and one top-level test (outside CI) |
 
 The test command is `make lint elab test coverage formal mutants`, which is
