@@ -131,23 +131,20 @@ compiled at `-O2`, and the code that runs once is left at `-O0`. The mutation
 copies are built without coverage counts, after one build of the unmutated
 design, so that each copy compiles only the generated files that its fault
 changes. A run of `.ci/run` in a fresh clone with an empty HOME, held to 2
-cores with `taskset -c 0,1` while layouts and syntheses ran on the other six,
-took 86 minutes (5,144 s) on the current design (571 tests), about 72% of a
-two-hour limit. Every target passed but `make mutants`, in which m07 could not
-be applied because its line of `odr_cpl_rdout` had changed. Its row now
-mutates the same guard in its new form, and that row alone was killed when
-run again. The table gives this run, the 2-core run on the design before (466
+cores with `taskset -c 0,1` while layouts ran on the other six, passed in 65
+minutes (3,870 s) on the current design (571 tests), about 54% of a two-hour
+limit. The table gives this run, the 2-core run on the design before (466
 tests) and the first 2-core runs, made on an earlier design (368 tests),
 before and after the build sharing and the side runs above:
 
 | Target | 2 cores, before (s) | 2 cores, after (s) | 2 cores, 466 tests (s) | 2 cores, current design (s) |
 |---|---|---|---|---|
-| `make lint` | 26 | 53, beside `make test` | 75, beside `make test` | 74, beside `make test` |
-| `make elab` | 141 | 301, beside `make test` | 382, beside `make test` | 411, beside `make test` |
-| `make test` | 1,952 (368 passed, 3 listed known issues) | 1,880 (368 passed, 3 listed known issues) | 2,682 (466 passed, 3 listed known issues) | 3,440 (561 passed, 10 listed known issues) |
-| `make coverage` | 10 | 8 | 10 | 18 |
-| `make formal` | 325 | 1,443, beside `make mutants` | 1,492, beside `make mutants` | 1,576, beside `make mutants` |
-| `make mutants` | 3,563 (28 killed, 2 waived) | 1,131 (28 killed, 2 waived, 1,824 s of processor time) | 1,475 (28 killed, 2 waived, 2,064 s of processor time) | 1,677 (27 killed, 2 waived, m07 not applied, 2,133 s of processor time) |
+| `make lint` | 26 | 53, beside `make test` | 75, beside `make test` | 96, beside `make test` |
+| `make elab` | 141 | 301, beside `make test` | 382, beside `make test` | 441, beside `make test` |
+| `make test` | 1,952 (368 passed, 3 listed known issues) | 1,880 (368 passed, 3 listed known issues) | 2,682 (466 passed, 3 listed known issues) | 2,596 (561 passed, 10 listed known issues) |
+| `make coverage` | 10 | 8 | 10 | 9 |
+| `make formal` | 325 | 1,443, beside `make mutants` | 1,492, beside `make mutants` | 1,146, beside `make mutants` |
+| `make mutants` | 3,563 (28 killed, 2 waived) | 1,131 (28 killed, 2 waived, 1,824 s of processor time) | 1,475 (28 killed, 2 waived, 2,064 s of processor time) | 1,258 (28 killed, 2 waived, 1,620 s of processor time) |
 
 Random and reset tests can be run at other seeds outside CI with
 `ODR_SEEDS`, for example `ODR_SEEDS=1-20 python3 -m pytest -n 2 -k
@@ -186,7 +183,7 @@ test_random_reads_mix`.
 | Each tag owned once and never twice on the free list, also across a release, and given out only when no completion taken for it waits to be judged and its index does not rest, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
 | A tag index rests only after its own timeout, and no index rests after a contained cycle, 8-tag tracker | proof | proved by k-induction of length 2 (`cpl_rest_rule`) | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
-| Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed (m07 in a run of its own row after its line moved, the other 27 in the CI run), 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
+| Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
 | Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +76.1 ps (from `rx_sop_pos` into port 1's containment unit), no failing endpoint, 750,215 cells, 123,327.9 um2 | `make synth` (`SYNTH_BUILDS=small`) |
 | Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +86.3 ps (from the `rx.sop_pos` input into the containment unit), no failing endpoint, +131.7 ps in `odr_wcb` and +134.7 ps in `odr_tx`, 353,835 cells, 64,306.8 um2 | `make synth` (`SYNTH_BUILDS=large`) |
 | Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +74.9 ps (from the `rx_sop_pos` input of port 0 into that port), no failing endpoint at the top, 3,054,232 cells and 544,433 um2, of which 8 × 353,835 cells and 8 × 64,307 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
