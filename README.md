@@ -246,7 +246,7 @@ out.
 | `odr_rx_cpld_form` | 7,205 | 974.0 | 180.0 / 564.8 | 72.0 / 45.7 | 0 | 0 | pass | e542924 |
 | `odr_cpl_check` | 17,719 | 2,626.0 | 50.6 / 471.3 | 31.6 / 28.1 | 0 | 0 | pass | 4844dd2 |
 | `odr_cpl_scan` | 9,317 | 1,345.0 | 23.5 / 504.9 | 17.1 / 19.9 | 0 | 0 | pass | 6a01625 |
-| `odr_cpl_tags` | 17,136 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_cpl_tags` | 20,949 | 3,080.0 | 125.1 / 542.9 | 91.9 / 40.1 | 0 | 0 | pass | 6a01625 |
 | `odr_cpl_lists` | 12,438 | 1,444.0 | 144.3 / 575.4 | 84.1 / 48.4 | 0 | 0 | pass | 6a01625 |
 | `odr_cpl_intake` | 7,166 | 918.0 | 23.9 / 502.0 | 48.8 / 36.5 | 0 | 0 | pass | 4844dd2 |
 | `odr_cpl_lookup` | 6,704 | 570.0 | 240.2 / 576.6 | 165.6 / 86.4 | 0 | 0 | pass | e542924 |
@@ -274,7 +274,7 @@ out.
 | `odr_regs` | 15,926 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_tick` | 210 | 28.0 | 436.6 / 712.1 | 60.1 / 42.1 | 0 | 0 | pass | e542924 |
 
-`make pnr` passes on 26 of these 43 units under the current constraints.
+`make pnr` passes on 27 of these 43 units under the current constraints.
 `odr_cpl_rdout` failed on hold by 20.3 ps at the slow corner and 19.5 ps at
 the fast one in its first attempt under them, on paths from the write-data
 inputs straight into the data pins of the reassembly RAM, whose clock arrives
@@ -287,7 +287,7 @@ hold at the slow corner only, and at the fast corner the flop's
 clock-to-output time halves (51 ps against 105 ps) while the RAM keeps its
 50 ps hold and its clock pin arrives 22 ps after the flop's. Units with RAM
 macros now repair hold with a margin of 60 ps (`HOLD_SLACK_MARGIN` in
-`syn/pnr.mk`). The other 16 units have not been laid out under these
+`syn/pnr.mk`). The other 15 units have not been laid out under these
 constraints. Every pass row was laid
 out on RTL whose logic for that unit is that of this README.
 
@@ -335,7 +335,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 26 of its 43 units under the current constraints (table above). `odr_cpl_rdout` failed on hold at the fast corner in both attempts under them (best -19.3 ps, on the current RTL), before units with RAM macros repaired hold with a margin. The other 16 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
+| Layout | `make pnr` passes on 27 of its 43 units under the current constraints (table above). `odr_cpl_rdout` failed on hold at the fast corner in both attempts under them (best -19.3 ps, on the current RTL), before units with RAM macros repaired hold with a margin. The other 15 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`), and 114 of their 136 output buses lie on a chain between flops of two other units. Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Of the 37 distinct worst chains, 17 pass through 2 such paths, 14 through 3 and 6 through 4 (from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment). Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
 | The reset tree is not timed as a whole | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay, but the tree from the block's pin to the units is timed nowhere, because `make synth` leaves the reset out while that tree is unbuffered. A reset register per unit would close it. |
