@@ -250,7 +250,7 @@ out.
 | `odr_cpl_lists` | 12,438 | 1,444.0 | 144.3 / 575.4 | 84.1 / 48.4 | 0 | 0 | pass | 6a01625 |
 | `odr_cpl_intake` | 7,166 | 918.0 | 23.9 / 502.0 | 48.8 / 36.5 | 0 | 0 | pass | 4844dd2 |
 | `odr_cpl_lookup` | 6,704 | 570.0 | 240.2 / 576.6 | 165.6 / 86.4 | 0 | 0 | pass | e542924 |
-| `odr_cpl_fence` | 13,824 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_cpl_fence` | 13,427 | 1,970.0 | -3.5 / 482.8 | 86.9 / 51.5 | 0 | 0 | fail on setup at the slow corner in the first attempt under these constraints | c0a414b |
 | `odr_cpl_select` | 7,927 | 723.0 | 197.0 / 504.0 | 81.6 / 52.3 | 0 | 0 | pass | e542924 |
 | `odr_cpl_wdone` | 2,238 | 193.0 | 512.7 / 746.6 | 52.8 / 38.8 | 0 | 0 | pass | 4844dd2 |
 | `odr_cpl_report` | 501 | 84.0 | 764.8 / 860.6 | 15.4 / 22.4 | 0 | 0 | pass | e542924 |
@@ -287,7 +287,11 @@ hold at the slow corner only, and at the fast corner the flop's
 clock-to-output time halves (51 ps against 105 ps) while the RAM keeps its
 50 ps hold and its clock pin arrives 22 ps after the flop's. Units with RAM
 macros now repair hold with a margin of 60 ps (`HOLD_SLACK_MARGIN` in
-`syn/pnr.mk`). The other 15 units have not been laid out under these
+`syn/pnr.mk`). `odr_cpl_fence` failed setup by 3.5 ps at the slow corner in
+its first attempt, on the path from the MSI-X fence scan pointer through the
+read of the queue entry, the fence comparison and the head's release to the
+`pop_valid` output, which a scan with no marks takes in the same cycle. The
+other 14 units have not been laid out under these
 constraints. Every pass row was laid
 out on RTL whose logic for that unit is that of this README.
 
@@ -335,7 +339,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 27 of its 43 units under the current constraints (table above). `odr_cpl_rdout` failed on hold at the fast corner in both attempts under them (best -19.3 ps, on the current RTL), before units with RAM macros repaired hold with a margin. The other 15 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
+| Layout | `make pnr` passes on 27 of its 43 units under the current constraints (table above). `odr_cpl_rdout` failed on hold at the fast corner in both attempts under them (best -19.3 ps, on the current RTL), before units with RAM macros repaired hold with a margin. `odr_cpl_fence` failed setup by 3.5 ps at the slow corner in its first attempt, on its release path to `pop_valid`. The other 14 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`), and 114 of their 136 output buses lie on a chain between flops of two other units. Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Of the 37 distinct worst chains, 17 pass through 2 such paths, 14 through 3 and 6 through 4 (from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment). Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
 | The reset tree is not timed as a whole | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay, but the tree from the block's pin to the units is timed nowhere, because `make synth` leaves the reset out while that tree is unbuffered. A reset register per unit would close it. |
