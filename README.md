@@ -290,10 +290,9 @@ macros now repair hold with a margin of 60 ps (`HOLD_SLACK_MARGIN` in
 `syn/pnr.mk`). `odr_cpl_fence` failed setup by 3.5 ps at the slow corner in
 its first attempt, on the path from the MSI-X fence scan pointer through the
 read of the queue entry, the fence comparison and the head's release to the
-`pop_valid` output, which a scan with no marks takes in the same cycle. The
-other 14 units have not been laid out under these
-constraints. Every pass row was laid
-out on RTL whose logic for that unit is that of this README.
+`pop_valid` output, which a scan with no marks takes in the same cycle.
+The other 14 units have not been laid out under these constraints. Every pass
+row was laid out on RTL whose logic for that unit is that of this README.
 
 The detailed router of `odr_cpl_rdout` reached 12 GB in its first layout
 under these constraints and 12.5 GB with 3 threads in its second. A layout
