@@ -240,7 +240,7 @@ out.
 | `odr_rx_cplin` | 10,827 | 1,560.0 | 185.2 / 557.9 | 31.6 / 28.1 | 0 | 0 | pass | 6a01625 |
 | `odr_rx_msi` | 3,091 | 461.0 | 294.3 / 633.2 | 50.0 / 36.3 | 0 | 0 | pass | e542924 |
 | `odr_rx_rd_queue` | 26,966 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_rx_rd_plan` | 7,534 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_rx_rd_plan` | 7,546 | 1,081.0 | 124.7 / 556.1 | 65.7 / 40.6 | 0 | 0 | pass | c47513b |
 | `odr_rx_cpld_walk` | 26,791 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_rx_cpld_fetch` | 11,453 | 1,615.0 | 221.4 / 603.2 | 50.9 / 34.8 | 0 | 0 | pass | c0a414b |
 | `odr_rx_cpld_form` | 7,205 | 974.0 | 180.0 / 564.8 | 72.0 / 45.7 | 0 | 0 | pass | e542924 |
@@ -265,7 +265,7 @@ out.
 | `odr_wcb_desc` | 4,011 | 423.0 | 332.1 / 658.5 | 62.8 / 44.6 | 0 | 0 | pass | 4844dd2 |
 | `odr_mmio_decode` | 6,804 | 1,006.0 | 333.5 / 647.8 | 33.8 / 27.7 | 0 | 0 | pass | 4844dd2 |
 | `odr_mmio_wpath` | 20,358 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
-| `odr_mmio_bresp` | 8,275 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_mmio_bresp` | 8,272 | 1,116.0 | 233.3 / 607.8 | 40.2 / 32.2 | 0 | 0 | pass | c47513b |
 | `odr_mmio_rdec` | 5,851 | 825.0 | 86.5 / 536.4 | 41.2 / 31.9 | 0 | 0 | pass | 4844dd2 |
 | `odr_mmio_rseg` | 7,862 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_contain` | 2,069 | 333.0 | 282.2 / 640.8 | 10.4 / 14.4 | 0 | 0 | pass | e542924 |
@@ -274,7 +274,7 @@ out.
 | `odr_regs` | 15,926 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_tick` | 210 | 28.0 | 436.6 / 712.1 | 60.1 / 42.1 | 0 | 0 | pass | e542924 |
 
-`make pnr` passes on 28 of these 43 units under the current constraints.
+`make pnr` passes on 30 of these 43 units under the current constraints.
 `odr_cpl_rdout` failed on hold by 20.3 ps at the slow corner and 19.5 ps at
 the fast one in its first attempt under them, on paths from the write-data
 inputs straight into the data pins of the reassembly RAM, whose clock arrives
@@ -291,7 +291,7 @@ macros now repair hold with a margin of 60 ps (`HOLD_SLACK_MARGIN` in
 its first attempt, on the path from the MSI-X fence scan pointer through the
 read of the queue entry, the fence comparison and the head's release to the
 `pop_valid` output, which a scan with no marks takes in the same cycle.
-The other 13 units have not been laid out under these constraints. Every pass
+The other 11 units have not been laid out under these constraints. Every pass
 row was laid out on RTL whose logic for that unit is that of this README.
 
 The detailed router of `odr_cpl_rdout` reached 12 GB in its first layout
@@ -338,7 +338,7 @@ with the same reason, so that CI passes while they remain visible.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 28 of its 43 units under the current constraints (table above). `odr_cpl_rdout` failed on hold at the fast corner in both attempts under them (best -19.3 ps, on the current RTL), before units with RAM macros repaired hold with a margin. `odr_cpl_fence` failed setup by 3.5 ps at the slow corner in its first attempt, on its release path to `pop_valid`. The other 13 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
+| Layout | `make pnr` passes on 30 of its 43 units under the current constraints (table above). `odr_cpl_rdout` failed on hold at the fast corner in both attempts under them (best -19.3 ps, on the current RTL), before units with RAM macros repaired hold with a margin. `odr_cpl_fence` failed setup by 3.5 ps at the slow corner in its first attempt, on its release path to `pop_valid`. The other 11 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`), and 114 of their 136 output buses lie on a chain between flops of two other units. Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Of the 37 distinct worst chains, 17 pass through 2 such paths, 14 through 3 and 6 through 4 (from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment). Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are not timed after placement | `make synth` times the whole block before placement only, with ideal clocks and no clock uncertainty, and `make pnr` times each unit on its own against the budgets above. |
 | The reset tree is not timed as a whole | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay, but the tree from the block's pin to the units is timed nowhere, because `make synth` leaves the reset out while that tree is unbuffered. A reset register per unit would close it. |
