@@ -296,7 +296,7 @@ The other 11 units have not been laid out under these constraints. Every pass
 row was laid out on RTL whose logic for that unit is that of this README.
 
 The detailed router of `odr_cpl_rdout` reached 12 GB in its first layout
-under these constraints and 12.5 GB with 3 threads in its second. A layout
+under these constraints, 12.5 GB with 3 threads in its second and 13.1 GB in its third. A layout
 between the two, of the RTL with the registered RAM write (0fc7ac6), was ended
 by the kernel's out-of-memory killer in detailed route at 13.8 GB with 4
 threads, beside a `.ci/run`, two syntheses and a smaller route, so it gives no
