@@ -47,8 +47,14 @@ module odr_cpl_fence
   logic [     TAG_W-1:0] msi_scan_ptr;
   logic [UP_FENCE_W-1:0] fence_wr_gap;
   logic [UP_FENCE_W-1:0] fence_msi_gap;
+  logic [UP_FENCE_W-1:0] push_wr_gap;
+  logic [UP_FENCE_W-1:0] push_msi_gap;
   logic                  wr_scan_pass;
   logic                  msi_scan_pass;
+  logic                  wr_push_pass;
+  logic                  msi_push_pass;
+  logic                  wr_mark;
+  logic                  msi_mark;
   logic [     CNT_W-1:0] wr_passed;
   logic [     CNT_W-1:0] msi_passed;
   logic                  wr_reached;
@@ -91,6 +97,15 @@ module odr_cpl_fence
   assign wr_scan_pass   = (wr_passed != count) && !fence_wr_gap[UP_FENCE_W-1];
   assign msi_scan_pass  = (msi_passed != count) && !fence_msi_gap[UP_FENCE_W-1];
 
+  // Mark an entry at its push when every entry ahead is marked and its fence is already through.
+  // This keeps the release one cycle after the push without a path from the queue read to it.
+  assign push_wr_gap    = bresp_count - push_wr_fence;
+  assign push_msi_gap   = msi_count - push_msi_fence;
+  assign wr_push_pass   = push && (wr_passed == count) && !push_wr_gap[UP_FENCE_W-1];
+  assign msi_push_pass  = push && (msi_passed == count) && !push_msi_gap[UP_FENCE_W-1];
+  assign wr_mark        = wr_scan_pass || wr_push_pass;
+  assign msi_mark       = msi_scan_pass || msi_push_pass;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       wr_scan_ptr  <= '0;
@@ -98,18 +113,17 @@ module odr_cpl_fence
       wr_passed    <= '0;
       msi_passed   <= '0;
     end else begin
-      wr_scan_ptr  <= wr_scan_ptr + TAG_W'(wr_scan_pass);
-      msi_scan_ptr <= msi_scan_ptr + TAG_W'(msi_scan_pass);
-      wr_passed    <= wr_passed + CNT_W'(wr_scan_pass) - CNT_W'(pop_valid);
-      msi_passed   <= msi_passed + CNT_W'(msi_scan_pass) - CNT_W'(pop_valid);
+      wr_scan_ptr  <= wr_scan_ptr + TAG_W'(wr_mark);
+      msi_scan_ptr <= msi_scan_ptr + TAG_W'(msi_mark);
+      wr_passed    <= wr_passed + CNT_W'(wr_mark) - CNT_W'(pop_valid);
+      msi_passed   <= msi_passed + CNT_W'(msi_mark) - CNT_W'(pop_valid);
     end
   end
 
-  // Release the head once both counters have passed its fences
-  // A scan with no marks looks at the head itself.
-  assign wr_reached  = (wr_passed != '0) || wr_scan_pass;
-  assign msi_reached = (msi_passed != '0) || msi_scan_pass;
-  assign pop_valid   = (count != '0) && !contained && wr_reached && msi_reached;
+  // Release the head once both scans have marked it
+  assign wr_reached  = wr_passed != '0;
+  assign msi_reached = msi_passed != '0;
+  assign pop_valid   = !contained && wr_reached && msi_reached;
   assign head        = mem[rd_ptr];
   assign pop_idx     = head[FENCE_W-1:2*UP_FENCE_W];
 
