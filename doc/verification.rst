@@ -5,7 +5,8 @@ The block is verified at the top level against one transaction-level
 reference model, and the three hardest units, the write-combining buffer,
 the transmit unit and the completion tracker, also have testbenches of their
 own. The receive path and the containment unit have small directed
-testbenches for a link down in mid-TLP and for the order of the error report. The reference model,
+testbenches for a link down in mid-TLP, the NP queue and its releases, the
+upstream fences and the order of the error report. The reference model,
 the device and data link layer models and the top-level tests are written
 from ``doc/interface.rst`` and ``sw/odr_regs.h`` alone. Where a test and the
 design disagree, the specification decides which one is changed, and a
@@ -43,8 +44,9 @@ three seeds (20240607, 11 and 12), each named in the test list. To sweep more se
 ``ODR_SEEDS`` (for example ``ODR_SEEDS=1-20`` or ``ODR_SEEDS=5,7,30-32``),
 which replaces the three seeds in the case names of every random and reset
 test for that run and leaves the CI list unchanged. A seed that fails in a
-sweep is listed as a known issue of that seed in the test list, which also puts
-it in the CI list of that test.
+sweep is added to the CI list of its test, as a known issue of that seed while
+it fails and as an extra seed of the test once it passes (``*_SWEEP_SEEDS`` in
+the runner).
 
 The 18 top-level random and reset tests of that time were run once at seeds
 1 to 20 with ``ODR_SEEDS=1-20`` (the unit testbenches keep their own three
@@ -137,9 +139,10 @@ Checker                    Assertions  Main clauses
                                        copy in the checker, only written slots read and
                                        never the slot being written, a read and a write
                                        of one cycle in different RAM banks
-``odr_tx_checker``         22          stream format, stability except ``tx_eop`` and
+``odr_tx_checker``         23          stream format, stability except ``tx_eop`` and
                                        ``tx_nullify`` in containment, credit test of
-                                       every type at every TLP start, no NP or
+                                       every type at every TLP start, refunds within
+                                       the credits taken in the link period, no NP or
                                        completion grant before its stamp, no start
                                        while blocked
 ``odr_cpl_checker``        32          each tag owned once, generation advance on
@@ -170,7 +173,8 @@ Checker                    Assertions  Main clauses
 ``odr_regs_checker``       24          APB access phases, read value and write effect of
                                        every register, interrupt line, arbiter fairness
                                        and stability
-``odr_lib_checkers``       13          FIFO push and pop, skid hold, credit test
+``odr_lib_checkers``       15          FIFO push and pop, the stamp FIFO's head stamp
+                                       and reached flag, skid hold, credit test
                                        against the PCIe formula, arbiter one-hot and
                                        fairness, rotator lanes
 ``odr_wcb_order_checker``  10          the buffer's supersede, order, line progress and
@@ -1120,6 +1124,12 @@ Test                                        Stimulus and checks
                                             past the waiting MRd, the MRd at the device within
                                             64 cycles of the credit return and after its two
                                             lines, and the read returning their bytes
+``test_np_queue_full_after_posted_wrap``    eight 32-byte reads of four written lines behind
+                                            a first read that spent the only NP header
+                                            credit, more than the transmit NP queue holds,
+                                            136 later lines sent past them with no MRd, and
+                                            every read OKAY with its bytes within 3,000
+                                            cycles of the credit return
 ``test_completion_after_posted_wrap``       two lines written ahead of a 256-byte MRd whose
                                             CplDs wait for completion credits, 136 later lines
                                             sent past them, the first CplD at the device within
@@ -1145,7 +1155,8 @@ lines had their B before its AR, so the read must return their bytes.
 
 Every test was run on the design before the fence, drain and deadline fixes
 (3a94dba) and on the design with them. The cycles are those that the runner
-printed.
+printed. ``test_np_queue_full_after_posted_wrap`` was added after these runs
+and is not in the table.
 
 ==========================================  ==================  ==================
 Test                                        With the fixes      Before the fixes
@@ -1273,6 +1284,7 @@ accept the faulty count, and the link tests compare with the ledger instead.
 The tests were run with ``python3 -m pytest -n 2
 dv/tests/test_runner_tx_credits.py`` on the design before and after the
 transmit fixes (6736eab).
+
 ====================================  =====  ==============  ================
 Test                                  Build  With the fixes  Before the fixes
 ====================================  =====  ==============  ================
@@ -1374,7 +1386,8 @@ System test
 a build, and injects errors on some ports while the other ports keep running.
 Its expected values come from the reference models in ``dv/model`` and from the
 ``Tlp`` class of cocotbext-pcie, never from the design. It runs as
-``test_system_random`` at the three fixed seeds on both builds, with 26,000
+``test_system_random`` at the three fixed seeds on both builds, and on the
+small build also at seeds 8, 14 and 19 from the sweep above, with 26,000
 cycles of traffic on the small build and 6,000 on the large build, plus the
 drain at the end. One seed takes about 1 to 2 minutes on either build. You
 select it with ``-k test_system``.
@@ -1575,8 +1588,10 @@ bodies of functions that return      Verilator 5.052 does not count a case item 
 from more than one place             ``if`` arm that ends in a ``return`` inside a
 (``first_byte`` and ``last_byte``    function. In a small example such items read
 in ``odr_cpl_intake``, ``next_ptr``  zero in every cycle in which they ran. A
-in ``odr_fifo``, ``low_byte`` and    function written with one result variable and
-``high_end`` in ``odr_rx_rd_plan``)  one ``return`` is counted normally.
+in ``odr_fifo`` and                  function written with one result variable and
+``odr_stamp_fifo``, ``low_byte``     one ``return`` is counted normally.
+and ``high_end`` in
+``odr_rx_rd_plan``)
 ===================================  ==============================================
 
 The top unit (``odr_top`` and ``odr_port``) holds only instances and plain
@@ -1837,82 +1852,153 @@ Receive path and containment units
 ``dv/unit/rx`` drives ``odr_rx`` with its own model of the containment unit,
 which contains the port from the cycle after a fall of ``link_up``, and a DMA
 slave that writes every W beat into a byte memory. TLPs are built with the
-``Tlp`` class, and an MWr is checked byte for byte against its payload. Each
-test but ``test_short_cpld_lanes`` cuts a TLP with a link down, releases the
-port once ``rx_idle`` is high, and sends the next TLP.
+``Tlp`` class, and an MWr is checked byte for byte against its payload. The
+cut and shared-beat tests cut a TLP with a link down or a trigger, release the
+port once ``rx_idle`` is high, and send the next TLP. The NP tests count the
+``rx_np_release`` pulses.
 
-=============================================  ===================================
-Test                                           Stimulus and checks
-=============================================  ===================================
-``test_cut_write_then_start``                  a 64-DW MWr cut after 3 beats with
-                                               the receive register empty, an MWr
-                                               sent in containment and one after
-                                               the release, no malformed TLP
-                                               detected or reported, the first
-                                               dropped and the second written
-``test_cut_write_behind_held_beats``           the same with W held, so that the
-                                               cut reaches the parser on the
-                                               first beat after the fall
-``test_cut_at_dw4_start``                      an MWr that starts at DW4 and is
-                                               cut in its second beat, then an
-                                               MWr at DW4, no error
-``test_cut_completion_judged_with_zero_data``  a 16-DW CplD cut after its first
-                                               beat reaches the tracker as 2
-                                               beats with no DW enabled, and the
-                                               next CplD is delivered whole
-``test_shared_beat_cpld_then_cpld``            a 32-DW CplD ending at DW2 of its
-                                               fifth beat and one starting at DW4
-                                               of it, with a link down or a
-                                               software trigger timed so that
-                                               the shared beat meets the first
-                                               contained cycle, or with the first
-                                               CplD's path held there. The port
-                                               drains within 32 cycles, every
-                                               CplD reaches the tracker whole,
-                                               and after the release the next
-                                               MWr and CplD are delivered
-``test_shared_beat_mwr_then_mwr``              the same with two MWrs, every
-                                               burst with AWLEN + 1 beats and
-                                               WLAST on the last
-``test_shared_beat_mwr_then_cpld``             the same with an MWr then a CplD
-``test_shared_beat_cpld_then_mwr``             the same with a CplD then an MWr
-``test_short_cpld_lanes``                      a 64-DW CplD at DW0 and at DW4
-                                               ending after 5 to 61 payload DWs
-                                               in steps of 8 or after 63, then at
-                                               once a 32-DW MWr and the whole
-                                               CplD, one malformed report each
-                                               and the MWr written, a CplD that
-                                               ends in its start beat not handed
-                                               on, any other handed on in the
-                                               beats of its Length with only its
-                                               received lanes enabled and its
-                                               payload on them, and the whole
-                                               CplD delivered whole
-``test_np_offered_while_link_down``            one-beat MRds, malformed MRds and
-                                               CfgRd0s offered back to back
-                                               through a ``link_up`` low of 1 to
-                                               5 cycles, with and without
-                                               containment before the fall, as
-                                               many pulses after the fall as
-                                               requests taken after the rise
-``test_np_held_at_ready_over_link_down``       the same requests held at
-                                               ``rx_ready`` low by a full NP
-                                               queue through a ``link_up`` low of
-                                               1 to 30 cycles, taken before or
-                                               after the rise
-``test_zero_length_read_after_long_reads``     eight 64-DW MRds, then a
-                                               zero-length MRd at DW lane 4 to 7
-                                               of its 32-byte block, with no AXI
-                                               read for it and one CplD of one
-                                               DW of zero data, byte count 1 and
-                                               lower address bits 1:0 of 00
-=============================================  ===================================
+========================================================  ===================================
+Test                                                      Stimulus and checks
+========================================================  ===================================
+``test_cut_write_then_start``                             a 64-DW MWr cut after 3 beats with
+                                                          the receive register empty, an MWr
+                                                          sent in containment and one after
+                                                          the release, no malformed TLP
+                                                          detected or reported, the first
+                                                          dropped and the second written
+``test_cut_write_behind_held_beats``                      the same with W held, so that the
+                                                          cut reaches the parser on the
+                                                          first beat after the fall
+``test_cut_at_dw4_start``                                 an MWr that starts at DW4 and is
+                                                          cut in its second beat, then an
+                                                          MWr at DW4, no error
+``test_cut_completion_judged_with_zero_data``             a 16-DW CplD cut after its first
+                                                          beat reaches the tracker as 2
+                                                          beats with no DW enabled, and the
+                                                          next CplD is delivered whole
+``test_shared_beat_cpld_then_cpld``                       a 32-DW CplD ending at DW2 of its
+                                                          fifth beat and one starting at DW4
+                                                          of it, with a link down or a
+                                                          software trigger timed so that
+                                                          the shared beat meets the first
+                                                          contained cycle, or with the first
+                                                          CplD's path held there. The port
+                                                          drains within 32 cycles, every
+                                                          CplD reaches the tracker whole,
+                                                          and after the release the next
+                                                          MWr and CplD are delivered
+``test_shared_beat_mwr_then_mwr``                         the same with two MWrs, every
+                                                          burst with AWLEN + 1 beats and
+                                                          WLAST on the last
+``test_shared_beat_mwr_then_cpld``                        the same with an MWr then a CplD
+``test_shared_beat_cpld_then_mwr``                        the same with a CplD then an MWr
+``test_short_cpld_lanes``                                 a 64-DW CplD at DW0 and at DW4
+                                                          ending after 5 to 61 payload DWs
+                                                          in steps of 8 or after 63, then at
+                                                          once a 32-DW MWr and the whole
+                                                          CplD, one malformed report each
+                                                          and the MWr written, a CplD that
+                                                          ends in its start beat not handed
+                                                          on, any other handed on in the
+                                                          beats of its Length with only its
+                                                          received lanes enabled and its
+                                                          payload on them, and the whole
+                                                          CplD delivered whole
+``test_np_full_same_beat_dw0_write``                      the NP queue filled to one short of
+                                                          full behind a held AR, then an MWr
+                                                          at DW0, an MRd at DW4 of its last
+                                                          beat that takes the last entry and
+                                                          a further MRd that holds the
+                                                          stream, no MWr behind them written
+                                                          while they wait, the reads behind
+                                                          the MWr issued after its BRESP and
+                                                          in request order, one pulse per
+                                                          request and no error
+``test_np_full_same_beat_dw4_write``                      the same with the MWr at DW4
+``test_np_full_next_beat_dw0``                            the same with the MRd at DW0 of the
+                                                          beat after the MWr
+``test_np_full_next_beat_dw4``                            the same with the MWr at DW4 and
+                                                          the MRd at DW4 of the beat after it
+``test_np_held_over_link_blip``                           an MRd held in the parser by a full
+                                                          NP queue through a ``link_up`` low
+                                                          of one cycle, no pulse for it or
+                                                          for the discarded queue, and one
+                                                          pulse for a request after the
+                                                          release
+``test_np_release_waits_for_discard``                     a full NP queue behind a held AR,
+                                                          contained with AR then taken and
+                                                          released once ``rx_idle`` rises,
+                                                          the queue empty by then and one
+                                                          pulse for every queued request
+``test_np_in_receive_register_over_link_blip``            a full NP queue, one MRd waiting in
+                                                          the parser and two in the receive
+                                                          register through a ``link_up`` low
+                                                          of one cycle, with no pulse for any
+                                                          of them
+``test_np_in_receive_register_over_two_cycle_link_down``  the same through a low of two
+                                                          cycles
+``test_np_malformed_in_receive_register_over_link_blip``  the same through one cycle with the
+                                                          last MRd malformed, which is
+                                                          dropped and reported once
+``test_np_malformed_taken_in_link_blip``                  a one-cycle ``link_up`` low 1 to 4
+                                                          cycles after a malformed MRd is
+                                                          sent, one round taking it in the
+                                                          low cycle, and no pulse after the
+                                                          fall
+``test_np_offered_while_link_down``                       one-beat MRds, malformed MRds and
+                                                          CfgRd0s offered back to back
+                                                          through a ``link_up`` low of 1 to
+                                                          5 cycles, with and without
+                                                          containment before the fall, as
+                                                          many pulses after the fall as
+                                                          requests taken after the rise
+``test_np_held_at_ready_over_link_down``                  the same requests held at
+                                                          ``rx_ready`` low by a full NP
+                                                          queue through a ``link_up`` low of
+                                                          1 to 30 cycles, taken before or
+                                                          after the rise
+``test_zero_length_read_after_long_reads``                eight 64-DW MRds, then a
+                                                          zero-length MRd at DW lane 4 to 7
+                                                          of its 32-byte block, with no AXI
+                                                          read for it and one CplD of one
+                                                          DW of zero data, byte count 1 and
+                                                          lower address bits 1:0 of 00
+========================================================  ===================================
 
-Both NP tests failed on the design before the receive register carried the
-link state of each beat. In every round of ``test_np_offered_while_link_down``
+The last two NP tests failed on the design before the receive register
+carried the link state of each beat. In every round of ``test_np_offered_while_link_down``
 and in the 3, 5 and 8-cycle rounds of ``test_np_held_at_ready_over_link_down``
 the request taken in the last low cycle reached the parser after the rise and
 gave one pulse more than the requests received after the rise.
+
+A second bench, ``tb_rx_fence``, drives the MSI-X queue and the read engine
+alone, with the BRESP and MSI-X counts set by the test. In the stays-passed
+tests every item is through its fences while its output is held, and the
+count then runs on by 0x9000, more than half of its 16-bit range, before the
+output is opened.
+
+=======================================  ===========================================
+Test                                     Stimulus and checks
+=======================================  ===========================================
+``test_msi_fence_stays_passed``          three MSI-X writes held by ``msi_ready``
+                                         low while the BRESP count runs on, then
+                                         accepted in order with their addresses and
+                                         data
+``test_msi_fence_after_flush``           two writes through their fences discarded
+                                         by containment, then a write whose fence is
+                                         still ahead, accepted only once the count
+                                         reaches it and after the write that was
+                                         already offered
+``test_read_write_fence_stays_passed``   an MRd split into two AXI reads and a
+                                         second MRd held by ARREADY low while the
+                                         BRESP count runs on, then issued in order
+``test_read_msi_fence_stays_passed``     the same while the MSI-X count runs on
+``test_read_fence_after_flush``          two MRds through their fences discarded by
+                                         containment, then an MRd whose fences are
+                                         still ahead, issued only once both counts
+                                         reach them and after the read that was
+                                         already offered
+=======================================  ===========================================
 
 ``dv/unit/contain`` drives ``odr_contain`` with the reports of its units at
 the cycles in which those units give them. A malformed TLP triggers in its

@@ -172,8 +172,8 @@ test_random_reads_mix`.
 | 16 released one-beat reads on 16 IDs beside the CplDs of eight 256-byte reads at line rate, cycles for the R beats | 16 | 26 on both builds (known miss) | `make test` (`test_review_cases[test_single_beats_beside_cplds]`) |
 | Eight released 256-byte segments (64 R beats) beside the 32-byte CplDs of 48 4-byte reads, whose bytes run to the end of their beat, cycles | 64 | 88 on both builds, runs of 4 empty cycles at 6 of the 7 segment boundaries (known miss) | `make test` (`test_review_cases[test_segments_beside_short_cplds]`) |
 | Eight released 256-byte segments of 8 IDs beside 32-byte CplDs at line rate, cycles | 64 | 84 on both builds, runs of 4 empty cycles at 5 of the 7 segment boundaries (known miss) | `make test` (`test_review_cases[test_segments_beside_32_byte_cplds]`) |
-| One ID's released reads of 1 or 2 beats behind a low RREADY, R beats once RREADY rises | one per cycle from the first cycle | no empty cycle, 24 rounds at each of 3 seeds on the small build and 1 on the large | `make test` (`test_read_chain[test_chain_backlog]`) |
-| 2,000 mixed reads on 16 IDs across 256-byte segments with random RREADY, empty R cycles with RREADY high and a segment released | none | none, at 3 seeds on the small build and 1 on the large | `make test` (`test_read_chain[test_chain_all_ids]`) |
+| One ID's released reads of 1 or 2 beats behind a low RREADY, R beats once RREADY rises | one per cycle from the first cycle | no empty cycle, 24 rounds at each of 3 seeds on the small build and 1 on the large | `make test` (`test_read_chain[test_chain_backlog-seed20240607]`) |
+| 2,000 mixed reads on 16 IDs across 256-byte segments with random RREADY, empty R cycles with RREADY high and a segment released | none | none, at 3 seeds on the small build and 1 on the large | `make test` (`test_read_chain[test_chain_all_ids-seed20240607]`) |
 | RTL lines covered, per unit | 90% | 99.6% (`mmio`) to 100%, 99.9% over all units, `top` has no points | `make coverage` |
 | RTL branches covered, per unit | 90% | 100% in every unit | `make coverage` |
 | Testbench cover point bins hit | every bin | every bin of 29 groups | `make coverage` |
@@ -328,12 +328,14 @@ The sub-modules that the splits added hold the following.
 ## Known issues
 
 Each line gives the failing case, missed target or missing feature and its
-reason. Tests of these cases stay in the suite, marked as expected failures
-with the same reason, so that CI passes while they remain visible.
+reason. A test that fails on one of these cases stays in the suite, marked as
+an expected failure with the same reason, so that CI passes while it remains
+visible. A test named in a row without a known-issue mark passes and shows
+the behaviour that the row describes.
 
 | Item | Reason |
 |---|---|
-| 8-line coalescing is 1.22 against 4 at seed 20240607, and 1.20 and 1.21 at seeds 11 and 12 (`test_doorbell[test_coalescing_benchmark]`) | The buffer takes the offered rate, but it holds about 5 uncommitted lines, about 12 cycles of this traffic, while a queue rings every 20 cycles on average, so only 2,887 of 16,044 writes find their doorbell's earlier value uncommitted. Lines are committed by ring pressure 7,853 times, as dead lines 576 times and by flushes 91 times. The target is met on the 32-line buffer. An ideal 8-line ring with no pipeline, replaying the same host trace under the specification's ordering rules, reaches only 2.44 writes per TLP (6,579 TLPs) against 12.37 for an ideal 32-line ring, so 8 lines cannot meet the target under these rules. The known-issue mark expects only the ratio check, so the order, tail value, counter, flush read, ideal ring and rate checks of the same runs fail CI. |
+| 8-line coalescing is 1.22 against 4 at seed 20240607, and 1.20 and 1.21 at seeds 11 and 12 (`test_doorbell[test_coalescing_benchmark-seed20240607]`, `-seed11` and `-seed12`) | The buffer takes the offered rate, but it holds about 5 uncommitted lines, about 12 cycles of this traffic, while a queue rings every 20 cycles on average, so only 2,887 of 16,044 writes find their doorbell's earlier value uncommitted. Lines are committed by ring pressure 7,853 times, as dead lines 576 times and by flushes 91 times. The target is met on the 32-line buffer. An ideal 8-line ring with no pipeline, replaying the same host trace under the specification's ordering rules, reaches only 2.44 writes per TLP (6,579 TLPs) against 12.37 for an ideal 32-line ring, so 8 lines cannot meet the target under these rules. The known-issue mark expects only the ratio check, so the order, tail value, counter, flush read, ideal ring and rate checks of the same runs fail CI. |
 | All 64 tags out on 256-byte segments are answered 521 cycles after the trigger, against 64 (`test_contain[test_read_answer_latency_full]`) | The 512 owed R beats leave one per cycle on the R channel. At every load measured the last answer comes 9 cycles plus one cycle per owed beat after the trigger, so 64 cycles hold up to 55 owed beats (`test_read_answer_latency_load`). |
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
