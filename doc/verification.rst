@@ -5,7 +5,9 @@ The block is verified at the top level against one transaction-level
 reference model, and the three hardest units, the write-combining buffer,
 the transmit unit and the completion tracker, also have testbenches of their
 own. The receive path and the containment unit have small directed
-testbenches for a link down in mid-TLP and for the order of the error report. The reference model,
+testbenches for a link down in mid-TLP and for the order of the error report.
+The fence queue of the completion tracker has a small testbench that checks
+its release in every cycle against a model. The reference model,
 the device and data link layer models and the top-level tests are written
 from ``doc/interface.rst`` and ``sw/odr_regs.h`` alone. Where a test and the
 design disagree, the specification decides which one is changed, and a
