@@ -14,6 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_device import MEMORY_READS, MEMORY_WRITES  # noqa: E402
 from odr_env import OdrEnv, pause_pattern, seed_from_env  # noqa: E402
+from odr_tlp import memory_read, memory_write  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.contain")
 
@@ -80,28 +81,11 @@ def port_of(address):
 
 # TLP builders
 def make_mwr(rng, address, length, ep=False, requester_id=0x0100):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.MEM_WRITE_64 if address >> 32 else TlpType.MEM_WRITE
-    tlp.requester_id = PcieId.from_int(requester_id)
-    tlp.address = address & ~0x3
-    tlp.length = length
-    tlp.first_be = 0xF
-    tlp.last_be = 0 if length == 1 else 0xF
-    tlp.ep = ep
-    tlp.data = bytearray(rng.randbytes(4 * length))
-    return tlp
+    return memory_write(rng, address, length, requester_id, ep=ep)
 
 
 def make_mrd(address, length, tag, requester_id=0x0100):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
-    tlp.requester_id = PcieId.from_int(requester_id)
-    tlp.address = address & ~0x3
-    tlp.length = length
-    tlp.tag = tag
-    tlp.first_be = 0xF
-    tlp.last_be = 0 if length == 1 else 0xF
-    return tlp
+    return memory_read(address, length, tag, requester_id)
 
 
 def make_completion(request, data, status=CplStatus.SC, completer_id=0x0200):

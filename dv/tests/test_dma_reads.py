@@ -22,6 +22,7 @@ from odr_inbound_model import (  # noqa: E402
 )
 from odr_model import OKAY, ReadModel  # noqa: E402
 from odr_rx_driver import RX_NP_DEPTH  # noqa: E402
+from odr_tlp import memory_read, memory_write  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.dma_reads")
 
@@ -43,16 +44,7 @@ def pcie_base(port):
 
 
 def make_mrd(address, length, tag, first_be=0xF, last_be=0xF, four_dw=None):
-    tlp = Tlp()
-    high = address >> 32 if four_dw is None else four_dw
-    tlp.fmt_type = TlpType.MEM_READ_64 if high else TlpType.MEM_READ
-    tlp.requester_id = PcieId.from_int(REQUESTER)
-    tlp.tag = tag
-    tlp.address = address & ~3
-    tlp.length = length
-    tlp.first_be = first_be
-    tlp.last_be = 0 if length == 1 else last_be
-    return tlp
+    return memory_read(address, length, tag, REQUESTER, first_be, last_be, four_dw)
 
 
 def mrd_for_bytes(address, count, tag):
@@ -66,16 +58,7 @@ def mrd_for_bytes(address, count, tag):
 
 
 def make_mwr(rng, address, length, first_be=0xF, last_be=0xF, ep=False):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.MEM_WRITE_64 if address >> 32 else TlpType.MEM_WRITE
-    tlp.requester_id = PcieId.from_int(REQUESTER)
-    tlp.address = address & ~3
-    tlp.length = length
-    tlp.first_be = first_be
-    tlp.last_be = 0 if length == 1 else last_be
-    tlp.ep = ep
-    tlp.data = bytearray(rng.randbytes(4 * length))
-    return tlp
+    return memory_write(rng, address, length, REQUESTER, first_be, last_be, ep=ep)
 
 
 def make_msi(rng, address, data=None):

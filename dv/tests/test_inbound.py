@@ -35,6 +35,7 @@ from odr_inbound_model import (  # noqa: E402
     type_name,
 )
 from odr_rx_driver import RX_NP_DEPTH, Message, dws_to_tlp, tlp_to_dws  # noqa: E402
+from odr_tlp import memory_read, memory_write  # noqa: E402
 
 MAX_LOGGED_ERRORS = 40
 ERROR_CODES = 16
@@ -114,29 +115,11 @@ def report_coverage():
 
 def make_mwr(rng, address, length, first_be=0xF, last_be=0xF, td=False, ep=False,
              requester_id=0x0100):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.MEM_WRITE_64 if address >> 32 else TlpType.MEM_WRITE
-    tlp.requester_id = PcieId.from_int(requester_id)
-    tlp.address = address & ~0x3
-    tlp.length = length
-    tlp.first_be = first_be
-    tlp.last_be = 0 if length == 1 else last_be
-    tlp.td = td
-    tlp.ep = ep
-    tlp.data = bytearray(rng.randbytes(4 * length))
-    return tlp
+    return memory_write(rng, address, length, requester_id, first_be, last_be, td, ep)
 
 
 def make_mrd(address, length, tag, first_be=0xF, last_be=0xF, requester_id=0x0100):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
-    tlp.requester_id = PcieId.from_int(requester_id)
-    tlp.address = address & ~0x3
-    tlp.length = length
-    tlp.tag = tag
-    tlp.first_be = first_be
-    tlp.last_be = 0 if length == 1 else last_be
-    return tlp
+    return memory_read(address, length, tag, requester_id, first_be, last_be)
 
 
 def make_np_other(kind, tag, requester_id=0x0100, last_be=0):

@@ -23,6 +23,7 @@ from odr_env import OdrEnv, pause_pattern, seed_from_env  # noqa: E402
 from odr_inbound_model import InboundModel, axi_reads, completion_boundary, dma_completions  # noqa: E402
 from odr_model import CONTAIN_DECODE_CYCLES, ReadModel  # noqa: E402
 from odr_rx_driver import Message  # noqa: E402
+from odr_tlp import memory_write  # noqa: E402
 from test_contain import START_BOUND, ApbWatch, TxWatch, WBeats  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.system")
@@ -162,16 +163,7 @@ def report_coverage():
 
 # Received TLP builders
 def make_mwr(rng, address, length, first_be=0xF, last_be=0xF, ep=False):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.MEM_WRITE_64 if address >> 32 else TlpType.MEM_WRITE
-    tlp.requester_id = PcieId.from_int(PARTNER_ID)
-    tlp.address = address & ~3
-    tlp.length = length
-    tlp.first_be = first_be
-    tlp.last_be = 0 if length == 1 else last_be
-    tlp.ep = ep
-    tlp.data = bytearray(rng.randbytes(4 * length))
-    return tlp
+    return memory_write(rng, address, length, PARTNER_ID, first_be, last_be, ep=ep)
 
 
 def make_mrd(address, count, tag):

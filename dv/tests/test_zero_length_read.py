@@ -14,6 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_env import OdrEnv, seed_from_env  # noqa: E402
 from odr_inbound_model import completion_boundary, dma_completions  # noqa: E402
+from odr_tlp import memory_read  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.zero_length")
 
@@ -29,15 +30,7 @@ WAIT_CYCLES = 4000
 
 
 def make_mrd(address, length, tag, first_be=0xF, last_be=0xF):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
-    tlp.requester_id = PcieId.from_int(DEVICE_ID)
-    tlp.tag = tag
-    tlp.address = address & ~3
-    tlp.length = length
-    tlp.first_be = first_be
-    tlp.last_be = 0 if length == 1 else last_be
-    return tlp
+    return memory_read(address, length, tag, DEVICE_ID, first_be, last_be)
 
 
 def expected_zero_length_completion(request):
