@@ -12,6 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
+from odr_watch import port_signals  # noqa: E402
 from test_contain import (ERR_LINK_DOWN, OKAY, SLVERR, START_BOUND, TIMEOUT_US,  # noqa: E402
                           ContainBench, dma_base, make_mwr)
 
@@ -58,8 +59,7 @@ async def test_link_down_withdraws_waiting_beat(dut):
     ram = env.dma[port]
     driver = env.rx[port]
     device = env.devices[port]
-    valid = getattr(dut, f"p{port}_rx_valid")
-    ready = getattr(dut, f"p{port}_rx_ready")
+    valid, ready = port_signals(dut, port, "rx", "valid", "ready")
     link = getattr(dut, f"p{port}_link_up")
 
     # Hold AWREADY and WREADY low, so that the receive stream backs up

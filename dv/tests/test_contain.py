@@ -15,6 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from odr_device import MEMORY_READS, MEMORY_WRITES  # noqa: E402
 from odr_env import OdrEnv, pause_pattern, seed_from_env  # noqa: E402
 from odr_tlp import memory_read, memory_write  # noqa: E402
+from odr_watch import port_signals  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.contain")
 
@@ -116,12 +117,8 @@ class TxWatch:
     def __init__(self, env, port):
         self.env = env
         self.port = port
-        dut = env.dut
-        self.valid = getattr(dut, f"p{port}_tx_valid")
-        self.ready = getattr(dut, f"p{port}_tx_ready")
-        self.sop = getattr(dut, f"p{port}_tx_sop")
-        self.eop = getattr(dut, f"p{port}_tx_eop")
-        self.nullify = getattr(dut, f"p{port}_tx_nullify")
+        self.valid, self.ready, self.sop, self.eop, self.nullify = port_signals(env.dut, port, "tx", "valid", "ready",
+                                                                                "sop", "eop", "nullify")
         self.offered = None
         self.in_tlp = False
         self.trigger = None
@@ -1443,10 +1440,7 @@ class StartLog:
 
     def __init__(self, env, port):
         self.env = env
-        dut = env.dut
-        self.valid = getattr(dut, f"p{port}_tx_valid")
-        self.ready = getattr(dut, f"p{port}_tx_ready")
-        self.sop = getattr(dut, f"p{port}_tx_sop")
+        self.valid, self.ready, self.sop = port_signals(env.dut, port, "tx", "valid", "ready", "sop")
         self.offered = None
         self.starts = []
         env.cycle_listeners.append(self.sample)
@@ -1494,9 +1488,7 @@ async def test_completion_error_start_bound(dut):
     await env.reg_write("CPL_TIMEOUT", 4000)
     port = 0
     starts = StartLog(env, port)
-    valid = getattr(dut, f"p{port}_rx_valid")
-    ready = getattr(dut, f"p{port}_rx_ready")
-    eop = getattr(dut, f"p{port}_rx_eop")
+    valid, ready, eop = port_signals(dut, port, "rx", "valid", "ready", "eop")
     figures = {}
 
     for round_number, (kind, code) in enumerate(COMPLETION_ERROR_CODES.items()):
@@ -1590,10 +1582,7 @@ class RxEndCount:
 
     def __init__(self, env, port):
         self.env = env
-        dut = env.dut
-        self.valid = getattr(dut, f"p{port}_rx_valid")
-        self.ready = getattr(dut, f"p{port}_rx_ready")
-        self.eop = getattr(dut, f"p{port}_rx_eop")
+        self.valid, self.ready, self.eop = port_signals(env.dut, port, "rx", "valid", "ready", "eop")
         self.ends = []
         self.callbacks = {}
         env.cycle_listeners.append(self.sample)

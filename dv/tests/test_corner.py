@@ -20,6 +20,7 @@ from odr_inbound_model import MSG_ERR_COR  # noqa: E402
 from odr_model import OKAY, RESPONSE_NAMES, SLVERR  # noqa: E402
 from odr_regmap import RegMap  # noqa: E402
 from odr_rx_driver import Message, tlp_to_dws  # noqa: E402
+from odr_watch import port_signals  # noqa: E402
 from test_error_counts import IRQ_LAG, IrqRises  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.corner")
@@ -86,11 +87,7 @@ class RxEnds:
 
     def __init__(self, env, port):
         self.env = env
-        dut = env.dut
-        self.valid = getattr(dut, f"p{port}_rx_valid")
-        self.ready = getattr(dut, f"p{port}_rx_ready")
-        self.sop = getattr(dut, f"p{port}_rx_sop")
-        self.eop = getattr(dut, f"p{port}_rx_eop")
+        self.valid, self.ready, self.sop, self.eop = port_signals(env.dut, port, "rx", "valid", "ready", "sop", "eop")
         self.ends = []
         self.starts = []
         self.listeners = []
@@ -127,13 +124,8 @@ class TxGate:
     def __init__(self, env, port):
         self.env = env
         self.device = env.devices[port]
-        dut = env.dut
-        self.valid = getattr(dut, f"p{port}_tx_valid")
-        self.ready = getattr(dut, f"p{port}_tx_ready")
-        self.sop = getattr(dut, f"p{port}_tx_sop")
-        self.eop = getattr(dut, f"p{port}_tx_eop")
-        self.nullify = getattr(dut, f"p{port}_tx_nullify")
-        self.data = getattr(dut, f"p{port}_tx_data")
+        self.valid, self.ready, self.sop, self.eop, self.nullify, self.data = port_signals(
+            env.dut, port, "tx", "valid", "ready", "sop", "eop", "nullify", "data")
         self.allow = None
         self.beats = []
         self.hooks = []

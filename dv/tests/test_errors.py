@@ -14,6 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 
 from odr_device import MEMORY_READS  # noqa: E402
 from odr_rx_driver import Message, tlp_to_dws  # noqa: E402
+from odr_watch import port_signals  # noqa: E402
 from test_contain import (ALL_CODES, ERR_AXI, ERR_LINK_DOWN, ERR_MALFORMED, ERR_STALL, ERR_SW_TRIGGER,  # noqa: E402
                           LOG_VALID, OKAY, SLVERR, TIMEOUT_US, TRIGGER_RESET, ContainBench, axi_base, dma_base,
                           make_completion, make_mwr)
@@ -59,10 +60,7 @@ class RxEndWatch:
 
     def __init__(self, env, port):
         self.env = env
-        dut = env.dut
-        self.valid = getattr(dut, f"p{port}_rx_valid")
-        self.ready = getattr(dut, f"p{port}_rx_ready")
-        self.eop = getattr(dut, f"p{port}_rx_eop")
+        self.valid, self.ready, self.eop = port_signals(env.dut, port, "rx", "valid", "ready", "eop")
         self.pending = None
         env.cycle_listeners.append(self.sample)
 

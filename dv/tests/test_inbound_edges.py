@@ -15,6 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_error_model import ERR_AXI, TRIGGER_RESET  # noqa: E402
 from odr_inbound_model import completion_boundary, dma_completions  # noqa: E402
+from odr_watch import port_signals  # noqa: E402
 from test_contain import TIMEOUT_US, dma_base, make_mrd, make_mwr  # noqa: E402
 from test_error_counts import CountBench, wait_for  # noqa: E402
 
@@ -287,8 +288,7 @@ async def test_beat_outside_tlp(dut):
     # Drive two stray beats by hand while the driver is stopped
     rx._task.cancel()
     await RisingEdge(dut.clk)
-    valid = getattr(dut, f"p{port}_rx_valid")
-    ready = getattr(dut, f"p{port}_rx_ready")
+    valid, ready = port_signals(dut, port, "rx", "valid", "ready")
     for beat in range(2):
         rx.rx_data.value = bench.rng.getrandbits(256)
         rx.rx_sop.value = 0

@@ -16,6 +16,7 @@ from odr_inbound_model import axi_reads  # noqa: E402
 from odr_model import OKAY  # noqa: E402
 from odr_order_watch import DmaStalls, OrderProbe, ScheduledRx  # noqa: E402
 from odr_rx_driver import RX_NP_DEPTH, stream_nonposted, tlp_to_dws  # noqa: E402
+from odr_watch import port_signals  # noqa: E402
 from test_dma_reads import (  # noqa: E402
     HOST_BASE,
     MSI_BASE,
@@ -634,8 +635,7 @@ class ReadyWatch:
 
     def __init__(self, env, port):
         self.env = env
-        self.valid = getattr(env.dut, f"p{port}_rx_valid")
-        self.ready = getattr(env.dut, f"p{port}_rx_ready")
+        self.valid, self.ready = port_signals(env.dut, port, "rx", "valid", "ready")
         self.low = []
         env.cycle_listeners.append(self.sample)
 

@@ -24,6 +24,7 @@ from odr_inbound_model import InboundModel, axi_reads, completion_boundary, dma_
 from odr_model import CONTAIN_DECODE_CYCLES, ReadModel  # noqa: E402
 from odr_rx_driver import Message  # noqa: E402
 from odr_tlp import memory_write  # noqa: E402
+from odr_watch import port_signals  # noqa: E402
 from test_contain import START_BOUND, ApbWatch, TxWatch, WBeats  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.system")
@@ -210,10 +211,7 @@ class RxEnds:
 
     def __init__(self, env, port):
         self.env = env
-        dut = env.dut
-        self.valid = getattr(dut, f"p{port}_rx_valid")
-        self.ready = getattr(dut, f"p{port}_rx_ready")
-        self.eop = getattr(dut, f"p{port}_rx_eop")
+        self.valid, self.ready, self.eop = port_signals(env.dut, port, "rx", "valid", "ready", "eop")
         self.ends = 0
         self.callbacks = {}
         env.cycle_listeners.append(self.sample)
