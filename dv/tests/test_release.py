@@ -14,6 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from odr_error_model import ERR_LINK_DOWN, ERR_SW_TRIGGER  # noqa: E402
 from odr_rx_driver import Message  # noqa: E402
 from odr_device import MEMORY_READS  # noqa: E402
+from odr_watch import WriteWatch  # noqa: E402
 from test_contain import (OKAY, SLVERR, TIMEOUT_US, answer_data, axi_base, dma_base, make_completion,  # noqa: E402
                           make_mrd)
 from test_error_counts import CountBench, wait_for  # noqa: E402
@@ -28,22 +29,11 @@ OFFSETS = range(-2, 5)
 ROUND_TRIES = 6
 
 
-class ReleaseWatch:
+class ReleaseWatch(WriteWatch):
     """Access phase of every CONTAIN_CTRL write of one port with RELEASE set."""
 
     def __init__(self, env, port):
-        self.env = env
-        self.address = env.regs.address("CONTAIN_CTRL", port)
-        self.shift, self.mask = env.regs.field("CONTAIN_CTRL", "RELEASE", port)
-        self.cycles = []
-        env.cycle_listeners.append(self.sample)
-
-    def sample(self, cycle):
-        dut = self.env.dut
-        if not (int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pwrite.value)):
-            return
-        if int(dut.apb_paddr.value) & ~0x3 == self.address and int(dut.apb_pwdata.value) & self.mask:
-            self.cycles.append(cycle)
+        super().__init__(env, "CONTAIN_CTRL", port, mask=env.regs.field("CONTAIN_CTRL", "RELEASE", port)[1])
 
 
 class ReleaseBench(CountBench):

@@ -18,6 +18,7 @@ from odr_device import Answer  # noqa: E402
 from odr_model import OKAY, RESPONSE_NAMES, SLVERR  # noqa: E402
 from odr_regmap import RegMap  # noqa: E402
 from odr_rx_driver import tlp_to_dws  # noqa: E402
+from odr_watch import WriteWatch  # noqa: E402
 from test_contain import TargetMissed, dma_base, make_mwr  # noqa: E402
 from test_corner import Handshakes, ReadBeats, RxEnds, clear_errors, error_counts, wait_until  # noqa: E402
 
@@ -55,26 +56,6 @@ TRIES = 6
 
 # Release takes effect in the second cycle after the access phase of the RELEASE write
 RELEASE_CYCLES = 2
-
-
-class WriteWatch:
-    """Access phases of APB writes to one register."""
-
-    def __init__(self, env, name, port=None, mask=None):
-        self.env = env
-        self.address = env.regs.address(name, port)
-        self.mask = mask
-        self.cycles = []
-        env.cycle_listeners.append(self.sample)
-
-    def sample(self, cycle):
-        dut = self.env.dut
-        if not (int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pwrite.value)):
-            return
-        if int(dut.apb_paddr.value) & ~0x3 != self.address:
-            return
-        if self.mask is None or int(dut.apb_pwdata.value) & self.mask:
-            self.cycles.append(cycle)
 
 
 class ReviewBench:
