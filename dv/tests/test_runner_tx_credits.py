@@ -28,17 +28,7 @@ TX_CREDIT_TESTS = [
 ]
 
 # The held requests against the 32-line ring of the large build
-TX_CREDIT_LARGE_TESTS = [
-    "test_np_wait_lines_x1",
-    "test_np_wait_lines_x2",
-    "test_np_wait_lines_x3",
-    "test_np_wait_lines_x4",
-    "test_np_wait_lines_x5",
-    "test_np_wait_lines_x8",
-    "test_np_wait_burst_return",
-    "test_np_wait_trickle_return",
-    "test_np_wait_overlap",
-]
+TX_CREDIT_LARGE_TESTS = [name for name in TX_CREDIT_TESTS if name.startswith("test_np_wait")]
 
 TX_CREDIT_ISSUES = {}
 
