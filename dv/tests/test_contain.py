@@ -1093,11 +1093,12 @@ async def test_read_answer_latency_load(dut):
 
 
 # Consumed credits of the block against the link partner's own count
-async def check_credit_state(bench, port):
+async def check_credit_state(bench, port, read_fields=None):
     env = bench.env
+    read_fields = read_fields or env.reg_read_fields
     device = env.devices[port]
     for kind, name in (("p", "CREDIT_P_USED"), ("np", "CREDIT_NP_USED"), ("cpl", "CREDIT_CPL_USED")):
-        used = await env.reg_read_fields(name, port)
+        used = await read_fields(name, port)
         state = device.credit[kind]
         bench.check(used["HDR"] == state.hdr_consumed and used["DATA"] == state.data_consumed,
                     f"port {port} {name}: header {used['HDR']} data {used['DATA']}, link partner counts "

@@ -25,7 +25,7 @@ from odr_model import CONTAIN_DECODE_CYCLES, ReadModel  # noqa: E402
 from odr_rx_driver import Message  # noqa: E402
 from odr_tlp import memory_write  # noqa: E402
 from odr_watch import port_signals  # noqa: E402
-from test_contain import START_BOUND, ApbWatch, TxWatch, WBeats  # noqa: E402
+from test_contain import START_BOUND, ApbWatch, TxWatch, WBeats, check_credit_state  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.system")
 
@@ -1420,13 +1420,7 @@ class SystemBench:
             self.check(status["CONTAINED"] == 0, f"port {port} still contained at the end: {status}")
             tags = (await self.reg_read_fields("TAG_STATUS", port))["IN_USE"]
             self.check(tags == 0, f"port {port}: TAG_STATUS {tags} at rest")
-            device = env.devices[port]
-            for kind, name in (("p", "CREDIT_P_USED"), ("np", "CREDIT_NP_USED"), ("cpl", "CREDIT_CPL_USED")):
-                used = await self.reg_read_fields(name, port)
-                state = device.credit[kind]
-                self.check(used["HDR"] == state.hdr_consumed and used["DATA"] == state.data_consumed,
-                           f"port {port} {name}: header {used['HDR']} data {used['DATA']}, link partner counts "
-                           f"{state.hdr_consumed} and {state.data_consumed}")
+            await check_credit_state(self, port, self.reg_read_fields)
         for port in self.clean_ports:
             errors = await self.reg_read("ERR_STATUS", port)
             self.check(errors == 0, f"port {port}: ERR_STATUS {errors:#06x} on a port without injected errors")
