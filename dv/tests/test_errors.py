@@ -11,8 +11,12 @@ from cocotbext.pcie.core.utils import PcieId
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_device import MEMORY_READS  # noqa: E402
+from odr_error_model import (ERR_CA_CPL, ERR_COR_MSG, ERR_CPL_TIMEOUT, ERR_CRS_CPL, ERR_FATAL_MSG,  # noqa: E402
+                             ERR_NONFATAL_MSG, ERR_OTHER_MSG, ERR_POISONED, ERR_UNEXPECTED_CPL, ERR_UNSUPPORTED,
+                             ERR_UR_CPL)
 from odr_rx_driver import Message, tlp_to_dws  # noqa: E402
 from odr_watch import port_signals  # noqa: E402
 from test_contain import (ALL_CODES, ERR_AXI, ERR_LINK_DOWN, ERR_MALFORMED, ERR_STALL, ERR_SW_TRIGGER,  # noqa: E402
@@ -20,18 +24,6 @@ from test_contain import (ALL_CODES, ERR_AXI, ERR_LINK_DOWN, ERR_MALFORMED, ERR_
                           make_completion, make_mwr)
 
 log = logging.getLogger("cocotb.odr.errors")
-
-ERR_FATAL_MSG = 1
-ERR_NONFATAL_MSG = 2
-ERR_COR_MSG = 3
-ERR_CPL_TIMEOUT = 6
-ERR_UNEXPECTED_CPL = 7
-ERR_POISONED = 8
-ERR_UR_CPL = 9
-ERR_CA_CPL = 10
-ERR_CRS_CPL = 11
-ERR_UNSUPPORTED = 12
-ERR_OTHER_MSG = 15
 
 MSG_ERR_COR = 0x30
 MSG_ERR_NONFATAL = 0x31
