@@ -206,13 +206,19 @@ async def test_checked_completion_meets_waiting_beat(dut):
     bench.finish()
 
 
-# Host reads answered locally, more than the read return takes at once, with RREADY held low
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def test_local_reads_backlog(dut):
-    env = OdrEnv(dut, seed_from_env() + 41)
+# Start an environment with port 0 and its memory window
+async def window_env(dut, seed_offset):
+    env = OdrEnv(dut, seed_from_env() + seed_offset)
     await env.start()
     await env.setup_port(0)
     await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2)
+    return env
+
+
+# Host reads answered locally, more than the read return takes at once, with RREADY held low
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_local_reads_backlog(dut):
+    env = await window_env(dut, 41)
     reads = ReadModel(env.model, env.devices).attach(env)
     channel = env.host.read_if.r_channel
 
@@ -240,11 +246,8 @@ async def test_local_reads_backlog(dut):
 # Writes whose AW runs ahead of its W beats, to a port whose ring is full
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_writes_ahead_of_decode(dut):
-    env = OdrEnv(dut, seed_from_env() + 43)
+    env = await window_env(dut, 43)
     rng = env.rng
-    await env.start()
-    await env.setup_port(0)
-    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2)
     await env.set_hold(0, 2000)
     device = env.devices[0]
     channel = env.host.write_if.w_channel
@@ -272,11 +275,8 @@ async def test_writes_ahead_of_decode(dut):
 # Single-beat writes that each open a line, back to back from an empty ring
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_ring_last_slot(dut):
-    env = OdrEnv(dut, seed_from_env() + 47)
+    env = await window_env(dut, 47)
     rng = env.rng
-    await env.start()
-    await env.setup_port(0)
-    await env.setup_memory_window(0, axi_base(0), pcie_base(0), WINDOW_LOG2)
     await env.set_hold(0, 4000)
     device = env.devices[0]
     line = 0
