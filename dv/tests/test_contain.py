@@ -14,6 +14,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from odr_device import MEMORY_READS, MEMORY_WRITES  # noqa: E402
 from odr_env import OdrEnv, pause_pattern, seed_from_env  # noqa: E402
+from odr_tlp import memory_read, memory_write  # noqa: E402
+from odr_watch import port_signals  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.contain")
 
@@ -80,28 +82,11 @@ def port_of(address):
 
 # TLP builders
 def make_mwr(rng, address, length, ep=False, requester_id=0x0100):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.MEM_WRITE_64 if address >> 32 else TlpType.MEM_WRITE
-    tlp.requester_id = PcieId.from_int(requester_id)
-    tlp.address = address & ~0x3
-    tlp.length = length
-    tlp.first_be = 0xF
-    tlp.last_be = 0 if length == 1 else 0xF
-    tlp.ep = ep
-    tlp.data = bytearray(rng.randbytes(4 * length))
-    return tlp
+    return memory_write(rng, address, length, requester_id, ep=ep)
 
 
 def make_mrd(address, length, tag, requester_id=0x0100):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
-    tlp.requester_id = PcieId.from_int(requester_id)
-    tlp.address = address & ~0x3
-    tlp.length = length
-    tlp.tag = tag
-    tlp.first_be = 0xF
-    tlp.last_be = 0 if length == 1 else 0xF
-    return tlp
+    return memory_read(address, length, tag, requester_id)
 
 
 def make_completion(request, data, status=CplStatus.SC, completer_id=0x0200):
@@ -132,12 +117,8 @@ class TxWatch:
     def __init__(self, env, port):
         self.env = env
         self.port = port
-        dut = env.dut
-        self.valid = getattr(dut, f"p{port}_tx_valid")
-        self.ready = getattr(dut, f"p{port}_tx_ready")
-        self.sop = getattr(dut, f"p{port}_tx_sop")
-        self.eop = getattr(dut, f"p{port}_tx_eop")
-        self.nullify = getattr(dut, f"p{port}_tx_nullify")
+        self.valid, self.ready, self.sop, self.eop, self.nullify = port_signals(env.dut, port, "tx", "valid", "ready",
+                                                                                "sop", "eop", "nullify")
         self.offered = None
         self.in_tlp = False
         self.trigger = None
@@ -1112,11 +1093,12 @@ async def test_read_answer_latency_load(dut):
 
 
 # Consumed credits of the block against the link partner's own count
-async def check_credit_state(bench, port):
+async def check_credit_state(bench, port, read_fields=None):
     env = bench.env
+    read_fields = read_fields or env.reg_read_fields
     device = env.devices[port]
     for kind, name in (("p", "CREDIT_P_USED"), ("np", "CREDIT_NP_USED"), ("cpl", "CREDIT_CPL_USED")):
-        used = await env.reg_read_fields(name, port)
+        used = await read_fields(name, port)
         state = device.credit[kind]
         bench.check(used["HDR"] == state.hdr_consumed and used["DATA"] == state.data_consumed,
                     f"port {port} {name}: header {used['HDR']} data {used['DATA']}, link partner counts "
@@ -1459,10 +1441,7 @@ class StartLog:
 
     def __init__(self, env, port):
         self.env = env
-        dut = env.dut
-        self.valid = getattr(dut, f"p{port}_tx_valid")
-        self.ready = getattr(dut, f"p{port}_tx_ready")
-        self.sop = getattr(dut, f"p{port}_tx_sop")
+        self.valid, self.ready, self.sop = port_signals(env.dut, port, "tx", "valid", "ready", "sop")
         self.offered = None
         self.starts = []
         env.cycle_listeners.append(self.sample)
@@ -1510,9 +1489,7 @@ async def test_completion_error_start_bound(dut):
     await env.reg_write("CPL_TIMEOUT", 4000)
     port = 0
     starts = StartLog(env, port)
-    valid = getattr(dut, f"p{port}_rx_valid")
-    ready = getattr(dut, f"p{port}_rx_ready")
-    eop = getattr(dut, f"p{port}_rx_eop")
+    valid, ready, eop = port_signals(dut, port, "rx", "valid", "ready", "eop")
     figures = {}
 
     for round_number, (kind, code) in enumerate(COMPLETION_ERROR_CODES.items()):
@@ -1606,10 +1583,7 @@ class RxEndCount:
 
     def __init__(self, env, port):
         self.env = env
-        dut = env.dut
-        self.valid = getattr(dut, f"p{port}_rx_valid")
-        self.ready = getattr(dut, f"p{port}_rx_ready")
-        self.eop = getattr(dut, f"p{port}_rx_eop")
+        self.valid, self.ready, self.eop = port_signals(env.dut, port, "rx", "valid", "ready", "eop")
         self.ends = []
         self.callbacks = {}
         env.cycle_listeners.append(self.sample)

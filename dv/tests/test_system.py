@@ -23,7 +23,9 @@ from odr_env import OdrEnv, pause_pattern, seed_from_env  # noqa: E402
 from odr_inbound_model import InboundModel, axi_reads, completion_boundary, dma_completions  # noqa: E402
 from odr_model import CONTAIN_DECODE_CYCLES, ReadModel  # noqa: E402
 from odr_rx_driver import Message  # noqa: E402
-from test_contain import START_BOUND, ApbWatch, TxWatch, WBeats  # noqa: E402
+from odr_tlp import memory_write  # noqa: E402
+from odr_watch import port_signals  # noqa: E402
+from test_contain import START_BOUND, ApbWatch, TxWatch, WBeats, check_credit_state  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.system")
 
@@ -162,16 +164,7 @@ def report_coverage():
 
 # Received TLP builders
 def make_mwr(rng, address, length, first_be=0xF, last_be=0xF, ep=False):
-    tlp = Tlp()
-    tlp.fmt_type = TlpType.MEM_WRITE_64 if address >> 32 else TlpType.MEM_WRITE
-    tlp.requester_id = PcieId.from_int(PARTNER_ID)
-    tlp.address = address & ~3
-    tlp.length = length
-    tlp.first_be = first_be
-    tlp.last_be = 0 if length == 1 else last_be
-    tlp.ep = ep
-    tlp.data = bytearray(rng.randbytes(4 * length))
-    return tlp
+    return memory_write(rng, address, length, PARTNER_ID, first_be, last_be, ep=ep)
 
 
 def make_mrd(address, count, tag):
@@ -218,10 +211,7 @@ class RxEnds:
 
     def __init__(self, env, port):
         self.env = env
-        dut = env.dut
-        self.valid = getattr(dut, f"p{port}_rx_valid")
-        self.ready = getattr(dut, f"p{port}_rx_ready")
-        self.eop = getattr(dut, f"p{port}_rx_eop")
+        self.valid, self.ready, self.eop = port_signals(env.dut, port, "rx", "valid", "ready", "eop")
         self.ends = 0
         self.callbacks = {}
         env.cycle_listeners.append(self.sample)
@@ -1430,13 +1420,7 @@ class SystemBench:
             self.check(status["CONTAINED"] == 0, f"port {port} still contained at the end: {status}")
             tags = (await self.reg_read_fields("TAG_STATUS", port))["IN_USE"]
             self.check(tags == 0, f"port {port}: TAG_STATUS {tags} at rest")
-            device = env.devices[port]
-            for kind, name in (("p", "CREDIT_P_USED"), ("np", "CREDIT_NP_USED"), ("cpl", "CREDIT_CPL_USED")):
-                used = await self.reg_read_fields(name, port)
-                state = device.credit[kind]
-                self.check(used["HDR"] == state.hdr_consumed and used["DATA"] == state.data_consumed,
-                           f"port {port} {name}: header {used['HDR']} data {used['DATA']}, link partner counts "
-                           f"{state.hdr_consumed} and {state.data_consumed}")
+            await check_credit_state(self, port, self.reg_read_fields)
         for port in self.clean_ports:
             errors = await self.reg_read("ERR_STATUS", port)
             self.check(errors == 0, f"port {port}: ERR_STATUS {errors:#06x} on a port without injected errors")
