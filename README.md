@@ -160,18 +160,18 @@ test_random_reads_mix`.
 | Doorbell coalescing bound, an ideal ring replaying the benchmark's host trace, doorbell writes per doorbell TLP | below 4 at 8 lines, above 4 at 32 lines | 2.44 at 8 lines and 12.37 at 32 lines on the small build's trace, 2.51 and 12.30 on the large build's | `make test` (`test_coalescing_benchmark` on both builds, each asserting both) |
 | One doorbell rung with a write offered every cycle, hold limit 256 | reported | 1.000 writes per cycle and 0.0040 doorbell TLPs per write (16 for 4,000) on both builds | `make test` (`test_single_doorbell_rate`) |
 | Latest TLP start after a containment trigger, every trigger type | 4 cycles | 1 cycle (once, after a software trigger), and no TLP started after any of the 10 completion-error triggers | `make test` (`test_contain`, `test_errors`, `test_error_counts`) |
-| 16 single-beat reads outstanding, one per ID, answered after the trigger | 64 cycles | 25 cycles | `make test` (`test_contain[test_read_answer_latency]`) |
-| 64 tags out on 256-byte segments (512 R beats), last beat after the trigger | 64 cycles | 521 cycles (known miss) | `make test` (`test_contain[test_read_answer_latency_full]`) |
-| Host reads answered after a software trigger, by R beats owed at the trigger | 64 cycles | 9 cycles plus one per owed beat at every load from 16 to 512 beats, so 64 cycles hold up to 55 beats (25 cycles for 16 single-beat reads, 137 for 128, 521 for 512) | `make test` (`test_contain[test_read_answer_latency_load]`) |
+| 16 single-beat reads outstanding, one per ID, answered after the trigger | 64 cycles | 24 cycles | `make test` (`test_contain[test_read_answer_latency]`) |
+| 64 tags out on 256-byte segments (512 R beats), last beat after the trigger | 64 cycles | 520 cycles (known miss) | `make test` (`test_contain[test_read_answer_latency_full]`) |
+| Host reads answered after a software trigger, by R beats owed at the trigger | 64 cycles | 8 cycles plus one per owed beat at every load from 16 to 512 beats, so 64 cycles hold up to 56 beats (24 cycles for 16 single-beat reads, 136 for 128, 520 for 512) | `make test` (`test_contain[test_read_answer_latency_load]`) |
 | One-DW non-combinable writes, MWr per cycle | 1 | 1.00 on both builds | `make test` (`test_one_dw_throughput`) |
 | DMA writes outstanding on one port with the BRESPs held | 16 or more | 16 | `make test` (`test_inbound_edges[test_dma_writes_outstanding]`) |
 | DMA reads outstanding on one port with R held, 70 MRds of 256 bytes | 64 | 64 | `make test` (`test_inbound_edges[test_dma_reads_outstanding]`) |
 | Single-beat read segments of one AXI ID, R beats per cycle | reported | 1.00 | `make test` (`dv/unit/cpl`, `test_read_rate`) |
 | Segments of four words behind one-beat segments of one ID, released behind a low RREADY, R beats once RREADY rises | one per cycle | 26 beats in 26 cycles | `make test` (`dv/unit/cpl`, `test_read_rate_long_behind_short`) |
 | Released read segments of 2 to 8 beats on several IDs while other completions are written, R beats inside a segment | one per cycle | no empty cycle, 4 rounds at each of 3 seeds in the unit test and 480 reads at each of 3 seeds on both builds | `make test` (`dv/unit/cpl` `test_read_rate_during_writes`, `test_read_stream`) |
-| 16 released one-beat reads on 16 IDs beside the CplDs of eight 256-byte reads at line rate, cycles for the R beats | 16 | 26 on both builds (known miss) | `make test` (`test_review_cases[test_single_beats_beside_cplds]`) |
-| Eight released 256-byte segments (64 R beats) beside the 32-byte CplDs of 48 4-byte reads, whose bytes run to the end of their beat, cycles | 64 | 88 on both builds, runs of 4 empty cycles at 6 of the 7 segment boundaries (known miss) | `make test` (`test_review_cases[test_segments_beside_short_cplds]`) |
-| Eight released 256-byte segments of 8 IDs beside 32-byte CplDs at line rate, cycles | 64 | 84 on both builds, runs of 4 empty cycles at 5 of the 7 segment boundaries (known miss) | `make test` (`test_review_cases[test_segments_beside_32_byte_cplds]`) |
+| 16 released one-beat reads on 16 IDs beside the CplDs of eight 256-byte reads at line rate, cycles for the R beats | 16 | 27 on both builds (known miss) | `make test` (`test_review_cases[test_single_beats_beside_cplds]`) |
+| Eight released 256-byte segments (64 R beats) beside the 32-byte CplDs of 48 4-byte reads, whose bytes run to the end of their beat, cycles | 64 | 87 on both builds, runs of 4 empty cycles at 5 of the 7 segment boundaries and of 3 at one more (known miss) | `make test` (`test_review_cases[test_segments_beside_short_cplds]`) |
+| Eight released 256-byte segments of 8 IDs beside 32-byte CplDs at line rate, cycles | 64 | 83 on both builds, runs of 4 empty cycles at 4 of the 7 segment boundaries and of 3 at one more (known miss) | `make test` (`test_review_cases[test_segments_beside_32_byte_cplds]`) |
 | One ID's released reads of 1 or 2 beats behind a low RREADY, R beats once RREADY rises | one per cycle from the first cycle | no empty cycle, 24 rounds at each of 3 seeds on the small build and 1 on the large | `make test` (`test_read_chain[test_chain_backlog]`) |
 | 2,000 mixed reads on 16 IDs across 256-byte segments with random RREADY, empty R cycles with RREADY high and a segment released | none | none, at 3 seeds on the small build and 1 on the large | `make test` (`test_read_chain[test_chain_all_ids]`) |
 | RTL lines covered, per unit | 90% | 99.6% (`mmio`) to 100%, 99.9% over all units, `top` has no points | `make coverage` |
@@ -334,7 +334,7 @@ with the same reason, so that CI passes while they remain visible.
 | Item | Reason |
 |---|---|
 | 8-line coalescing is 1.22 against 4 at seed 20240607, and 1.20 and 1.21 at seeds 11 and 12 (`test_doorbell[test_coalescing_benchmark]`) | The buffer takes the offered rate, but it holds about 5 uncommitted lines, about 12 cycles of this traffic, while a queue rings every 20 cycles on average, so only 2,887 of 16,044 writes find their doorbell's earlier value uncommitted. Lines are committed by ring pressure 7,853 times, as dead lines 576 times and by flushes 91 times. The target is met on the 32-line buffer. An ideal 8-line ring with no pipeline, replaying the same host trace under the specification's ordering rules, reaches only 2.44 writes per TLP (6,579 TLPs) against 12.37 for an ideal 32-line ring, so 8 lines cannot meet the target under these rules. The known-issue mark expects only the ratio check, so the order, tail value, counter, flush read, ideal ring and rate checks of the same runs fail CI. |
-| All 64 tags out on 256-byte segments are answered 521 cycles after the trigger, against 64 (`test_contain[test_read_answer_latency_full]`) | The 512 owed R beats leave one per cycle on the R channel. At every load measured the last answer comes 9 cycles plus one cycle per owed beat after the trigger, so 64 cycles hold up to 55 owed beats (`test_read_answer_latency_load`). |
+| All 64 tags out on 256-byte segments are answered 520 cycles after the trigger, against 64 (`test_contain[test_read_answer_latency_full]`) | The 512 owed R beats leave one per cycle on the R channel. At every load measured the last answer comes 8 cycles plus one cycle per owed beat after the trigger, so 64 cycles hold up to 56 owed beats (`test_read_answer_latency_load`). |
 | One port sends at most one MSI-X message every three cycles | A message leaves its port queue only in the cycle after `msi_ready` took it, so that read data never passes an MSI-X write that is not yet delivered. |
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
@@ -343,7 +343,7 @@ with the same reason, so that CI passes while they remain visible.
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`), and 114 of their 136 output buses lie on a chain between flops of two other units. Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Of the 37 distinct worst chains, 17 pass through 2 such paths, 14 through 3 and 6 through 4 (from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment). Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are timed after placement only among the units laid out so far | `make synth` times the whole block before placement only, with ideal clocks, and `make pnr` times each unit on its own against the budgets above. `make blocksta` times the small build across the unit layouts, but it was run with the layouts of only 10 of the 42 modules it needs (`odr_cpl_rdout`, `odr_cpl_scan`, `odr_cpl_lists`, `odr_cpl_tags`, `odr_cpl_fence`, `odr_rx_cplin`, `odr_rx_cpld_fetch`, `odr_rx_parse`, `odr_rx_rd_plan` and `odr_mmio_bresp`), because the results of the other layouts in the table were not kept, so it fails. Among those 10, no setup path fails at either corner (worst +499.4 ps at the slow corner, inside `odr_cpl_scan`), and the worst path from one unit to another is +539.7 ps (fence queue to tag table). Wires outside the units carry no parasitics, and the top has no clock tree, so the block's ports and the flops of the parents are timed on the ideal clock against each unit's own tree, which is 150 to 290 ps deep. Hold therefore fails on paths from the ports into unit flops (worst -81.2 ps besides the reset, from `m_axi_arready` into `odr_rx_rd_plan`), and no hold path from one unit to another fails. |
 | The reset tree fails hold into the units | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay. `make blocksta` times the tree from the block's pin, with a minimum input delay of 0 and no clock tree above the units, and hold from `rst_n` fails into `odr_cpl_rdout` (-117.3 ps at the slow corner, -96.6 ps at the fast one), `odr_cpl_tags` (-66.5 ps and -58.9 ps) and `odr_rx_cplin` (-29.3 ps and -28.4 ps), because each unit's clock tree delays the capture. The units not yet laid out are not timed there. A reset register per unit would close it. |
-| Released reads return below one R beat per cycle while completions are written (`test_review_cases[test_single_beats_beside_cplds]`, `[test_segments_beside_short_cplds]` and `[test_segments_beside_32_byte_cplds]` on both builds) | 16 one-beat reads on 16 IDs take 26 cycles beside 256-byte CplDs at line rate, against 16, and the 64 beats of eight 256-byte segments take 88 cycles beside the 32-byte CplDs of 48 4-byte reads and 84 beside those of 40 32-byte reads, with runs of 4 empty cycles at segment boundaries and none inside a segment. A one-beat segment needs a read of the port's single-port reassembly RAM of its own, and reads get every other slot while completion words wait (design review rows R60 to R62). The specification gives the bound that holds, 4w - 1 empty cycles before a segment of w 64-byte words while CplD data of the port is written. |
+| Released reads return below one R beat per cycle while completions are written (`test_review_cases[test_single_beats_beside_cplds]`, `[test_segments_beside_short_cplds]` and `[test_segments_beside_32_byte_cplds]` on both builds) | 16 one-beat reads on 16 IDs take 27 cycles beside 256-byte CplDs at line rate, against 16, and the 64 beats of eight 256-byte segments take 87 cycles beside the 32-byte CplDs of 48 4-byte reads and 83 beside those of 40 32-byte reads, with runs of up to 4 empty cycles at segment boundaries and none inside a segment. A one-beat segment needs a read of the port's single-port reassembly RAM of its own, and reads get every other slot while completion words wait (design review rows R60 to R62). The specification gives the bound that holds, 4w - 1 empty cycles before a segment of w 64-byte words while CplD data of the port is written. |
 | A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
 | The split of `odr_cpl` and the line table of `odr_wcb` | Both moved logic into new sub-modules without a change of behaviour, which rests on the unit and top-level tests and the formal tasks of those units. Equivalence checks of the old and new parents did not finish. The commit unit's change was proved equivalent by induction. |
