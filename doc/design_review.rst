@@ -126,8 +126,8 @@ reassembly read-out and to the read return lists.
        one beat per cycle. The benchmark has 16 single-beat reads outstanding,
        one per ID, and also reports the all-tags figure.
      - ``test_contain``: ``test_read_answer_latency`` (16 single-beat reads,
-       31 cycles against 64) and ``test_read_answer_latency_full`` (64 tags on
-       256-byte segments, 521 cycles, reported).
+       24 cycles against 64) and ``test_read_answer_latency_full`` (64 tags on
+       256-byte segments, 520 cycles, reported).
    * - 10
      - With the NVMe layout, 8 lines turn over every 19 cycles, about 38% of
        doorbell values are still sent, and the small build reaches about
@@ -1419,7 +1419,7 @@ and the specification is left as it was until it is made.
        each word written into the bank that the read leaves free, as the
        line store of row 11 does, would give one R beat per cycle.
      - ``test_review_cases[test_single_beats_beside_cplds]``, on both
-       builds: 26 cycles, with 10 empty R cycles between the reads. Listed in
+       builds: 27 cycles, with 11 empty R cycles between the reads. Listed in
        the README as a known miss.
    * - R61
      - A CplD stream at line rate asks for 0.40 word writes per cycle with
@@ -1439,7 +1439,7 @@ and the specification is left as it was until it is made.
      - As R60. The specification gives the bound that holds, and a RAM that
        serves a read beside every write would remove both cases.
      - ``test_review_cases[test_segments_beside_short_cplds]``, on both
-       builds: 88 cycles, with 24 empty R cycles in runs of up to 4 at the
+       builds: 87 cycles, with 23 empty R cycles in runs of up to 4 at the
        segment boundaries and none inside a segment, so R does not stop for
        the whole urgent period. Listed in the README as a known miss.
    * - R62
@@ -1460,7 +1460,7 @@ and the specification is left as it was until it is made.
        only if the RAM output can leave as a beat in the cycle after the
        read, and with 6 entries it holds for a path of up to 3 cycles.
      - ``test_review_cases[test_segments_beside_32_byte_cplds]``, on both
-       builds: 84 cycles for 64 beats, with runs of up to 4 empty R cycles at
+       builds: 83 cycles for 64 beats, with runs of 3 or 4 empty R cycles at
        5 of the 7 segment boundaries. Before the read-out parked fetched
        segments, a copy with an 8-entry word queue gave the same figures as
        the 5-entry queue. Listed in the README as a known miss.

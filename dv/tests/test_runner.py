@@ -552,10 +552,10 @@ CONTAIN_LARGE_TESTS = [
 CONTAIN_ISSUES = {
     "test_read_answer_latency_full": known_target_miss(
         "the 64 tags on 256-byte segments owe 512 R beats at the trigger, and because the R channel returns one "
-        "beat per cycle the last read is answered 521 cycles after the trigger, against 64. At every load measured "
-        "the last answer comes 9 cycles plus one cycle per owed beat after the trigger, so 64 cycles hold up to 55 "
+        "beat per cycle the last read is answered 520 cycles after the trigger, against 64. At every load measured "
+        "the last answer comes 8 cycles plus one cycle per owed beat after the trigger, so 64 cycles hold up to 56 "
         "R beats owed (test_read_answer_latency_load). The specification states 64 cycles only for 16 single-beat "
-        "reads, one per ID, which take 25"),
+        "reads, one per ID, which take 24"),
 }
 
 

@@ -26,16 +26,16 @@ REVIEW_TESTS = [
 # checked, and the figures are the same on both builds.
 REVIEW_ISSUES = {
     "test_single_beats_beside_cplds": known_target_miss(
-        "16 released one-beat reads on 16 IDs return in 26 cycles against 16 while the CplDs of eight 256-byte reads "
-        "arrive at line rate, with 10 empty R cycles between the reads"),
+        "16 released one-beat reads on 16 IDs return in 27 cycles against 16 while the CplDs of eight 256-byte reads "
+        "arrive at line rate, with 11 empty R cycles between the reads"),
     "test_segments_beside_short_cplds": known_target_miss(
-        "eight released 256-byte segments (64 R beats) return in 88 cycles against 64 while the 32-byte CplDs of 48 "
-        "4-byte reads of the same port arrive at line rate, with 24 empty R cycles in runs of 4 at 6 of the 7 segment "
-        "boundaries and none inside a segment"),
+        "eight released 256-byte segments (64 R beats) return in 87 cycles against 64 while the 32-byte CplDs of 48 "
+        "4-byte reads of the same port arrive at line rate, with 23 empty R cycles in runs of 4 at 5 of the 7 segment "
+        "boundaries, a run of 3 at one more and none inside a segment"),
     "test_segments_beside_32_byte_cplds": known_target_miss(
-        "eight released 256-byte segments of 8 IDs return in 84 cycles against 64 while 32-byte CplDs arrive at line "
-        "rate, with 20 empty R cycles in runs of 4 at 5 of the 7 segment boundaries and none inside "
-        "a segment"),
+        "eight released 256-byte segments of 8 IDs return in 83 cycles against 64 while 32-byte CplDs arrive at line "
+        "rate, with 19 empty R cycles in runs of 4 at 4 of the 7 segment boundaries, a run of 3 at "
+        "one more and none inside a segment"),
 }
 
 REVIEW_LARGE_ISSUES = REVIEW_ISSUES
