@@ -1005,7 +1005,30 @@ Test                                               Stimulus and checks
                                                    many pulses after the fall as requests whose
                                                    first beat was taken after the rise, none
                                                    while ``link_up`` was low
+``test_held_bresp_random``                         80 rounds of an MWr and then 8 to 24 MWr,
+                                                   MSI-X, MRd and host read CplD in random order
+                                                   with every BRESP held, each AR, MSI-X and R
+                                                   run checked at its offer against the BRESPs
+                                                   it must follow and bounded in time
 =================================================  ==============================================
+
+``test_held_bresp_random`` runs on both builds at the three fixed seeds and at
+seeds 1, 2 and 3, on port ``seed % NUM_PORTS``. The DMA slave holds the B of
+every write for its own random 0 to 200 cycles from the write's last W beat
+and keeps the responses in order. Every AR, MSI-X offer and R run must be
+offered within 64 cycles of the last event that it waits for, which is the
+last beat of its own TLP, the BRESP of the last DMA write received before it,
+the acceptance of the last MSI-X write received before it or the offer of the
+item of its kind ahead of it. Every DMA write must leave within 64 cycles of
+its MWr, the write ahead of it, the BRESP of the write 16 places ahead and the
+acceptance of the last MSI-X write ahead of it. The last of these is needed
+because the receive path keeps its order, and 1 to 3 writes of most runs left
+66 to 185 cycles after the other events, behind MSI-X writes that waited for
+their own fence. A round that does not end within the sum of these bounds
+fails as a hang. In every run the first R beat of a host read whose CplD had
+waited for a BRESP came 10 to 13 cycles after that BRESP on the small build
+and 10 to 12 cycles after it on the large build. The MSI-X offers came 3 or
+4 cycles and the ARs 2 to 21 cycles after their BRESP.
 
 The containment tests run with the MRd sharing the write's last beat and in
 a beat of its own. With the BRESP held they expect the port contained with

@@ -1,11 +1,14 @@
 # Inbound ordering tests
 
 import logging
+import random
 import sys
+from collections import deque
+from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, Event, RisingEdge
 from cocotbext.pcie.core.tlp import TlpType
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -25,6 +28,7 @@ from test_dma_reads import (  # noqa: E402
     make_mrd,
     make_msi,
     make_mwr,
+    pcie_base,
 )
 from test_inbound import make_np_other  # noqa: E402
 
@@ -1361,3 +1365,335 @@ async def test_link_down_with_requests_offered(dut):
     for place in ("fall", "low", "last low", "up"):
         bench.check(place in reached, f"no NP start taken at the {place} of a link down")
     await bench.finish()
+
+
+# Held BRESPs under a random interleave
+B_HOLD_MAX = 200
+
+# Cycles from the last event that an upstream item or a DMA write waits for to its offer, a testbench bound
+FENCE_LATENCY = 64
+
+# A write past this many outstanding may wait for the BRESP of the write that many places ahead of it
+WRITES_OUTSTANDING = 16
+
+FENCE_ROUNDS = 80
+
+
+class HeldResponses:
+    """Hold the B of every DMA write of one port for its own random 0 to B_HOLD_MAX cycles, keeping write order."""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.rng = random.Random(env.seed * 97 + port)
+        self.channel = env.dma[port].write_if.b_channel
+        self.forward = self.channel.send
+        self.waiting = deque()
+        self.holds = []
+        self.wake = Event()
+        self.channel.send = self.hold
+        cocotb.start_soon(self._release())
+
+    async def hold(self, response):
+        cycles = self.rng.randint(0, B_HOLD_MAX)
+        self.holds.append(cycles)
+        self.waiting.append((self.env.cycle + cycles, response))
+        self.wake.set()
+
+    async def _release(self):
+        clock = RisingEdge(self.env.dut.clk)
+        while True:
+            if not self.waiting:
+                self.wake.clear()
+                await self.wake.wait()
+            due, response = self.waiting[0]
+            while self.env.cycle < due:
+                await clock
+            self.waiting.popleft()
+            await self.forward(response)
+
+
+@dataclass
+class Upstream:
+    kind: str
+    tlp_index: int
+    writes: int
+    msi: int
+    queued: int
+    key: int
+    label: str
+    offered: int = None
+
+
+class FenceBench(OrderBench):
+    """Order bench on a port of the seed's choice, with held BRESPs and a record of every W last and R beat."""
+
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.port = self.env.seed % self.env.num_ports
+
+    async def start(self):
+        await super().start()
+        env = self.env
+        port = self.port
+        self.fence_probe = OrderProbe(env, port)
+        self.held = HeldResponses(env, port)
+        self.host = HostReads(self)
+        await self.host.setup(port)
+        env.devices[port].withhold_completions = True
+        self.preload(port, HOST_BASE, 0x4000)
+        self.w_last = []
+        self.r_beats = {}
+        self.write_tlps = []
+        self.write_msi = []
+        self.items = []
+        self.waits = {"CplD": [], "MSI-X": [], "MRd": []}
+        self.margins = {"CplD": [], "MSI-X": [], "MRd": []}
+        self.write_latency = []
+        self.msi_held = []
+        self.item_latency = []
+        self.checked_writes = 0
+        self.last_offer = {}
+        wvalid, wready, wlast = (getattr(self.dut, f"p{port}_m_axi_{name}") for name in ("wvalid", "wready", "wlast"))
+        env.cycle_listeners.append(
+            lambda cycle: self.w_last.append(cycle)
+            if not env.in_reset and int(wvalid.value) and int(wready.value) and int(wlast.value) else None)
+        env.monitor.r_listeners.append(lambda cycle, rid, *rest: self.r_beats.setdefault(rid, []).append(cycle))
+        log.info("port %d of %d, BRESPs held 0 to %d cycles each", port, env.num_ports, B_HOLD_MAX)
+        return self
+
+    def tlp_index(self):
+        return len(self.rx[self.port].sent)
+
+    def queue_write(self, address, length):
+        index = self.tlp_index()
+        self.send_write(self.port, make_mwr(self.rng, address, length))
+        self.write_tlps.append(index)
+        self.write_msi.append(self.msi_sent[self.port])
+
+    def queue_item(self, kind, key, label):
+        port = self.port
+        item = Upstream(kind, self.tlp_index(), self.writes_sent[port], self.msi_sent[port], self.env.cycle, key,
+                        label)
+        self.items.append(item)
+        return item
+
+    async def take_completions(self, offsets):
+        """Issue a host read of 32 bytes per (ARID, offset) and take its CplD from the device, by address."""
+        env = self.env
+        port = self.port
+        device = env.devices[port]
+        tasks = [cocotb.start_soon(env.host.read(axi_base(port) + offset, 32, arid=arid)) for arid, offset in offsets]
+        await wait_until(env, lambda: len(device.cpl_queue) >= len(offsets), 600)
+        by_offset = {}
+        while device.cpl_queue:
+            entry = device.cpl_queue.pop(0)
+            request = entry[4]
+            device.outstanding.pop(request.tlp.tag, None)
+            by_offset.setdefault(request.tlp.address - pcie_base(port), []).append(entry[3])
+        taken = []
+        for arid, offset in offsets:
+            completions = by_offset.get(offset, [])
+            if self.check(len(completions) == 1, f"host read ARID {arid} at {offset:#x}: {len(completions)} CplDs"):
+                taken.append((arid, completions[0]))
+        return tasks, taken
+
+    def release_of(self, item):
+        """Cycles of the BRESP and the MSI-X acceptance that the item waits for, None where it waits for none."""
+        probe = self.fence_probe
+        bresp = probe.b_cycles[item.writes - 1] if item.writes and len(probe.b_cycles) >= item.writes else None
+        accept = probe.msi_accepts[item.msi - 1] if item.msi and len(probe.msi_accepts) >= item.msi else None
+        return bresp, accept
+
+    def offer_of(self, item):
+        probe = self.fence_probe
+        if item.kind == "CplD":
+            return probe.first_after(probe.r_offers.get(item.key, []), item.queued)
+        if item.kind == "MRd":
+            return next((cycle for cycle, address in probe.ar_offers
+                         if cycle >= item.queued and address >> 8 == item.key), None)
+        return probe.msi_offers[item.key][0] if len(probe.msi_offers) > item.key else None
+
+    def queue_msi(self, round_index):
+        port = self.port
+        item = self.queue_item("MSI-X", self.msi_sent[port], f"round {round_index} MSI-X {self.msi_sent[port] + 1}")
+        self.send_write(port, make_msi(self.rng, MSI_BASE + 4 * self.rng.randrange(64)), label=item.label)
+
+    def check_writes(self):
+        """Check that every DMA write left within FENCE_LATENCY of the last of its MWr, the write ahead of it, the
+        BRESP that frees its place among the outstanding writes and the acceptance of the last MSI-X ahead of it.
+
+        The receive path keeps its order, so a write can wait behind MSI-X writes that wait for their own fence.
+        """
+        probe = self.fence_probe
+        ends = probe.rx_ends
+        while self.checked_writes < len(self.write_tlps) and self.checked_writes < len(self.w_last):
+            ordinal = self.checked_writes
+            ready = ends[self.write_tlps[ordinal]]
+            if ordinal:
+                ready = max(ready, self.w_last[ordinal - 1])
+            if ordinal >= WRITES_OUTSTANDING:
+                if len(probe.b_cycles) <= ordinal - WRITES_OUTSTANDING:
+                    break
+                ready = max(ready, probe.b_cycles[ordinal - WRITES_OUTSTANDING])
+            msi = self.write_msi[ordinal]
+            if len(probe.msi_accepts) < msi:
+                break
+
+            # Count the writes that only the MSI-X ahead of them explains
+            if self.w_last[ordinal] - ready > FENCE_LATENCY:
+                self.msi_held.append(self.w_last[ordinal] - ready)
+            if msi:
+                ready = max(ready, probe.msi_accepts[msi - 1])
+            latency = self.w_last[ordinal] - ready
+            self.write_latency.append(latency)
+            self.check(latency <= FENCE_LATENCY, f"DMA write {ordinal + 1}: last W beat {latency} cycles after it "
+                                                 f"could leave at cycle {ready}, bound {FENCE_LATENCY}")
+            self.checked_writes += 1
+
+    def check_items(self):
+        """Check every item of the round against the fence and the latency bound, and record its wait."""
+        probe = self.fence_probe
+        for item in self.items:
+            item.offered = self.offer_of(item)
+            bresp, accept = self.release_of(item)
+            end = probe.rx_ends[item.tlp_index] if len(probe.rx_ends) > item.tlp_index else None
+            if not self.check(item.offered is not None and end is not None,
+                              f"{item.label}: never offered (last beat received at cycle {end})"):
+                continue
+            if item.writes and not self.check(bresp is not None, f"{item.label}: BRESP of DMA write {item.writes} "
+                                                                  "never seen"):
+                continue
+            if bresp is not None:
+                margin = item.offered - bresp
+                self.margins[item.kind].append(margin)
+                self.check(margin >= 0, f"{item.label}: offered at cycle {item.offered}, {-margin} cycles before the "
+                                        f"BRESP of DMA write {item.writes}, the last DMA write received before it")
+
+            # Bound the offer from the last event it waits for, the item of its kind ahead of it included
+            ready = max(cycle for cycle in (end, bresp, accept, self.last_offer.get(item.kind)) if cycle is not None)
+            latency = item.offered - ready
+            self.item_latency.append(latency)
+            self.check(latency <= FENCE_LATENCY, f"{item.label}: offered {latency} cycles after its last release at "
+                                                 f"cycle {ready}, bound {FENCE_LATENCY}")
+            self.last_offer[item.kind] = item.offered
+
+            # Count an item as waiting on its BRESP when the BRESP came last of everything it waits for
+            if bresp is not None and bresp > end and (accept is None or accept <= bresp):
+                if item.kind == "CplD":
+                    beat = next((cycle for cycle in self.r_beats.get(item.key, []) if cycle >= item.queued), None)
+                    self.waits[item.kind].append((beat - bresp, bresp - end))
+                else:
+                    self.waits[item.kind].append((item.offered - bresp, bresp - end))
+        self.items.clear()
+
+
+def fence_round_limit(writes, msi, items, tlps):
+    """Cycles in which a round ends when every step keeps its bound.
+
+    The TLPs of a round take at most 8 beats each. The writes leave one after another within FENCE_LATENCY each, the
+    last BRESP comes at most B_HOLD_MAX and 4 cycles after the last W beat, and the items then leave one after
+    another within FENCE_LATENCY each. A hold adds to the others only where a write waits for a BRESP, behind an
+    MSI-X or WRITES_OUTSTANDING places behind the write that the BRESP answers.
+    """
+    holds = msi + writes // WRITES_OUTSTANDING + 1
+    return 8 * tlps + (writes + items + 1) * FENCE_LATENCY + holds * (B_HOLD_MAX + 4)
+
+
+@cocotb.test(timeout_time=2 * TIMEOUT_US, timeout_unit="us")
+async def test_held_bresp_random(dut):
+    bench = FenceBench(dut)
+    await bench.start()
+    rng = bench.rng
+    env = bench.env
+    port = bench.port
+    rx = bench.rx[port]
+
+    for round_index in range(FENCE_ROUNDS):
+        # Take the CplDs of one to three host reads
+        arids = rng.sample(range(16), rng.randint(1, 3))
+        offsets = [0x40 * block for block in rng.sample(range(64), len(arids))]
+        tasks, completions = await bench.take_completions(list(zip(arids, offsets)))
+
+        # Queue a DMA write, then writes, CplDs, MSI-X writes and MRds in random order
+        writes_before = bench.writes_sent[port]
+        tlps_before = bench.tlp_index()
+        read_ranges = []
+        read_blocks = rng.sample(range(64), 24)
+        kinds = ["MWr"]
+        bench.queue_write(HOST_BASE + 0x80 * rng.randrange(0x80), rng.randint(1, 32))
+        for _ in range(rng.randint(8, 24)):
+            if rng.random() < 0.25:
+                rx.end_beat()
+                rx.idle(rng.randint(0, 3))
+            rx.start = rng.choice((0, 4, "dense"))
+            pick = rng.random()
+            if pick < 0.35:
+                # Keep a write off the bytes of an earlier MRd of the round, because a write may pass a read
+                length = rng.randint(1, 32)
+                address = HOST_BASE + 4 * rng.randrange(0x1000)
+                address = min(address, (address | 0xFFF) + 1 - 4 * length)
+                if any(address < stop and start < address + 4 * length for start, stop in read_ranges):
+                    address = HOST_BASE + 0x4000 + 0x80 * rng.randrange(0x40)
+                bench.queue_write(address, length)
+                kinds.append("MWr")
+            elif pick < 0.55:
+                bench.queue_msi(round_index)
+                kinds.append("MSI-X")
+            elif pick < 0.8 or not completions:
+                if not read_blocks:
+                    continue
+                block = read_blocks.pop()
+                start = 4 * rng.randrange(64)
+                length = rng.randint(1, min(32, (256 - start) // 4))
+                tlp = make_mrd(HOST_BASE + 0x100 * block + start, length, bench.next_tag())
+                item = bench.queue_item("MRd", tlp.address >> 8, f"round {round_index} MRd tag {tlp.tag} "
+                                                                 f"addr {tlp.address:#x} len {length}")
+                read_ranges.append((tlp.address, tlp.address + 4 * length))
+                bench.send_read(port, tlp, label=item.label)
+                kinds.append("MRd")
+            else:
+                arid, completion = completions.pop(0)
+                bench.queue_item("CplD", arid, f"round {round_index} CplD of host read ARID {arid}")
+                rx.send(completion)
+                kinds.append("CplD")
+        rx.start = 0
+        for arid, completion in completions:
+            bench.queue_item("CplD", arid, f"round {round_index} CplD of host read ARID {arid}")
+            rx.send(completion)
+            kinds.append("CplD")
+
+        # Wait for the round within its bound, then check it
+        writes = bench.writes_sent[port] - writes_before
+        limit = fence_round_limit(writes, kinds.count("MSI-X"), len(bench.items), bench.tlp_index() - tlps_before)
+        started = env.cycle
+        done = await wait_until(env, lambda: all(task.done() for task in tasks) and not rx.busy
+                                and len(bench.fence_probe.b_cycles) >= bench.writes_sent[port]
+                                and all(bench.offer_of(item) is not None for item in bench.items), limit)
+        bench.check(done, f"round {round_index}: not finished within {limit} cycles")
+        await bench.drain()
+        for task in tasks:
+            response = await task
+            bench.check(response.resp == OKAY, f"round {round_index}: host read answered {response.resp}")
+        bench.check_writes()
+        bench.check_items()
+        log.info("round %d: %s, %d writes, ended in %d cycles of %d", round_index, " ".join(kinds), writes,
+                 env.cycle - started, limit)
+
+    # Report the waits on a BRESP and the cycles from that BRESP to the item
+    holds = bench.held.holds
+    log.info("%d BRESPs held %d to %d cycles, mean %.1f", len(holds), min(holds), max(holds), sum(holds) / len(holds))
+    log.info("DMA writes: last W beat at most %d cycles after each could leave", max(bench.write_latency))
+    if bench.msi_held:
+        log.info("%d DMA writes left %d to %d cycles after they could, behind MSI-X writes", len(bench.msi_held),
+                 min(bench.msi_held), max(bench.msi_held))
+    log.info("items: offered %d to %d cycles after their last release", min(bench.item_latency),
+             max(bench.item_latency))
+    for kind, waits in bench.waits.items():
+        margins = bench.margins[kind]
+        if bench.check(len(waits) >= 5, f"only {len(waits)} {kind} items waited on a BRESP"):
+            after = [cycles for cycles, _ in waits]
+            held = [cycles for _, cycles in waits]
+            log.info("%s: %d waited on a BRESP for %d to %d cycles, left %d to %d cycles after it (%s), fewest "
+                     "cycles from any fencing BRESP to the item %d", kind, len(waits), min(held), max(held),
+                     min(after), max(after), "first R beat" if kind == "CplD" else "offer", min(margins))
+    await bench.finish(bench.host.model)
