@@ -778,8 +778,8 @@ constant.
 The count of returned BRESPs is the upstream fence. A DMA read, an MMIO read
 completion and an MSI-X write received after a DMA write leave only after
 that write's BRESP. Writes that issue no AXI write (MSI-X, zero-length,
-poisoned, malformed or dropped in containment) never wait for a BRESP and
-never delay later traffic.
+poisoned, malformed or dropped in containment) add nothing to the fence, so
+no later TLP waits for a BRESP on their account.
 
 DMA reads and completions
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -846,6 +846,9 @@ output once every earlier inbound posted write of its port has its BRESP.
 Ports are served round robin. MMIO read data whose final completion was
 received after an MSI-X write, and DMA reads received after it, wait until
 that MSI-X write has been accepted at the interrupt output (``msi_ready``).
+A port holds up to 4 MSI-X writes that wait for their BRESPs or for
+``msi_ready``. While 4 wait, the next MSI-X write and every TLP behind it wait
+in the receive path, so later DMA writes can then wait for those BRESPs too.
 
 Errors and containment
 ----------------------
