@@ -270,11 +270,11 @@ out.
 | `odr_mmio_rseg` | 7,880 | 1,101.0 | 84.3 / 543.6 | 48.6 / 38.1 | 0 | 0 | pass | c47513b |
 | `odr_contain` | 2,069 | 333.0 | 282.2 / 640.8 | 10.4 / 14.4 | 0 | 0 | pass | e542924 |
 | `odr_irq` | 561 | 84.0 | 434.8 / 696.0 | 56.3 / 40.5 | 0 | 0 | pass | e542924 |
-| `odr_rdret` | 18,333 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_rdret` | 18,048 | 2,441.0 | 48.1 / 521.1 | 74.1 / 46.1 | 0 | 0 | pass | e4476a8 |
 | `odr_regs` | 16,491 | 2,402.0 | 72.3 / 484.4 | 37.2 / 26.9 | 0 | 0 | pass | e4476a8 |
 | `odr_tick` | 210 | 28.0 | 436.6 / 712.1 | 60.1 / 42.1 | 0 | 0 | pass | e542924 |
 
-`make pnr` passes on 34 of these 43 units under the current constraints.
+`make pnr` passes on 35 of these 43 units under the current constraints.
 `odr_cpl_rdout` failed on hold by 20.3 ps at the slow corner and 19.5 ps at
 the fast one in its first attempt under them, on paths from the write-data
 inputs straight into the data pins of the reassembly RAM, whose clock arrives
@@ -292,7 +292,7 @@ macros now repair hold with a margin of 60 ps (`HOLD_SLACK_MARGIN` in
 its first attempt, on the path from the MSI-X fence scan pointer through the
 read of the queue entry, the fence comparison and the head's release to the
 `pop_valid` output, which a scan with no marks takes in the same cycle.
-The other 8 units have not been laid out under these constraints. Every pass
+The other 7 units have not been laid out under these constraints. Every pass
 row was laid out on RTL whose logic for that unit is that of this README.
 
 The detailed router of `odr_cpl_rdout` reached 12 GB in its first layout
@@ -341,7 +341,7 @@ the behaviour that the row describes.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 34 of its 43 units under the current constraints (table above). `odr_cpl_fence` failed setup by 3.5 ps at the slow corner in its first attempt, on its release path to `pop_valid`. The other 8 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
+| Layout | `make pnr` passes on 35 of its 43 units under the current constraints (table above). `odr_cpl_fence` failed setup by 3.5 ps at the slow corner in its first attempt, on its release path to `pop_valid`. The other 7 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`), and 114 of their 136 output buses lie on a chain between flops of two other units. Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Of the 37 distinct worst chains, 17 pass through 2 such paths, 14 through 3 and 6 through 4 (from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment). Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are timed after placement only among the units laid out so far | `make synth` times the whole block before placement only, with ideal clocks, and `make pnr` times each unit on its own against the budgets above. `make blocksta` times the small build across the unit layouts, but it was run with the layouts of only 10 of the 42 modules it needs (`odr_cpl_rdout`, `odr_cpl_scan`, `odr_cpl_lists`, `odr_cpl_tags`, `odr_cpl_fence`, `odr_rx_cplin`, `odr_rx_cpld_fetch`, `odr_rx_parse`, `odr_rx_rd_plan` and `odr_mmio_bresp`), because the results of the other layouts in the table were not kept, so it fails. Among those 10, no setup path fails at either corner (worst +499.4 ps at the slow corner, inside `odr_cpl_scan`), and the worst path from one unit to another is +539.7 ps (fence queue to tag table). Wires outside the units carry no parasitics, and the top has no clock tree, so the block's ports and the flops of the parents are timed on the ideal clock against each unit's own tree, which is 150 to 290 ps deep. Hold therefore fails on paths from the ports into unit flops (worst -81.2 ps besides the reset, from `m_axi_arready` into `odr_rx_rd_plan`), and no hold path from one unit to another fails. |
 | The reset tree fails hold into the units | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay. `make blocksta` times the tree from the block's pin, with a minimum input delay of 0 and no clock tree above the units, and hold from `rst_n` fails into `odr_cpl_rdout` (-117.3 ps at the slow corner, -96.6 ps at the fast one), `odr_cpl_tags` (-66.5 ps and -58.9 ps) and `odr_rx_cplin` (-29.3 ps and -28.4 ps), because each unit's clock tree delays the capture. The units not yet laid out are not timed there. A reset register per unit would close it. |
