@@ -342,7 +342,7 @@ the behaviour that the row describes.
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
 | Layout | `make pnr` passes on 35 of its 43 units under the current constraints (table above). `odr_cpl_fence` failed setup by 3.5 ps at the slow corner in its first attempt, on its release path to `pop_valid`. The other 7 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
-| Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`), and 114 of their 136 output buses lie on a chain between flops of two other units. Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Of the 37 distinct worst chains, 17 pass through 2 such paths, 14 through 3 and 6 through 4 (from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment). Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
+| Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, on 136 output buses, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`). Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Chains pass through up to 4 such paths, for example from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment. The project has no target that counts the chains. Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are timed after placement only among the units laid out so far | `make synth` times the whole block before placement only, with ideal clocks, and `make pnr` times each unit on its own against the budgets above. `make blocksta` times the small build across the unit layouts, but it was run with the layouts of only 10 of the 42 modules it needs (`odr_cpl_rdout`, `odr_cpl_scan`, `odr_cpl_lists`, `odr_cpl_tags`, `odr_cpl_fence`, `odr_rx_cplin`, `odr_rx_cpld_fetch`, `odr_rx_parse`, `odr_rx_rd_plan` and `odr_mmio_bresp`), because the results of the other layouts in the table were not kept, so it fails. Among those 10, no setup path fails at either corner (worst +499.4 ps at the slow corner, inside `odr_cpl_scan`), and the worst path from one unit to another is +539.7 ps (fence queue to tag table). Wires outside the units carry no parasitics, and the top has no clock tree, so the block's ports and the flops of the parents are timed on the ideal clock against each unit's own tree, which is 150 to 290 ps deep. Hold therefore fails on paths from the ports into unit flops (worst -81.2 ps besides the reset, from `m_axi_arready` into `odr_rx_rd_plan`), and no hold path from one unit to another fails. |
 | The reset tree fails hold into the units | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay. `make blocksta` times the tree from the block's pin, with a minimum input delay of 0 and no clock tree above the units, and hold from `rst_n` fails into `odr_cpl_rdout` (-117.3 ps at the slow corner, -96.6 ps at the fast one), `odr_cpl_tags` (-66.5 ps and -58.9 ps) and `odr_rx_cplin` (-29.3 ps and -28.4 ps), because each unit's clock tree delays the capture. The units not yet laid out are not timed there. A reset register per unit would close it. |
 | Released reads return below one R beat per cycle while completions are written (`test_review_cases[test_single_beats_beside_cplds]`, `[test_segments_beside_short_cplds]` and `[test_segments_beside_32_byte_cplds]` on both builds) | 16 one-beat reads on 16 IDs take 27 cycles beside 256-byte CplDs at line rate, against 16, and the 64 beats of eight 256-byte segments take 87 cycles beside the 32-byte CplDs of 48 4-byte reads and 83 beside those of 40 32-byte reads, with runs of up to 4 empty cycles at segment boundaries and none inside a segment. A one-beat segment needs a read of the port's single-port reassembly RAM of its own, and reads get every other slot while completion words wait (design review rows R60 to R62). The specification gives the bound that holds, 4w - 1 empty cycles before a segment of w 64-byte words while CplD data of the port is written. |
