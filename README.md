@@ -184,30 +184,30 @@ test_random_reads_mix`.
 | A tag index rests only after its own timeout, and no index rests after a contained cycle, 8-tag tracker | proof | proved by k-induction of length 2 (`cpl_rest_rule`) | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
-| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +76.1 ps (from `rx_sop_pos` into port 1's containment unit), no failing endpoint, 750,215 cells, 123,327.9 um2 | `make synth` (`SYNTH_BUILDS=small`) |
+| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +76.1 ps (from `rx_sop_pos` into port 1's containment unit), no failing endpoint, 751,259 cells, 123,380.3 um2 | `make synth` (`SYNTH_BUILDS=small`) |
 | Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +86.3 ps (from the `rx.sop_pos` input into the containment unit), no failing endpoint, +131.7 ps in `odr_wcb` and +134.7 ps in `odr_tx`, 353,835 cells, 64,306.8 um2 | `make synth` (`SYNTH_BUILDS=large`) |
 | Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +74.9 ps (from the `rx_sop_pos` input of port 0 into that port), no failing endpoint at the top, 3,054,232 cells and 544,433 um2, of which 8 × 353,835 cells and 8 × 64,307 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
-| Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (db1a777) | `make gate` |
+| Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (6d51f35) | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 
 Cells, area and worst setup slack per unit of the small build, from `make
-synth` (`SYNTH_BUILDS=small`) on db1a777, whose RTL is that of this README,
+synth` (`SYNTH_BUILDS=small`) on 6d51f35, whose RTL is that of this README,
 with both ports' units added together:
 
 | Unit | Cells | Area (um2) | Worst slack (ps) |
 |---|---|---|---|
-| `odr_rx` | 258,497 | 46,044.3 | 339.3 |
-| `odr_cpl` | 240,599 | 42,462.6 | 344.4 |
-| `odr_wcb` | 100,643 | 14,213.0 | 417.4 |
-| `odr_tx` | 66,832 | 9,030.3 | 167.1 |
-| `odr_mmio` | 46,941 | 6,406.0 | 710.6 |
-| `odr_rdret` | 17,886 | 2,318.2 | 719.2 |
+| `odr_rx` | 259,237 | 46,067.7 | 339.3 |
+| `odr_cpl` | 240,701 | 42,486.0 | 425.1 |
+| `odr_wcb` | 100,768 | 14,225.5 | 432.0 |
+| `odr_tx` | 66,899 | 9,016.0 | 127.2 |
+| `odr_mmio` | 47,014 | 6,411.7 | 692.5 |
+| `odr_rdret` | 17,823 | 2,319.8 | 683.3 |
 | `odr_regs` | 16,045 | 2,261.8 | 860.3 |
 | `odr_contain` | 2,264 | 501.4 | 76.1 |
-| `odr_irq` | 280 | 61.9 | 1,007.4 |
-| `odr_tick` | 203 | 26.8 | 1,199.7 |
-| top level | 25 | 1.8 | 820.1 |
+| `odr_irq` | 280 | 61.9 | 1,007.1 |
+| `odr_tick` | 203 | 26.8 | above 1,187.6 (no endpoint among the 100,000 worst) |
+| top level | 25 | 1.8 | 822.7 |
 
 Layouts from `make pnr`, each unit or sub-module on its own at the small
 build's sizes, from one config (`syn/pnr.mk`) and SDC (`syn/pnr.sdc`). Every
@@ -272,7 +272,7 @@ out.
 | `odr_irq` | 561 | 84.0 | 434.8 / 696.0 | 56.3 / 40.5 | 0 | 0 | pass | e542924 |
 | `odr_rdret` | 18,048 | 2,441.0 | 48.1 / 521.1 | 74.1 / 46.1 | 0 | 0 | pass | e4476a8 |
 | `odr_regs` | 16,491 | 2,402.0 | 72.3 / 484.4 | 37.2 / 26.9 | 0 | 0 | pass | e4476a8 |
-| `odr_tick` | 210 | 28.0 | 436.6 / 712.1 | 60.1 / 42.1 | 0 | 0 | pass | e542924 |
+| `odr_tick` | 210 | 28.0 | 436.6 / 712.1 | 60.1 / 42.1 | 0 | 0 | pass | e4476a8 |
 
 `make pnr` passes on 35 of these 43 units under the current constraints.
 `odr_cpl_rdout` failed on hold by 20.3 ps at the slow corner and 19.5 ps at
