@@ -250,10 +250,10 @@ out.
 | `odr_cpl_lists` | 12,438 | 1,444.0 | 144.3 / 575.4 | 84.1 / 48.4 | 0 | 0 | pass | 6a01625 |
 | `odr_cpl_intake` | 7,166 | 918.0 | 23.9 / 502.0 | 48.8 / 36.5 | 0 | 0 | pass | 4844dd2 |
 | `odr_cpl_lookup` | 6,704 | 570.0 | 240.2 / 576.6 | 165.6 / 86.4 | 0 | 0 | pass | e542924 |
-| `odr_cpl_fence` | 13,427 | 1,970.0 | -3.5 / 482.8 | 86.9 / 51.5 | 0 | 0 | fail on setup at the slow corner in the first attempt under these constraints | c0a414b |
+| `odr_cpl_fence` | 13,171 | 1,932.0 | 126.8 / 567.8 | 81.7 / 49.9 | 0 | 0 | pass | 6d51f35 |
 | `odr_cpl_select` | 7,927 | 723.0 | 197.0 / 504.0 | 81.6 / 52.3 | 0 | 0 | pass | e542924 |
 | `odr_cpl_wdone` | 2,238 | 193.0 | 512.7 / 746.6 | 52.8 / 38.8 | 0 | 0 | pass | 4844dd2 |
-| `odr_cpl_report` | 501 | 84.0 | 764.8 / 860.6 | 15.4 / 22.4 | 0 | 0 | pass | e542924 |
+| `odr_cpl_report` | 501 | 84.0 | 764.8 / 860.6 | 15.4 / 22.4 | 0 | 0 | pass | e4476a8 |
 | `odr_cpl_hold` | 6,458 | 853.0 | 166.9 / 587.8 | 18.1 / 21.4 | 0 | 0 | pass | 4844dd2 |
 | `odr_wcb_beat` | 3,609 | 546.0 | 113.4 / 535.9 | 47.5 / 36.4 | 0 | 0 | pass | 4844dd2 |
 | `odr_wcb_doorbell` | 3,701 | 500.0 | 114.2 / 552.9 | 94.2 / 51.0 | 0 | 0 | pass | 4844dd2 |
@@ -269,41 +269,25 @@ out.
 | `odr_mmio_rdec` | 5,851 | 825.0 | 86.5 / 536.4 | 41.2 / 31.9 | 0 | 0 | pass | 4844dd2 |
 | `odr_mmio_rseg` | 7,880 | 1,101.0 | 84.3 / 543.6 | 48.6 / 38.1 | 0 | 0 | pass | c47513b |
 | `odr_contain` | 2,069 | 333.0 | 282.2 / 640.8 | 10.4 / 14.4 | 0 | 0 | pass | e542924 |
-| `odr_irq` | 561 | 84.0 | 434.8 / 696.0 | 56.3 / 40.5 | 0 | 0 | pass | e542924 |
+| `odr_irq` | 561 | 84.0 | 434.8 / 696.0 | 56.3 / 40.5 | 0 | 0 | pass | e4476a8 |
 | `odr_rdret` | 18,048 | 2,441.0 | 48.1 / 521.1 | 74.1 / 46.1 | 0 | 0 | pass | e4476a8 |
 | `odr_regs` | 16,491 | 2,402.0 | 72.3 / 484.4 | 37.2 / 26.9 | 0 | 0 | pass | e4476a8 |
 | `odr_tick` | 210 | 28.0 | 436.6 / 712.1 | 60.1 / 42.1 | 0 | 0 | pass | e4476a8 |
 
-`make pnr` passes on 35 of these 43 units under the current constraints.
-`odr_cpl_rdout` failed on hold by 20.3 ps at the slow corner and 19.5 ps at
-the fast one in its first attempt under them, on paths from the write-data
-inputs straight into the data pins of the reassembly RAM, whose clock arrives
-about 47 ps after that of the flop from which the port paths are timed and
-which need 50 ps of hold. Its RAM write (data, address and enable) is now
-registered inside the unit. In its second attempt, on the current RTL, the
-paths from those write flops into the RAM's data pins failed hold by 19.3 ps
-at the fast corner and passed with 4.9 ps at the slow one. The flow repairs
-hold at the slow corner only, and at the fast corner the flop's
-clock-to-output time halves (51 ps against 105 ps) while the RAM keeps its
-50 ps hold and its clock pin arrives 22 ps after the flop's. Units with RAM
-macros now repair hold with a margin of 60 ps (`HOLD_SLACK_MARGIN` in
-`syn/pnr.mk`), and with it the third layout of `odr_cpl_rdout` passes, with
-27.3 ps of hold at the fast corner and 6,182 more cells than the second. `odr_cpl_fence` failed setup by 3.5 ps at the slow corner in
-its first attempt, on the path from the MSI-X fence scan pointer through the
-read of the queue entry, the fence comparison and the head's release to the
-`pop_valid` output, which a scan with no marks takes in the same cycle.
+`make pnr` passes on 36 of these 43 units under the current constraints.
+Units with RAM macros repair hold with a margin of 60 ps (`HOLD_SLACK_MARGIN`
+in `syn/pnr.mk`), because the flow repairs hold at the slow corner only. At
+the fast corner the clock-to-output time of a flop that drives a RAM data pin
+halves (51 ps against 105 ps), while the RAM keeps its 50 ps hold and its
+clock pin arrives 22 ps after the flop's.
 The other 7 units have not been laid out under these constraints. Every pass
 row was laid out on RTL whose logic for that unit is that of this README.
 
-The detailed router of `odr_cpl_rdout` reached 12 GB in its first layout
-under these constraints, 12.5 GB with 3 threads in its second and 13.1 GB in its third. A layout
-between the two, of the RTL with the registered RAM write (0fc7ac6), was ended
-by the kernel's out-of-memory killer in detailed route at 13.8 GB with 4
-threads, beside a `.ci/run`, two syntheses and a smaller route, so it gives no
-figure and is not counted as an attempt. With 30% port delays the transmit unit's
-route took 13.3 GB and 1 hour 58 minutes, and the large build's line data path
-(`wcb_data_large`) 17.4 GB with 4 threads. Routes of more than 4 GB are run one
-at a time.
+The detailed router took 13.1 GB with 3 threads for `odr_cpl_rdout`, 6.6 GB
+with 4 threads for `odr_regs` and 5.3 GB with 4 threads for `odr_cpl_fence`.
+With 30% port delays the transmit unit's route took 13.3 GB and 1 hour 58
+minutes, and the large build's line data path (`wcb_data_large`) 17.4 GB with
+4 threads. Routes of more than 4 GB are run one at a time.
 
 The sub-modules that the splits added hold the following.
 
@@ -341,7 +325,7 @@ the behaviour that the row describes.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 35 of its 43 units under the current constraints (table above). `odr_cpl_fence` failed setup by 3.5 ps at the slow corner in its first attempt, on its release path to `pop_valid`. The other 7 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
+| Layout | `make pnr` passes on 36 of its 43 units under the current constraints (table above). The other 7 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, on 136 output buses, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`). Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Chains pass through up to 4 such paths, for example from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment. The project has no target that counts the chains. Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are timed after placement only among the units laid out so far | `make synth` times the whole block before placement only, with ideal clocks, and `make pnr` times each unit on its own against the budgets above. `make blocksta` times the small build across the unit layouts, but it was run with the layouts of only 10 of the 42 modules it needs (`odr_cpl_rdout`, `odr_cpl_scan`, `odr_cpl_lists`, `odr_cpl_tags`, `odr_cpl_fence`, `odr_rx_cplin`, `odr_rx_cpld_fetch`, `odr_rx_parse`, `odr_rx_rd_plan` and `odr_mmio_bresp`), because the results of the other layouts in the table were not kept, so it fails. Among those 10, no setup path fails at either corner (worst +499.4 ps at the slow corner, inside `odr_cpl_scan`), and the worst path from one unit to another is +539.7 ps (fence queue to tag table). Wires outside the units carry no parasitics, and the top has no clock tree, so the block's ports and the flops of the parents are timed on the ideal clock against each unit's own tree, which is 150 to 290 ps deep. Hold therefore fails on paths from the ports into unit flops (worst -81.2 ps besides the reset, from `m_axi_arready` into `odr_rx_rd_plan`), and no hold path from one unit to another fails. |
 | The reset tree fails hold into the units | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay. `make blocksta` times the tree from the block's pin, with a minimum input delay of 0 and no clock tree above the units, and hold from `rst_n` fails into `odr_cpl_rdout` (-117.3 ps at the slow corner, -96.6 ps at the fast one), `odr_cpl_tags` (-66.5 ps and -58.9 ps) and `odr_rx_cplin` (-29.3 ps and -28.4 ps), because each unit's clock tree delays the capture. The units not yet laid out are not timed there. A reset register per unit would close it. |
