@@ -1627,7 +1627,7 @@ Results
 ~~~~~~~
 
 These figures come from the ``make test`` and ``make coverage`` steps of one
-run of ``.ci/run``, with 561 tests passed and 10 known issues.
+run of ``.ci/run``, with 585 tests passed and 10 known issues.
 
 =========  ==================  ==================
 Unit       Lines               Branches

@@ -131,20 +131,20 @@ compiled at `-O2`, and the code that runs once is left at `-O0`. The mutation
 copies are built without coverage counts, after one build of the unmutated
 design, so that each copy compiles only the generated files that its fault
 changes. A run of `.ci/run` in a fresh clone with an empty HOME, held to 2
-cores with `taskset -c 0,1` while layouts ran on the other six, passed in 65
-minutes (3,870 s) on the current design (571 tests), about 54% of a two-hour
-limit. The table gives this run, the 2-core run on the design before (466
-tests) and the first 2-core runs, made on an earlier design (368 tests),
+cores with `taskset -c 0,1` while layouts ran on the other six, passed in 39
+minutes (2,338 s) on the current design (595 tests), about 33% of a two-hour
+limit. The table gives this run, a 2-core run on an earlier design (571
+tests) and the first 2-core runs, made on a still earlier design (368 tests),
 before and after the build sharing and the side runs above:
 
-| Target | 2 cores, before (s) | 2 cores, after (s) | 2 cores, 466 tests (s) | 2 cores, current design (s) |
+| Target | 2 cores, before (s) | 2 cores, after (s) | 2 cores, 571 tests (s) | 2 cores, current design (s) |
 |---|---|---|---|---|
-| `make lint` | 26 | 53, beside `make test` | 75, beside `make test` | 96, beside `make test` |
-| `make elab` | 141 | 301, beside `make test` | 382, beside `make test` | 441, beside `make test` |
-| `make test` | 1,952 (368 passed, 3 listed known issues) | 1,880 (368 passed, 3 listed known issues) | 2,682 (466 passed, 3 listed known issues) | 2,596 (561 passed, 10 listed known issues) |
-| `make coverage` | 10 | 8 | 10 | 9 |
-| `make formal` | 325 | 1,443, beside `make mutants` | 1,492, beside `make mutants` | 1,146, beside `make mutants` |
-| `make mutants` | 3,563 (28 killed, 2 waived) | 1,131 (28 killed, 2 waived, 1,824 s of processor time) | 1,475 (28 killed, 2 waived, 2,064 s of processor time) | 1,258 (28 killed, 2 waived, 1,620 s of processor time) |
+| `make lint` | 26 | 53, beside `make test` | 96, beside `make test` | 38, beside `make test` |
+| `make elab` | 141 | 301, beside `make test` | 441, beside `make test` | 201, beside `make test` |
+| `make test` | 1,952 (368 passed, 3 listed known issues) | 1,880 (368 passed, 3 listed known issues) | 2,596 (561 passed, 10 listed known issues) | 1,620 (585 passed, 10 listed known issues) |
+| `make coverage` | 10 | 8 | 9 | 7 |
+| `make formal` | 325 | 1,443, beside `make mutants` | 1,146, beside `make mutants` | 705, beside `make mutants` |
+| `make mutants` | 3,563 (28 killed, 2 waived) | 1,131 (28 killed, 2 waived, 1,824 s of processor time) | 1,258 (28 killed, 2 waived, 1,620 s of processor time) | 611 (28 killed, 2 waived, 985 s of processor time) |
 
 Random and reset tests can be run at other seeds outside CI with
 `ODR_SEEDS`, for example `ODR_SEEDS=1-20 python3 -m pytest -n 2 -k
