@@ -256,13 +256,13 @@ out.
 | `odr_cpl_report` | 501 | 84.0 | 764.8 / 860.6 | 15.4 / 22.4 | 0 | 0 | pass | e4476a8 |
 | `odr_cpl_hold` | 6,458 | 853.0 | 166.9 / 587.8 | 18.1 / 21.4 | 0 | 0 | pass | 4844dd2 |
 | `odr_wcb_beat` | 3,609 | 546.0 | 113.4 / 535.9 | 47.5 / 36.4 | 0 | 0 | pass | e4476a8 |
-| `odr_wcb_doorbell` | 3,701 | 500.0 | 114.2 / 552.9 | 94.2 / 51.0 | 0 | 0 | pass | 4844dd2 |
+| `odr_wcb_doorbell` | 3,701 | 500.0 | 114.2 / 552.9 | 94.2 / 51.0 | 0 | 0 | pass | e4476a8 |
 | `odr_wcb_supersede` | 2,424 | 219.0 | 74.5 / 542.9 | 59.6 / 41.8 | 0 | 0 | pass | e4476a8 |
 | `odr_wcb_commit` | 1,739 | 205.0 | 4.4 / 501.8 | 46.7 / 34.7 | 0 | 0 | pass | e4476a8 |
-| `odr_wcb_data` | 30,690 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_wcb_data` | 28,477 | 4,553.0 | 115.3 / 503.6 | 70.6 / 44.5 | 0 | 0 | pass | e4476a8 |
 | `odr_wcb_barrier` | 616 | 91.0 | 381.3 / 686.7 | 43.0 / 34.1 | 0 | 0 | pass | e4476a8 |
 | `odr_wcb_lines` | 7,963 | 1,232.0 | 105.2 / 562.6 | 39.8 / 25.7 | 0 | 0 | pass | c47513b |
-| `odr_wcb_desc` | 4,011 | 423.0 | 332.1 / 658.5 | 62.8 / 44.6 | 0 | 0 | pass | 4844dd2 |
+| `odr_wcb_desc` | 4,011 | 423.0 | 332.1 / 658.5 | 62.8 / 44.6 | 0 | 0 | pass | e4476a8 |
 | `odr_mmio_decode` | 6,804 | 1,006.0 | 333.5 / 647.8 | 33.8 / 27.7 | 0 | 0 | pass | 4844dd2 |
 | `odr_mmio_wpath` | 19,834 | 2,893.0 | 203.5 / 575.3 | 50.4 / 34.7 | 0 | 0 | pass | e4476a8 |
 | `odr_mmio_bresp` | 8,272 | 1,116.0 | 233.3 / 607.8 | 40.2 / 32.2 | 0 | 0 | pass | c47513b |
@@ -274,17 +274,20 @@ out.
 | `odr_regs` | 16,491 | 2,402.0 | 72.3 / 484.4 | 37.2 / 26.9 | 0 | 0 | pass | e4476a8 |
 | `odr_tick` | 210 | 28.0 | 436.6 / 712.1 | 60.1 / 42.1 | 0 | 0 | pass | e4476a8 |
 
-`make pnr` passes on 40 of these 43 units under the current constraints.
+`make pnr` passes on 41 of these 43 units under the current constraints.
 Units with RAM macros repair hold with a margin of 60 ps (`HOLD_SLACK_MARGIN`
 in `syn/pnr.mk`), because the flow repairs hold at the slow corner only. At
 the fast corner the clock-to-output time of a flop that drives a RAM data pin
 halves (51 ps against 105 ps), while the RAM keeps its 50 ps hold and its
 clock pin arrives 22 ps after the flop's.
-The other 3 units have not been laid out under these constraints. Every pass
+The other 2 units have not been laid out under these constraints. Every pass
 row was laid out on RTL whose logic for that unit is that of this README.
 
-The detailed router took 13.1 GB with 3 threads for `odr_cpl_rdout`, 6.6 GB
-with 4 threads for `odr_regs` and 5.3 GB with 4 threads for `odr_cpl_fence`.
+The detailed router took 13.1 GB with 3 threads for `odr_cpl_rdout`, 11.9 GB
+with 6 threads for `odr_mmio_wpath`, 11.2 GB for `odr_wcb_data`, 10.8 GB for
+`odr_rx_rd_queue` and 9.4 GB for `odr_rx_cpld_walk` with 6 threads each, 9.0 GB
+with 4 threads for `odr_rx_rd_place`, 6.6 GB with 4 threads for `odr_regs` and
+5.3 GB with 4 threads for `odr_cpl_fence`.
 With 30% port delays the transmit unit's route took 13.3 GB and 1 hour 58
 minutes, and the large build's line data path (`wcb_data_large`) 17.4 GB with
 4 threads. Routes of more than 4 GB are run one at a time.
@@ -325,7 +328,7 @@ the behaviour that the row describes.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 40 of its 43 units under the current constraints (table above). The other 3 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
+| Layout | `make pnr` passes on 41 of its 43 units under the current constraints (table above). The other 2 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, on 136 output buses, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`). Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Chains pass through up to 4 such paths, for example from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment. The project has no target that counts the chains. Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are timed after placement only among the units laid out so far | `make synth` times the whole block before placement only, with ideal clocks, and `make pnr` times each unit on its own against the budgets above. `make blocksta` times the small build across the unit layouts, but it was run with the layouts of only 10 of the 42 modules it needs (`odr_cpl_rdout`, `odr_cpl_scan`, `odr_cpl_lists`, `odr_cpl_tags`, `odr_cpl_fence`, `odr_rx_cplin`, `odr_rx_cpld_fetch`, `odr_rx_parse`, `odr_rx_rd_plan` and `odr_mmio_bresp`), because the results of the other layouts in the table were not kept, so it fails. Among those 10, no setup path fails at either corner (worst +499.4 ps at the slow corner, inside `odr_cpl_scan`), and the worst path from one unit to another is +539.7 ps (fence queue to tag table). Wires outside the units carry no parasitics, and the top has no clock tree, so the block's ports and the flops of the parents are timed on the ideal clock against each unit's own tree, which is 150 to 290 ps deep. Hold therefore fails on paths from the ports into unit flops (worst -81.2 ps besides the reset, from `m_axi_arready` into `odr_rx_rd_plan`), and no hold path from one unit to another fails. |
 | The reset tree fails hold into the units | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay. `make blocksta` times the tree from the block's pin, with a minimum input delay of 0 and no clock tree above the units, and hold from `rst_n` fails into `odr_cpl_rdout` (-117.3 ps at the slow corner, -96.6 ps at the fast one), `odr_cpl_tags` (-66.5 ps and -58.9 ps) and `odr_rx_cplin` (-29.3 ps and -28.4 ps), because each unit's clock tree delays the capture. The units not yet laid out are not timed there. A reset register per unit would close it. |
