@@ -230,7 +230,7 @@ out.
 
 | Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets | Result | RTL commit |
 |---|---|---|---|---|---|---|---|---|
-| `odr_tx` | 32,887 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_tx` | 33,629 | 4,765.0 | -240.8 / 385.1 | 57.9 / 38.7 | 0 | 0 | fail on setup at the slow corner in the first attempt under these constraints | e4476a8 |
 | `odr_wcb_data_large` | 23,938 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_rdout` | 28,819 | 9,500.0 | 128.2 / 466.0 | 90.1 / 27.3 | 0 | 0 | pass | c47513b |
 | `odr_rx_rd_place` | 18,919 | 8,201.0 | 202.0 / 539.1 | 93.9 / 48.8 | 0 | 0 | pass | e4476a8 |
@@ -266,7 +266,7 @@ out.
 | `odr_mmio_decode` | 6,804 | 1,006.0 | 333.5 / 647.8 | 33.8 / 27.7 | 0 | 0 | pass | 4844dd2 |
 | `odr_mmio_wpath` | 19,834 | 2,893.0 | 203.5 / 575.3 | 50.4 / 34.7 | 0 | 0 | pass | e4476a8 |
 | `odr_mmio_bresp` | 8,272 | 1,116.0 | 233.3 / 607.8 | 40.2 / 32.2 | 0 | 0 | pass | c47513b |
-| `odr_mmio_rdec` | 5,851 | 825.0 | 86.5 / 536.4 | 41.2 / 31.9 | 0 | 0 | pass | 4844dd2 |
+| `odr_mmio_rdec` | 5,851 | 825.0 | 86.5 / 536.4 | 41.2 / 31.9 | 0 | 0 | pass | e4476a8 |
 | `odr_mmio_rseg` | 7,880 | 1,101.0 | 84.3 / 543.6 | 48.6 / 38.1 | 0 | 0 | pass | c47513b |
 | `odr_contain` | 2,069 | 333.0 | 282.2 / 640.8 | 10.4 / 14.4 | 0 | 0 | pass | e4476a8 |
 | `odr_irq` | 561 | 84.0 | 434.8 / 696.0 | 56.3 / 40.5 | 0 | 0 | pass | e4476a8 |
@@ -280,7 +280,12 @@ in `syn/pnr.mk`), because the flow repairs hold at the slow corner only. At
 the fast corner the clock-to-output time of a flop that drives a RAM data pin
 halves (51 ps against 105 ps), while the RAM keeps its 50 ps hold and its
 clock pin arrives 22 ps after the flop's.
-The other 2 units have not been laid out under these constraints. Every pass
+The transmit unit failed setup by 240.8 ps at the slow corner in its first
+attempt under them, on paths from its `tx.ready` input through the credit
+refund into `refund_data`, which take 1,132 ps after half the period of
+input delay at a port that is the block's own `tx_ready`. The large build's
+line data path (`wcb_data_large`) has not been laid out under these
+constraints. Every pass
 row was laid out on RTL whose logic for that unit is that of this README.
 
 The detailed router took 13.1 GB with 3 threads for `odr_cpl_rdout`, 11.9 GB
@@ -328,7 +333,7 @@ the behaviour that the row describes.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 41 of its 43 units under the current constraints (table above). The other 2 units have not been laid out under these constraints, among them the transmit unit and the large build's line data path, whose routes need 13 to 17 GB and are run one at a time. |
+| Layout | `make pnr` passes on 41 of its 43 units under the current constraints (table above). The transmit unit failed setup by 240.8 ps at the slow corner in its first attempt, on paths from the `tx.ready` input into the credit refund, with half the period as input delay at a port that is the block's own. The large build's line data path, whose route needs 17.4 GB and runs alone, has not been laid out under these constraints. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, on 136 output buses, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`). Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Chains pass through up to 4 such paths, for example from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment. The project has no target that counts the chains. Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units are timed after placement only among the units laid out so far | `make synth` times the whole block before placement only, with ideal clocks, and `make pnr` times each unit on its own against the budgets above. `make blocksta` times the small build across the unit layouts. Its last complete run read the layouts of 20 of the 42 modules it needs (`odr_cpl_rdout`, `odr_cpl_scan`, `odr_cpl_tags`, `odr_cpl_lists`, `odr_cpl_fence`, `odr_cpl_report`, `odr_rx_parse`, `odr_rx_cplin`, `odr_rx_rd_plan`, `odr_rx_cpld_fetch`, `odr_wcb_commit`, `odr_wcb_barrier`, `odr_wcb_lines`, `odr_mmio_wpath`, `odr_mmio_bresp`, `odr_mmio_rseg`, `odr_irq`, `odr_rdret`, `odr_regs` and `odr_tick`), so it fails. With the layouts of 32 modules it stops in its timing script, after listing the unit instances, on the OpenSTA error "get_property NULL is not an object", and gives no figure. Among those 20, no setup path fails at either corner (worst +480.9 ps at the slow corner, inside `odr_rdret`), and the worst path from one unit to another is +551.4 ps (read return to tag table). Wires outside the units carry no parasitics, and the top has no clock tree, so the block's ports and the flops of the parents are timed on the ideal clock against each unit's own tree, which is 150 to 290 ps deep. Hold therefore fails on paths from the ports into unit flops (worst -136.8 ps at the slow corner, from `s_axi_wdata` into `odr_mmio_wpath`, and -126.8 ps from `apb_pwdata` into `odr_regs`) and from flops of the parent `odr_wcb` into `odr_regs` (-49.7 ps), and no hold path from one laid-out unit to another fails. |
 | The reset tree fails hold into the units | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay. `make blocksta` times the tree from the block's pin, with a minimum input delay of 0 and no clock tree above the units, and in its last complete run hold from `rst_n` fails into `odr_cpl_rdout` (-74.8 ps at the slow corner, -76.6 ps at the fast one) and `odr_cpl_tags` (-37.4 ps at the fast one), because each unit's clock tree delays the capture. The units without a layout in that run are not timed there. A reset register per unit would close it. |
