@@ -175,13 +175,21 @@ foreach cell [get_cells *] {
     lappend routed_cells $cell
   }
 }
+
+# Skip unit pins that the glue leaves unconnected, for which OpenSTA gives a NULL net
+set unconnected 0
 foreach cell $routed_cells {
   foreach pin [get_pins -of_objects $cell] {
     foreach net [get_nets -of_objects $pin] {
+      if {$net eq "NULL"} {
+        incr unconnected
+        continue
+      }
       set top_nets_by_name([get_full_name $net]) $net
     }
   }
 }
+puts "blocksta: $unconnected pins of the routed instances are unconnected in the glue"
 set spef [file rootname $::env(ODR_BLOCK_SDC)].spef
 set handle [open $spef w]
 puts $handle "*SPEF \"ieee 1481-1999\"\n*DESIGN \"odr_top\"\n*DATE \"\"\n*VENDOR \"\"\n*PROGRAM \"blocksta\""

@@ -335,8 +335,8 @@ the behaviour that the row describes.
 | Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
 | Layout | `make pnr` passes on 41 of its 43 units under the current constraints (table above). The transmit unit failed setup by 240.8 ps at the slow corner in its first attempt, on paths from the `tx.ready` input into the credit refund, with half the period as input delay at a port that is the block's own. The large build's line data path, whose route needs 17.4 GB and runs alone, has not been laid out under these constraints. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, on 136 output buses, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`). Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Chains pass through up to 4 such paths, for example from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment. The project has no target that counts the chains. Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
-| Paths between units are timed after placement only among the units laid out so far | `make synth` times the whole block before placement only, with ideal clocks, and `make pnr` times each unit on its own against the budgets above. `make blocksta` times the small build across the unit layouts. Its last complete run read the layouts of 20 of the 42 modules it needs (`odr_cpl_rdout`, `odr_cpl_scan`, `odr_cpl_tags`, `odr_cpl_lists`, `odr_cpl_fence`, `odr_cpl_report`, `odr_rx_parse`, `odr_rx_cplin`, `odr_rx_rd_plan`, `odr_rx_cpld_fetch`, `odr_wcb_commit`, `odr_wcb_barrier`, `odr_wcb_lines`, `odr_mmio_wpath`, `odr_mmio_bresp`, `odr_mmio_rseg`, `odr_irq`, `odr_rdret`, `odr_regs` and `odr_tick`), so it fails. With the layouts of 32 modules it stops in its timing script, after listing the unit instances, on the OpenSTA error "get_property NULL is not an object", and gives no figure. Among those 20, no setup path fails at either corner (worst +480.9 ps at the slow corner, inside `odr_rdret`), and the worst path from one unit to another is +551.4 ps (read return to tag table). Wires outside the units carry no parasitics, and the top has no clock tree, so the block's ports and the flops of the parents are timed on the ideal clock against each unit's own tree, which is 150 to 290 ps deep. Hold therefore fails on paths from the ports into unit flops (worst -136.8 ps at the slow corner, from `s_axi_wdata` into `odr_mmio_wpath`, and -126.8 ps from `apb_pwdata` into `odr_regs`) and from flops of the parent `odr_wcb` into `odr_regs` (-49.7 ps), and no hold path from one laid-out unit to another fails. |
-| The reset tree fails hold into the units | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay. `make blocksta` times the tree from the block's pin, with a minimum input delay of 0 and no clock tree above the units, and in its last complete run hold from `rst_n` fails into `odr_cpl_rdout` (-74.8 ps at the slow corner, -76.6 ps at the fast one) and `odr_cpl_tags` (-37.4 ps at the fast one), because each unit's clock tree delays the capture. The units without a layout in that run are not timed there. A reset register per unit would close it. |
+| Paths between units fail setup after placement, and not every unit is timed there | `make synth` times the whole block before placement only, with ideal clocks, and `make pnr` times each unit on its own against the budgets above. `make blocksta` times the small build across the unit layouts. Its last run read the layouts of 34 of the 42 modules it needs (all but `odr_rx_dma`, `odr_rx_cpld_form`, `odr_cpl_check`, `odr_cpl_intake`, `odr_cpl_lookup`, `odr_cpl_select`, `odr_cpl_hold` and `odr_mmio_decode`, whose layouts in the table were not kept, and with the transmit unit's failing layout), so it fails. At the slow corner 38 endpoints fail setup, all on paths that pass through the logic of the parent `odr_wcb`, which is in no layout and is timed as mapped, without placement or buffer repair: from `odr_mmio_wpath` into `odr_wcb_supersede` (-482.1 ps on port 0, -383.2 ps on port 1) and into `odr_wcb_commit` (-346.3 ps and -247.4 ps), and from the containment unit into `odr_wcb_lines` (-164.9 ps). No setup path fails at the fast corner (worst +734.9 ps). Wires outside the units carry no parasitics, and the top has no clock tree, so the block's ports and the flops of the parents are timed on the ideal clock against each unit's own tree, which is 150 to 290 ps deep. Hold fails on 4,924 endpoints at the slow corner and 6,700 at the fast one, and the ten worst pairs of each corner are from the block's ports into unit flops (worst -159.0 ps, from `fc_p_data` into `odr_tx`, then -136.8 ps from `s_axi_wdata` into `odr_mmio_wpath` and -135.6 ps from `m_axi_rdata` into `odr_rx_rd_place`). The report lists the ten worst pairs only, so hold between units is not known from it. Registering the parent's paths into the buffer's stages would close the setup failures. |
+| The reset tree fails hold into the units | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay. `make blocksta` times the tree from the block's pin, with a minimum input delay of 0 and no clock tree above the units. With the layouts of 20 modules, hold from `rst_n` fails into `odr_cpl_rdout` (-74.8 ps at the slow corner, -76.6 ps at the fast one) and `odr_cpl_tags` (-37.4 ps at the fast one), because each unit's clock tree delays the capture. With 34 modules the reset is not among the ten worst hold pairs that the report lists. A reset register per unit would close it. |
 | Released reads return below one R beat per cycle while completions are written (`test_review_cases[test_single_beats_beside_cplds]`, `[test_segments_beside_short_cplds]` and `[test_segments_beside_32_byte_cplds]` on both builds) | 16 one-beat reads on 16 IDs take 27 cycles beside 256-byte CplDs at line rate, against 16, and the 64 beats of eight 256-byte segments take 87 cycles beside the 32-byte CplDs of 48 4-byte reads and 83 beside those of 40 32-byte reads, with runs of up to 4 empty cycles at segment boundaries and none inside a segment. A one-beat segment needs a read of the port's single-port reassembly RAM of its own, and reads get every other slot while completion words wait (design review rows R60 to R62). The specification gives the bound that holds, 4w - 1 empty cycles before a segment of w 64-byte words while CplD data of the port is written. |
 | A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
 | A byte written again with its old value near its line's deadline | The reference model accepts it either merged or sent a second time, and while the second copy is possible it counts the byte as delivered. A test that drains by the model's pending bytes alone can therefore stop before the repeat's own line is sent, and the model's merge count accepts 0 or 1 there. `test_equal_byte_alone_at_deadline` waits out the hold to see both outcomes. |
