@@ -21,6 +21,23 @@ set_output_delay -max $io_delay -clock clk {*}$reference [all_outputs]
 set_input_delay -min 25 -clock clk {*}$reference $inputs
 set_output_delay -min 0 -clock clk {*}$reference [all_outputs]
 
+# Give a unit port that is one of the block's own ports the block's 30% of the period outside,
+# because the boundary it crosses is the block's
+if {[info exists ::env(ODR_BLOCK_PORTS)] && $::env(ODR_BLOCK_PORTS) ne ""} {
+  set block_delay [expr {$clk_period * 0.3}]
+  set block_ports [get_ports $::env(ODR_BLOCK_PORTS)]
+  if {![llength $block_ports]} {
+    error "pnr.sdc: no port matches $::env(ODR_BLOCK_PORTS)"
+  }
+  foreach port $block_ports {
+    if {[get_property $port direction] eq "input"} {
+      set_input_delay -max $block_delay -clock clk {*}$reference $port
+    } else {
+      set_output_delay -max $block_delay -clock clk {*}$reference $port
+    }
+  }
+}
+
 # Give a path from an input straight to an output half the period of its own, because the
 # two boundaries it crosses leave it none
 set_max_delay -from $inputs -to [all_outputs] [expr {$clk_period * 1.5}]

@@ -214,7 +214,10 @@ build's sizes, from one config (`syn/pnr.mk`) and SDC (`syn/pnr.sdc`). Every
 input carries half the period as input delay and every output half the
 period as output delay, so that a path from a flop in one unit to a flop in
 the next is held to one period across the two layouts. A path from an input
-straight to an output is given half the period of its own. Port paths are
+straight to an output is given half the period of its own. The transmit
+unit's stream ports are the block's own `tx_*` ports, so they carry the
+block's 30% of the period instead (`ODR_BLOCK_PORTS` in `syn/pnr.mk`), and the
+budgets at that boundary add up to the period as well. Port paths are
 launched and captured at the clock pin of one of the unit's own flops, hold
 is timed with a minimum input delay of 25 ps and a minimum output delay of 0,
 every input is driven by a `BUFx2_ASAP7_75t_R` and every output carries
@@ -230,7 +233,7 @@ out.
 
 | Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets | Result | RTL commit |
 |---|---|---|---|---|---|---|---|---|
-| `odr_tx` | 33,629 | 4,765.0 | -240.8 / 385.1 | 57.9 / 38.7 | 0 | 0 | fail on setup at the slow corner in the first attempt under these constraints | e4476a8 |
+| `odr_tx` | 33,629 | 4,765.0 | -240.8 / 385.1 | 57.9 / 38.7 | 0 | 0 | fail on setup at the slow corner in the first attempt, with half the period at its stream ports | e4476a8 |
 | `odr_wcb_data_large` | 23,938 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_rdout` | 28,819 | 9,500.0 | 128.2 / 466.0 | 90.1 / 27.3 | 0 | 0 | pass | c47513b |
 | `odr_rx_rd_place` | 18,919 | 8,201.0 | 202.0 / 539.1 | 93.9 / 48.8 | 0 | 0 | pass | e4476a8 |
@@ -283,7 +286,9 @@ clock pin arrives 22 ps after the flop's.
 The transmit unit failed setup by 240.8 ps at the slow corner in its first
 attempt under them, on paths from its `tx.ready` input through the credit
 refund into `refund_data`, which take 1,132 ps after half the period of
-input delay at a port that is the block's own `tx_ready`. The large build's
+input delay at a port that is the block's own `tx_ready`, where the block's
+constraints leave 70% of the period inside. Its stream ports now carry the
+block's port delays. The large build's
 line data path (`wcb_data_large`) has not been laid out under these
 constraints. Every pass
 row was laid out on RTL whose logic for that unit is that of this README.
