@@ -233,7 +233,7 @@ out.
 
 | Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets | Result | RTL commit |
 |---|---|---|---|---|---|---|---|---|
-| `odr_tx` | 33,629 | 4,765.0 | -240.8 / 385.1 | 57.9 / 38.7 | 0 | 0 | fail on setup at the slow corner in the first attempt, with half the period at its stream ports | e4476a8 |
+| `odr_tx` | 33,528 | 4,758.0 | -198.6 / 412.2 | 48.1 / 32.7 | 0 | 0 | fail on setup at the slow corner in two attempts under these constraints (first -240.8 / +385.1 ps) | 29b5cae |
 | `odr_wcb_data_large` | 23,938 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
 | `odr_cpl_rdout` | 28,819 | 9,500.0 | 128.2 / 466.0 | 90.1 / 27.3 | 0 | 0 | pass | c47513b |
 | `odr_rx_rd_place` | 18,919 | 8,201.0 | 202.0 / 539.1 | 93.9 / 48.8 | 0 | 0 | pass | e4476a8 |
@@ -283,21 +283,27 @@ in `syn/pnr.mk`), because the flow repairs hold at the slow corner only. At
 the fast corner the clock-to-output time of a flop that drives a RAM data pin
 halves (51 ps against 105 ps), while the RAM keeps its 50 ps hold and its
 clock pin arrives 22 ps after the flop's.
-The transmit unit failed setup by 240.8 ps at the slow corner in its first
-attempt under them, on paths from its `tx.ready` input through the credit
-refund into `refund_data`, which take 1,132 ps after half the period of
-input delay at a port that is the block's own `tx_ready`, where the block's
-constraints leave 70% of the period inside. Its stream ports now carry the
-block's port delays. The large build's
-line data path (`wcb_data_large`) has not been laid out under these
-constraints. Every pass
+The transmit unit fails setup at the slow corner in both of its attempts
+under them, on paths into `refund_data` through the credit refund, a chain
+of adders after the stream handshake. In the first, with half the period at
+every port, the path from `tx.ready` took 1,132 ps and fell 240.8 ps short.
+Its stream ports are the block's own `tx_*` ports, whose boundary the
+block's constraints split 30% outside and 70% inside, and they now carry the
+block's delays. In the second, the path from `link_up` falls 198.6 ps short,
+and after clock tree synthesis the path from `cpl.valid`, an input from
+another unit, fell 210.9 ps short. `link_up` and the flow control inputs are
+block ports as well, and still carry half the period in the layout.
+Registering the terms of the refund, which may reach the credit counters a
+cycle late, would close these paths. The large build's line data path
+(`wcb_data_large`) has not been laid out under these constraints. Every pass
 row was laid out on RTL whose logic for that unit is that of this README.
 
 The detailed router took 13.1 GB with 3 threads for `odr_cpl_rdout`, 11.9 GB
 with 6 threads for `odr_mmio_wpath`, 11.2 GB for `odr_wcb_data`, 10.8 GB for
 `odr_rx_rd_queue` and 9.4 GB for `odr_rx_cpld_walk` with 6 threads each, 9.0 GB
 with 4 threads for `odr_rx_rd_place`, 6.6 GB with 4 threads for `odr_regs` and
-5.3 GB with 4 threads for `odr_cpl_fence`.
+5.3 GB with 4 threads for `odr_cpl_fence`, and 15.1 GB with 8 threads for
+`odr_tx`.
 With 30% port delays the transmit unit's route took 13.3 GB and 1 hour 58
 minutes, and the large build's line data path (`wcb_data_large`) 17.4 GB with
 4 threads. Routes of more than 4 GB are run one at a time.
@@ -338,7 +344,7 @@ the behaviour that the row describes.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 41 of its 43 units under the current constraints (table above). The transmit unit failed setup by 240.8 ps at the slow corner in its first attempt, on paths from the `tx.ready` input into the credit refund, with half the period as input delay at a port that is the block's own. The large build's line data path, whose route needs 17.4 GB and runs alone, has not been laid out under these constraints. |
+| Layout | `make pnr` passes on 41 of its 43 units under the current constraints (table above). The transmit unit fails setup at the slow corner in two attempts, by 240.8 ps and then 198.6 ps, on paths through its credit refund into `refund_data`, which needs a register in the RTL. The large build's line data path, whose route needs 17.4 GB and runs alone, has not been laid out under these constraints. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, on 136 output buses, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`). Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Chains pass through up to 4 such paths, for example from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment. The project has no target that counts the chains. Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
 | Paths between units fail setup after placement, and not every unit is timed there | `make synth` times the whole block before placement only, with ideal clocks, and `make pnr` times each unit on its own against the budgets above. `make blocksta` times the small build across the unit layouts. Its last run read the layouts of 34 of the 42 modules it needs (all but `odr_rx_dma`, `odr_rx_cpld_form`, `odr_cpl_check`, `odr_cpl_intake`, `odr_cpl_lookup`, `odr_cpl_select`, `odr_cpl_hold` and `odr_mmio_decode`, whose layouts in the table were not kept, and with the transmit unit's failing layout), so it fails. At the slow corner 38 endpoints fail setup, all on paths that pass through the logic of the parent `odr_wcb`, which is in no layout and is timed as mapped, without placement or buffer repair: from `odr_mmio_wpath` into `odr_wcb_supersede` (-482.1 ps on port 0, -383.2 ps on port 1) and into `odr_wcb_commit` (-346.3 ps and -247.4 ps), and from the containment unit into `odr_wcb_lines` (-164.9 ps). No setup path fails at the fast corner (worst +734.9 ps). Wires outside the units carry no parasitics, and the top has no clock tree, so the block's ports and the flops of the parents are timed on the ideal clock against each unit's own tree, which is 150 to 290 ps deep. Hold fails on 4,924 endpoints at the slow corner and 6,700 at the fast one, and the ten worst pairs of each corner are from the block's ports into unit flops (worst -159.0 ps, from `fc_p_data` into `odr_tx`, then -136.8 ps from `s_axi_wdata` into `odr_mmio_wpath` and -135.6 ps from `m_axi_rdata` into `odr_rx_rd_place`). The report lists the ten worst pairs only, so hold between units is not known from it. Registering the parent's paths into the buffer's stages would close the setup failures. |
 | The reset tree fails hold into the units | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay. `make blocksta` times the tree from the block's pin, with a minimum input delay of 0 and no clock tree above the units. With the layouts of 20 modules, hold from `rst_n` fails into `odr_cpl_rdout` (-74.8 ps at the slow corner, -76.6 ps at the fast one) and `odr_cpl_tags` (-37.4 ps at the fast one), because each unit's clock tree delays the capture. With 34 modules the reset is not among the ten worst hold pairs that the report lists. A reset register per unit would close it. |
