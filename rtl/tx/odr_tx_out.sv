@@ -87,6 +87,13 @@ module odr_tx_out
   logic     [    SOURCES-1:0][FC_DATA_W-1:0] held_data_next;
   logic     [    SOURCES-1:0][ FC_HDR_W-1:0] return_hdr;
   logic     [    SOURCES-1:0][FC_DATA_W-1:0] return_data;
+  logic                                      ret_contained;
+  logic     [    SOURCES-1:0][ FC_HDR_W-1:0] ret_held_hdr;
+  logic     [    SOURCES-1:0][FC_DATA_W-1:0] ret_held_data;
+  logic     [    SOURCES-1:0]                ret_kept;
+  logic     [    SOURCES-1:0]                ret_end;
+  logic     [  FC_DATA_W-1:0]                ret_kept_need;
+  logic     [  FC_DATA_W-1:0]                ret_end_need;
 
   logic     [  BACKLOG_W-1:0]                done_backlog;
   logic     [RUN_LINES_W-1:0]                done_arrive;
@@ -258,48 +265,91 @@ module odr_tx_out
   // kept, because it still starts and then returns its credits as a nullified TLP.
   assign keep = out_valid && out.sop && !tx_ready && !out_old;
 
+  // The grant and the stream handshake arrive late, so each source's held count is worked out
+  // for every pair of grant and start and selected by them at the end.
   always_comb begin
     for (int t = 0; t < SOURCES; t++) begin
       logic started;
-      logic kept;
-      started = taken && out.sop && !out_old && (out.src == tx_src_e'(t));
-      kept = keep && (out.src == tx_src_e'(t));
-      held_hdr_next[t] = held_hdr[t] + FC_HDR_W'(consume[t]) - FC_HDR_W'(started);
-      held_data_next[t] = held_data[t] + (consume[t] ? consume_data[t] : '0) -
-          (started ? out.need : '0);
-      return_hdr[t] = '0;
-      return_data[t] = '0;
-      if (contained) begin
-        return_hdr[t]     = held_hdr_next[t] - FC_HDR_W'(kept);
-        return_data[t]    = held_data_next[t] - (kept ? out.need : '0);
-        held_hdr_next[t]  = FC_HDR_W'(kept);
-        held_data_next[t] = kept ? out.need : '0;
-      end
-      if (end_null && !end_old && (end_src == tx_src_e'(t))) begin
-        return_hdr[t]  = return_hdr[t] + 1'b1;
-        return_data[t] = return_data[t] + end_need;
-      end
+      logic [FC_HDR_W-1:0] hdr_up;
+      logic [FC_HDR_W-1:0] hdr_down;
+      logic [FC_DATA_W-1:0] data_up;
+      logic [FC_DATA_W-1:0] data_down;
+      logic [FC_DATA_W-1:0] data_swap;
+      started   = taken && out.sop && !out_old && (out.src == tx_src_e'(t));
+      hdr_up    = held_hdr[t] + 1'b1;
+      hdr_down  = held_hdr[t] - 1'b1;
+      data_up   = held_data[t] + consume_data[t];
+      data_down = held_data[t] - out.need;
+      data_swap = held_data[t] + consume_data[t] - out.need;
+      case ({consume[t], started})
+        2'b10:   held_hdr_next[t] = hdr_up;
+        2'b01:   held_hdr_next[t] = hdr_down;
+        default: held_hdr_next[t] = held_hdr[t];
+      endcase
+      case ({consume[t], started})
+        2'b11:   held_data_next[t] = data_swap;
+        2'b10:   held_data_next[t] = data_up;
+        2'b01:   held_data_next[t] = data_down;
+        default: held_data_next[t] = held_data[t];
+      endcase
+    end
+  end
 
-      // Drop the held and returned credits of the period that link_up ends
-      if (!link_up) begin
-        return_hdr[t]     = '0;
-        return_data[t]    = '0;
-        held_hdr_next[t]  = '0;
-        held_data_next[t] = '0;
+  // In containment the held credits return, but for those of a kept beat, and a nullified TLP
+  // returns its own at its end. The terms are registered and summed in the next cycle, which
+  // returns the credits one cycle later and keeps the sums off the grant and handshake paths.
+  // Credits of the link period that link_up ends are dropped at both steps, so none reaches the
+  // counters in the next period.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_up) begin
+      held_hdr      <= '0;
+      held_data     <= '0;
+      ret_contained <= 1'b0;
+      ret_kept      <= '0;
+      ret_end       <= '0;
+    end else begin
+      ret_contained <= contained;
+      for (int t = 0; t < SOURCES; t++) begin
+        ret_kept[t] <= keep && (out.src == tx_src_e'(t));
+        ret_end[t]  <= end_null && !end_old && (end_src == tx_src_e'(t));
+        if (contained) begin
+          held_hdr[t]  <= FC_HDR_W'(keep && (out.src == tx_src_e'(t)));
+          held_data[t] <= (keep && (out.src == tx_src_e'(t))) ? out.need : '0;
+        end else begin
+          held_hdr[t]  <= held_hdr_next[t];
+          held_data[t] <= held_data_next[t];
+        end
       end
     end
   end
 
-  // Register the returns, a cycle late is harmless and keeps the adders off the credit path
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_hdr    <= '0;
-      held_data   <= '0;
+    ret_held_hdr  <= held_hdr_next;
+    ret_held_data <= held_data_next;
+    ret_kept_need <= out.need;
+    ret_end_need  <= end_need;
+  end
+
+  always_comb begin
+    for (int t = 0; t < SOURCES; t++) begin
+      return_hdr[t]  = '0;
+      return_data[t] = '0;
+      if (ret_contained) begin
+        return_hdr[t]  = ret_held_hdr[t] - FC_HDR_W'(ret_kept[t]);
+        return_data[t] = ret_held_data[t] - (ret_kept[t] ? ret_kept_need : '0);
+      end
+      if (ret_end[t]) begin
+        return_hdr[t]  = return_hdr[t] + 1'b1;
+        return_data[t] = return_data[t] + ret_end_need;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_up) begin
       refund_hdr  <= '0;
       refund_data <= '0;
     end else begin
-      held_hdr    <= held_hdr_next;
-      held_data   <= held_data_next;
       refund_hdr  <= return_hdr;
       refund_data <= return_data;
     end
