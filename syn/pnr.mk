@@ -60,12 +60,12 @@ export HOLD_SLACK_MARGIN = 60
 endif
 
 # Spread the transmit unit, whose 256-bit beat multiplexers left the detailed router with a
-# growing violation count at 40% utilization. Its transmit stream ports are the block's own
-# tx_* ports, so they take the block's port delays.
+# growing violation count at 40% utilization. Its transmit stream, flow control and link_up
+# ports are the block's own tx_*, fc_* and link_up ports, so they take the block's port delays.
 ifeq ($(ODR_UNIT),tx)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.45
-export ODR_BLOCK_PORTS = tx.*
+export ODR_BLOCK_PORTS = tx.* fc.* link_up
 endif
 
 # Spread the units whose ports need a longer die edge than 40% utilization gives
