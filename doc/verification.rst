@@ -2103,12 +2103,29 @@ Task                     Unit                        Result               Proper
 ``odr_cpl_cover``        ``odr_cpl``, 8 tags         every cover reached  includes a reissue after every
                                                      within 32 cycles,    fresh index is used and a held
                                                      36 s                 index outside containment
+``odr_tx_out_prove``     ``odr_tx_out``, beat data   proved, k-induction  for each source, the credits
+                         tied to zero                of length 2, 15 s    consumed in the link period equal
+                                                                          those of the TLPs that started and
+                                                                          were not nullified, those held,
+                                                                          the two refund stages and the
+                                                                          refunds given, the refunds given
+                                                                          and due equal the credits of the
+                                                                          dropped and nullified TLPs, a
+                                                                          refund reaches the counters two
+                                                                          cycles after its cause, none in
+                                                                          the cycle after ``link_up`` low,
+                                                                          and TLPs start in grant order
+``odr_tx_out_cover``     ``odr_tx_out``, beat data   every cover reached  a refund of a granted TLP dropped
+                         tied to zero                within 16 cycles     in containment, of a TLP ended by
+                                                     (step 3 and 5), 2 s  an empty nullified beat and of a
+                                                                          kept first beat, and a nullified
+                                                                          TLP of an ended link period
 =======================  ==========================  ===================  ==================================
 
-The times of the tracker tasks, here and under Reach tasks below, are the
-wall-clock seconds of one run of each task with ``sby -f`` as ``make formal``
-runs it, with at most two solver processes at a time while place-and-route
-jobs loaded the machine.
+The times of the tracker and transmit tasks, here and under Reach tasks below,
+are the wall-clock seconds of one run of each task with ``sby -f`` as
+``make formal`` runs it, with at most two solver processes at a time while
+place-and-route jobs loaded the machine.
 
 The buffer proof checks the rules of the "Doorbell supersede" and "Outcome at
 the device" sections of the specification. It tracks one byte of each of two
@@ -2146,6 +2163,69 @@ same cycle must use different banks. The data side is assumed never to read
 the slot that it writes, because it waits while the data pointer is at the
 open line.
 
+The transmit proof runs ``odr_tx_out`` on its own, driven as ``odr_tx``
+drives it: ``consume`` is the unit's own three take outputs and
+``consume_data`` the credit field of each source's beat. A model follows every
+TLP from its take to its last beat on the stream. It keeps the TLPs that are
+granted and have not started (at most two, in grant order) and the TLP on the
+stream, each with its source, its data credits and a mark when it was granted
+up to a cycle with ``link_up`` low. Such a TLP belongs to the link period that
+ends, and its credits count nowhere in the next one. Containment drops the
+granted TLPs but for a first beat that waits on the stream, and a TLP ends
+nullified when ``tx_nullify`` is high with its last beat. For each source, the
+model counts the header and the data credits below from the first cycle of
+the link period.
+
+===============  ===========================================================
+Count            Credits
+===============  ===========================================================
+consumed         of every take
+live             of the TLPs of the period that started on the stream and
+                 were not nullified
+held             of the TLPs of the period that are granted and have not
+                 started
+first stage      due from a contained cycle or a nullified end of the cycle
+                 before
+second stage     due in this cycle
+given            on ``refund_hdr`` and ``refund_data`` in the earlier cycles
+                 of the period
+cut              of the TLPs of the period that containment dropped before
+                 they started or that ended nullified
+===============  ===========================================================
+
+The proof shows that in every cycle, for each source and for header and data
+credits alike:
+
+- consumed equals live plus held plus both stages plus given
+  (``a_tx_out_balance_hdr``, ``a_tx_out_balance_data``), so the unit never
+  returns more credits than it took;
+- cut equals both stages plus given (``a_tx_out_cut_hdr``,
+  ``a_tx_out_cut_data``). A TLP that leaves whole is never refunded, and every
+  credit of one that does not is returned;
+- the unit's summed refund terms (``return_hdr``, ``return_data``) equal the
+  first stage and its refund outputs equal the second (``a_tx_out_terms_hdr``,
+  ``a_tx_out_terms_data``, ``a_tx_out_refund_hdr``, ``a_tx_out_refund_data``).
+  A refund therefore reaches the counters exactly two cycles after its cause;
+- nothing is refunded in the cycle after a cycle with ``link_up`` low
+  (``a_tx_out_link_refund``);
+- at most one source takes in a cycle, a grant always finds room, a TLP
+  starts only when one is granted and never inside another, a last beat
+  belongs to a started TLP, and a first beat that waits in containment is a
+  granted one (``a_tx_out_one_grant``, ``a_tx_out_grant_room``,
+  ``a_tx_out_start_granted``, ``a_tx_out_start_framed``,
+  ``a_tx_out_finish_started``, ``a_tx_out_keep_granted``).
+
+A refund whose link period ends before it reaches the counters is dropped
+by both stages, as the counters drop the consumed credits of that period.
+The harness assumes only what ``odr_tx`` guarantees: the first cycle is in
+reset, a posted or completion beat that is not taken stays with the same
+fields unless the cycle is contained (containment flushes both sources), no
+first beat comes inside a TLP of its source, and a non-posted request is one
+beat. ``contained``, ``link_up``, ``tx_ready``, ``p_ok``, ``np_valid``,
+``cpl_req``, the reset after the first cycle and every credit amount are free,
+so the proof also covers requests that ``odr_tx`` holds back while
+``link_up`` is low.
+
 Induction closes because the invariants below are asserted and proved in the
 same task, never assumed:
 
@@ -2162,6 +2242,11 @@ same task, never assumed:
   below the floor;
 - FIFO read pointers below their depth and counts matching the pointers;
 - for the line store, the tracked line held in the bank that its flag names;
+- for the transmit output stage, the model's held credits equal ``held_hdr``
+  and ``held_data``, its granted TLPs match the first beats in the output
+  register and the overflow slot, its TLP on the stream matches ``tlp_src``,
+  ``tlp_need`` and ``tlp_old``, and the lock, the TLP state of each source and
+  the first and last beat flags of the two registers agree;
 - for the tracker, the per-tag free list, tag state, list positions,
   read-out stages and fence ends, a rest only on a tag that has stopped
   waiting and never on a listed or never-used index, a rest start only on a
@@ -2195,11 +2280,15 @@ should keep this in mind when you read a pass.
   that a free input opens, and a requester ID that either matches or differs.
   Completions arrive whole with one beat per 32-byte block of payload (at
   most 256 bytes).
+- The transmit output stage sees beats whose data, line count, tag and event
+  fields are zero, because no credit term reads them. The credit fields keep
+  their widths of 8 and 12 bits.
 
-Every formal property is also written as a concurrent assertion with a cover
-property, in ``odr_wcb_order_checker``, ``odr_wcb_store_checker`` and
-``odr_cpl_tag_checker``, which follow every write, every stored line and
-every tag in each simulation.
+Every formal property of the buffer, the line store and the tracker is also
+written as a concurrent assertion with a cover property, in
+``odr_wcb_order_checker``, ``odr_wcb_store_checker`` and
+``odr_cpl_tag_checker``, which follow every write, every stored line and every
+tag in each simulation.
 
 Reach tasks
 ~~~~~~~~~~~

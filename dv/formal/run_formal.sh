@@ -20,9 +20,11 @@ tasks=(
   "odr_wcb.sby lag"
   "odr_wcb_store.sby prove"
   "odr_wcb_store.sby cover"
+  "odr_tx_out.sby prove"
   "odr_reach.sby cpl_return"
   "odr_reach.sby cpl_rest_rule"
   "odr_reach.sby wcb_reuse"
+  "odr_tx_out.sby cover"
 )
 
 # Known issues, each as task name, the assertion expected to fail and the reason

@@ -112,7 +112,7 @@ models in `doc/models.rst` and the testbench in `doc/verification.rst` and
 | `make elab` | Yosys elaboration of both builds, with and without hierarchy, failing on a latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level cocotb tests under pytest, one worker per core, with assertions on, each run also counting RTL lines, branches and cover properties for `make coverage` |
 | `make coverage` | merges the counts of the last `make test` with `verilator_coverage` and reports lines and branches per unit against 90%, the testbench cover points against the test plan's groups in `doc/verification.rst` and the checker cover properties never reached, failing on a unit below target, a missed bin, a planned group not sampled, a cover that never fires and is not among the five listed in `doc/verification.rst`, or missing or stale data |
-| `make formal` | SymbiYosys proofs by k-induction of supersede order and line progress on a 4-line buffer, of the large build's line store and of tag ownership on an 8-tag tracker, their cover runs, a bounded check of the sent-pointer lag and the six reach tasks of `dv/formal/odr_reach.sby` (`FORMAL_JOBS` tasks at a time, one per core by default) |
+| `make formal` | SymbiYosys proofs by k-induction of supersede order and line progress on a 4-line buffer, of the large build's line store, of tag ownership on an 8-tag tracker and of the credit refunds of the transmit output stage, their cover runs, a bounded check of the sent-pointer lag and the six reach tasks of `dv/formal/odr_reach.sby` (`FORMAL_JOBS` tasks at a time, one per core by default) |
 | `make mutants` | the 30 deliberate faults of `dv/mutants/mutants.tsv`, each applied to a copy of the design and run against its test, in parallel workers |
 | `make model` | the Murphi models of the ordering protocol (outside CI, needs `rumur`) |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and pre-placement timing at the slow corner of the `small` or `large` build (`SYNTH_BUILDS`), with cells, area and worst slack per unit. The large build is timed by port: `odr_port` is synthesized on its own with the large build's parameters and the same port delays, and its OpenSTA timing model stands for each of the eight ports when the top is timed (outside CI, needs `FLOW_HOME`) |
