@@ -13,13 +13,24 @@ module odr_tx_stall
     output logic                    stall
 );
 
+  logic [TIMEOUT_US_W-1:0] limit_q;
   logic [TIMEOUT_US_W-1:0] elapsed;
   logic                    at_limit;
   logic                    fired;
   logic                    expire;
 
-  assign at_limit = (elapsed >= limit);
-  assign expire   = at_limit && !fired && (limit != '0);
+  // Register the limit, because it arrives from the register file at the end of a long path
+  // and a change that takes effect a cycle later is harmless
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_q <= '0;
+    end else begin
+      limit_q <= limit;
+    end
+  end
+
+  assign at_limit = (elapsed >= limit_q);
+  assign expire   = at_limit && !fired && (limit_q != '0);
 
   // Count microseconds without a grant while work waits
   always_ff @(posedge clk) begin
