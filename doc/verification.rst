@@ -1816,6 +1816,104 @@ Test                                             Stimulus and checks
                                                  counted
 ===============================================  ===========================================
 
+Transmit unit credit refunds
+----------------------------
+
+The tests in ``dv/unit/tx/test_odr_tx_refund.py`` use the bench of
+``test_odr_tx_sources.py`` and compare the consumed counts of ``credit_p``,
+``credit_np`` and ``credit_cpl`` with a ledger kept from the transmit stream.
+For each type the ledger holds the header and data credits of every TLP that
+left the stream without ``tx_nullify`` in the current link period, taken from
+its Length field and counted modulo 2^8 and 2^12. A cycle with ``link_up`` low
+clears it, and after such a cycle it counts only the TLPs that start after the
+first update of their type. You run the tests with ``-k test_refund`` on
+``dv/unit/tx/test_runner_tx.py``, and each runs at stimulus seeds 1, 2 and 3.
+
+A round queues work that waits for credit, opens it with an update, and then
+contains the port, drops ``link_up`` or does both at set cycles after the
+update. The bench drains its inputs, waits until the unit is idle and checks
+every count against the ledger while the port is contained and again after
+the release. After a fall of ``link_up`` it first gives each type a limit of
+one TLP and checks that every count is zero. After the release it sends one
+TLP of each type, which must bring every count to exactly the credits of that
+TLP. The test also checks these rules in every cycle:
+
+- No consumed count reads below the ledger modulo its range, which is how a
+  refund larger than the credits taken shows.
+- Every consumed count is zero from a cycle with ``link_up`` low until the
+  cycle after the next update of its type.
+- Every consumed count equals the ledger once ``tx_idle`` has been high with
+  the stream empty for 8 cycles.
+
+The containment sweeps place the containment cycle 0 to 24 cycles after the
+update, with the source alone and with all three sources active. ``tx_ready``
+is either random, high in half the cycles, or held low from before the update
+until 1 to 6 cycles after the containment cycle. The grant cycle is read from
+the step of the consumed count. A sweep fails unless containment came 1 to 12
+cycles after the first grant of its source in both ``tx_ready`` modes, 0 to 12
+cycles after its first start with random ``tx_ready``, in the cycle in which
+the source alone is granted in the other rounds, and while the first beat of
+the source waited for ``tx_ready`` at each of those grant offsets. A start
+offset that random ``tx_ready`` missed gets up to 40 further rounds aimed at
+it.
+
+=======================================  ============================================
+Test                                     Stimulus and checks
+=======================================  ============================================
+``test_refund_contain_posted``           MWrs from one to three full or partial
+                                         lines at an MPS of 128 bytes, swept as above
+``test_refund_contain_nonposted``        one to three MRd, CfgRd0 or CfgWr0 requests,
+                                         swept as above
+``test_refund_contain_completion``       one to three completions of 0 to 64 DWs,
+                                         swept as above
+``test_refund_link_after_contain``       ``link_up`` low for 1, 2 or 3 cycles from 0
+                                         to 4 cycles after the containment cycle,
+                                         each source alone and all three, 2 to 8
+                                         cycles after the update
+``test_refund_contain_after_link``       containment 0 to 4 cycles after a
+                                         ``link_up`` fall of 2 or 3 cycles and 0 or
+                                         1 cycle after a fall of one cycle, 1 to 8
+                                         cycles after the update
+``test_refund_contain_late_after_blip``  containment 2 to 4 cycles after a one-cycle
+                                         ``link_up`` fall 1 to 4 cycles after the
+                                         update of an NP request or a completion
+``test_refund_blip_at_nullified_end``    one TLP of each type held at its first beat,
+                                         and an MWr and a completion held at their
+                                         second beat, contained, the nullified end
+                                         taken 5 to 11 cycles later and a one-cycle
+                                         ``link_up`` fall from 2 cycles before to 4
+                                         after the cycle of that end
+=======================================  ============================================
+
+The tests were run on the current design and on the design before the refund
+terms were registered (5e2faa1), which returns a refund to the counters one
+cycle earlier. Both give the same results and the same cycle counts, because
+no check depends on the cycle in which a refund lands.
+
+=======================================  ========================  =========  ===============
+Test                                     Cycles at seeds 1, 2, 3   Current    Before 5e2faa1
+=======================================  ========================  =========  ===============
+``test_refund_contain_posted``           9,835, 9,848, 9,548       passed     passed
+``test_refund_contain_nonposted``        9,735, 9,782, 9,898       passed     passed
+``test_refund_contain_completion``       9,706, 10,042, 9,860      passed     passed
+``test_refund_link_after_contain``       3,604, 3,614, 3,649       passed     passed
+``test_refund_contain_after_link``       2,946, 2,892, 2,923       passed     passed
+``test_refund_contain_late_after_blip``  83 at every seed          failed     failed
+``test_refund_blip_at_nullified_end``    4,569, 4,548, 4,556       passed     passed
+=======================================  ========================  =========  ===============
+
+``test_refund_contain_late_after_blip`` is a known issue of its runner. In its
+first round the NP update is given in cycle 74, ``link_up`` is low in cycle
+75 alone and containment starts in cycle 77. The request queue registers its
+grant request from the credit test of cycle 75, when the type still has its
+limit, and only ``link_up`` gates that request at the arbiter. The request is
+therefore granted in cycle 76 with no limit in the new period, and
+``a_credit_consume_ok`` stops the run. A completion run alone fails the same
+way in the same cycle. The containment unit raises ``contained`` in the cycle
+after every fall of ``link_up``, which stops every grant, so the block cannot
+reach this case, and a fall of two cycles or more clears the grant request
+before ``link_up`` is high again.
+
 Completion tracker timeout
 --------------------------
 

@@ -40,10 +40,21 @@ TESTS += [("test_odr_tx_sources", name, seed)
           for name in ("test_np_encode", "test_np_stamp", "test_np_credit", "test_cpl_stamp",
                        "test_cpl_pass_np", "test_cpl_credit", "test_contain_in_progress")
           for seed in RANDOM_SEEDS]
+TESTS += [("test_odr_tx_refund", name, seed)
+          for name in ("test_refund_contain_posted", "test_refund_contain_nonposted",
+                       "test_refund_contain_completion", "test_refund_link_after_contain",
+                       "test_refund_contain_after_link", "test_refund_contain_late_after_blip",
+                       "test_refund_blip_at_nullified_end")
+          for seed in RANDOM_SEEDS]
 
 
 # Known design faults, kept in the suite as expected failures
-ISSUES = {}
+ISSUES = {
+    "test_refund_contain_late_after_blip":
+        "an NP request or completion granted in the cycle after a one-cycle link_up fall, on the credit "
+        "test of the low cycle, with no limit yet in the new period (a_credit_consume_ok), when contained "
+        "comes 2 or more cycles after the fall",
+}
 
 
 def case_id(entry):
