@@ -168,6 +168,7 @@ module odr_credit_checker
 (
     input logic                         clk,
     input logic                         rst_n,
+    input logic                         link_up,
     input logic         [FC_DATA_W-1:0] need_data,
     input logic                         ok,
     input logic                         consume,
@@ -181,10 +182,11 @@ module odr_credit_checker
   logic [FC_DATA_W-1:0] data_gap;
   logic                 expected_ok;
 
-  // Apply the PCIe modular test to the reported limit and used counts
+  // Apply the PCIe modular test to the reported limit and used counts, with no credit while
+  // link_up is low
   assign hdr_gap = stat.hdr_limit - (stat.hdr_used + 1'b1);
   assign data_gap = stat.data_limit - (stat.data_used + need_data);
-  assign expected_ok = stat.init && (stat.hdr_inf || (hdr_gap <= HDR_HALF))
+  assign expected_ok = stat.init && link_up && (stat.hdr_inf || (hdr_gap <= HDR_HALF))
       && (stat.data_inf || (data_gap <= DATA_HALF));
 
   // Consume only with credit
@@ -401,6 +403,7 @@ bind odr_skid odr_skid_checker #(
 bind odr_credit odr_credit_checker u_credit_checker (
     .clk      (clk),
     .rst_n    (rst_n),
+    .link_up  (link_up),
     .need_data(need_data),
     .ok       (ok),
     .consume  (consume),

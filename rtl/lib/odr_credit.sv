@@ -49,7 +49,9 @@ module odr_credit
   assign data_gap = data_left - need_data;
   assign hdr_ok   = hdr_inf || ((hdr_left != '0) && (hdr_left <= HDR_HALF + 1'b1));
   assign data_ok  = data_inf || (data_gap <= DATA_HALF);
-  assign ok       = init && hdr_ok && data_ok;
+  // Give no credit in a cycle with link_up low, because init is cleared only at its end and a
+  // grant request registered from it would reach the next link period
+  assign ok       = init && link_up && hdr_ok && data_ok;
 
   // Limits, set by the first update after link-up
   always_ff @(posedge clk) begin

@@ -81,6 +81,8 @@ module odr_tx_out
   logic                                      skid_old;
   logic                                      tlp_old;
 
+  logic     [    SOURCES-1:0]                consume_q;
+  logic     [    SOURCES-1:0][FC_DATA_W-1:0] consume_data_q;
   logic     [    SOURCES-1:0][ FC_HDR_W-1:0] held_hdr;
   logic     [    SOURCES-1:0][FC_DATA_W-1:0] held_data;
   logic     [    SOURCES-1:0][ FC_HDR_W-1:0] held_hdr_next;
@@ -265,28 +267,44 @@ module odr_tx_out
   // kept, because it still starts and then returns its credits as a nullified TLP.
   assign keep = out_valid && out.sop && !tx_ready && !out_old;
 
-  // The grant and the stream handshake arrive late, so each source's held count is worked out
-  // for every pair of grant and start and selected by them at the end.
+  // Count a grant into the held credits a cycle later, because the grant comes at the end of
+  // the arbiter. No grant is made in containment, so a grant of the cycle before still counts.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_up) begin
+      consume_q <= '0;
+    end else begin
+      consume_q <= consume;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    consume_data_q <= consume_data;
+  end
+
+  // The stream handshake arrives late, so each source's held count is worked out for every
+  // pair of grant and start and selected by them at the end.
   always_comb begin
     for (int t = 0; t < SOURCES; t++) begin
-      logic started;
-      logic [FC_HDR_W-1:0] hdr_up;
-      logic [FC_HDR_W-1:0] hdr_down;
+      logic                 started;
+      logic [ FC_HDR_W-1:0] hdr_up;
+      logic [ FC_HDR_W-1:0] hdr_down;
       logic [FC_DATA_W-1:0] data_up;
       logic [FC_DATA_W-1:0] data_down;
       logic [FC_DATA_W-1:0] data_swap;
+      logic [          1:0] step;
       started   = taken && out.sop && !out_old && (out.src == tx_src_e'(t));
       hdr_up    = held_hdr[t] + 1'b1;
       hdr_down  = held_hdr[t] - 1'b1;
-      data_up   = held_data[t] + consume_data[t];
+      data_up   = held_data[t] + consume_data_q[t];
       data_down = held_data[t] - out.need;
-      data_swap = held_data[t] + consume_data[t] - out.need;
-      case ({consume[t], started})
+      data_swap = held_data[t] + consume_data_q[t] - out.need;
+      step      = {consume_q[t], started};
+      case (step)
         2'b10:   held_hdr_next[t] = hdr_up;
         2'b01:   held_hdr_next[t] = hdr_down;
         default: held_hdr_next[t] = held_hdr[t];
       endcase
-      case ({consume[t], started})
+      case (step)
         2'b11:   held_data_next[t] = data_swap;
         2'b10:   held_data_next[t] = data_up;
         2'b01:   held_data_next[t] = data_down;

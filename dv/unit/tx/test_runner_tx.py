@@ -49,12 +49,7 @@ TESTS += [("test_odr_tx_refund", name, seed)
 
 
 # Known design faults, kept in the suite as expected failures
-ISSUES = {
-    "test_refund_contain_late_after_blip":
-        "an NP request or completion granted in the cycle after a one-cycle link_up fall, on the credit "
-        "test of the low cycle, with no limit yet in the new period (a_credit_consume_ok), when contained "
-        "comes 2 or more cycles after the fall",
-}
+ISSUES = {}
 
 
 def case_id(entry):
