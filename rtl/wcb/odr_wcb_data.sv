@@ -55,6 +55,7 @@ module odr_wcb_data
   logic near_pop;
   logic store_write;
   logic [IDX_W-1:0] open_slot;
+  logic [SEQ_W-1:0] commit_seen;
   logic data_pending;
   logic data_live;
   logic at_open;
@@ -83,13 +84,30 @@ module odr_wcb_data
   assign data_slot = data_seq[IDX_W-1:0];
   assign open_slot = open_seq[IDX_W-1:0];
 
+  // Register the commit pointer in the RAM build
+  // It reaches this unit at the end of a path from the commit stage and steers the store read
+  // and the writes of both queues, so a line's data starts a cycle after its commit there.
+  if (USE_RAM) begin : g_commit_reg
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        commit_seen <= '0;
+      end else if (clear) begin
+        commit_seen <= clear_seq;
+      end else begin
+        commit_seen <= commit;
+      end
+    end
+  end else begin : g_commit_wire
+    assign commit_seen = commit;
+  end
+
   // Locate the line under the data pointer
   // The data queue is three deep because its count is registered and a store read lands a cycle
   // after it is issued, so two entries would leave a bubble every third line.
   // Data never passes the descriptor pointer, so a slot is reused only after its descriptor has
   // been copied out.
   assign data_live = live[data_slot];
-  assign data_pending = (data_seq != commit) && ((data_seq != desc_seq) || desc_step);
+  assign data_pending = (data_seq != commit_seen) && ((data_seq != desc_seq) || desc_step);
   assign at_open = open_valid && (data_seq == open_seq);
   assign at_near = near_valid && (near_seq == data_seq);
   assign data_room = ((DATA_CNT_W + 1)'(entry_count) + (DATA_CNT_W + 1)'(read_pending)) <
