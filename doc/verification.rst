@@ -1306,37 +1306,103 @@ clearing at the fall to cover it. The device model returns such credits into
 its own new count, so ``check_credit_state`` of ``test_contain.py`` would
 accept the faulty count, and the link tests compare with the ledger instead.
 
+The random test ``test_contain_credits_random`` keeps the partner's limits
+small under traffic of every credit type and contains port 0 eight times in
+random order, three times by a software trigger and once by each fall of
+``link_up`` of 1, 2, 3, 4 and 5 sampled cycles. It runs on both builds at the
+three seeds. Four host lanes issue bufferable writes of 1 to 256 bytes,
+full-cover writes to doorbells that the buffer combines and supersedes,
+barriers, host reads of up to 512 bytes and configuration reads and writes,
+and the device sends MRds of up to 512 bytes, which the block answers with
+CplDs. MPS is 128 or 256 bytes, and every up period starts with new limits.
+
+=============  ==============  ==================================================
+Credit type    Header limit    Data limit
+=============  ==============  ==================================================
+posted         1, 2, 3, 5, 8   ``m``, ``m + 4``, ``2m`` or ``3m``, where ``m`` is
+                               MPS / 16
+non-posted     1 to 4          1, 2 or 4
+completion     1 to 4          as posted
+=============  ==============  ==================================================
+
+Each field is infinite with a probability of 0.1, and non-posted data with
+0.4. The partner returns the credits of a TLP 0 to 100 cycles after it has
+arrived whole. After a fall it gives the first update of each type one cycle
+after the rise, or with a probability of 0.5 holds it back for 100 to 1,500
+cycles, so that the port is often released while a type still has no
+credits. ``tx_ready`` is high with a probability of 0.5 to 1 in each cycle,
+and each low draw holds it low for 1 to 20 cycles. Each trigger is aimed at a
+TLP in progress, at a beat that waits for ``tx_ready`` or at any cycle.
+Before a fall of ``link_up`` the test stops the receive stream, because the
+data link layer presents no beat while ``link_up`` is low. After the trigger
+it waits for DRAINED, writes ARM and then RELEASE, and sends a write, a
+doorbell, a barrier, a host read, a configuration read and a device read.
+Each must complete with OKAY, and a TLP of every credit type must reach the
+partner, before the random traffic resumes.
+
+A partner ledger judges every TLP start on the stream against the limits that
+the partner gave in the current up period and the credits of the TLPs that it
+has received whole in that period. A TLP that starts beyond a limit, or
+before the first update of its type in the period, fails the test once it
+arrives whole. A nullified TLP, or a TLP that does not lie wholly inside one
+up period, is discarded as a data link layer discards it, and the partner
+returns the credits of exactly the TLPs that the ledger counts. After each
+trigger, after each release and at the end, once nothing is in flight,
+CREDIT_*_USED must equal the ledger's counts and CREDIT_*_LIMIT the limits
+last given, with INIT clear for a type that has had no update since the rise,
+and ERR_STATUS must hold the bit of the trigger alone. The write and read
+models, the completion check of ``test_system.py`` and the containment start
+bound of ``test_contain.py`` run throughout, and the models must report no
+error at any of those points.
+
 The tests were run with ``python3 -m pytest -n 2
 dv/tests/test_runner_tx_credits.py`` on the design before and after the
-transmit fixes (6736eab).
+transmit fixes (6736eab). ``test_contain_credits_random`` was added later and
+was run on the current design only.
 
-====================================  =====  ==============  ================
-Test                                  Build  With the fixes  Before the fixes
-====================================  =====  ==============  ================
-``test_np_wait_lines_x1``             small  passed, 1,099   failed, 6,952
-``test_np_wait_lines_x1``             large  passed, 1,231   failed, 7,060
-``test_np_wait_lines_x2``             small  passed, 1,139   passed, 1,139
-``test_np_wait_lines_x2``             large  passed, 1,391   passed, 1,391
-``test_np_wait_lines_x3``             small  passed, 1,179   failed, 7,032
-``test_np_wait_lines_x3``             large  passed, 1,551   failed, 7,380
-``test_np_wait_lines_x4``             small  passed, 1,219   passed, 1,219
-``test_np_wait_lines_x4``             large  passed, 1,711   passed, 1,711
-``test_np_wait_lines_x5``             small  passed, 1,259   failed, 7,112
-``test_np_wait_lines_x5``             large  passed, 1,871   failed, 7,700
-``test_np_wait_lines_x8``             small  passed, 1,379   passed, 1,379
-``test_np_wait_lines_x8``             large  passed, 2,351   passed, 2,351
-``test_np_wait_burst_return``         small  passed, 1,277   failed, 7,142
-``test_np_wait_burst_return``         large  passed, 1,889   failed, 7,730
-``test_np_wait_trickle_return``       small  passed, 1,006   passed, 1,006
-``test_np_wait_trickle_return``       large  passed, 1,855   failed, 7,704
-``test_np_wait_overlap``              small  passed, 1,801   passed, 1,801
-``test_np_wait_overlap``              large  passed, 2,480   passed, 2,480
-``test_link_down_posted_mid_tlp``     small  passed, 1,381   failed, 1,372
-``test_link_down_posted_waiting``     small  passed, 1,374   failed, 1,366
-``test_link_down_nonposted_waiting``  small  passed, 1,344   failed, 1,340
-``test_link_blip_posted_mid_tlp``     small  passed, 1,347   failed, 1,338
-``test_link_blip_nonposted_waiting``  small  passed, 1,310   failed, 1,307
-====================================  =====  ==============  ================
+==============================================  =====  ==============  ================
+Test                                            Build  With the fixes  Before the fixes
+==============================================  =====  ==============  ================
+``test_np_wait_lines_x1``                       small  passed, 1,099   failed, 6,952
+``test_np_wait_lines_x1``                       large  passed, 1,231   failed, 7,060
+``test_np_wait_lines_x2``                       small  passed, 1,139   passed, 1,139
+``test_np_wait_lines_x2``                       large  passed, 1,391   passed, 1,391
+``test_np_wait_lines_x3``                       small  passed, 1,179   failed, 7,032
+``test_np_wait_lines_x3``                       large  passed, 1,551   failed, 7,380
+``test_np_wait_lines_x4``                       small  passed, 1,219   passed, 1,219
+``test_np_wait_lines_x4``                       large  passed, 1,711   passed, 1,711
+``test_np_wait_lines_x5``                       small  passed, 1,259   failed, 7,112
+``test_np_wait_lines_x5``                       large  passed, 1,871   failed, 7,700
+``test_np_wait_lines_x8``                       small  passed, 1,379   passed, 1,379
+``test_np_wait_lines_x8``                       large  passed, 2,351   passed, 2,351
+``test_np_wait_burst_return``                   small  passed, 1,277   failed, 7,142
+``test_np_wait_burst_return``                   large  passed, 1,889   failed, 7,730
+``test_np_wait_trickle_return``                 small  passed, 1,006   passed, 1,006
+``test_np_wait_trickle_return``                 large  passed, 1,855   failed, 7,704
+``test_np_wait_overlap``                        small  passed, 1,801   passed, 1,801
+``test_np_wait_overlap``                        large  passed, 2,480   passed, 2,480
+``test_link_down_posted_mid_tlp``               small  passed, 1,381   failed, 1,372
+``test_link_down_posted_waiting``               small  passed, 1,374   failed, 1,366
+``test_link_down_nonposted_waiting``            small  passed, 1,344   failed, 1,340
+``test_link_blip_posted_mid_tlp``               small  passed, 1,347   failed, 1,338
+``test_link_blip_nonposted_waiting``            small  passed, 1,310   failed, 1,307
+``test_contain_credits_random-seed20240607``    small  passed, 36,045  not run
+``test_contain_credits_random-seed20240607``    large  passed, 32,140  not run
+``test_contain_credits_random-seed11``          small  passed, 35,132  not run
+``test_contain_credits_random-seed11``          large  passed, 32,848  not run
+``test_contain_credits_random-seed12``          small  passed, 30,829  not run
+``test_contain_credits_random-seed12``          large  passed, 30,821  not run
+==============================================  =====  ==============  ================
+
+In the six runs of ``test_contain_credits_random`` 1,763 to 2,741 TLPs
+reached the partner whole, 51 to 403 TLPs of each type took the last credit
+of a limit, and CREDIT_*_USED matched the ledger at all 17 quiet points of
+each run. The ledger discarded up to nine TLPs a run, all in the cycles that
+the specification leaves to a trigger. They were nullified ends, TLPs that
+ended whole while ``link_up`` was low, and, on the large build at seed 11, a
+one-beat MWr that waited at ``tx_ready`` through a fall and left with
+``tx_nullify`` before the first posted update. A sweep of the small build at
+seeds 1 to 8 passed as well.
 
 Before the fixes the failing request tests sent five requests within 21
 cycles of the credit return and never sent the sixth, a CfgRd0, although

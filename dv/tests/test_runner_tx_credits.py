@@ -25,10 +25,11 @@ TX_CREDIT_TESTS = [
     "test_link_down_nonposted_waiting",
     "test_link_blip_posted_mid_tlp",
     "test_link_blip_nonposted_waiting",
+    "test_contain_credits_random",
 ]
 
-# The held requests against the 32-line ring of the large build
-TX_CREDIT_LARGE_TESTS = [name for name in TX_CREDIT_TESTS if name.startswith("test_np_wait")]
+# The held requests against the 32-line ring of the large build, and the random test of both builds
+TX_CREDIT_LARGE_TESTS = [name for name in TX_CREDIT_TESTS if name.startswith(("test_np_wait", "test_contain"))]
 
 TX_CREDIT_ISSUES = {}
 

@@ -1,6 +1,7 @@
 # Transmit credit tests
 
 import logging
+import random
 import sys
 from pathlib import Path
 
@@ -15,6 +16,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import test_contain as contain  # noqa: E402
 import test_corner as corner  # noqa: E402
 import test_reads as reads  # noqa: E402
+import test_system as system  # noqa: E402
 from odr_device import (  # noqa: E402
     COMPLETION,
     CREDIT_TYPES,
@@ -28,7 +30,9 @@ from odr_device import (  # noqa: E402
     fits,
     wire_to_bytes,
 )
-from odr_model import OKAY, SLVERR, config_target  # noqa: E402
+from odr_env import OdrEnv, seed_from_env  # noqa: E402
+from odr_inbound_model import InboundModel, completion_boundary, dma_completions  # noqa: E402
+from odr_model import OKAY, SLVERR, ReadModel, config_target  # noqa: E402
 from test_long_waits import LINE_BYTES, lines_at_device, write_lines  # noqa: E402
 
 log = logging.getLogger("cocotb.odr.tx_credits")
@@ -601,3 +605,631 @@ async def test_link_blip_posted_mid_tlp(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_link_blip_nonposted_waiting(dut):
     await link_fall(dut, NON_POSTED, 0, blip=True)
+
+
+# Random traffic of every credit type across software triggers, falls of link_up and releases
+RANDOM_SEED_OFFSET = 613
+
+# Three software triggers and one fall of link_up for each drop length in cycles, in random order
+EPISODES = ("software", "software", "software", 1, 2, 3, 4, 5)
+TRAFFIC_CYCLES = (1500, 4000)
+HOST_LANES = 4
+HOST_KINDS = ("write", "doorbell", "read", "barrier", "config_read", "config_write")
+HOST_WEIGHTS = (34, 20, 28, 4, 8, 6)
+HOT_DOORBELLS = 4
+DOORBELL_END = system.DOORBELL_OFFSET + system.DOORBELL_SPAN
+INBOUND_OUTSTANDING = 6
+INBOUND_BYTES = 512
+ZERO_LENGTH_READS = 0.04
+
+# tx_ready draws, each low draw holding it low for 1 to TX_STALL_CYCLES cycles
+TX_READY_CHOICES = (1.0, 0.9, 0.75, 0.5)
+TX_STALL_CYCLES = 20
+RETURN_DELAYS = (0, 4, 16, 48, 100)
+BACKPRESSURE_CYCLES = (300, 1500)
+
+# Where the stream is when the trigger comes
+AIMS = ("mid_tlp", "waiting", "any")
+AIM_CYCLES = 2000
+
+# First updates of a new up period held back by the partner, so that the port can be released before them
+LATE_UPDATES = 0.5
+LATE_UPDATE_CYCLES = (100, 1500)
+LATE_UPDATE_MARGIN = 200
+
+# Testbench bounds in cycles
+SETTLE_WAIT_CYCLES = 20000
+DRAIN_WAIT_CYCLES = 4000
+RELEASE_WAIT_CYCLES = 4
+TRIGGER_SEEN_CYCLES = 8
+QUIET_SETTLE_CYCLES = 16
+PROBE_BYTES = 64
+FIELD_NAMES = ("header", "data")
+REGISTER_FIELDS = ("HDR", "DATA")
+
+
+def partner_credits(rng, mps_credits):
+    """Initial limits of one up period, small enough that TLPs wait for returns, with an infinite field at times."""
+    def field(choices, infinite):
+        return 0 if rng.random() < infinite else rng.choice(choices)
+
+    data = (mps_credits, mps_credits + 4, 2 * mps_credits, 3 * mps_credits)
+    return {
+        POSTED: (field((1, 2, 3, 5, 8), 0.1), field(data, 0.1)),
+        NON_POSTED: (field((1, 2, 3, 4), 0.1), field((1, 2, 4), 0.4)),
+        COMPLETION: (field((1, 2, 3, 4), 0.1), field(data, 0.1)),
+    }
+
+
+class PartnerLedger(CreditLedger):
+    """Credits as the link partner's data link layer counts them, which also drives the partner's returns.
+
+    A TLP counts once it has arrived whole within one up period, so a nullified TLP and a TLP that does not lie
+    wholly inside one up period are discarded, as the data link layer discards them. Each start is judged against
+    the limits given in the current period and the TLPs received whole in it. A failed verdict is an error once
+    that TLP arrives whole, and is only logged when the TLP is discarded, because the partner never holds it.
+    """
+
+    def __init__(self, env, port):
+        super().__init__(env, port)
+        self.device = env.devices[port]
+        self.device.auto_return = False
+        self.excused = []
+        self.nullified = 0
+        self.cut_off = []
+        self.received = {kind: 0 for kind in CREDIT_TYPES}
+        self.at_limit = {kind: 0 for kind in CREDIT_TYPES}
+
+    def beat(self, cycle):
+        sop = int(self.tx["sop"].value)
+        eop = int(self.tx["eop"].value)
+        nullify = int(self.tx["nullify"].value)
+        if sop:
+            data = int(self.tx["data"].value)
+            dws = [(data >> (32 * index)) & 0xFFFFFFFF for index in range(DW_PER_BEAT)]
+            header = Tlp.unpack_header(wire_to_bytes(dws[:4 if (dws[0] >> 29) & 1 else 3])[0])
+            kind = credit_type(header)
+            need = credit_need(header)
+            verdict = self.judge(cycle, kind, need, header.fmt_type.name) if self.up else None
+            self.open = dict(kind=kind, need=need, period=self.period, up=self.up, start=cycle, verdict=verdict,
+                             name=header.fmt_type.name)
+        if not eop or self.open is None:
+            return
+        tlp, self.open = self.open, None
+
+        # Discard what the data link layer would not deliver
+        if nullify or not tlp["up"] or tlp["period"] != self.period:
+            self.nullified += bool(nullify)
+            if not nullify:
+                self.cut_off.append(f"{tlp['name']} from cycle {tlp['start']} to {cycle}")
+            if tlp["verdict"]:
+                self.excused.append(tlp["verdict"])
+            return
+        if tlp["verdict"]:
+            self.error(tlp["verdict"])
+
+        # Count the TLP and return its credits after the partner's delay
+        kind = tlp["kind"]
+        need = tlp["need"]
+        consumed = self.consumed[kind]
+        consumed[0] = (consumed[0] + need[0]) % HDR_RANGE
+        consumed[1] = (consumed[1] + need[1]) % DATA_RANGE
+        self.starts.append((tlp["start"], kind, self.period))
+        self.received[kind] += 1
+        self.at_limit[kind] += any(limit == used for limit, used in zip(self.limits[kind] or (), consumed))
+        self.device.pending_returns.append((cycle + self.device.return_delay, kind, *need))
+
+    def judge(self, cycle, kind, need, name):
+        where = f"cycle {cycle}: {name} needing {need[0]} header and {need[1]} data credits"
+        limits = self.limits[kind]
+        if limits is None:
+            return f"{where} started with no {kind} credit update since link_up rose"
+        for field, (limit, size) in enumerate(zip(limits, (HDR_RANGE, DATA_RANGE))):
+            consumed = self.consumed[kind][field]
+            if limit is not None and not fits(limit, consumed, need[field], size):
+                return (f"{where} started beyond the {kind} {FIELD_NAMES[field]} limit {limit}, with {consumed} "
+                        "received whole in this up period")
+        return None
+
+
+class LinkDrop:
+    """Drop and raise link_up from the cycle loop, after the partner has driven its inputs for the cycle.
+
+    Driving from here keeps the partner's first update at least one cycle after the rise and keeps every update of
+    the old period off the cycle in which link_up is first sampled low, whatever order the coroutines run in.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.device = bench.env.devices[PORT]
+        self.cycles = None
+        self.credits = None
+        self.delays = {}
+        self.fall = None
+        self.late = {}
+        bench.env.cycle_listeners.append(self.sample)
+
+        # Show no credit of a type whose first update is held back, so that the write model counts the wait as a
+        # credit shortage
+        self.partner_available = self.device.available
+        self.device.available = self.available
+
+    def available(self, kind):
+        return (0, 0) if kind in self.late else self.partner_available(kind)
+
+    def arm(self, cycles, credits, delays):
+        self.cycles = cycles
+        self.credits = credits
+        self.delays = delays
+        self.fall = None
+
+    def due_within(self, cycle, margin):
+        return any(due - cycle <= margin for due, _ in self.late.values())
+
+    def sample(self, cycle):
+        device = self.device
+        for kind, (due, update) in list(self.late.items()):
+            if cycle >= due:
+                device.pending_updates[kind].append(update)
+                del self.late[kind]
+        if self.cycles is None:
+            return
+        if self.fall is None:
+            self.fall = cycle
+            self.late.clear()
+            device.link_up.value = 0
+            device.link = False
+            for queue in device.pending_updates.values():
+                queue.clear()
+            device.pending_returns.clear()
+            for valid, _, _ in device.fc.values():
+                valid.value = 0
+            self.bench.contain(cycle + 1, f"link_up low for {self.cycles} cycles")
+        elif cycle == self.fall + self.cycles:
+            for kind, credits in self.credits.items():
+                self.bench.env.set_credits(PORT, kind, *credits)
+            device.bring_link_up()
+
+            # Hold back the first update of some types
+            for kind, delay in self.delays.items():
+                if delay:
+                    self.late[kind] = (cycle + delay, device.pending_updates[kind].pop())
+            self.cycles = None
+
+
+class CreditTrafficBench:
+    """Host writes, doorbells, host reads and device reads on port 0 under small partner limits."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.env = OdrEnv(dut, seed_from_env() + RANDOM_SEED_OFFSET)
+        self.rng = self.env.rng
+        self.failures = []
+        self.stop = False
+        self.paused = False
+        self.inbound_paused = False
+        self.busy = 0
+        self.tag = 0
+        self.trigger = None
+        self.met = None
+        self.errors_seen = 0
+        self.counts = {kind: 0 for kind in HOST_KINDS + ("device_read",)}
+
+    def error(self, text):
+        log.error("%s", text)
+        self.failures.append(text)
+
+    def check(self, condition, text):
+        if not condition:
+            self.error(text)
+        return condition
+
+    async def start(self):
+        env = self.env
+        rng = self.rng
+        self.mps = rng.randrange(2)
+        self.mps_credits = (128 << self.mps) // 16
+        for kind, credits in partner_credits(rng, self.mps_credits).items():
+            env.set_credits(PORT, kind, *credits)
+        self.ledger = PartnerLedger(env, PORT)
+        self.tx = contain.TxWatch(env, PORT)
+        contain.ApbWatch(env, self.software_trigger_seen)
+        self.link_drop = LinkDrop(self)
+        self.stream = {name: getattr(env.dut, f"p{PORT}_tx_{name}") for name in ("valid", "ready")}
+        await env.start()
+        env.attach_rx_drivers(gap=0.05, start="random")
+        self.reads = ReadModel(env.model, env.devices).attach(env)
+
+        # Configure the port, its partner and the device-side memories
+        rcb128 = rng.randrange(2)
+        boundary_code = rng.randrange(3)
+        hold = rng.choice((16, 32, 64))
+        await env.setup_port(PORT, mps=self.mps, rcb128=rcb128, cpl_boundary=boundary_code)
+        await env.setup_memory_window(PORT, system.axi_base(PORT), system.pcie_base(PORT), system.WINDOW_LOG2,
+                                      combine=True)
+        await env.setup_config_window(PORT, system.config_base(PORT))
+        await env.setup_doorbells(PORT, system.doorbell_address(PORT, 0), system.DOORBELL_STRIDE_LOG2,
+                                  system.DOORBELL_COUNT)
+        await env.set_hold(PORT, hold)
+        device = env.devices[PORT]
+        device.attach_completer(env.rx[PORT])
+        device.completer_id = env.model.settings[PORT].sec_bus << 8
+        device.rcb_bytes = 128 if rcb128 else 64
+        device.cpl_delay = (2, 60)
+        device.split = 0.5
+        device.reorder = True
+        for offset in range(system.HOST_SPAN):
+            device.memory[system.pcie_base(PORT) + offset] = rng.randrange(256)
+        self.inbound = InboundModel(PORT, self.mps)
+        self.boundary = completion_boundary(boundary_code, rcb128, self.mps)
+        data = rng.randbytes(system.DMA_SPAN)
+        env.dma[PORT].write(system.dma_read_base(PORT), data)
+        for index, value in enumerate(data):
+            self.inbound.memory[system.dma_read_base(PORT) + index] = value
+        self.cpl = system.CompletionPort(self, PORT)
+        env.set_host_backpressure(w_gap=0.05, b_stall=0.1)
+        log.info("port %d: MPS %d, RCB %d, completion boundary %d, hold %d, partner credits %s", PORT,
+                 128 << self.mps, device.rcb_bytes, self.boundary, hold, device.initial)
+
+    # Traffic lanes
+    async def host_lane(self):
+        rng = random.Random(self.rng.random())
+        while not self.stop:
+            if self.paused:
+                await ClockCycles(self.dut.clk, 8)
+                continue
+            kind = rng.choices(HOST_KINDS, weights=HOST_WEIGHTS)[0]
+            self.counts[kind] += 1
+            self.busy += 1
+            try:
+                await self.host_operation(rng, kind)
+            finally:
+                self.busy -= 1
+            if rng.random() < 0.1:
+                await ClockCycles(self.dut.clk, rng.randint(1, 40))
+
+    async def host_operation(self, rng, kind):
+        env = self.env
+        awid = rng.randrange(16)
+        base = system.axi_base(PORT)
+        offset = rng.randrange(system.HOST_SPAN)
+        if system.DOORBELL_OFFSET <= offset < DOORBELL_END:
+            offset = DOORBELL_END + (offset - system.DOORBELL_OFFSET)
+        room = 0x1000 - (offset & 0xFFF)
+        config = system.config_base(PORT) + reads.ecam_offset(0, rng.randrange(8), rng.randrange(1024))
+        if kind == "write":
+            size = rng.randrange(6)
+            length = max(1, min(rng.randint(1, 256), room, system.MAX_BEATS << size))
+            if offset < DOORBELL_END and offset + length > system.DOORBELL_OFFSET:
+                length = system.DOORBELL_OFFSET - offset
+            await env.host_write(base + offset, rng.randbytes(length), awid=awid, size=size)
+        elif kind == "doorbell":
+            number = rng.randrange(HOT_DOORBELLS) if rng.random() < 0.7 else rng.randrange(system.DOORBELL_COUNT)
+            await env.host_write(system.doorbell_address(PORT, number), rng.randbytes(4), awid=awid, size=2)
+        elif kind == "barrier":
+            await env.host_write(base + (offset & ~3), rng.randbytes(4), awid=awid, size=2,
+                                 cache=system.BARRIER_CACHE)
+        elif kind == "read":
+            size = rng.randrange(6)
+            length = max(1, min(rng.randint(1, 512), room, 2 * system.MAX_BEATS << size))
+            await env.host_read(base + offset, length, arid=awid, size=size)
+        elif kind == "config_read":
+            await env.host_read(config, 4, arid=awid, size=2)
+        else:
+            await env.host_write(config, rng.randbytes(4), awid=awid, size=2)
+
+    def next_tag(self):
+        self.tag = (self.tag + 1) % 256
+        return self.tag
+
+    def send_device_read(self, count, offset):
+        """Send an MRd from the device and register the CplDs that must answer it."""
+        tlp = system.make_mrd(system.dma_read_base(PORT) + offset, count, self.next_tag())
+        label = f"port {PORT} MRd {tlp.address:#x} len {tlp.length} tag {tlp.tag}"
+        outcome = self.inbound.expect(tlp)
+        self.check(outcome.kind == "read", f"{label}: the inbound model takes it as {outcome.kind}")
+        self.cpl.expect(tlp, dma_completions(tlp, self.boundary, self.inbound.read_bytes), label)
+        self.env.rx[PORT].send(tlp)
+        self.counts["device_read"] += 1
+        return tlp.tag
+
+    async def inbound_lane(self):
+        rng = random.Random(self.rng.random())
+        while not self.stop:
+            if self.paused or self.inbound_paused or len(self.cpl.owed()) >= INBOUND_OUTSTANDING:
+                await ClockCycles(self.dut.clk, 8)
+                continue
+            count = 0 if rng.random() < ZERO_LENGTH_READS else rng.randint(1, INBOUND_BYTES)
+            offset = rng.randrange(system.DMA_SPAN - 0x1000)
+            self.send_device_read(min(count, 0x1000 - (offset & 0xFFF)), offset)
+            await ClockCycles(self.dut.clk, rng.randint(4, 60))
+
+    async def backpressure_lane(self):
+        rng = random.Random(self.rng.random())
+        device = self.env.devices[PORT]
+        while not self.stop:
+            self.env.set_tx_ready(rng.choice(TX_READY_CHOICES), stall_length=TX_STALL_CYCLES, ports=[PORT])
+            device.return_delay = rng.choice(RETURN_DELAYS)
+            await ClockCycles(self.dut.clk, rng.randint(*BACKPRESSURE_CYCLES))
+
+    # Containment bookkeeping, run in the trigger cycle
+    def software_trigger_seen(self, port, cycle, label):
+        if port == PORT:
+            self.contain(cycle, label)
+
+    def contain(self, cycle, label):
+        if self.trigger is not None:
+            return
+        env = self.env
+        self.trigger = cycle
+        self.paused = True
+        self.met = dict(in_tlp=self.tx.in_tlp,
+                        waiting=bool(int(self.stream["valid"].value) and not int(self.stream["ready"].value)))
+        env.model.contain(PORT)
+        self.reads.contain(PORT, cycle)
+        for waiting in env.model.outstanding_b.values():
+            for write in waiting:
+                if write.port == PORT and write.kind == "config":
+                    write.expected = None
+        self.tx.arm(cycle, label)
+        self.cpl.contain()
+        device = env.devices[PORT]
+        device.cpl_queue.clear()
+        device.forget_outstanding()
+        log.info("cycle %d: port %d %s, TLP on the stream %s, beat waiting for tx_ready %s", cycle, PORT, label,
+                 self.met["in_tlp"], self.met["waiting"])
+
+    async def aim(self, aim):
+        """Wait until a TLP is in progress or a beat waits for tx_ready, as aim asks."""
+        if aim == "mid_tlp":
+            return await corner.wait_until(self.env, lambda: self.tx.in_tlp, AIM_CYCLES)
+        if aim == "waiting":
+            return await corner.wait_until(
+                self.env, lambda: int(self.stream["valid"].value) and not int(self.stream["ready"].value), AIM_CYCLES)
+        return True
+
+    async def quiet_receive(self):
+        """Stop the receive stream before a fall of link_up, since the data link layer presents no beat then."""
+        env = self.env
+        driver = env.rx[PORT]
+        self.inbound_paused = True
+        env.devices[PORT].withhold_completions = True
+        quiet = await corner.wait_until(env, lambda: not driver.busy and driver.np_released == driver.np_sent,
+                                        DRAIN_WAIT_CYCLES, step=4)
+        self.check(quiet, f"receive stream busy {driver.busy}, {driver.np_sent} NP requests and "
+                          f"{driver.np_released} rx_np_release pulses {DRAIN_WAIT_CYCLES} cycles before the fall")
+
+    async def drop_link(self, cycles):
+        """Hold link_up low for a number of sampled cycles, and bring the partner up with new initial limits."""
+        env = self.env
+        done = len(self.ledger.falls)
+        delays = {kind: self.rng.randint(*LATE_UPDATE_CYCLES) if self.rng.random() < LATE_UPDATES else 0
+                  for kind in CREDIT_TYPES}
+        self.link_drop.arm(cycles, partner_credits(self.rng, self.mps_credits), delays)
+        log.info("cycle %d: first updates after the rise held back %s cycles", env.cycle, delays)
+        risen = await corner.wait_until(env, lambda: len(self.ledger.falls) > done and self.ledger.falls[-1][1],
+                                        cycles + 8)
+        if self.check(risen, f"link_up did not rise again within {cycles + 8} cycles"):
+            fall, rise = self.ledger.falls[-1]
+            self.check(rise - fall == cycles, f"link_up sampled low from cycle {fall} to {rise}, expected "
+                                              f"{cycles} cycles")
+
+    # Quiet points
+    async def quiet(self, where):
+        """Wait until nothing is in flight and every credit return has reached the block."""
+        env = self.env
+        device = env.devices[PORT]
+        driver = env.rx[PORT]
+
+        def idle():
+            return (self.busy == 0 and env.host_idle() and not driver.busy and not self.cpl.owed()
+                    and device.idle() and not int(self.stream["valid"].value) and not device.pending_returns
+                    and not any(device.pending_updates.values())
+                    and not self.link_drop.due_within(env.cycle, LATE_UPDATE_MARGIN))
+
+        done = await corner.wait_until(env, idle, SETTLE_WAIT_CYCLES, step=4)
+        if not self.check(done, f"{where}: traffic still in flight after {SETTLE_WAIT_CYCLES} cycles, "
+                                f"{self.busy} host operations, {len(self.cpl.owed())} device reads unanswered, "
+                                f"receive stream busy {driver.busy}, {len(device.pending_returns)} credit returns "
+                                "owed"):
+            await log_port_state(env)
+            return False
+        await ClockCycles(self.dut.clk, QUIET_SETTLE_CYCLES)
+        await self.check_credit_registers(where)
+        return True
+
+    async def check_credit_registers(self, where):
+        """Compare CREDIT_*_USED and CREDIT_*_LIMIT with the partner's counts and the limits it gave."""
+        env = self.env
+        used = await read_used(env)
+        for kind in CREDIT_TYPES:
+            self.check(used[kind] == self.ledger.used(kind),
+                       f"{where}: {USED_REGISTERS[kind]} {used[kind]}, the partner received {self.ledger.used(kind)} "
+                       "in this up period")
+            limits = self.ledger.limits[kind]
+            fields = await env.reg_read_fields(LIMIT_REGISTERS[kind], PORT)
+            if limits is None:
+                self.check(fields["INIT"] == 0, f"{where}: {LIMIT_REGISTERS[kind]} {fields} with no update given")
+                continue
+            expected = {"INIT": 1, "HDR_INF": int(limits[0] is None), "DATA_INF": int(limits[1] is None)}
+            for name, limit in zip(REGISTER_FIELDS, limits):
+                if limit is not None:
+                    expected[name] = limit
+            seen = {name: fields[name] for name in expected}
+            self.check(seen == expected, f"{where}: {LIMIT_REGISTERS[kind]} {seen}, the partner gave {expected}")
+        log.info("cycle %d: %s, consumed %s, limits %s", env.cycle, where, used, self.ledger.limits)
+
+    # Episodes of containment and release
+    async def episode(self, number, kind):
+        env = self.env
+        rng = self.rng
+        aim = rng.choice(AIMS)
+        where = f"episode {number}"
+        if kind == "software":
+            label = "software trigger"
+            code = contain.ERR_SW_TRIGGER
+            reached = await self.aim(aim)
+            await env.reg_write_fields("CONTAIN_CTRL", PORT, TRIGGER=1)
+        else:
+            label = f"link_up low for {kind} cycles"
+            code = contain.ERR_LINK_DOWN
+            await self.quiet_receive()
+            reached = await self.aim(aim)
+            await self.drop_link(kind)
+        seen = await corner.wait_until(env, lambda: self.trigger is not None, TRIGGER_SEEN_CYCLES)
+        self.check(seen, f"{where}: {label} not seen by the bench")
+        met = self.met
+
+        # Let the host see every answer, then forget what the device still owed
+        settled = await corner.wait_until(env, lambda: self.busy == 0 and env.host_idle(), SETTLE_WAIT_CYCLES,
+                                          step=4)
+        self.check(settled, f"{where}: host operations still open {SETTLE_WAIT_CYCLES} cycles after the {label}")
+        device = env.devices[PORT]
+        device.cpl_queue.clear()
+        device.forget_outstanding()
+        device.withhold_completions = False
+        await self.quiet(f"{where}, contained by the {label}")
+        status = await env.reg_read_fields("CONTAIN_STATUS", PORT)
+        errors = await env.reg_read("ERR_STATUS", PORT)
+        self.check(status["CONTAINED"] == 1 and status["LINK_UP"] == 1,
+                   f"{where}: CONTAIN_STATUS {status} after the {label}")
+        self.check(errors == 1 << code, f"{where}: ERR_STATUS {errors:#06x} after the {label}, expected "
+                                        f"{1 << code:#06x}")
+        await env.reg_write("ERR_STATUS", contain.ALL_CODES, PORT)
+        await env.reg_write("ERR_LOG", contain.LOG_VALID, PORT)
+
+        # Release once drained, then send traffic of every type
+        drained = await self.release(where)
+        await self.probe(where, env.cycle)
+        self.inbound_paused = False
+        self.paused = False
+        log.info("cycle %d: %s, %s aimed at %s (reached %s), met %s, released after %s cycles to drain", env.cycle,
+                 where, label, aim, reached, met, drained)
+
+    async def release(self, where):
+        env = self.env
+        start = env.cycle
+        drained = None
+        while env.cycle - start < DRAIN_WAIT_CYCLES:
+            if (await env.reg_read_fields("CONTAIN_STATUS", PORT))["DRAINED"]:
+                drained = env.cycle - start
+                break
+        self.check(drained is not None, f"{where}: DRAINED not set within {DRAIN_WAIT_CYCLES} cycles")
+        await env.reg_write_fields("CONTAIN_CTRL", PORT, ARM=1)
+        status = await env.reg_read_fields("CONTAIN_STATUS", PORT)
+        self.check(status["ARMED"] == 1, f"{where}: ARMED not set after ARM, {status}")
+        await env.reg_write_fields("CONTAIN_CTRL", PORT, RELEASE=1)
+        await ClockCycles(self.dut.clk, RELEASE_WAIT_CYCLES)
+        status = await env.reg_read_fields("CONTAIN_STATUS", PORT)
+        self.check(status["CONTAINED"] == 0 and status["ARMED"] == 0, f"{where}: after RELEASE {status}")
+
+        # Start the books of the port again
+        env.model.release(PORT)
+        self.reads.release(PORT)
+        self.cpl.release()
+        self.tx.close()
+        env.devices[PORT].forget_outstanding()
+        self.trigger = None
+        return drained
+
+    async def probe(self, where, released):
+        """Send a write, a doorbell, a host read, a configuration read and a device read, and wait for each."""
+        env = self.env
+        rng = self.rng
+        base = system.axi_base(PORT)
+        offset = rng.randrange(DOORBELL_END, system.HOST_SPAN - PROBE_BYTES) & ~(PROBE_BYTES - 1)
+        config = system.config_base(PORT) + reads.ecam_offset(0, rng.randrange(8), rng.randrange(1024))
+        tag = self.send_device_read(PROBE_BYTES, rng.randrange(system.DMA_SPAN // PROBE_BYTES) * PROBE_BYTES)
+        tasks = [
+            ("write", env.host_write_nowait(base + offset, rng.randbytes(PROBE_BYTES), awid=1)),
+            ("doorbell", env.host_write_nowait(system.doorbell_address(PORT, rng.randrange(HOT_DOORBELLS)),
+                                               rng.randbytes(4), awid=2, size=2)),
+            ("barrier", env.host_write_nowait(base + offset + PROBE_BYTES - 4, rng.randbytes(4), awid=1, size=2,
+                                              cache=system.BARRIER_CACHE)),
+            ("read", cocotb.start_soon(env.host_read(base + rng.randrange(system.HOST_SPAN // PROBE_BYTES)
+                                                     * PROBE_BYTES, PROBE_BYTES, arid=3))),
+            ("config_read", cocotb.start_soon(env.host_read(config, 4, arid=4, size=2))),
+        ]
+        for name, task in tasks:
+            done = await corner.wait_until(env, task.done, SETTLE_WAIT_CYCLES, step=4)
+            if self.check(done, f"{where}: {name} after the release unanswered after {SETTLE_WAIT_CYCLES} cycles"):
+                response = task.result()
+                self.check(response.resp == OKAY, f"{where}: {name} after the release answered {response.resp}")
+        answered = await corner.wait_until(env, lambda: tag not in self.cpl.pending, SETTLE_WAIT_CYCLES, step=4)
+        self.check(answered, f"{where}: device read tag {tag} after the release not answered")
+        await self.quiet(f"{where}, after the release")
+        sent = {kind: self.ledger.sent_since(kind, released) for kind in CREDIT_TYPES}
+        self.check(all(sent.values()), f"{where}: TLPs received whole after the release {sent}")
+        self.check(not env.model.pending(), f"{where}: {env.model.pending()} bytes written after the release not "
+                                            "at the device")
+        self.check(self.reads.idle(), f"{where}: host reads still open after the release")
+        self.check_models(where)
+
+    def check_models(self, where):
+        """Fail at the first quiet point after the model or a watch reports an error."""
+        errors = self.env.errors() + self.reads.errors + self.ledger.errors + self.tx.errors + self.env.rx[PORT].errors
+        if len(errors) > self.errors_seen:
+            self.error(f"{where}: {len(errors) - self.errors_seen} errors of the models and watches, first: "
+                       f"{errors[self.errors_seen]}")
+        self.errors_seen = len(errors)
+
+    async def finish(self):
+        env = self.env
+        await self.quiet("end of traffic")
+        status = await env.reg_read_fields("CONTAIN_STATUS", PORT)
+        self.check(status["CONTAINED"] == 0, f"port {PORT} contained at the end: {status}")
+        tags = await env.reg_read_fields("TAG_STATUS", PORT)
+        self.check(tags["IN_USE"] == 0, f"TAG_STATUS {tags} at rest")
+        for port in range(env.num_ports):
+            errors = await env.reg_read("ERR_STATUS", port)
+            self.check(errors == 0, f"port {port}: ERR_STATUS {errors:#06x} at the end")
+        driver = env.rx[PORT]
+        self.check(driver.np_released == driver.np_sent,
+                   f"{driver.np_sent} NP requests received, {driver.np_released} rx_np_release pulses")
+        for state in self.cpl.owed()[:4]:
+            self.error(f"{state['label']}: {len(state['completions'])} completions missing")
+
+        # Run the final checks of the models, whose errors check_models reports with those of the watches
+        self.reads.final_check()
+        try:
+            env.finish()
+        except AssertionError:
+            pass
+        self.check_models("end of traffic")
+        ledger = self.ledger
+        log.info("host operations %s", self.counts)
+        log.info("TLPs received whole %s, %s of them taking the last credit of a limit", ledger.received,
+                 ledger.at_limit)
+        log.info("TLPs discarded: %d nullified, %d ended whole but begun before the fall or with link_up low, %d "
+                 "judged beyond the limits at their start", ledger.nullified, len(ledger.cut_off), len(ledger.excused))
+        for text in ledger.cut_off + ledger.excused:
+            log.info("  discarded: %s", text)
+        for label, delay, _ in self.tx.figures:
+            log.info("%s: latest TLP start %s cycles after the trigger", label, "none" if delay is None else delay)
+        stats = self.reads.stats
+        log.info("%d host reads, %d segments, %d configuration reads, %d error beats, %d device reads", stats["reads"],
+                 stats["segments"], stats["config"], stats["errors"], self.counts["device_read"])
+        if self.failures:
+            raise AssertionError(f"{len(self.failures)} checks failed, first: {self.failures[0]}")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_contain_credits_random(dut):
+    bench = CreditTrafficBench(dut)
+    env = bench.env
+    await bench.start()
+    lanes = [cocotb.start_soon(bench.host_lane()) for _ in range(HOST_LANES)]
+    lanes += [cocotb.start_soon(bench.inbound_lane()), cocotb.start_soon(bench.backpressure_lane())]
+    episodes = list(EPISODES)
+    bench.rng.shuffle(episodes)
+    log.info("episodes %s", episodes)
+    for number, kind in enumerate(episodes):
+        await ClockCycles(dut.clk, bench.rng.randint(*TRAFFIC_CYCLES))
+        await bench.episode(number, kind)
+    await ClockCycles(dut.clk, bench.rng.randint(*TRAFFIC_CYCLES))
+
+    # Stop the lanes and let the stream run free
+    bench.stop = True
+    await corner.wait_until(env, lambda: all(lane.done() for lane in lanes), SETTLE_WAIT_CYCLES, step=8)
+    env.set_tx_ready(1.0)
+    await bench.finish()
