@@ -154,16 +154,19 @@ class CreditLedger:
         if limits[1] is not None:
             limits[1] = data
 
+    def start_header(self):
+        """Decode the header of the TLP that starts on the stream, with its credit type and need."""
+        data = int(self.tx["data"].value)
+        dws = [(data >> (32 * index)) & 0xFFFFFFFF for index in range(DW_PER_BEAT)]
+        header = Tlp.unpack_header(wire_to_bytes(dws[:4 if (dws[0] >> 29) & 1 else 3])[0])
+        return header, credit_type(header), credit_need(header)
+
     def beat(self, cycle):
         sop = int(self.tx["sop"].value)
         eop = int(self.tx["eop"].value)
         nullify = int(self.tx["nullify"].value)
         if sop:
-            data = int(self.tx["data"].value)
-            dws = [(data >> (32 * index)) & 0xFFFFFFFF for index in range(DW_PER_BEAT)]
-            header = Tlp.unpack_header(wire_to_bytes(dws[:4 if (dws[0] >> 29) & 1 else 3])[0])
-            kind = credit_type(header)
-            need = credit_need(header)
+            header, kind, need = self.start_header()
 
             # A beat that starts and ends nullified carries no TLP to the partner
             if eop and nullify:
@@ -685,11 +688,7 @@ class PartnerLedger(CreditLedger):
         eop = int(self.tx["eop"].value)
         nullify = int(self.tx["nullify"].value)
         if sop:
-            data = int(self.tx["data"].value)
-            dws = [(data >> (32 * index)) & 0xFFFFFFFF for index in range(DW_PER_BEAT)]
-            header = Tlp.unpack_header(wire_to_bytes(dws[:4 if (dws[0] >> 29) & 1 else 3])[0])
-            kind = credit_type(header)
-            need = credit_need(header)
+            header, kind, need = self.start_header()
             verdict = self.judge(cycle, kind, need, header.fmt_type.name) if self.up else None
             self.open = dict(kind=kind, need=need, period=self.period, up=self.up, start=cycle, verdict=verdict,
                              name=header.fmt_type.name)
