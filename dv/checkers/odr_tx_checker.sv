@@ -56,6 +56,8 @@ module odr_tx_checker
 
   logic                 beat_taken;
   logic                 in_tlp;
+  logic [          2:0] granted_open;
+  logic [          2:0] old_left;
   logic [  TOTAL_W-1:0] tlp_total;
   logic [  TOTAL_W-1:0] tlp_sent;
   logic [          1:0] sop_fmt;
@@ -108,6 +110,22 @@ module odr_tx_checker
   endfunction
 
   assign beat_taken = tx_valid && tx_ready;
+
+  // Count TLPs granted and not yet ended, and those of them granted up to a cycle with link_up
+  // low, which end in grant order and may end nullified without containment
+  always_ff @(posedge clk) begin
+    if (!rst_n || (contained && !tx_valid && !in_tlp)) begin
+      granted_open <= '0;
+      old_left     <= '0;
+    end else begin
+      granted_open <= granted_open + 3'(p_take || np_take || cpl_take) - 3'(beat_taken && tx_eop);
+      if (!link_up) begin
+        old_left <= granted_open - 3'(beat_taken && tx_eop);
+      end else if (beat_taken && tx_eop && (old_left != '0)) begin
+        old_left <= old_left - 1'b1;
+      end
+    end
+  end
 
   // Decode the TLP size from its first header DW
   always_comb begin
@@ -272,7 +290,7 @@ module odr_tx_checker
   ) && $stable(
       tx_nullify
   )) || ($past(
-      contained
+      contained || !link_up
   ) && tx_eop && tx_nullify))
   else $error("odr_tx: eop or nullify changed on a waiting beat outside containment");
   c_tx_raise :
@@ -280,9 +298,10 @@ module odr_tx_checker
       tx_nullify
   ));
 
-  // Nullify only comes from containment
+  // Nullify only comes from containment, or ends a TLP granted up to a cycle with link_up low
   a_tx_nullify :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_nullify |-> tx_eop && ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_nullify |-> tx_eop && (
+      old_left != '0 || $past(
       contained
   ) || $past(
       tx_valid && tx_nullify

@@ -73,6 +73,7 @@ module odr_tx_out
   logic     [  FC_DATA_W-1:0]                tlp_need;
   tx_src_e                                   end_src;
   logic     [  FC_DATA_W-1:0]                end_need;
+  logic                                      end_cut;
   logic                                      end_ok;
   logic                                      end_null;
   logic                                      end_old;
@@ -215,7 +216,7 @@ module odr_tx_out
   assign tx_sop     = out_valid && out.sop;
   assign tx_eop     = out_valid && out.eop;
   assign tx_eop_dw  = out.eop_dw;
-  assign tx_nullify = out_nullify;
+  assign tx_nullify = end_cut;
 
   // Follow the TLP on the stream
   always_ff @(posedge clk) begin
@@ -235,8 +236,12 @@ module odr_tx_out
 
   assign end_src  = out.sop ? out.src : tlp_src;
   assign end_need = out.sop ? out.need : tlp_need;
-  assign end_ok   = taken && out.eop && !out_nullify;
-  assign end_null = taken && out.eop && out_nullify;
+  // End a TLP of a link period that has ended with nullify
+  // A TLP granted up to a cycle with link_up low can reach its last beat before containment
+  // has cut it, and the link partner must not receive it whole in the next period.
+  assign end_cut  = out_nullify || (out_valid && out.eop && end_old);
+  assign end_ok   = taken && out.eop && !end_cut;
+  assign end_null = taken && out.eop && end_cut;
   assign end_old  = out.sop ? out_old : tlp_old;
 
   // Mark the TLPs granted up to a cycle with link_up low. The counters clear their consumed
