@@ -867,7 +867,9 @@ to stay contained from the cycle of the write on.
 reset and again from index 0 after a release, and that only the indices that
 containment failed have a new generation. ``test_link_down_around_release``
 drops ``link_up`` 1 to 4 cycles after the RELEASE write and expects the port
-contained in every case.
+contained in every case. The same file holds the tests of short link drops on
+a busy transmit stream, which are described under "Link drops on a busy
+stream".
 
 Inbound edge cases are in ``dv/tests/test_inbound_edges.py``, with expected
 completions from ``dma_completions`` of the inbound model.
@@ -1346,6 +1348,135 @@ three requests unsent in the same way. In every link test CREDIT_P_USED read
 headers after the nullified MRd, so that the port sent three MWrs or three
 MRds after the release where the new limits allowed two, and the ledger
 reported the overrun.
+
+Link drops on a busy stream
+---------------------------
+
+The tests ``test_link_blip_sweep_posted``, ``test_link_blip_sweep_nonposted``
+and ``test_link_blip_random`` in ``dv/tests/test_release.py`` drop
+``link_up`` for one to three cycles while the host keeps the transmit stream
+busy, and then check the release and the next link period. They run on both
+builds, on the last port in the sweeps and on a port drawn from the seed in the
+random test. You run them with ``python3 -m pytest -n 2
+dv/tests/test_runner_release.py -k link_blip``.
+
+Before each drop the host keeps three 256-byte writes and three 32-byte reads
+outstanding on the port and two 128-byte writes on the next port. The link
+partner holds ``tx_ready`` low for 0 to 6 cycles at every TLP start and returns
+the credits of each TLP 8 cycles after its end. The test picks the next start
+of one kind, sets how long that start is held, and drops ``link_up`` so that it
+is first sampled low a set number of cycles after the start was first offered.
+With a Max Payload Size of 256 bytes an MWr takes up to 9 beats, so offsets of
+0 to 10 cycles cover every beat of the chosen TLP and the start after it.
+
+==================================  ==============================================
+Test                                Drops
+==================================  ==============================================
+``test_link_blip_sweep_posted``     an MWr start, every offset from 0 to 10
+                                    cycles with 1, 2 and 3 cycles of ``link_up``
+                                    low, 33 drops
+``test_link_blip_sweep_nonposted``  the same from an MRd start
+``test_link_blip_random``           10 drops with the kind, offset, length, hold,
+                                    limits and sequence shapes drawn from the
+                                    seed, at seeds 20240607, 11 and 12
+==================================  ==============================================
+
+In the sweeps the chosen start is held for no cycle, until ``link_up`` rises
+(at most 6 cycles) or for 6 cycles, in turn, so that every offset meets each
+hold once over the three lengths. A hold longer than the offset leaves the
+start waiting at ``tx_ready`` in the cycle of the fall.
+
+A drop at offset 0 comes in the cycle in which the start is first offered,
+which the test learns only in that cycle. For such a drop the host issues only
+the chosen kind, the partner withholds non-posted returns when the chosen kind
+is posted, and every earlier start is held for 6 cycles so that the next TLP is
+ready behind it. The fall is aimed at the end of a TLP of the chosen kind plus
+the gap to the next start of that kind seen most often so far, and the drop is
+met only when a start of that kind is first offered in the aimed cycle. A
+missed drop still runs its whole round and is tried again, up to 8 times.
+
+After each rise the partner advertises small limits, taken in turn by round.
+The random test draws 2 to 4 posted headers with 32 to 48 data credits, 2 to 4
+non-posted headers with 1 to 4 data credits and 1 to 8 completion headers with
+8 to 64 data credits, so that two TLPs of a kind can always go out back to
+back.
+
+=============  ===================  ===================  ===================
+Credit type    First period         Even rounds          Odd rounds
+=============  ===================  ===================  ===================
+posted         8 headers, 128 data  3 headers, 40 data   2 headers, 36 data
+non-posted     4 headers, 4 data    2 headers, 3 data    3 headers, 2 data
+completion     8 headers, 64 data   4 headers, 32 data   6 headers, 48 data
+=============  ===================  ===================  ===================
+
+Each round then checks the port in these steps:
+
+#. While the port is contained with the link up again, ERR_STATUS, every
+   ERR_COUNT and ERR_LOG of the port and of the next port must match the error
+   model of ``dv/model/odr_error_model.py``, which gives the link-down bit, one
+   count of code 14 and a log of code 14 without a header on the port and
+   nothing on the next port. CREDIT_*_USED and CREDIT_*_LIMIT must match the
+   credit ledger.
+#. The port must report DRAINED and be released by ARM and RELEASE.
+#. With every credit return withheld, the host issues 16 reads of 64 bytes from
+   device memory that the test has filled, waits for their AR handshakes and
+   then issues 64 writes of 128 bytes. After 600 cycles exactly as many MRds
+   must have gone out as NP header credits were left at the release, the
+   posted credits left must be below one header or 16 data credits, and the
+   credit registers must match the ledger.
+#. Once the returns flow, every read must return its own bytes with OKAY and
+   every write must be answered with OKAY and reach the device. No TLP may be
+   nullified, every start must pass the credit test of the new period, and the
+   credit and error registers must match again.
+
+The reads go first, because a read whose AR follows a write's B waits for that
+write and would not show a lost NP credit. Throughout the test the containment
+start bound, the answer to every host access and the device memory at the end
+are checked as in ``test_contain.py``, except that two R beats already in the
+slave's output stage at the trigger may still return OKAY.
+
+The credit ledger is the one of ``test_tx_credits.py`` with one change. A beat
+first offered in a cycle was granted in an earlier cycle, so the ledger places
+a TLP offered no later than the cycle in which ``link_up`` rose in the period
+before the drop. Such a TLP may end while the link is down or be nullified
+after the rise, and it fails the test when it reaches the partner whole after
+the rise. The partner counts it against the credits of the new period, which
+the block never charged.
+
+The tests were run on the current design.
+
+==================================  ========  =====  ======================  ======  ======
+Test                                Seed      Build  Result                  Rounds  Cycles
+==================================  ========  =====  ======================  ======  ======
+``test_link_blip_sweep_posted``     20240607  small  passed                  37      60,618
+``test_link_blip_sweep_posted``     20240607  large  failed, 1 whole TLP     33      52,450
+``test_link_blip_sweep_nonposted``  20240607  small  failed, 3 whole TLPs    33      54,550
+``test_link_blip_sweep_nonposted``  20240607  large  failed, 4 whole TLPs    33      52,634
+``test_link_blip_random``           20240607  small  failed, 1 whole TLP     10      16,578
+``test_link_blip_random``           20240607  large  failed, 2 whole TLPs    10      16,354
+``test_link_blip_random``           11        small  failed, 2 whole TLPs    10      16,572
+``test_link_blip_random``           11        large  passed                  10      16,243
+``test_link_blip_random``           12        small  passed                  10      16,822
+``test_link_blip_random``           12        large  passed                  10      16,542
+==================================  ========  =====  ======================  ======  ======
+
+Every planned drop was met, and only the posted sweep on the small build needed
+more than one round for a drop at offset 0. Each known sequence finished 1,140
+to 1,320 cycles after its release, and the port reported DRAINED at the first
+read of CONTAIN_STATUS after the host traffic stopped. No credit count, limit or
+error register differed from the ledger or the error model.
+
+Every failure is a drop of one cycle. The beat taken in the cycle in which
+``link_up`` is high again carries no ``tx_nullify``, while no such beat was
+seen after drops of 2 or 3 cycles. An MRd held at ``tx_ready`` across the fall
+therefore reaches the partner whole, for example an MRd first offered 3 cycles
+before the fall, held for 4 cycles and taken in the cycle of the rise. An MWr
+begun before the fall whose last beat is taken in that cycle reaches the
+partner whole in the same way. The containment
+bound lets such a beat through until the fourth cycle after the trigger, while
+the flow-control rules give a TLP granted before the fall no credits in the
+next period, so the specification has to say which rule holds. The failing
+cases are listed as known issues in ``test_runner_release.py``.
 
 Coalescing bound
 ----------------
