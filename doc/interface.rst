@@ -187,10 +187,12 @@ On transmit every TLP starts at DW0 of a beat, and no beat carries more than
 one TLP. ``tx_eop_dw`` gives the last DW of the TLP, and DWs above it are
 zero. No digest is generated. A TLP whose last beat has ``tx_nullify`` set
 must be discarded by the data link layer, and its credits are returned to
-the block's own counters (see containment). In containment ``tx_eop`` and
+the block's own counters (see containment), unless it was granted before a
+fall of ``link_up`` (see flow control). In containment ``tx_eop`` and
 ``tx_nullify`` can rise on a beat that is already waiting for ``tx_ready``,
-so the data link layer must sample both at the handshake. Every other
-transmit signal keeps the valid/ready rule.
+and ``tx_nullify`` can rise on a waiting last beat in the cycle after one
+with ``link_up`` low, so the data link layer must sample both at the
+handshake. Every other transmit signal keeps the valid/ready rule.
 
 Transmitted requests carry traffic class 0, attributes 0, no TLP hints and
 address type 0. Memory requests use a 3-DW header when address bits 63:32 are
@@ -218,7 +220,9 @@ partner keeps its counters while the link stays up. A TLP that is sent with
 counts are held at zero in every cycle in which ``link_up`` is sampled low,
 even for a drop of one cycle. A TLP granted in or before such a cycle
 therefore returns no credits to the next link period, whether it is later
-nullified or dropped before it starts.
+nullified or dropped before it starts. Such a TLP never leaves whole after
+that cycle, because a beat that ends it later carries ``tx_nullify``, also
+in the cycles before containment has cut the stream.
 
 The credits that the block advertises as a receiver are outside this block.
 As conditions of use, the data link layer must advertise ``RX_NP_DEPTH``

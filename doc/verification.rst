@@ -1511,38 +1511,29 @@ the block never charged.
 
 The tests were run on the current design.
 
-==================================  ========  =====  ======================  ======  ======
-Test                                Seed      Build  Result                  Rounds  Cycles
-==================================  ========  =====  ======================  ======  ======
-``test_link_blip_sweep_posted``     20240607  small  passed                  37      60,618
-``test_link_blip_sweep_posted``     20240607  large  failed, 1 whole TLP     33      52,450
-``test_link_blip_sweep_nonposted``  20240607  small  failed, 3 whole TLPs    33      54,550
-``test_link_blip_sweep_nonposted``  20240607  large  failed, 4 whole TLPs    33      52,634
-``test_link_blip_random``           20240607  small  failed, 1 whole TLP     10      16,578
-``test_link_blip_random``           20240607  large  failed, 2 whole TLPs    10      16,354
-``test_link_blip_random``           11        small  failed, 2 whole TLPs    10      16,572
-``test_link_blip_random``           11        large  passed                  10      16,243
-``test_link_blip_random``           12        small  passed                  10      16,822
-``test_link_blip_random``           12        large  passed                  10      16,542
-==================================  ========  =====  ======================  ======  ======
+==================================  ========  =====  ======  ======
+Test                                Seed      Build  Result  Cycles
+==================================  ========  =====  ======  ======
+``test_link_blip_sweep_posted``     20240607  small  passed  60,622
+``test_link_blip_sweep_posted``     20240607  large  passed  52,427
+``test_link_blip_sweep_nonposted``  20240607  small  passed  54,478
+``test_link_blip_sweep_nonposted``  20240607  large  passed  52,660
+``test_link_blip_random``           20240607  small  passed  16,742
+``test_link_blip_random``           20240607  large  passed  16,404
+``test_link_blip_random``           11        small  passed  16,572
+``test_link_blip_random``           11        large  passed  16,243
+``test_link_blip_random``           12        small  passed  16,822
+``test_link_blip_random``           12        large  passed  16,542
+==================================  ========  =====  ======  ======
 
-Every planned drop was met, and only the posted sweep on the small build needed
-more than one round for a drop at offset 0. Each known sequence finished 1,140
-to 1,320 cycles after its release, and the port reported DRAINED at the first
-read of CONTAIN_STATUS after the host traffic stopped. No credit count, limit or
-error register differed from the ledger or the error model.
-
-Every failure is a drop of one cycle. The beat taken in the cycle in which
-``link_up`` is high again carries no ``tx_nullify``, while no such beat was
-seen after drops of 2 or 3 cycles. An MRd held at ``tx_ready`` across the fall
-therefore reaches the partner whole, for example an MRd first offered 3 cycles
-before the fall, held for 4 cycles and taken in the cycle of the rise. An MWr
-begun before the fall whose last beat is taken in that cycle reaches the
-partner whole in the same way. The containment
-bound lets such a beat through until the fourth cycle after the trigger, while
-the flow-control rules give a TLP granted before the fall no credits in the
-next period, so the specification has to say which rule holds. The failing
-cases are listed as known issues in ``test_runner_release.py``.
+Before the transmit stage ended such TLPs with ``tx_nullify``, 6 of these 10
+runs failed, every failure on a drop of one cycle. The beat taken in the cycle
+in which ``link_up`` was high again carried no ``tx_nullify``, so an MRd held
+at ``tx_ready`` across the fall, for example one first offered 3 cycles before
+the fall, held for 4 cycles and taken in the cycle of the rise, reached the
+partner whole, and so did an MWr begun before the fall whose last beat was
+taken in that cycle. No credit count, limit or error register differed from
+the ledger or the error model in any run.
 
 Coalescing bound
 ----------------
