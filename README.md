@@ -215,9 +215,10 @@ input carries half the period as input delay and every output half the
 period as output delay, so that a path from a flop in one unit to a flop in
 the next is held to one period across the two layouts. A path from an input
 straight to an output is given half the period of its own. The transmit
-unit's stream ports are the block's own `tx_*` ports, so they carry the
-block's 30% of the period instead (`ODR_BLOCK_PORTS` in `syn/pnr.mk`), and the
-budgets at that boundary add up to the period as well. Port paths are
+unit's stream, flow control and `link_up` ports are the block's own `tx_*`,
+`fc_*` and `link_up` ports, so they carry the block's 30% of the period
+instead (`ODR_BLOCK_PORTS` in `syn/pnr.mk`), and the budgets at those
+boundaries add up to the period as well. Port paths are
 launched and captured at the clock pin of one of the unit's own flops, hold
 is timed with a minimum input delay of 25 ps and a minimum output delay of 0,
 every input is driven by a `BUFx2_ASAP7_75t_R` and every output carries
