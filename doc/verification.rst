@@ -867,7 +867,9 @@ to stay contained from the cycle of the write on.
 reset and again from index 0 after a release, and that only the indices that
 containment failed have a new generation. ``test_link_down_around_release``
 drops ``link_up`` 1 to 4 cycles after the RELEASE write and expects the port
-contained in every case.
+contained in every case. The same file holds the tests of short link drops on
+a busy transmit stream, which are described under "Link drops on a busy
+stream".
 
 Inbound edge cases are in ``dv/tests/test_inbound_edges.py``, with expected
 completions from ``dma_completions`` of the inbound model.
@@ -1306,37 +1308,103 @@ clearing at the fall to cover it. The device model returns such credits into
 its own new count, so ``check_credit_state`` of ``test_contain.py`` would
 accept the faulty count, and the link tests compare with the ledger instead.
 
+The random test ``test_contain_credits_random`` keeps the partner's limits
+small under traffic of every credit type and contains port 0 eight times in
+random order, three times by a software trigger and once by each fall of
+``link_up`` of 1, 2, 3, 4 and 5 sampled cycles. It runs on both builds at the
+three seeds. Four host lanes issue bufferable writes of 1 to 256 bytes,
+full-cover writes to doorbells that the buffer combines and supersedes,
+barriers, host reads of up to 512 bytes and configuration reads and writes,
+and the device sends MRds of up to 512 bytes, which the block answers with
+CplDs. MPS is 128 or 256 bytes, and every up period starts with new limits.
+
+=============  ==============  ==================================================
+Credit type    Header limit    Data limit
+=============  ==============  ==================================================
+posted         1, 2, 3, 5, 8   ``m``, ``m + 4``, ``2m`` or ``3m``, where ``m`` is
+                               MPS / 16
+non-posted     1 to 4          1, 2 or 4
+completion     1 to 4          as posted
+=============  ==============  ==================================================
+
+Each field is infinite with a probability of 0.1, and non-posted data with
+0.4. The partner returns the credits of a TLP 0 to 100 cycles after it has
+arrived whole. After a fall it gives the first update of each type one cycle
+after the rise, or with a probability of 0.5 holds it back for 100 to 1,500
+cycles, so that the port is often released while a type still has no
+credits. ``tx_ready`` is high with a probability of 0.5 to 1 in each cycle,
+and each low draw holds it low for 1 to 20 cycles. Each trigger is aimed at a
+TLP in progress, at a beat that waits for ``tx_ready`` or at any cycle.
+Before a fall of ``link_up`` the test stops the receive stream, because the
+data link layer presents no beat while ``link_up`` is low. After the trigger
+it waits for DRAINED, writes ARM and then RELEASE, and sends a write, a
+doorbell, a barrier, a host read, a configuration read and a device read.
+Each must complete with OKAY, and a TLP of every credit type must reach the
+partner, before the random traffic resumes.
+
+A partner ledger judges every TLP start on the stream against the limits that
+the partner gave in the current up period and the credits of the TLPs that it
+has received whole in that period. A TLP that starts beyond a limit, or
+before the first update of its type in the period, fails the test once it
+arrives whole. A nullified TLP, or a TLP that does not lie wholly inside one
+up period, is discarded as a data link layer discards it, and the partner
+returns the credits of exactly the TLPs that the ledger counts. After each
+trigger, after each release and at the end, once nothing is in flight,
+CREDIT_*_USED must equal the ledger's counts and CREDIT_*_LIMIT the limits
+last given, with INIT clear for a type that has had no update since the rise,
+and ERR_STATUS must hold the bit of the trigger alone. The write and read
+models, the completion check of ``test_system.py`` and the containment start
+bound of ``test_contain.py`` run throughout, and the models must report no
+error at any of those points.
+
 The tests were run with ``python3 -m pytest -n 2
 dv/tests/test_runner_tx_credits.py`` on the design before and after the
-transmit fixes (6736eab).
+transmit fixes (6736eab). ``test_contain_credits_random`` was added later and
+was run on the current design only.
 
-====================================  =====  ==============  ================
-Test                                  Build  With the fixes  Before the fixes
-====================================  =====  ==============  ================
-``test_np_wait_lines_x1``             small  passed, 1,099   failed, 6,952
-``test_np_wait_lines_x1``             large  passed, 1,231   failed, 7,060
-``test_np_wait_lines_x2``             small  passed, 1,139   passed, 1,139
-``test_np_wait_lines_x2``             large  passed, 1,391   passed, 1,391
-``test_np_wait_lines_x3``             small  passed, 1,179   failed, 7,032
-``test_np_wait_lines_x3``             large  passed, 1,551   failed, 7,380
-``test_np_wait_lines_x4``             small  passed, 1,219   passed, 1,219
-``test_np_wait_lines_x4``             large  passed, 1,711   passed, 1,711
-``test_np_wait_lines_x5``             small  passed, 1,259   failed, 7,112
-``test_np_wait_lines_x5``             large  passed, 1,871   failed, 7,700
-``test_np_wait_lines_x8``             small  passed, 1,379   passed, 1,379
-``test_np_wait_lines_x8``             large  passed, 2,351   passed, 2,351
-``test_np_wait_burst_return``         small  passed, 1,277   failed, 7,142
-``test_np_wait_burst_return``         large  passed, 1,889   failed, 7,730
-``test_np_wait_trickle_return``       small  passed, 1,006   passed, 1,006
-``test_np_wait_trickle_return``       large  passed, 1,855   failed, 7,704
-``test_np_wait_overlap``              small  passed, 1,801   passed, 1,801
-``test_np_wait_overlap``              large  passed, 2,480   passed, 2,480
-``test_link_down_posted_mid_tlp``     small  passed, 1,381   failed, 1,372
-``test_link_down_posted_waiting``     small  passed, 1,374   failed, 1,366
-``test_link_down_nonposted_waiting``  small  passed, 1,344   failed, 1,340
-``test_link_blip_posted_mid_tlp``     small  passed, 1,347   failed, 1,338
-``test_link_blip_nonposted_waiting``  small  passed, 1,310   failed, 1,307
-====================================  =====  ==============  ================
+==============================================  =====  ==============  ================
+Test                                            Build  With the fixes  Before the fixes
+==============================================  =====  ==============  ================
+``test_np_wait_lines_x1``                       small  passed, 1,099   failed, 6,952
+``test_np_wait_lines_x1``                       large  passed, 1,231   failed, 7,060
+``test_np_wait_lines_x2``                       small  passed, 1,139   passed, 1,139
+``test_np_wait_lines_x2``                       large  passed, 1,391   passed, 1,391
+``test_np_wait_lines_x3``                       small  passed, 1,179   failed, 7,032
+``test_np_wait_lines_x3``                       large  passed, 1,551   failed, 7,380
+``test_np_wait_lines_x4``                       small  passed, 1,219   passed, 1,219
+``test_np_wait_lines_x4``                       large  passed, 1,711   passed, 1,711
+``test_np_wait_lines_x5``                       small  passed, 1,259   failed, 7,112
+``test_np_wait_lines_x5``                       large  passed, 1,871   failed, 7,700
+``test_np_wait_lines_x8``                       small  passed, 1,379   passed, 1,379
+``test_np_wait_lines_x8``                       large  passed, 2,351   passed, 2,351
+``test_np_wait_burst_return``                   small  passed, 1,277   failed, 7,142
+``test_np_wait_burst_return``                   large  passed, 1,889   failed, 7,730
+``test_np_wait_trickle_return``                 small  passed, 1,006   passed, 1,006
+``test_np_wait_trickle_return``                 large  passed, 1,855   failed, 7,704
+``test_np_wait_overlap``                        small  passed, 1,801   passed, 1,801
+``test_np_wait_overlap``                        large  passed, 2,480   passed, 2,480
+``test_link_down_posted_mid_tlp``               small  passed, 1,381   failed, 1,372
+``test_link_down_posted_waiting``               small  passed, 1,374   failed, 1,366
+``test_link_down_nonposted_waiting``            small  passed, 1,344   failed, 1,340
+``test_link_blip_posted_mid_tlp``               small  passed, 1,347   failed, 1,338
+``test_link_blip_nonposted_waiting``            small  passed, 1,310   failed, 1,307
+``test_contain_credits_random-seed20240607``    small  passed, 36,045  not run
+``test_contain_credits_random-seed20240607``    large  passed, 32,140  not run
+``test_contain_credits_random-seed11``          small  passed, 35,132  not run
+``test_contain_credits_random-seed11``          large  passed, 32,848  not run
+``test_contain_credits_random-seed12``          small  passed, 30,829  not run
+``test_contain_credits_random-seed12``          large  passed, 30,821  not run
+==============================================  =====  ==============  ================
+
+In the six runs of ``test_contain_credits_random`` 1,763 to 2,741 TLPs
+reached the partner whole, 51 to 403 TLPs of each type took the last credit
+of a limit, and CREDIT_*_USED matched the ledger at all 17 quiet points of
+each run. The ledger discarded up to nine TLPs a run, all in the cycles that
+the specification leaves to a trigger. They were nullified ends, TLPs that
+ended whole while ``link_up`` was low, and, on the large build at seed 11, a
+one-beat MWr that waited at ``tx_ready`` through a fall and left with
+``tx_nullify`` before the first posted update. A sweep of the small build at
+seeds 1 to 8 passed as well.
 
 Before the fixes the failing request tests sent five requests within 21
 cycles of the credit return and never sent the sixth, a CfgRd0, although
@@ -1346,6 +1414,126 @@ three requests unsent in the same way. In every link test CREDIT_P_USED read
 headers after the nullified MRd, so that the port sent three MWrs or three
 MRds after the release where the new limits allowed two, and the ledger
 reported the overrun.
+
+Link drops on a busy stream
+---------------------------
+
+The tests ``test_link_blip_sweep_posted``, ``test_link_blip_sweep_nonposted``
+and ``test_link_blip_random`` in ``dv/tests/test_release.py`` drop
+``link_up`` for one to three cycles while the host keeps the transmit stream
+busy, and then check the release and the next link period. They run on both
+builds, on the last port in the sweeps and on a port drawn from the seed in the
+random test. You run them with ``python3 -m pytest -n 2
+dv/tests/test_runner_release.py -k link_blip``.
+
+Before each drop the host keeps three 256-byte writes and three 32-byte reads
+outstanding on the port and two 128-byte writes on the next port. The link
+partner holds ``tx_ready`` low for 0 to 6 cycles at every TLP start and returns
+the credits of each TLP 8 cycles after its end. The test picks the next start
+of one kind, sets how long that start is held, and drops ``link_up`` so that it
+is first sampled low a set number of cycles after the start was first offered.
+With a Max Payload Size of 256 bytes an MWr takes up to 9 beats, so offsets of
+0 to 10 cycles cover every beat of the chosen TLP and the start after it.
+
+==================================  ==============================================
+Test                                Drops
+==================================  ==============================================
+``test_link_blip_sweep_posted``     an MWr start, every offset from 0 to 10
+                                    cycles with 1, 2 and 3 cycles of ``link_up``
+                                    low, 33 drops
+``test_link_blip_sweep_nonposted``  the same from an MRd start
+``test_link_blip_random``           10 drops with the kind, offset, length, hold,
+                                    limits and sequence shapes drawn from the
+                                    seed, at seeds 20240607, 11 and 12
+==================================  ==============================================
+
+In the sweeps the chosen start is held for no cycle, until ``link_up`` rises
+(at most 6 cycles) or for 6 cycles, in turn, so that every offset meets each
+hold once over the three lengths. A hold longer than the offset leaves the
+start waiting at ``tx_ready`` in the cycle of the fall.
+
+A drop at offset 0 comes in the cycle in which the start is first offered,
+which the test learns only in that cycle. For such a drop the host issues only
+the chosen kind, the partner withholds non-posted returns when the chosen kind
+is posted, and every earlier start is held for 6 cycles so that the next TLP is
+ready behind it. The fall is aimed at the end of a TLP of the chosen kind plus
+the gap to the next start of that kind seen most often so far, and the drop is
+met only when a start of that kind is first offered in the aimed cycle. A
+missed drop still runs its whole round and is tried again, up to 8 times.
+
+After each rise the partner advertises small limits, taken in turn by round.
+The random test draws 2 to 4 posted headers with 32 to 48 data credits, 2 to 4
+non-posted headers with 1 to 4 data credits and 1 to 8 completion headers with
+8 to 64 data credits, so that two TLPs of a kind can always go out back to
+back.
+
+=============  ===================  ===================  ===================
+Credit type    First period         Even rounds          Odd rounds
+=============  ===================  ===================  ===================
+posted         8 headers, 128 data  3 headers, 40 data   2 headers, 36 data
+non-posted     4 headers, 4 data    2 headers, 3 data    3 headers, 2 data
+completion     8 headers, 64 data   4 headers, 32 data   6 headers, 48 data
+=============  ===================  ===================  ===================
+
+Each round then checks the port in these steps:
+
+#. While the port is contained with the link up again, ERR_STATUS, every
+   ERR_COUNT and ERR_LOG of the port and of the next port must match the error
+   model of ``dv/model/odr_error_model.py``, which gives the link-down bit, one
+   count of code 14 and a log of code 14 without a header on the port and
+   nothing on the next port. CREDIT_*_USED and CREDIT_*_LIMIT must match the
+   credit ledger.
+#. The port must report DRAINED and be released by ARM and RELEASE.
+#. With every credit return withheld, the host issues 16 reads of 64 bytes from
+   device memory that the test has filled, waits for their AR handshakes and
+   then issues 64 writes of 128 bytes. After 600 cycles exactly as many MRds
+   must have gone out as NP header credits were left at the release, the
+   posted credits left must be below one header or 16 data credits, and the
+   credit registers must match the ledger.
+#. Once the returns flow, every read must return its own bytes with OKAY and
+   every write must be answered with OKAY and reach the device. No TLP may be
+   nullified, every start must pass the credit test of the new period, and the
+   credit and error registers must match again.
+
+The reads go first, because a read whose AR follows a write's B waits for that
+write and would not show a lost NP credit. Throughout the test the containment
+start bound, the answer to every host access and the device memory at the end
+are checked as in ``test_contain.py``, except that two R beats already in the
+slave's output stage at the trigger may still return OKAY.
+
+The credit ledger is the one of ``test_tx_credits.py`` with one change. A beat
+first offered in a cycle was granted in an earlier cycle, so the ledger places
+a TLP offered no later than the cycle in which ``link_up`` rose in the period
+before the drop. Such a TLP may end while the link is down or be nullified
+after the rise, and it fails the test when it reaches the partner whole after
+the rise. The partner counts it against the credits of the new period, which
+the block never charged.
+
+The tests were run on the current design.
+
+==================================  ========  =====  ======  ======
+Test                                Seed      Build  Result  Cycles
+==================================  ========  =====  ======  ======
+``test_link_blip_sweep_posted``     20240607  small  passed  60,622
+``test_link_blip_sweep_posted``     20240607  large  passed  52,427
+``test_link_blip_sweep_nonposted``  20240607  small  passed  54,478
+``test_link_blip_sweep_nonposted``  20240607  large  passed  52,660
+``test_link_blip_random``           20240607  small  passed  16,742
+``test_link_blip_random``           20240607  large  passed  16,404
+``test_link_blip_random``           11        small  passed  16,572
+``test_link_blip_random``           11        large  passed  16,243
+``test_link_blip_random``           12        small  passed  16,822
+``test_link_blip_random``           12        large  passed  16,542
+==================================  ========  =====  ======  ======
+
+Before the transmit stage ended such TLPs with ``tx_nullify``, 6 of these 10
+runs failed, every failure on a drop of one cycle. The beat taken in the cycle
+in which ``link_up`` was high again carried no ``tx_nullify``, so an MRd held
+at ``tx_ready`` across the fall, for example one first offered 3 cycles before
+the fall, held for 4 cycles and taken in the cycle of the rise, reached the
+partner whole, and so did an MWr begun before the fall whose last beat was
+taken in that cycle. No credit count, limit or error register differed from
+the ledger or the error model in any run.
 
 Coalescing bound
 ----------------
@@ -1816,6 +2004,104 @@ Test                                             Stimulus and checks
                                                  counted
 ===============================================  ===========================================
 
+Transmit unit credit refunds
+----------------------------
+
+The tests in ``dv/unit/tx/test_odr_tx_refund.py`` use the bench of
+``test_odr_tx_sources.py`` and compare the consumed counts of ``credit_p``,
+``credit_np`` and ``credit_cpl`` with a ledger kept from the transmit stream.
+For each type the ledger holds the header and data credits of every TLP that
+left the stream without ``tx_nullify`` in the current link period, taken from
+its Length field and counted modulo 2^8 and 2^12. A cycle with ``link_up`` low
+clears it, and after such a cycle it counts only the TLPs that start after the
+first update of their type. You run the tests with ``-k test_refund`` on
+``dv/unit/tx/test_runner_tx.py``, and each runs at stimulus seeds 1, 2 and 3.
+
+A round queues work that waits for credit, opens it with an update, and then
+contains the port, drops ``link_up`` or does both at set cycles after the
+update. The bench drains its inputs, waits until the unit is idle and checks
+every count against the ledger while the port is contained and again after
+the release. After a fall of ``link_up`` it first gives each type a limit of
+one TLP and checks that every count is zero. After the release it sends one
+TLP of each type, which must bring every count to exactly the credits of that
+TLP. The test also checks these rules in every cycle:
+
+- No consumed count reads below the ledger modulo its range, which is how a
+  refund larger than the credits taken shows.
+- Every consumed count is zero from a cycle with ``link_up`` low until the
+  cycle after the next update of its type.
+- Every consumed count equals the ledger once ``tx_idle`` has been high with
+  the stream empty for 8 cycles.
+
+The containment sweeps place the containment cycle 0 to 24 cycles after the
+update, with the source alone and with all three sources active. ``tx_ready``
+is either random, high in half the cycles, or held low from before the update
+until 1 to 6 cycles after the containment cycle. The grant cycle is read from
+the step of the consumed count. A sweep fails unless containment came 1 to 12
+cycles after the first grant of its source in both ``tx_ready`` modes, 0 to 12
+cycles after its first start with random ``tx_ready``, in the cycle in which
+the source alone is granted in the other rounds, and while the first beat of
+the source waited for ``tx_ready`` at each of those grant offsets. A start
+offset that random ``tx_ready`` missed gets up to 40 further rounds aimed at
+it.
+
+=======================================  ============================================
+Test                                     Stimulus and checks
+=======================================  ============================================
+``test_refund_contain_posted``           MWrs from one to three full or partial
+                                         lines at an MPS of 128 bytes, swept as above
+``test_refund_contain_nonposted``        one to three MRd, CfgRd0 or CfgWr0 requests,
+                                         swept as above
+``test_refund_contain_completion``       one to three completions of 0 to 64 DWs,
+                                         swept as above
+``test_refund_link_after_contain``       ``link_up`` low for 1, 2 or 3 cycles from 0
+                                         to 4 cycles after the containment cycle,
+                                         each source alone and all three, 2 to 8
+                                         cycles after the update
+``test_refund_contain_after_link``       containment 0 to 4 cycles after a
+                                         ``link_up`` fall of 2 or 3 cycles and 0 or
+                                         1 cycle after a fall of one cycle, 1 to 8
+                                         cycles after the update
+``test_refund_contain_late_after_blip``  containment 2 to 4 cycles after a one-cycle
+                                         ``link_up`` fall 1 to 4 cycles after the
+                                         update of an NP request or a completion
+``test_refund_blip_at_nullified_end``    one TLP of each type held at its first beat,
+                                         and an MWr and a completion held at their
+                                         second beat, contained, the nullified end
+                                         taken 5 to 11 cycles later and a one-cycle
+                                         ``link_up`` fall from 2 cycles before to 4
+                                         after the cycle of that end
+=======================================  ============================================
+
+The tests were run on the current design and on the design before the refund
+terms were registered (5e2faa1), which returns a refund to the counters one
+cycle earlier. Both give the same results and the same cycle counts, because
+no check depends on the cycle in which a refund lands.
+
+=======================================  ========================  =========  ===============
+Test                                     Cycles at seeds 1, 2, 3   Current    Before 5e2faa1
+=======================================  ========================  =========  ===============
+``test_refund_contain_posted``           9,835, 9,848, 9,548       passed     passed
+``test_refund_contain_nonposted``        9,735, 9,782, 9,898       passed     passed
+``test_refund_contain_completion``       9,706, 10,042, 9,860      passed     passed
+``test_refund_link_after_contain``       3,604, 3,614, 3,649       passed     passed
+``test_refund_contain_after_link``       2,946, 2,892, 2,923       passed     passed
+``test_refund_contain_late_after_blip``  83 at every seed          failed     failed
+``test_refund_blip_at_nullified_end``    4,569, 4,548, 4,556       passed     passed
+=======================================  ========================  =========  ===============
+
+``test_refund_contain_late_after_blip`` is a known issue of its runner. In its
+first round the NP update is given in cycle 74, ``link_up`` is low in cycle
+75 alone and containment starts in cycle 77. The request queue registers its
+grant request from the credit test of cycle 75, when the type still has its
+limit, and only ``link_up`` gates that request at the arbiter. The request is
+therefore granted in cycle 76 with no limit in the new period, and
+``a_credit_consume_ok`` stops the run. A completion run alone fails the same
+way in the same cycle. The containment unit raises ``contained`` in the cycle
+after every fall of ``link_up``, which stops every grant, so the block cannot
+reach this case, and a fall of two cycles or more clears the grant request
+before ``link_up`` is high again.
+
 Completion tracker timeout
 --------------------------
 
@@ -2117,7 +2403,7 @@ Task                     Unit                        Result               Proper
                                                                           and TLPs start in grant order
 ``odr_tx_out_cover``     ``odr_tx_out``, beat data   every cover reached  a refund of a granted TLP dropped
                          tied to zero                within 16 cycles     in containment, of a TLP ended by
-                                                     (step 3 and 5), 2 s  an empty nullified beat and of a
+                                                     (step 2 and 5), 1 s  an empty nullified beat and of a
                                                                           kept first beat, and a nullified
                                                                           TLP of an ended link period
 =======================  ==========================  ===================  ==================================
@@ -2243,8 +2529,9 @@ same task, never assumed:
 - FIFO read pointers below their depth and counts matching the pointers;
 - for the line store, the tracked line held in the bank that its flag names;
 - for the transmit output stage, the model's held credits equal ``held_hdr``
-  and ``held_data``, its granted TLPs match the first beats in the output
-  register and the overflow slot, its TLP on the stream matches ``tlp_src``,
+  and ``held_data`` plus the grant of the cycle before (the unit counts a
+  grant a cycle late), the granted TLPs match the first beats in the output
+  register and the overflow slot, the TLP on the stream matches ``tlp_src``,
   ``tlp_need`` and ``tlp_old``, and the lock, the TLP state of each source and
   the first and last beat flags of the two registers agree;
 - for the tracker, the per-tag free list, tag state, list positions,

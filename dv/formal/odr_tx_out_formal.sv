@@ -459,6 +459,8 @@ module odr_tx_out_formal
   end
 
   // Tie the model to the unit's registers, so that the proof is inductive
+  // The unit counts a grant into its held credits a cycle late, so the grant of the cycle
+  // before is added to them.
   if (INVARIANTS) begin : g_inv
     logic out_first;
     logic skid_first;
@@ -469,8 +471,11 @@ module odr_tx_out_formal
     for (genvar t = 0; t < SOURCES; t++) begin : g_src
       always_comb begin
         if (rst_n && !init_q) begin
-          a_tx_out_held_hdr : assert (u_out.held_hdr[t] == held_hdr_q[t]);
-          a_tx_out_held_data : assert (u_out.held_data[t] == held_data_q[t]);
+          a_tx_out_held_hdr :
+          assert (u_out.held_hdr[t] + FC_HDR_W'(u_out.consume_q[t]) == held_hdr_q[t]);
+          a_tx_out_held_data :
+          assert (u_out.held_data[t] + (u_out.consume_data_q[t] & {FC_DATA_W{u_out.consume_q[t]}}) ==
+              held_data_q[t]);
         end
       end
     end
