@@ -469,13 +469,15 @@ module odr_tx_out_formal
     assign skid_first = u_out.skid_valid && u_out.skid.sop;
 
     for (genvar t = 0; t < SOURCES; t++) begin : g_src
+      logic [FC_DATA_W-1:0] late_credit;
+
+      assign late_credit = u_out.consume_data_q[t] & {FC_DATA_W{u_out.consume_q[t]}};
+
       always_comb begin
         if (rst_n && !init_q) begin
           a_tx_out_held_hdr :
           assert (u_out.held_hdr[t] + FC_HDR_W'(u_out.consume_q[t]) == held_hdr_q[t]);
-          a_tx_out_held_data :
-          assert (u_out.held_data[t] + (u_out.consume_data_q[t] & {FC_DATA_W{u_out.consume_q[t]}}) ==
-              held_data_q[t]);
+          a_tx_out_held_data : assert (u_out.held_data[t] + late_credit == held_data_q[t]);
         end
       end
     end
