@@ -182,32 +182,33 @@ test_random_reads_mix`.
 | A committed live line with both readies high, 4-line buffer | bounded wait | sent within 5 cycles, proved in the same task | `make formal` |
 | Each tag owned once and never twice on the free list, also across a release, and given out only when no completion taken for it waits to be judged and its index does not rest, 8-tag tracker | proof | proved by k-induction of length 2 | `make formal` |
 | A tag index rests only after its own timeout, and no index rests after a contained cycle, 8-tag tracker | proof | proved by k-induction of length 2 (`cpl_rest_rule`) | `make formal` |
+| Credits of the transmit output stage, per source: consumed in the link period equal to those sent whole, held and returned, and returned only for TLPs that do not leave whole | proof | proved by k-induction of length 2 | `make formal` |
 | Sent pointer within half the sequence range of the tail, 4-line buffer | check | passes, bounded to 20 cycles (induction did not close) | `make formal` |
 | Mutants killed of 30 | 28 or more, at most 2 waived | 28 killed, 2 waived as argued equivalent, not proved (m09, m18) | `make mutants` |
-| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +76.1 ps (from `rx_sop_pos` into port 1's containment unit), no failing endpoint, 751,259 cells, 123,380.3 um2 | `make synth` (`SYNTH_BUILDS=small`) |
-| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +10.1 ps (from the `np.valid` input through a buffer tree in `odr_cpl` into the supersede stage of `odr_wcb`), no failing endpoint, +134.7 ps in `odr_tx` and +205.3 ps in the containment unit, 355,621 cells, 64,376.3 um2 | `make synth` (`SYNTH_BUILDS=large`) |
-| Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +132.9 ps at the top (from the `tx_ready` input of port 0 into that port), no failing endpoint, 3,068,520 cells and 544,989 um2, of which 8 × 355,621 cells and 8 × 64,376 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
+| Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +116.0 ps (from `rx_sop_pos` into port 0's containment unit), no failing endpoint, 751,027 cells, 123,408.7 um2 | `make synth` (`SYNTH_BUILDS=small`) |
+| Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +23.7 ps (from the `rx.sop_pos` input into the containment unit), no failing endpoint, +405.0 ps in `odr_tx` and +178.7 ps in `odr_wcb`, 355,389 cells, 64,378.8 um2 | `make synth` (`SYNTH_BUILDS=large`) |
+| Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +20.6 ps at the top (from the `rx_sop_pos` input of port 0 into that port), no failing endpoint, 3,066,664 cells and 545,009.1 um2, of which 8 × 355,389 cells and 8 × 64,378.8 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
 | Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (6d51f35) | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 
 Cells, area and worst setup slack per unit of the small build, from `make
-synth` (`SYNTH_BUILDS=small`) on 6d51f35, whose RTL is that of this README,
+synth` (`SYNTH_BUILDS=small`) on 2fc2128, whose RTL is that of this README,
 with both ports' units added together:
 
 | Unit | Cells | Area (um2) | Worst slack (ps) |
 |---|---|---|---|
-| `odr_rx` | 259,237 | 46,067.7 | 339.3 |
-| `odr_cpl` | 240,701 | 42,486.0 | 425.1 |
-| `odr_wcb` | 100,768 | 14,225.5 | 432.0 |
-| `odr_tx` | 66,899 | 9,016.0 | 127.2 |
-| `odr_mmio` | 47,014 | 6,411.7 | 692.5 |
-| `odr_rdret` | 17,823 | 2,319.8 | 683.3 |
+| `odr_rx` | 258,579 | 46,051.3 | 405.2 |
+| `odr_cpl` | 240,117 | 42,448.3 | 374.2 |
+| `odr_wcb` | 102,682 | 14,256.1 | 440.9 |
+| `odr_tx` | 66,013 | 9,064.8 | 372.6 |
+| `odr_mmio` | 46,970 | 6,411.1 | 689.3 |
+| `odr_rdret` | 17,849 | 2,323.5 | 627.3 |
 | `odr_regs` | 16,045 | 2,261.8 | 860.3 |
-| `odr_contain` | 2,264 | 501.4 | 76.1 |
-| `odr_irq` | 280 | 61.9 | 1,007.1 |
-| `odr_tick` | 203 | 26.8 | above 1,187.6 (no endpoint among the 100,000 worst) |
-| top level | 25 | 1.8 | 822.7 |
+| `odr_contain` | 2,264 | 501.4 | 116.0 |
+| `odr_irq` | 280 | 61.9 | 1,007.3 |
+| `odr_tick` | 203 | 26.8 | no endpoint among the 100,000 worst |
+| top level | 25 | 1.8 | 810.2 |
 
 Layouts from `make pnr`, each unit or sub-module on its own at the small
 build's sizes, from one config (`syn/pnr.mk`) and SDC (`syn/pnr.sdc`). Every
@@ -228,14 +229,12 @@ transmit unit 25% utilization and a placement density of 0.45,
 utilization, and `odr_cpl_lookup` 15%. The receive, completion,
 write-combining and MMIO units are past 40,000 cells, so they are laid out as
 their sub-modules, and apart from a few gates no parent keeps logic of its
-own. The cells of a unit that was not laid out are from the synthesis step
-of an earlier `make pnr`. The last column gives the commit whose RTL was laid
-out.
+own. The last column gives the commit whose RTL was laid out.
 
 | Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted nets | Result | RTL commit |
 |---|---|---|---|---|---|---|---|---|
-| `odr_tx` | 33,528 | 4,758.0 | -198.6 / 412.2 | 48.1 / 32.7 | 0 | 0 | fail on setup at the slow corner in two attempts under these constraints (first -240.8 / +385.1 ps) | 29b5cae |
-| `odr_wcb_data_large` | 23,938 | – | – | – | – | – | not laid out under these constraints (no finished layout) | – |
+| `odr_tx` | 32,530 | 4,738.0 | 17.6 / 433.8 | 44.7 / 29.8 | 0 | 0 | pass | 7da4970 |
+| `odr_wcb_data_large` | 28,062 | 9,931.0 | 32.4 / 455.0 | 110.4 / 59.4 | 0 | 0 | pass | 6716692 |
 | `odr_cpl_rdout` | 28,819 | 9,500.0 | 128.2 / 466.0 | 90.1 / 27.3 | 0 | 0 | pass | c47513b |
 | `odr_rx_rd_place` | 18,919 | 8,201.0 | 202.0 / 539.1 | 93.9 / 48.8 | 0 | 0 | pass | e4476a8 |
 | `odr_rx_screen` | 1,023 | 108.0 | 96.8 / 533.8 | 31.6 / 28.1 | 0 | 0 | pass | e4476a8 |
@@ -278,36 +277,21 @@ out.
 | `odr_regs` | 16,491 | 2,402.0 | 72.3 / 484.4 | 37.2 / 26.9 | 0 | 0 | pass | e4476a8 |
 | `odr_tick` | 210 | 28.0 | 436.6 / 712.1 | 60.1 / 42.1 | 0 | 0 | pass | e4476a8 |
 
-`make pnr` passes on 41 of these 43 units under the current constraints.
-Units with RAM macros repair hold with a margin of 60 ps (`HOLD_SLACK_MARGIN`
-in `syn/pnr.mk`), because the flow repairs hold at the slow corner only. At
-the fast corner the clock-to-output time of a flop that drives a RAM data pin
-halves (51 ps against 105 ps), while the RAM keeps its 50 ps hold and its
-clock pin arrives 22 ps after the flop's.
-The transmit unit fails setup at the slow corner in both of its attempts
-under them, on paths into `refund_data` through the credit refund, a chain
-of adders after the stream handshake. In the first, with half the period at
-every port, the path from `tx.ready` took 1,132 ps and fell 240.8 ps short.
-Its stream ports are the block's own `tx_*` ports, whose boundary the
-block's constraints split 30% outside and 70% inside, and they now carry the
-block's delays. In the second, the path from `link_up` falls 198.6 ps short,
-and after clock tree synthesis the path from `cpl.valid`, an input from
-another unit, fell 210.9 ps short. `link_up` and the flow control inputs are
-block ports as well, and still carry half the period in the layout.
-Registering the terms of the refund, which may reach the credit counters a
-cycle late, would close these paths. The large build's line data path
-(`wcb_data_large`) has not been laid out under these constraints. Every pass
-row was laid out on RTL whose logic for that unit is that of this README.
+`make pnr` passes on every one of these 43 units under the current
+constraints. Units with RAM macros repair hold with a margin of 60 ps
+(`HOLD_SLACK_MARGIN` in `syn/pnr.mk`), because the flow repairs hold at the
+slow corner only. At the fast corner the clock-to-output time of a flop that
+drives a RAM data pin halves (51 ps against 105 ps), while the RAM keeps its
+50 ps hold and its clock pin arrives 22 ps after the flop's. Every row was
+laid out on RTL whose logic for that unit is that of this README.
 
 The detailed router took 13.1 GB with 3 threads for `odr_cpl_rdout`, 11.9 GB
 with 6 threads for `odr_mmio_wpath`, 11.2 GB for `odr_wcb_data`, 10.8 GB for
 `odr_rx_rd_queue` and 9.4 GB for `odr_rx_cpld_walk` with 6 threads each, 9.0 GB
 with 4 threads for `odr_rx_rd_place`, 6.6 GB with 4 threads for `odr_regs` and
-5.3 GB with 4 threads for `odr_cpl_fence`, and 15.1 GB with 8 threads for
-`odr_tx`.
-With 30% port delays the transmit unit's route took 13.3 GB and 1 hour 58
-minutes, and the large build's line data path (`wcb_data_large`) 17.4 GB with
-4 threads. Routes of more than 4 GB are run one at a time.
+5.3 GB with 4 threads for `odr_cpl_fence`, 14.4 GB with 6 threads in 31 minutes for `odr_tx`, and 15.2 GB with 4 threads
+in 46 minutes for the large build's line data path (`wcb_data_large`). Routes
+of more than 4 GB are run one at a time.
 
 The sub-modules that the splits added hold the following.
 
@@ -345,9 +329,8 @@ the behaviour that the row describes.
 | The receive NP queue is 4,576 bits of flops | It takes two requests in one cycle, which a single-port RAM cannot do. Only a beat that starts a TLP while another is open without `rx_eop`, which the stream rules do not allow, pushes two, so the two-request path is not reached by a legal stream (`c_rx_np_room` never fires). It is held in two banks. |
 | A received MWr whose DW count differs from its header | Its bytes that were received in range are written before the mismatch is seen, as the specification states. |
 | Whole-block timing before placement only | `make synth` meets the period on both builds before placement, with ideal clocks and the reset left out. The large build is timed by port, with a port model made at the slow corner only, so only setup is checked there. |
-| Layout | `make pnr` passes on 41 of its 43 units under the current constraints (table above). The transmit unit fails setup at the slow corner in two attempts, by 240.8 ps and then 198.6 ps, on paths through its credit refund into `refund_data`, which needs a register in the RTL. The large build's line data path, whose route needs 17.4 GB and runs alone, has not been laid out under these constraints. |
 | Chains through the input-to-output paths of units are held to more than one period after placement | `make through` lists the paths from an input straight to an output of every unit. 34 of the 43 units have them, on 136 output buses, each within its own half period (the worst is 678.8 ps, into `alloc_end` of `odr_cpl_intake`). Each layout gives such a path half the period, so a chain through k of them is held to k + 2 half periods across its layouts. Chains pass through up to 4 such paths, for example from the tag table through the completion lookup, checks, receive completion input and screen, and from the checks through the lookup, timeout hold and error report into containment. The project has no target that counts the chains. Flops in the parents `odr_rx` and `odr_wcb` are in no layout. All these chains are held to one period only before placement, by `make synth`. Registering outputs on the longest chains would close it. |
-| Paths between units fail setup after placement, and not every unit is timed there | `make synth` times the whole block before placement only, with ideal clocks, and `make pnr` times each unit on its own against the budgets above. `make blocksta` times the small build across the unit layouts. Its last run read the layouts of 34 of the 42 modules it needs (all but `odr_rx_dma`, `odr_rx_cpld_form`, `odr_cpl_check`, `odr_cpl_intake`, `odr_cpl_lookup`, `odr_cpl_select`, `odr_cpl_hold` and `odr_mmio_decode`, whose layouts in the table were not kept, and with the transmit unit's failing layout), so it fails. At the slow corner 38 endpoints fail setup, all on paths that pass through the logic of the parent `odr_wcb`, which is in no layout and is timed as mapped, without placement or buffer repair: from `odr_mmio_wpath` into `odr_wcb_supersede` (-482.1 ps on port 0, -383.2 ps on port 1) and into `odr_wcb_commit` (-346.3 ps and -247.4 ps), and from the containment unit into `odr_wcb_lines` (-164.9 ps). No setup path fails at the fast corner (worst +734.9 ps). Wires outside the units carry no parasitics, and the top has no clock tree, so the block's ports and the flops of the parents are timed on the ideal clock against each unit's own tree, which is 150 to 290 ps deep. Hold fails on 4,924 endpoints at the slow corner and 6,700 at the fast one, and the ten worst pairs of each corner are from the block's ports into unit flops (worst -159.0 ps, from `fc_p_data` into `odr_tx`, then -136.8 ps from `s_axi_wdata` into `odr_mmio_wpath` and -135.6 ps from `m_axi_rdata` into `odr_rx_rd_place`). The report lists the ten worst pairs only, so hold between units is not known from it. Registering the parent's paths into the buffer's stages would close the setup failures. |
+| Paths between units fail setup after placement, and not every unit is timed there | `make synth` times the whole block before placement only, with ideal clocks, and `make pnr` times each unit on its own against the budgets above. `make blocksta` times the small build across the unit layouts. Its last run, before the transmit unit was changed and laid out again, read the layouts of 34 of the 42 modules it needs (all but `odr_rx_dma`, `odr_rx_cpld_form`, `odr_cpl_check`, `odr_cpl_intake`, `odr_cpl_lookup`, `odr_cpl_select`, `odr_cpl_hold` and `odr_mmio_decode`, whose layouts in the table were not kept), with the transmit unit's earlier failing layout, so it fails. It has not been run on the layouts of the table above, whose results were not all kept. At the slow corner 38 endpoints fail setup, all on paths across the write-combining buffer's stages: from `odr_mmio_wpath` into `odr_wcb_supersede` (-482.1 ps on port 0, -383.2 ps on port 1) and into `odr_wcb_commit` (-346.3 ps and -247.4 ps), and from the containment unit into `odr_wcb_lines` (-164.9 ps). The report's path details were not kept. Read from the RTL, these paths are chains through the input-to-output paths of the stages: from the write path's queue through the merge compare and accept of `odr_wcb_beat` and the next commit pointer of `odr_wcb_commit` into the floor of `odr_wcb_supersede` (two such paths, so the layouts hold it to two periods), the same into the commit registers (one), and from the containment flop through the placement enables of `odr_wcb_beat` into the line registers of `odr_wcb_lines` (one). The parent `odr_wcb`, which is in no layout and is timed as mapped without placement or buffer repair, adds no gate to them, only its nets' fan-out. No setup path fails at the fast corner (worst +734.9 ps). Wires outside the units carry no parasitics, and the top has no clock tree, so the block's ports and the flops of the parents are timed on the ideal clock against each unit's own tree, which is 150 to 290 ps deep. Hold fails on 4,924 endpoints at the slow corner and 6,700 at the fast one, and the ten worst pairs of each corner are from the block's ports into unit flops (worst -159.0 ps, from `fc_p_data` into `odr_tx`, then -136.8 ps from `s_axi_wdata` into `odr_mmio_wpath` and -135.6 ps from `m_axi_rdata` into `odr_rx_rd_place`). The report lists the ten worst pairs only, so hold between units is not known from it. A register stage on the write inputs of `odr_wcb_beat` and a registered containment flag for its placement would end these chains at flops, at a cycle of write latency. |
 | The reset tree fails hold into the units | `rst_n` reaches every flop unregistered. Each layout times its own part of the tree, from its port with half the period as input delay. `make blocksta` times the tree from the block's pin, with a minimum input delay of 0 and no clock tree above the units. With the layouts of 20 modules, hold from `rst_n` fails into `odr_cpl_rdout` (-74.8 ps at the slow corner, -76.6 ps at the fast one) and `odr_cpl_tags` (-37.4 ps at the fast one), because each unit's clock tree delays the capture. With 34 modules the reset is not among the ten worst hold pairs that the report lists. A reset register per unit would close it. |
 | Released reads return below one R beat per cycle while completions are written (`test_review_cases[test_single_beats_beside_cplds]`, `[test_segments_beside_short_cplds]` and `[test_segments_beside_32_byte_cplds]` on both builds) | 16 one-beat reads on 16 IDs take 27 cycles beside 256-byte CplDs at line rate, against 16, and the 64 beats of eight 256-byte segments take 87 cycles beside the 32-byte CplDs of 48 4-byte reads and 83 beside those of 40 32-byte reads, with runs of up to 4 empty cycles at segment boundaries and none inside a segment. A one-beat segment needs a read of the port's single-port reassembly RAM of its own, and reads get every other slot while completion words wait (design review rows R60 to R62). The specification gives the bound that holds, 4w - 1 empty cycles before a segment of w 64-byte words while CplD data of the port is written. |
 | A completion that comes long after its request has stopped waiting | An index whose request timed out rests for one timeout period, so a completion sent within that period is unexpected (`test_tag_rest`). After the rest, and for a request that a completion ended, such a completion is told apart by the 2-bit generation from the next three requests on its index only, and is applied to the fourth if that one waits and the checks pass, as the specification states. A request that containment fails does not rest, because the specification makes it a condition of use that the device sends nothing for it after the release. |
