@@ -2073,10 +2073,9 @@ Test                                     Stimulus and checks
                                          after the cycle of that end
 =======================================  ============================================
 
-The tests were run on the current design and on the design before the refund
-terms were registered (5e2faa1), which returns a refund to the counters one
-cycle earlier. Both give the same results and the same cycle counts, because
-no check depends on the cycle in which a refund lands.
+The tests were run on the current design, and on the design before the
+refund terms were registered (5e2faa1), which returned a refund to the
+counters one cycle earlier and gave the same results.
 
 =======================================  ========================  =========  ===============
 Test                                     Cycles at seeds 1, 2, 3   Current    Before 5e2faa1
@@ -2085,22 +2084,20 @@ Test                                     Cycles at seeds 1, 2, 3   Current    Be
 ``test_refund_contain_nonposted``        9,735, 9,782, 9,898       passed     passed
 ``test_refund_contain_completion``       9,706, 10,042, 9,860      passed     passed
 ``test_refund_link_after_contain``       3,604, 3,614, 3,649       passed     passed
-``test_refund_contain_after_link``       2,946, 2,892, 2,923       passed     passed
-``test_refund_contain_late_after_blip``  83 at every seed          failed     failed
+``test_refund_contain_after_link``       2,944, 2,901, 2,899       passed     passed
+``test_refund_contain_late_after_blip``  2,859, 2,864, 2,868       passed     failed
 ``test_refund_blip_at_nullified_end``    4,569, 4,548, 4,556       passed     passed
 =======================================  ========================  =========  ===============
 
-``test_refund_contain_late_after_blip`` is a known issue of its runner. In its
-first round the NP update is given in cycle 74, ``link_up`` is low in cycle
-75 alone and containment starts in cycle 77. The request queue registers its
-grant request from the credit test of cycle 75, when the type still has its
-limit, and only ``link_up`` gates that request at the arbiter. The request is
-therefore granted in cycle 76 with no limit in the new period, and
-``a_credit_consume_ok`` stops the run. A completion run alone fails the same
-way in the same cycle. The containment unit raises ``contained`` in the cycle
-after every fall of ``link_up``, which stops every grant, so the block cannot
-reach this case, and a fall of two cycles or more clears the grant request
-before ``link_up`` is high again.
+Before the credit test gave no credit in a cycle with ``link_up`` low,
+``test_refund_contain_late_after_blip`` failed in its first round at every
+seed. The NP update was given in cycle 74, ``link_up`` was low in cycle 75
+alone and containment started in cycle 77. The request queue registered its
+grant request from the credit test of cycle 75, when the type still had its
+limit, so the request was granted in cycle 76 with no limit in the new period
+and ``a_credit_consume_ok`` stopped the run. The block itself raises
+``contained`` in the cycle after every fall of ``link_up``, which stops every
+grant, so only this testbench reaches the case.
 
 Completion tracker timeout
 --------------------------
