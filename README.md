@@ -188,7 +188,7 @@ test_random_reads_mix`.
 | Small build at the slow corner before placement, worst setup slack at 1,876 ps | 0 ps or more | +116.0 ps (from `rx_sop_pos` into port 0's containment unit), no failing endpoint, 751,027 cells, 123,408.7 um2 | `make synth` (`SYNTH_BUILDS=small`) |
 | Port of the large build (32-line buffer) on its own at the slow corner before placement, 30% of the period on every port | 0 ps or more | +23.7 ps (from the `rx.sop_pos` input into the containment unit), no failing endpoint, +405.0 ps in `odr_tx` and +178.7 ps in `odr_wcb`, 355,389 cells, 64,378.8 um2 | `make synth` (`SYNTH_BUILDS=large`) |
 | Whole large build at the slow corner before placement, each port timed as its model | 0 ps or more | +20.6 ps at the top (from the `rx_sop_pos` input of port 0 into that port), no failing endpoint, 3,066,664 cells and 545,009.1 um2, of which 8 × 355,389 cells and 8 × 64,378.8 um2 are ports | `make synth` (`SYNTH_BUILDS=large`) |
-| Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (6d51f35) | `make gate` |
+| Gate level, small build netlist | every control output known after reset from X, one top-level test | 34 control flags known in the 32 cycles after reset, and `test_single_writes` passes with 24 writes checked against the model, on the netlist of the small build's row above (2fc2128) | `make gate` |
 | Message model, states and time on one core | under 5 minutes | 7.9 million states, 161 s | `make model` |
 | Buffer pipeline model, states and time on one core | under 5 minutes | 1.76 million states, 158 s | `make model` |
 
