@@ -1815,14 +1815,14 @@ Results
 ~~~~~~~
 
 These figures come from the ``make test`` and ``make coverage`` steps of one
-run of ``.ci/run``, with 585 tests passed and 10 known issues.
+run of ``.ci/run``, with 622 tests passed and 10 known issues.
 
 =========  ==================  ==================
 Unit       Lines               Branches
 =========  ==================  ==================
 mmio       518 of 520, 99.6%   118 of 118, 100%
-wcb        353 of 353, 100%    96 of 96, 100%
-tx         569 of 569, 100%    212 of 212, 100%
+wcb        360 of 360, 100%    96 of 96, 100%
+tx         611 of 611, 100%    218 of 218, 100%
 cpl        645 of 645, 100%    244 of 244, 100%
 rx         738 of 739, 99.9%   280 of 280, 100%
 contain    88 of 88, 100%      22 of 22, 100%

@@ -130,21 +130,22 @@ placed in `build/ccache`. The evaluation code and the Verilator runtime are
 compiled at `-O2`, and the code that runs once is left at `-O0`. The mutation
 copies are built without coverage counts, after one build of the unmutated
 design, so that each copy compiles only the generated files that its fault
-changes. A run of `.ci/run` in a fresh clone with an empty HOME, held to 2
-cores with `taskset -c 0,1` while layouts ran on the other six, passed in 39
-minutes (2,338 s) on the current design (595 tests), about 33% of a two-hour
-limit. The table gives this run, a 2-core run on an earlier design (571
-tests) and the first 2-core runs, made on a still earlier design (368 tests),
-before and after the build sharing and the side runs above:
+changes. A run of `.ci/run` in a fresh clone with an empty HOME on all 8
+cores passed in 21 minutes (1,247 s) on the current design (632 tests). Held
+to 2 cores with `taskset -c 0,1` while layouts ran on the other six, a run on
+an earlier design (595 tests) passed in 39 minutes (2,338 s), about 33% of a
+two-hour limit. The table gives these runs, a 2-core run on a still earlier
+design (571 tests) and the first 2-core runs (368 tests), before and after the
+build sharing and the side runs above:
 
-| Target | 2 cores, before (s) | 2 cores, after (s) | 2 cores, 571 tests (s) | 2 cores, current design (s) |
-|---|---|---|---|---|
-| `make lint` | 26 | 53, beside `make test` | 96, beside `make test` | 38, beside `make test` |
-| `make elab` | 141 | 301, beside `make test` | 441, beside `make test` | 201, beside `make test` |
-| `make test` | 1,952 (368 passed, 3 listed known issues) | 1,880 (368 passed, 3 listed known issues) | 2,596 (561 passed, 10 listed known issues) | 1,620 (585 passed, 10 listed known issues) |
-| `make coverage` | 10 | 8 | 9 | 7 |
-| `make formal` | 325 | 1,443, beside `make mutants` | 1,146, beside `make mutants` | 705, beside `make mutants` |
-| `make mutants` | 3,563 (28 killed, 2 waived) | 1,131 (28 killed, 2 waived, 1,824 s of processor time) | 1,258 (28 killed, 2 waived, 1,620 s of processor time) | 611 (28 killed, 2 waived, 985 s of processor time) |
+| Target | 2 cores, before (s) | 2 cores, after (s) | 2 cores, 571 tests (s) | 2 cores, 595 tests (s) | 8 cores, current design (s) |
+|---|---|---|---|---|---|
+| `make lint` | 26 | 53, beside `make test` | 96, beside `make test` | 38, beside `make test` | 41, beside `make test` |
+| `make elab` | 141 | 301, beside `make test` | 441, beside `make test` | 201, beside `make test` | 167, beside `make test` |
+| `make test` | 1,952 (368 passed, 3 listed known issues) | 1,880 (368 passed, 3 listed known issues) | 2,596 (561 passed, 10 listed known issues) | 1,620 (585 passed, 10 listed known issues) | 943 (622 passed, 10 listed known issues) |
+| `make coverage` | 10 | 8 | 9 | 7 | 8 |
+| `make formal` | 325 | 1,443, beside `make mutants` | 1,146, beside `make mutants` | 705, beside `make mutants` | 289, beside `make mutants` |
+| `make mutants` | 3,563 (28 killed, 2 waived) | 1,131 (28 killed, 2 waived, 1,824 s of processor time) | 1,258 (28 killed, 2 waived, 1,620 s of processor time) | 611 (28 killed, 2 waived, 985 s of processor time) | 247 (28 killed, 2 waived, 1,293 s of processor time) |
 
 Random and reset tests can be run at other seeds outside CI with
 `ODR_SEEDS`, for example `ODR_SEEDS=1-20 python3 -m pytest -n 2 -k
